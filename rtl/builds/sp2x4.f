@@ -1,0 +1,1 @@
++define+OQ_SP_COLS=2

@@ -1,0 +1,1 @@
++define+OQ_SORT_WINDOW=1024

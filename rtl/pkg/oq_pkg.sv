@@ -1,0 +1,276 @@
+// =============================================================================
+// oq_pkg.sv : shared parameters, records and formats
+// =============================================================================
+
+`include "oq_config.svh"
+
+package oq_pkg;
+
+  // ---------------------------------------------------------------------------
+  // Build parameters
+  // ---------------------------------------------------------------------------
+
+  localparam int N_COLS      = `OQ_N_COLS;
+  localparam int N_ROWS      = `OQ_N_ROWS;
+  localparam int SP_COLS     = `OQ_SP_COLS;
+  localparam int N_LANES     = `OQ_N_LANES;
+  localparam int SORT_WINDOW = `OQ_SORT_WINDOW;
+
+  localparam int SP_ROWS     = 4;
+  localparam int SP_PIXELS   = SP_ROWS * SP_COLS;
+  localparam int N_SP_COLS   = N_COLS / SP_COLS;
+  localparam int N_STATIONS  = N_ROWS / SP_ROWS;
+  localparam int GROUP_SIZE  = 8;
+  localparam int N_GROUPS    = N_STATIONS / GROUP_SIZE;
+  localparam int N_PIXELS    = N_ROWS * N_COLS;
+
+  // Fixed for every build so that addresses and tokens keep one layout
+  localparam int TIME_W      = 14;
+  localparam int TOT_BITS    = 4;
+  localparam int TOT_MAX     = 15;
+  localparam int HITMAP_W    = SP_PIXELS;
+  localparam int TOT_W       = TOT_BITS * SP_PIXELS;
+  localparam int HITS_W      = $clog2(SP_PIXELS + 1);
+  localparam int COL_W       = (N_SP_COLS > 1) ? $clog2(N_SP_COLS) : 1;
+  localparam int STATION_W   = (N_STATIONS > 1) ? $clog2(N_STATIONS) : 1;
+  localparam int LABEL_W     = 14;
+  localparam int EPOCH_W     = 2;
+  localparam int EVENT_W     = 16;
+  localparam int GAP_COUNT_W = 16;
+
+  // Periphery queue sizes
+  localparam int EOC_DEPTH        = 16;
+  localparam int XING_FIFO_DEPTH  = 8;
+  localparam int LANE_QUEUE_DEPTH = 16;
+  localparam int BCR_QUEUE_DEPTH  = 4;
+
+  // Sorter store: a quarter of a packet per column per crossing of the window,
+  // which is about twice the peak occupancy, as a power of two
+  localparam int STORE_DEPTH_MIN = 256;
+  localparam int STORE_DEPTH_RAW = N_SP_COLS * SORT_WINDOW / 4;
+  localparam int STORE_DEPTH     = (STORE_DEPTH_RAW < STORE_DEPTH_MIN) ? STORE_DEPTH_MIN
+                                 : (1 << $clog2(STORE_DEPTH_RAW));
+  localparam int STORE_BANKS     = 4;
+
+  // ---------------------------------------------------------------------------
+  // Time
+  // ---------------------------------------------------------------------------
+
+  typedef logic [TIME_W-1:0] oq_time_t;
+  typedef logic [LABEL_W-1:0] oq_label_t;
+  typedef logic [EPOCH_W-1:0] oq_epoch_t;
+
+  // Age of a crossing seen from now, modulo 2^14
+  function automatic oq_time_t age_of(oq_time_t now, oq_time_t crossing);
+    return oq_time_t'(now - crossing);
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Column bus packet (super-pixel to EOC)
+  // ---------------------------------------------------------------------------
+
+  typedef struct packed {
+    logic [STATION_W-1:0] station;
+    oq_time_t             crossing;
+    logic [HITMAP_W-1:0]  hitmap;
+    logic [TOT_W-1:0]     tot;
+  } oq_bus_packet_t;
+
+  // ---------------------------------------------------------------------------
+  // Periphery record (EOC to merge, sorter, trigger and framer)
+  // ---------------------------------------------------------------------------
+
+  typedef enum logic {
+    REC_PACKET = 1'b0,
+    REC_GAP    = 1'b1
+  } oq_rec_kind_e;
+
+  typedef struct packed {
+    oq_rec_kind_e         kind;
+    logic [COL_W-1:0]     column;
+    logic [STATION_W-1:0] station;
+    oq_time_t             crossing;
+    logic [HITMAP_W-1:0]  hitmap;
+    logic [TOT_W-1:0]     tot;
+  } oq_record_t;
+
+  localparam int RECORD_W = $bits(oq_record_t);
+
+  // Gap record fields sit in the ToT field
+  localparam int GAP_PACKETS_LSB = 0;
+  localparam int GAP_HITS_LSB    = GAP_COUNT_W;
+
+  function automatic logic [GAP_COUNT_W-1:0] gap_packets(oq_record_t rec);
+    return rec.tot[GAP_PACKETS_LSB+:GAP_COUNT_W];
+  endfunction
+
+  function automatic logic [GAP_COUNT_W-1:0] gap_hits(oq_record_t rec);
+    return rec.tot[GAP_HITS_LSB+:GAP_COUNT_W];
+  endfunction
+
+  function automatic oq_record_t make_gap(logic [COL_W-1:0] column, oq_time_t first_loss,
+                                          logic [GAP_COUNT_W-1:0] packets,
+                                          logic [GAP_COUNT_W-1:0] hits);
+    oq_record_t rec;
+    rec          = '0;
+    rec.kind     = REC_GAP;
+    rec.column   = column;
+    rec.crossing = first_loss;
+    rec.tot[GAP_PACKETS_LSB+:GAP_COUNT_W] = packets;
+    rec.tot[GAP_HITS_LSB+:GAP_COUNT_W]    = hits;
+    return rec;
+  endfunction
+
+  function automatic logic [HITS_W-1:0] hit_count(logic [HITMAP_W-1:0] hitmap);
+    logic [HITS_W-1:0] count;
+    count = '0;
+    for (int i = 0; i < HITMAP_W; i++) begin
+      count += HITS_W'(hitmap[i]);
+    end
+    return count;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Sorter output stream (sorter to trigger matcher and framer)
+  // ---------------------------------------------------------------------------
+
+  typedef struct packed {
+    oq_record_t record;
+    logic       crossing_start;
+    logic       crossing_end;
+    logic       late;
+  } oq_sorted_t;
+
+  // ---------------------------------------------------------------------------
+  // Crossing record (fast commands to periphery, one per crossing)
+  // ---------------------------------------------------------------------------
+
+  typedef struct packed {
+    oq_time_t           crossing;
+    oq_label_t          label;
+    logic [EVENT_W-1:0] event_number;
+    logic               restart;
+    logic               trigger;
+    logic               bcr;
+    logic               ecr;
+  } oq_xing_t;
+
+  localparam int XING_W = $bits(oq_xing_t);
+
+  // ---------------------------------------------------------------------------
+  // Fast-command symbols: extended Hamming (8,4), bit 0 sent first
+  // ---------------------------------------------------------------------------
+
+  typedef enum logic [3:0] {
+    CMD_IDLE    = 4'h0,
+    CMD_SYNC    = 4'h1,
+    CMD_TRIGGER = 4'h2,
+    CMD_BCR     = 4'h4,
+    CMD_ECR     = 4'h6,
+    CMD_CAL     = 4'h9
+  } oq_cmd_e;
+
+  // Codeword bits: 0 overall parity, 1 p1, 2 p2, 3 d0, 4 p3, 5 d1, 6 d2, 7 d3
+  function automatic logic [7:0] cmd_encode(logic [3:0] data);
+    logic [7:0] word;
+    word[3] = data[0];
+    word[5] = data[1];
+    word[6] = data[2];
+    word[7] = data[3];
+    word[1] = data[0] ^ data[1] ^ data[3];
+    word[2] = data[0] ^ data[2] ^ data[3];
+    word[4] = data[1] ^ data[2] ^ data[3];
+    word[0] = ^word[7:1];
+    return word;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Periphery configuration, mirrored from the register file
+  // ---------------------------------------------------------------------------
+
+  localparam int LANES_W     = 3;
+  localparam int AGE_LIMIT_W = 10;
+  localparam int LATENCY_W   = 9;
+  localparam int WINDOW_W    = 4;
+
+  typedef struct packed {
+    logic                   trigger_mode;
+    logic [LANES_W-1:0]     lanes;
+    logic [AGE_LIMIT_W-1:0] age_limit;
+    logic [LATENCY_W-1:0]   trigger_latency;
+    logic [WINDOW_W-1:0]    trigger_window;
+  } oq_per_cfg_t;
+
+  // ---------------------------------------------------------------------------
+  // Register map
+  // ---------------------------------------------------------------------------
+
+  localparam int REG_ADDR_W = 16;
+  localparam int REG_DATA_W = 16;
+
+  typedef logic [REG_ADDR_W-1:0] oq_reg_addr_t;
+  typedef logic [REG_DATA_W-1:0] oq_reg_data_t;
+
+  localparam oq_reg_addr_t REG_CHIP_INFO       = 16'h0000;
+  localparam oq_reg_addr_t REG_MODE            = 16'h0001;
+  localparam oq_reg_addr_t REG_LANES           = 16'h0002;
+  localparam oq_reg_addr_t REG_BCR_VALUE       = 16'h0003;
+  localparam oq_reg_addr_t REG_AGE_LIMIT       = 16'h0004;
+  localparam oq_reg_addr_t REG_LOCK_COUNT      = 16'h0005;
+  localparam oq_reg_addr_t REG_UNLOCK_COUNT    = 16'h0006;
+  localparam oq_reg_addr_t REG_TRIGGER_LATENCY = 16'h0007;
+  localparam oq_reg_addr_t REG_TRIGGER_WINDOW  = 16'h0008;
+  localparam oq_reg_addr_t REG_STATUS          = 16'h0010;
+  localparam oq_reg_addr_t REG_CORRECTED_LO    = 16'h0020;
+  localparam oq_reg_addr_t REG_CORRECTED_HI    = 16'h0021;
+  localparam oq_reg_addr_t REG_DROPPED_LO      = 16'h0022;
+  localparam oq_reg_addr_t REG_DROPPED_HI      = 16'h0023;
+
+  localparam logic [7:0] CHIP_VERSION = 8'h01;
+
+  localparam logic [LANES_W-1:0]     LANES_RESET        = LANES_W'(N_LANES);
+  localparam logic [AGE_LIMIT_W-1:0] AGE_LIMIT_RESET    = 10'd128;
+  localparam logic [7:0]             LOCK_COUNT_RESET   = 8'd4;
+  localparam logic [7:0]             UNLOCK_COUNT_RESET = 8'd4;
+  localparam logic [LATENCY_W-1:0]   LATENCY_RESET      = 9'd400;
+  localparam logic [WINDOW_W-1:0]    WINDOW_RESET       = 4'd3;
+
+  localparam int STATUS_LOCKED_BIT   = 0;
+  localparam int STATUS_PER_READY_BIT = 1;
+
+  // I2C address: upper three bits fixed, lower four from i_chip_id
+  localparam logic [2:0] I2C_ADDR_HIGH = 3'b101;
+
+  // ---------------------------------------------------------------------------
+  // Lane format
+  // ---------------------------------------------------------------------------
+
+  localparam int BLOCK_W    = 66;
+  localparam int PAYLOAD_W  = 64;
+  localparam int LANE_W     = 16;
+  localparam int NIBBLES_PER_DATA_BLOCK = 16;
+  localparam int NIBBLES_PER_CTRL_BLOCK = 14;
+
+  localparam logic [1:0] SYNC_DATA    = 2'b10;
+  localparam logic [1:0] SYNC_CONTROL = 2'b01;
+
+  localparam logic [7:0] BLOCK_IDLE        = 8'h1E;
+  localparam logic [7:0] BLOCK_CROSSING    = 8'h78;
+  localparam logic [7:0] BLOCK_EVENT       = 8'h33;
+
+  localparam logic [3:0] TOKEN_PAD         = 4'h0;
+  localparam logic [3:0] TOKEN_PACKET      = 4'h1;
+  localparam logic [3:0] TOKEN_GAP         = 4'h2;
+  localparam logic [3:0] TOKEN_OFFSET      = 4'h3;
+  localparam logic [3:0] TOKEN_END         = 4'hF;
+
+  localparam int TRAINING_BLOCKS = 128;
+
+  typedef enum logic [1:0] {
+    LANE_OFF      = 2'd0,
+    LANE_TRAINING = 2'd1,
+    LANE_ACTIVE   = 2'd2,
+    LANE_DRAINING = 2'd3
+  } oq_lane_state_e;
+
+endpackage

@@ -1,0 +1,2 @@
++incdir+rtl/pkg
+rtl/pkg/oq_pkg.sv
