@@ -1,0 +1,8 @@
+// =============================================================================
+// verilator.vlt : lint waivers with their reasons
+// =============================================================================
+
+`verilator_config
+
+// The package holds constants for every unit and build, and one unit uses few
+lint_off -rule UNUSEDPARAM -file "*/rtl/pkg/oq_pkg.sv"
