@@ -1,5 +1,5 @@
 // =============================================================================
-// verilator.vlt : lint waivers with their reasons
+// waivers.vlt : lint waivers with their reasons
 // =============================================================================
 
 `verilator_config
