@@ -5,4 +5,4 @@
 `verilator_config
 
 // The package holds constants for every unit and build, and one unit uses few
-lint_off -rule UNUSEDPARAM -file "*/rtl/pkg/oq_pkg.sv"
+lint_off -rule UNUSEDPARAM -file "*oq_pkg.sv"
