@@ -100,14 +100,6 @@ package oq_pkg;
   localparam int GAP_PACKETS_LSB = 0;
   localparam int GAP_HITS_LSB    = GAP_COUNT_W;
 
-  function automatic logic [GAP_COUNT_W-1:0] gap_packets(logic [TOT_W-1:0] tot);
-    return tot[GAP_PACKETS_LSB+:GAP_COUNT_W];
-  endfunction
-
-  function automatic logic [GAP_COUNT_W-1:0] gap_hits(logic [TOT_W-1:0] tot);
-    return tot[GAP_HITS_LSB+:GAP_COUNT_W];
-  endfunction
-
   function automatic oq_record_t make_gap(logic [COL_W-1:0] column, oq_time_t first_loss,
                                           logic [GAP_COUNT_W-1:0] packets,
                                           logic [GAP_COUNT_W-1:0] hits);
