@@ -1,0 +1,416 @@
+=====================================
+Oiapoque-ROC interface specification
+=====================================
+
+.. sectnum::
+
+Overview
+========
+
+Oiapoque-ROC reads out a matrix of ``N_ROWS`` x ``N_COLS`` pixels without a
+trigger. Every pixel samples its discriminator once per bunch crossing and
+measures time over threshold (ToT). The hits of one crossing in one
+super-pixel of 4 x ``SP_COLS`` pixels leave the chip as one packet with a
+single address and crossing label. Packets are sorted into ascending crossing
+order in the periphery and framed onto up to four serial lanes.
+
+The block has two clock domains, which are asynchronous to each other. The bx
+domain runs at the 40 MHz bunch-crossing rate and holds the matrix, the fast
+command decoder and the register file. The periphery runs at 384 MHz and holds
+the sorter and the framer.
+
+The build parameters are listed below. They are set at compile time.
+
+=============== ======================================= ========= ==============================
+Parameter       Meaning                                 Default   Range
+=============== ======================================= ========= ==============================
+``N_COLS``      pixel columns                           256       32 to 512, multiple of 32
+``N_ROWS``      pixel rows                              256       32 to 512, multiple of 32
+``SP_COLS``     super-pixel width in pixels             4         4 or 2
+``N_LANES``     physical output lanes                   4         1 to 4
+``SORT_WINDOW`` sort window in crossings                512       64 to 1,024, power of two
+=============== ======================================= ========= ==============================
+
+Derived values are ``N_SP_COLS = N_COLS / SP_COLS`` super-pixel columns and
+``N_STATIONS = N_ROWS / 4`` super-pixels per column.
+
+Ports
+=====
+
+All matrix-side ports are synchronous to ``i_bx_clk`` and all periphery ports
+to ``i_per_clk``. The I2C inputs are asynchronous.
+
+===================== ====== ======================= ===============================================
+Port                  Dir    Width                   Description
+===================== ====== ======================= ===============================================
+``i_bx_clk``          in     1                       bunch-crossing clock, 40 MHz
+``i_bx_rst_n``        in     1                       bx domain reset, active low, synchronous
+``i_per_clk``         in     1                       periphery clock, 384 MHz
+``i_per_rst_n``       in     1                       periphery reset, active low, synchronous
+``i_discriminator``   in     ``N_ROWS * N_COLS``     discriminator of pixel (row R, column C) at
+                                                     bit ``R * N_COLS + C``
+``i_fastcmd``         in     8                       one unaligned word of the fast-command stream
+                                                     per crossing, bit 0 first
+``i_chip_id``         in     4                       static, low bits of the I2C address
+``i_scl``             in     1                       I2C clock
+``i_sda``             in     1                       I2C data
+``o_sda_low``         out    1                       pulls SDA low when asserted
+``o_fastcmd_locked``  out    1                       fast-command alignment is locked
+``o_lane_data``       out    ``N_LANES * 16``        lane L word at bits ``16L+15 .. 16L``, one word
+                                                     per lane per periphery cycle, bit 0 sent first
+===================== ====== ======================= ===============================================
+
+Crossings and time
+==================
+
+Crossing numbering
+------------------
+
+Let E0 be the first rising edge of ``i_bx_clk`` at which ``i_bx_rst_n`` is
+sampled high. Inputs sampled at E0 belong to crossing 0 and those sampled at
+the k-th edge after it to crossing k, modulo 2^14. This is the internal time.
+It is cleared only by the bx reset and never jumps, because a bunch-crossing
+reset changes labels and leaves the internal time alone. Inputs sampled while
+``i_bx_rst_n`` is low are ignored.
+
+Labels and epochs
+-----------------
+
+Every crossing has a 14-bit output label. After a bx reset the label of
+crossing T is T. A BCR command that acts at crossing T sets the label of T to
+``BCR_VALUE``, and every later crossing has the label of the previous one plus
+one, modulo 2^14.
+
+Lanes also carry a 2-bit epoch. The epoch steps by one (modulo 4) at every
+crossing at which a BCR or an ECR acts, and once more between the last crossing
+sent before a bx reset and the first one after it. After a periphery reset the
+epoch restarts at 0. A receiver orders crossings by epoch and then by label.
+
+Pixel hits
+==========
+
+A hit is a discriminator sample that is low at crossing T-1 and high at
+crossing T on an unmasked pixel. Its crossing is T. Its ToT is the number of
+consecutive crossings the sample stays high from T on, saturating at 15. A
+discriminator that is high at T to T+k-1 and low at T+k gives ToT k. After
+the hit the pixel is busy until its super-pixel has taken the ToT into a
+packet, and it can give a new hit only after its discriminator has been seen
+low. A rising edge on a busy pixel is a lost hit. After a bx reset a pixel is
+not armed until it has seen its discriminator low, so a discriminator that is
+high at crossing 0 gives no hit.
+
+The pixel (row R, column C) belongs to super-pixel column ``C / SP_COLS`` and
+station ``R / 4``. Its index inside the super-pixel is
+``p = (R mod 4) * SP_COLS + (C mod SP_COLS)``.
+
+Packets
+-------
+
+The hits of one crossing in one super-pixel form a group, which leaves as one
+packet. A packet holds the super-pixel column, the station, the crossing, the
+hitmap (bit p set for each hit pixel) and the ToT of each hit pixel.
+
+Each super-pixel holds two packets. A group that finds both held waits in its
+pixels with its crossing kept, and it leaves with that crossing once a packet
+slot frees. A group that rises while another group of the same super-pixel
+waits is lost, and its pixels are released at once. They give hits again once
+their discriminator has been seen low.
+
+Each super-pixel column forwards at most one packet per crossing. Every
+station that holds a packet is served within ``N_STATIONS`` crossings. The
+end of column holds 16 packets. When it is full a packet is dropped, and the
+drops are reported by a gap record (see `Gap crossings`_).
+
+Fast commands
+=============
+
+Symbols
+-------
+
+The fast-command stream is a serial sequence of 8-bit symbols, bit 0 sent
+first. Each symbol is an extended Hamming (8,4) codeword of a 4-bit command
+value d. The codeword bits are given below.
+
+=====  ===================================
+Bit    Value
+=====  ===================================
+0      even parity of bits 1 to 7
+1      d0 xor d1 xor d3
+2      d0 xor d2 xor d3
+3      d0
+4      d1 xor d2 xor d3
+5      d1
+6      d2
+7      d3
+=====  ===================================
+
+The commands are listed below. Valid codewords of other values are ignored.
+
+========= ======= =========== ==================================================
+Command   Value   Codeword    Action
+========= ======= =========== ==================================================
+IDLE      0x0     0x00        none
+SYNC      0x1     0x0F        alignment
+TRIGGER   0x2     0x33        trigger (used by the trigger-matched mode)
+BCR       0x4     0x55        bunch-crossing reset: label of this crossing is
+                              ``BCR_VALUE``, epoch steps
+ECR       0x6     0x66        event-counter reset, epoch steps
+CAL       0x9     0x99        starts the test-pulse sequence
+========= ======= =========== ==================================================
+
+Alignment
+---------
+
+With alignment offset k (0 to 7), symbol m occupies stream bits 8m+k to
+8m+k+7. Word n of ``i_fastcmd`` holds stream bits 8n to 8n+7 and is sampled
+at the edge of crossing n. Symbol n-1 is therefore complete in word n for
+every offset, and it acts at crossing n.
+
+While unlocked, the decoder checks all eight offsets at every crossing for an
+exact SYNC codeword. The candidate offset, 0 after reset, moves to the offset
+where SYNC is found when it is not found at the candidate (the lowest offset if
+there are several). ``LOCK_COUNT`` consecutive crossings with SYNC at the
+candidate offset lock the decoder at that offset. ``o_fastcmd_locked`` rises
+at most three bx cycles after the edge that samples the word completing the
+last of them. While locked, ``UNLOCK_COUNT`` consecutive uncorrectable symbols
+unlock it, and any good or corrected symbol clears that run. A count register
+of 0 acts as 1.
+
+Errors and counts
+-----------------
+
+While locked, a symbol with a single-bit error is corrected and acts, and it
+is counted in ``CORRECTED``. An uncorrectable symbol is dropped and counted in
+``DROPPED``. While unlocked no command acts, and every symbol at the candidate
+offset that decodes, exactly or after correction, to TRIGGER, BCR, ECR or CAL
+is counted in ``DROPPED``. Both counters are 32 bits wide, wrap, and are
+cleared by the bx reset.
+
+Register access
+===============
+
+I2C protocol
+------------
+
+The block is an I2C target at standard (100 kHz), fast (400 kHz) and
+fast-mode plus (1 MHz) rates. Its 7-bit address is ``{3'b101, i_chip_id}``.
+Register addresses and data are 16 bits, sent high byte first.
+
+A write is START, address with W, register address (two bytes), then one or
+more data words (two bytes each), then STOP. The register address increments
+after every data word. A read is START, address with W, register address,
+repeated START, address with R, then data words. The controller acknowledges
+every byte but the last one, which it does not acknowledge, and the register
+address increments after every data word. A read that is not preceded by an
+address write continues from the current register address. A transfer to
+another address is ignored until the next START or STOP. The target does not
+acknowledge anything while the bx domain is in reset.
+
+Register map
+------------
+
+The registers are listed below. Bits that are not listed read 0 and ignore
+writes. Reads of unmapped addresses return 0, and writes to read-only or
+unmapped addresses are acknowledged and ignored.
+
+======= =================== ====== ============ =============================================
+Address Name                Access Reset        Fields
+======= =================== ====== ============ =============================================
+0x0000  CHIP_INFO           RO     --           [15:8] version 0x01, [3:0] ``i_chip_id``
+0x0001  MODE                RW     0            [0] trigger-matched mode (not built yet)
+0x0002  LANES               RW     ``N_LANES``  [2:0] enabled lanes; 0 acts as 1 and values
+                                                above ``N_LANES`` act as ``N_LANES``
+0x0003  BCR_VALUE           RW     0            [13:0] label set by BCR
+0x0004  AGE_LIMIT           RW     128          [9:0] merge age priority in crossings
+0x0005  LOCK_COUNT          RW     4            [7:0] SYNCs to lock
+0x0006  UNLOCK_COUNT        RW     4            [7:0] uncorrectable symbols to unlock
+0x0007  TRIGGER_LATENCY     RW     400          [8:0] trigger latency (not built yet)
+0x0008  TRIGGER_WINDOW      RW     3            [3:0] trigger window (not built yet)
+0x0010  STATUS              RO     --           [0] fast commands locked, [1] periphery ready
+0x0020  CORRECTED_LO        RO     0            [15:0] corrected symbols, low half
+0x0021  CORRECTED_HI        RO     0            [15:0] corrected symbols, high half
+0x0022  DROPPED_LO          RO     0            [15:0] dropped symbols, low half
+0x0023  DROPPED_HI          RO     0            [15:0] dropped symbols, high half
+======= =================== ====== ============ =============================================
+
+Reading the low half of a 32-bit counter latches its high half, so the pair
+is read atomically when the low half is read first. The address ranges 0x0100
+to 0x01FF (trigger), 0x0200 to 0x02FF (test pulses), 0x1000 to 0x1FFF (matrix
+configuration) and 0x2000 to 0x3FFF (counters) are reserved.
+
+The periphery registers (MODE, LANES, AGE_LIMIT, TRIGGER_LATENCY and
+TRIGGER_WINDOW) are copied into the periphery as a complete image after every
+change. The periphery applies a new image at once, and the framer applies a
+new lane count at the next crossing boundary.
+
+Lane format
+===========
+
+Blocks and scrambler
+--------------------
+
+Each enabled lane carries a continuous stream of 66-bit blocks. Bit 0 of a
+block is sent first. Bits 1 and 0 are the sync header, which is 2'b10 (bit 0
+is 0) for a data block and 2'b01 for a control block. Bits 65 to 2 are the
+payload P[63:0].
+
+The payload is scrambled with the self-synchronizing scrambler of 10GBASE-R
+(x^58 + x^39 + 1). The scrambled bit is s(n) = p(n) xor s(n-39) xor s(n-58),
+taken over the payload bits of a lane in the order sent and continuing from
+block to block. Header bits are not scrambled and do not enter the scrambler.
+
+The blocks of a lane form one serial bit stream, and word k of the lane holds
+stream bits 16k to 16k+15, so 8 blocks take 33 words. A lane that is not
+enabled outputs zero.
+
+Block types
+-----------
+
+A data block carries 16 nibbles of the token stream. Nibble i is P[4i+3:4i],
+and nibble 0 comes first. A control block carries its type in P[7:0] and 14
+nibbles, nibble i being P[8+4i+3:8+4i]. The control block types are listed
+below. Labels are sent as four nibbles holding ``{2'b00, label}``, most
+significant nibble first.
+
+=========== ====== ============================================================
+Type        Value  Nibbles
+=========== ====== ============================================================
+IDLE        0x1E   0: {released valid, 0, epoch[1:0]}, 1 to 4: released label,
+                   5 to 13: zero
+CROSSING    0x78   0: {gap, late, epoch[1:0]}, 1 to 4: crossing label,
+                   5 to 13: first nine nibbles of the crossing's tokens
+EVENT       0x33   reserved for the trigger-matched mode
+=========== ====== ============================================================
+
+Tokens
+------
+
+A crossing starts with a CROSSING block, and its tokens continue in as many
+data blocks as needed. The tokens are followed by an END token. The nibbles
+after the END token up to the end of its block are PAD nibbles, and the next
+crossing starts with a new CROSSING block. Multi-nibble fields are sent most
+significant nibble first. The tokens are listed below.
+
+====== ======= ====================================================================
+Token  Tag     Nibbles after the tag
+====== ======= ====================================================================
+PACKET 0x1     column (2), station (2), hitmap (``SP_COLS``), then one ToT nibble
+               per hit pixel in ascending pixel index
+GAP    0x2     column (2), lost packets (4), lost hits (4)
+OFFSET 0x3     reserved for the trigger-matched mode
+END    0xF     none
+PAD    0x0     fills the rest of the block after END
+====== ======= ====================================================================
+
+The hitmap takes 4 nibbles for the 4 x 4 super-pixel and 2 for the 2 x 4 one.
+
+Crossings on the lanes
+----------------------
+
+Every packet of a crossing travels in one crossing on one lane. The periphery
+sends crossings in ascending internal time, and crossings that hold no packet
+are not sent. Each crossing goes to the active lane with the fewest queued
+blocks, so every lane carries its crossings in ascending (epoch, label) order.
+Packets inside a crossing are in no fixed order.
+
+A lane with nothing to send transmits IDLE blocks. The label and epoch of an
+IDLE block name the released-through crossing: every crossing up to it that
+the lane will carry has already been sent on that lane. The released valid bit
+is 0 until the first crossing has been released after a reset.
+
+Late crossings
+--------------
+
+A packet that reaches the sorter after its crossing has been released, or at
+an age of ``SORT_WINDOW`` crossings or more, is late. It travels at once as a
+crossing of its own with the late flag set and its own label, holding one
+PACKET token. Late crossings stand outside the lane order.
+
+Gap crossings
+-------------
+
+Every packet dropped at a full end of column is added to a pending gap of its
+column, which counts the lost packets and hits (16 bits each, saturating) and
+keeps the crossing of the first loss. The gap is reported as a crossing of its
+own with the gap flag set, labelled with the label of the first loss, holding
+one GAP token. Gap crossings stand outside the lane order. The sorter also
+sends a gap crossing, with column 0, when it discards its store after an
+uncorrectable pointer error.
+
+Lane states
+-----------
+
+Lanes 0 to LANES-1 are enabled. A lane moves through the states off,
+training, active and draining. A lane that is enabled sends 128 IDLE blocks
+in training before it is given a crossing. A lane that is disabled is given no
+further crossing, sends what it holds, and then outputs zero.
+
+Flow control and ordering
+=========================
+
+The column bus has no backpressure. Packets that a full end of column cannot
+take are dropped and counted in its gap. Between the end of column and the
+lanes every stage is flow-controlled, and nothing is dropped except late
+packets in the trigger-matched mode and a sorter store discarded after an
+uncorrectable error. The order of packets inside one crossing is free. The
+order of crossings on a lane is ascending, except for late and gap crossings,
+which are sent as they come. A gap crossing is never sent inside another
+crossing.
+
+Where two requests meet on one resource the outcomes are these:
+
+* Two groups of one super-pixel in one crossing cannot occur, because every
+  pixel that rises in that crossing joins the same group.
+* Stations of one column that request in the same crossing are served one per
+  crossing in round-robin order.
+* A configuration write and the scrubber on the same pixel in the same
+  crossing: the write wins.
+* A gap record and a packet due in the same crossing at the end of column: the
+  packet is written and the gap waits for a crossing with no packet due.
+* An I2C write and the periphery copy of the same register: the copy that
+  follows the write carries the new value.
+
+Resets
+======
+
+No port accepts a transfer while the logic behind it is in reset. The I2C
+target does not acknowledge, discriminator and fast-command inputs are
+ignored, and lanes output zero.
+
+Periphery reset alone
+---------------------
+
+The periphery drops everything it holds, and the end-of-column buffers are
+flushed. Each end of column adds its flushed packets to its pending gap, drops
+and counts the packets that arrive meanwhile, and sends the gap first when the
+periphery returns. After its reset the periphery waits until the register
+image has been copied again and then takes its time from the next crossing.
+The labels of the crossings it then sends are correct, and the epoch restarts
+at 0. Lanes retrain as after power-up.
+
+Bx reset alone
+--------------
+
+The matrix, the registers and the internal time are cleared. The periphery
+first sends every crossing it still holds in ascending order, then steps the
+epoch, and continues with the crossings of the new time base. Labels restart
+at the new internal time until the next BCR.
+
+Losses
+======
+
+Every lost hit is counted where it is lost. The hit and loss counters will be
+readable in the reserved counter range, which is not built yet.
+
+================================================ ===============================
+Condition                                        Action
+================================================ ===============================
+rising edge on a busy pixel                      hit lost
+group while another group of its super-pixel     hits lost, pixels released
+waits
+end-of-column buffer full                        packet dropped, gap crossing
+late packet, triggerless mode                    sent as a late crossing
+uncorrectable sorter pointer error               store discarded, gap crossing
+single-bit fast-command error                    corrected, counted
+double-bit error or command while unlocked       dropped, counted
+================================================ ===============================
