@@ -1,0 +1,181 @@
+// =============================================================================
+// oq_periphery.sv : periphery domain with merge, sorter and framer
+// =============================================================================
+
+module oq_periphery
+  import oq_pkg::*;
+(
+  input  logic                   i_clk,
+  input  logic                   i_rst_n,
+
+  // End-of-column streams
+  input  logic [N_SP_COLS-1:0]   i_eoc_valid,
+  input  oq_record_t             i_eoc_record[N_SP_COLS],
+  output logic [N_SP_COLS-1:0]   o_eoc_ready,
+
+  // Crossing records
+  input  logic                   i_xing_valid,
+  input  oq_xing_t               i_xing,
+  output logic                   o_xing_ready,
+
+  // Register image
+  input  oq_per_cfg_t            i_cfg,
+  input  logic                   i_cfg_valid,
+
+  output logic [LANE_W-1:0]      o_lane_data[N_LANES]
+);
+
+  // ---------------------------------------------------------------------------
+  // Internal reset
+  // ---------------------------------------------------------------------------
+
+  // The periphery stays in reset until a complete register image has arrived,
+  // so that no record meets the reset defaults of mode or lane count.
+  logic run_rst_n_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      run_rst_n_r <= 1'b0;
+    end else begin
+      run_rst_n_r <= i_cfg_valid;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Time base
+  // ---------------------------------------------------------------------------
+
+  logic     xing_take;
+  oq_time_t now_r;
+  logic     now_valid_r;
+  logic     restart_r;
+  logic     xing_valid_r;
+  oq_xing_t xing_r;
+
+  // Records are drained and discarded during the internal reset
+  assign o_xing_ready = 1'b1;
+  assign xing_take    = i_xing_valid && run_rst_n_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!run_rst_n_r) begin
+      now_r        <= '0;
+      now_valid_r  <= 1'b0;
+      restart_r    <= 1'b0;
+      xing_valid_r <= 1'b0;
+      xing_r       <= '0;
+    end else begin
+      restart_r    <= xing_take && now_valid_r && i_xing.restart;
+      xing_valid_r <= xing_take;
+      if (xing_take) begin
+        now_r       <= i_xing.crossing;
+        now_valid_r <= 1'b1;
+        xing_r      <= i_xing;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Merge
+  // ---------------------------------------------------------------------------
+
+  logic       merge_valid;
+  oq_record_t merge_record;
+  logic       merge_ready;
+
+  oq_merge #(
+    .N_INPUTS(N_SP_COLS)
+  ) u_merge (
+    .i_clk      (i_clk),
+    .i_rst_n    (run_rst_n_r),
+    .i_now      (now_r),
+    .i_age_limit(i_cfg.age_limit),
+    .i_valid    (i_eoc_valid & {N_SP_COLS{run_rst_n_r}}),
+    .i_record   (i_eoc_record),
+    .o_ready    (o_eoc_ready),
+    .o_valid    (merge_valid),
+    .o_record   (merge_record),
+    .i_ready    (merge_ready)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Sorter
+  // ---------------------------------------------------------------------------
+
+  logic       sorted_valid;
+  oq_sorted_t sorted_data;
+  logic       sorted_ready;
+  oq_time_t   released;
+  logic       released_valid;
+  logic       released_restart;
+
+  /* verilator lint_off PINCONNECTEMPTY */
+  // Counter outputs stay open until the counter bank is built
+  oq_sorter #(
+    .SORT_WINDOW(SORT_WINDOW),
+    .STORE_DEPTH(STORE_DEPTH)
+  ) u_sorter (
+    .i_clk             (i_clk),
+    .i_rst_n           (run_rst_n_r),
+    .i_now             (now_r),
+    .i_now_valid       (now_valid_r),
+    .i_restart         (restart_r),
+    .i_trigger_mode    (i_cfg.trigger_mode),
+    .i_valid           (merge_valid),
+    .i_record          (merge_record),
+    .o_ready           (merge_ready),
+    .o_valid           (sorted_valid),
+    .o_data            (sorted_data),
+    .i_ready           (sorted_ready),
+    .o_released        (released),
+    .o_released_valid  (released_valid),
+    .o_released_restart(released_restart),
+    .o_late_inc        (),
+    .o_late_column     (),
+    .o_upset_inc       (),
+    .o_loss_inc        (),
+    .o_loss_packets    (),
+    .o_loss_hits       (),
+    .o_stall           ()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  // ---------------------------------------------------------------------------
+  // Framer
+  // ---------------------------------------------------------------------------
+
+  /* verilator lint_off PINCONNECTEMPTY */
+  // Lane states are read by the status registers once they are mirrored back
+  oq_framer u_framer (
+    .i_clk             (i_clk),
+    .i_rst_n           (run_rst_n_r),
+    .i_lanes           (i_cfg.lanes),
+    .i_trigger_mode    (i_cfg.trigger_mode),
+    .i_valid           (sorted_valid),
+    .i_data            (sorted_data),
+    .o_ready           (sorted_ready),
+    .i_released        (released),
+    .i_released_valid  (released_valid),
+    .i_released_restart(released_restart),
+    .i_xing_valid      (xing_valid_r),
+    .i_xing            (xing_r),
+    .o_lane_data       (o_lane_data),
+    .o_lane_state      ()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+`ifndef SYNTHESIS
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+
+  a_closed_in_reset :
+  assert property (@(posedge i_clk) !run_rst_n_r |-> o_eoc_ready == '0)
+  else $error("oq_periphery: end-of-column ready while in internal reset");
+
+  a_now_steps :
+  assert property (@(posedge i_clk) disable iff (!run_rst_n_r)
+    xing_take && now_valid_r && !i_xing.restart |-> i_xing.crossing == oq_time_t'(now_r + 1'b1))
+  else $error("oq_periphery: crossing records out of sequence");
+`endif
+
+endmodule

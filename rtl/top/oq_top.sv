@@ -1,0 +1,245 @@
+// =============================================================================
+// oq_top.sv : Oiapoque-ROC readout block
+// =============================================================================
+
+module oq_top
+  import oq_pkg::*;
+(
+  input  logic                      i_bx_clk,
+  input  logic                      i_bx_rst_n,
+  input  logic                      i_per_clk,
+  input  logic                      i_per_rst_n,
+  input  logic [N_ROWS*N_COLS-1:0]  i_discriminator,
+  input  logic [7:0]                i_fastcmd,
+  input  logic [3:0]                i_chip_id,
+  input  logic                      i_scl,
+  input  logic                      i_sda,
+  output logic                      o_sda_low,
+  output logic                      o_fastcmd_locked,
+  output logic [N_LANES*LANE_W-1:0] o_lane_data
+);
+
+  localparam int COLUMN_PIXELS = N_STATIONS * SP_PIXELS;
+
+  // ---------------------------------------------------------------------------
+  // Fast commands and time base
+  // ---------------------------------------------------------------------------
+
+  logic [7:0]      lock_count;
+  logic [7:0]      unlock_count;
+  oq_label_t       bcr_value;
+  oq_time_t        crossing;
+  logic            xing_valid;
+  oq_xing_t        xing;
+  logic            fastcmd_locked;
+  logic [31:0]     corrected_count;
+  logic [31:0]     dropped_count;
+
+  /* verilator lint_off PINCONNECTEMPTY */
+  // CAL and the upset flag wait for the test-pulse sequencer and counter bank
+  oq_fastcmd u_fastcmd (
+    .i_clk            (i_bx_clk),
+    .i_rst_n          (i_bx_rst_n),
+    .i_fastcmd        (i_fastcmd),
+    .i_lock_count     (lock_count),
+    .i_unlock_count   (unlock_count),
+    .i_bcr_value      (bcr_value),
+    .o_crossing       (crossing),
+    .o_xing_valid     (xing_valid),
+    .o_xing           (xing),
+    .o_locked         (fastcmd_locked),
+    .o_cal            (),
+    .o_corrected_count(corrected_count),
+    .o_dropped_count  (dropped_count),
+    .o_upset          ()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  assign o_fastcmd_locked = fastcmd_locked;
+
+  // ---------------------------------------------------------------------------
+  // Crossing records into the periphery
+  // ---------------------------------------------------------------------------
+
+  // The restart flag is held until a record is actually written, because the
+  // FIFO can still be closed by its reset handshake when the first record after
+  // a bx reset is offered.
+  logic     restart_pending_r;
+  logic     xing_fifo_ready;
+  logic     xing_write;
+  oq_xing_t xing_write_data;
+
+  assign xing_write = xing_valid && xing_fifo_ready;
+
+  always_comb begin
+    xing_write_data         = xing;
+    xing_write_data.restart = xing.restart || restart_pending_r;
+  end
+
+  always_ff @(posedge i_bx_clk) begin
+    if (!i_bx_rst_n) begin
+      restart_pending_r <= 1'b1;
+    end else if (xing_write) begin
+      restart_pending_r <= 1'b0;
+    end
+  end
+
+  logic     per_xing_valid;
+  oq_xing_t per_xing;
+  logic     per_xing_ready;
+
+  /* verilator lint_off PINCONNECTEMPTY */
+  // Records offered while the FIFO is closed are dropped on purpose, and its
+  // pointer upsets join the counter bank later
+  oq_cdc_fifo #(
+    .WIDTH(XING_W),
+    .DEPTH(XING_FIFO_DEPTH)
+  ) u_xing_fifo (
+    .i_wr_clk     (i_bx_clk),
+    .i_wr_rst_n   (i_bx_rst_n),
+    .i_wr_valid   (xing_valid),
+    .i_wr_data    (xing_write_data),
+    .o_wr_ready   (xing_fifo_ready),
+    .o_wr_open    (),
+    .o_wr_restart (),
+    .o_wr_mismatch(),
+    .i_rd_clk     (i_per_clk),
+    .i_rd_rst_n   (i_per_rst_n),
+    .o_rd_valid   (per_xing_valid),
+    .o_rd_data    (per_xing),
+    .i_rd_ready   (per_xing_ready),
+    .o_rd_open    (),
+    .o_rd_mismatch()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  // ---------------------------------------------------------------------------
+  // Slow control and register bridge
+  // ---------------------------------------------------------------------------
+
+  oq_per_cfg_t bx_cfg;
+  oq_per_cfg_t per_cfg;
+  logic        per_cfg_valid;
+  logic        bx_per_ready;
+
+  /* verilator lint_off PINCONNECTEMPTY */
+  // Register upsets join the counter bank later
+  oq_slowctrl u_slowctrl (
+    .i_clk            (i_bx_clk),
+    .i_rst_n          (i_bx_rst_n),
+    .i_scl            (i_scl),
+    .i_sda            (i_sda),
+    .o_sda_low        (o_sda_low),
+    .i_chip_id        (i_chip_id),
+    .o_lock_count     (lock_count),
+    .o_unlock_count   (unlock_count),
+    .o_bcr_value      (bcr_value),
+    .o_per_cfg        (bx_cfg),
+    .i_locked         (fastcmd_locked),
+    .i_per_ready      (bx_per_ready),
+    .i_corrected_count(corrected_count),
+    .i_dropped_count  (dropped_count),
+    .o_upset          ()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  oq_bridge u_bridge (
+    .i_bx_clk       (i_bx_clk),
+    .i_bx_rst_n     (i_bx_rst_n),
+    .i_cfg          (bx_cfg),
+    .o_bx_per_ready (bx_per_ready),
+    .i_per_clk      (i_per_clk),
+    .i_per_rst_n    (i_per_rst_n),
+    .o_per_cfg      (per_cfg),
+    .o_per_cfg_valid(per_cfg_valid)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Columns and ends of column
+  // ---------------------------------------------------------------------------
+
+  logic [N_SP_COLS-1:0] eoc_valid;
+  oq_record_t           eoc_record[N_SP_COLS];
+  logic [N_SP_COLS-1:0] eoc_ready;
+
+  for (genvar column = 0; column < N_SP_COLS; column++) begin : g_column
+    logic [COLUMN_PIXELS-1:0] discriminator;
+    logic                     bus_valid;
+    oq_bus_packet_t           bus_packet;
+
+    // Station-major order inside the column
+    for (genvar station = 0; station < N_STATIONS; station++) begin : g_station
+      for (genvar pixel = 0; pixel < SP_PIXELS; pixel++) begin : g_pixel
+        localparam int ROW = SP_ROWS * station + pixel / SP_COLS;
+        localparam int COL = SP_COLS * column + pixel % SP_COLS;
+
+        assign discriminator[station*SP_PIXELS+pixel] = i_discriminator[ROW*N_COLS+COL];
+      end
+    end
+
+    /* verilator lint_off PINCONNECTEMPTY */
+    // The configuration bus, test pulses and column counters are tied off
+    // until matrix configuration and the counter bank are built
+    oq_column #(
+      .N_STATIONS(N_STATIONS)
+    ) u_column (
+      .i_clk          (i_bx_clk),
+      .i_rst_n        (i_bx_rst_n),
+      .i_crossing     (crossing),
+      .i_discriminator(discriminator),
+      .i_test_pulse   (1'b0),
+      .i_cfg_we       (1'b0),
+      .i_cfg_station  ('0),
+      .i_cfg_data     ('0),
+      .o_cfg_rdata    (),
+      .o_bus_valid    (bus_valid),
+      .o_bus_packet   (bus_packet),
+      .o_lost_hits    (),
+      .o_upset        ()
+    );
+
+    oq_eoc #(
+      .COLUMN(column)
+    ) u_eoc (
+      .i_bx_clk              (i_bx_clk),
+      .i_bx_rst_n            (i_bx_rst_n),
+      .i_bus_valid           (bus_valid),
+      .i_bus_packet          (bus_packet),
+      .o_hits_inc            (),
+      .o_overflow_packets_inc(),
+      .o_overflow_hits_inc   (),
+      .o_upset               (),
+      .i_per_clk             (i_per_clk),
+      .i_per_rst_n           (i_per_rst_n),
+      .o_valid               (eoc_valid[column]),
+      .o_record              (eoc_record[column]),
+      .i_ready               (eoc_ready[column])
+    );
+    /* verilator lint_on PINCONNECTEMPTY */
+  end
+
+  // ---------------------------------------------------------------------------
+  // Periphery
+  // ---------------------------------------------------------------------------
+
+  logic [LANE_W-1:0] lane_data[N_LANES];
+
+  oq_periphery u_periphery (
+    .i_clk       (i_per_clk),
+    .i_rst_n     (i_per_rst_n),
+    .i_eoc_valid (eoc_valid),
+    .i_eoc_record(eoc_record),
+    .o_eoc_ready (eoc_ready),
+    .i_xing_valid(per_xing_valid),
+    .i_xing      (per_xing),
+    .o_xing_ready(per_xing_ready),
+    .i_cfg       (per_cfg),
+    .i_cfg_valid (per_cfg_valid),
+    .o_lane_data (lane_data)
+  );
+
+  for (genvar lane = 0; lane < N_LANES; lane++) begin : g_lane
+    assign o_lane_data[lane*LANE_W+:LANE_W] = lane_data[lane];
+  end
+
+endmodule

@@ -1,0 +1,2 @@
+rtl/top/oq_periphery.sv
+rtl/top/oq_top.sv
