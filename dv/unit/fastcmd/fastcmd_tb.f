@@ -1,0 +1,1 @@
+dv/unit/fastcmd/tb_fastcmd.sv

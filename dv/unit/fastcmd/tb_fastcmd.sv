@@ -1,0 +1,649 @@
+// =============================================================================
+// tb_fastcmd.sv : fast-command unit testbench
+// =============================================================================
+
+`timescale 1ns / 1ps
+
+module tb_fastcmd;
+  import oq_pkg::*;
+
+  // ---------------------------------------------------------------------------
+  // Settings
+  // ---------------------------------------------------------------------------
+
+  localparam real CLK_PERIOD    = 25.0;
+  localparam int  RECORD_DELAY  = 2;
+  localparam int  LOCK_DELAY    = 2;
+  localparam int  LOCK_BOUND    = 4;
+  localparam int  WATCHDOG      = 200000;
+  localparam int  RANDOM_RUNS   = 12;
+  localparam int  RANDOM_LENGTH = 2500;
+  localparam int  MAX_CROSSINGS = 4096;
+
+  // ---------------------------------------------------------------------------
+  // Clock, reset and DUT
+  // ---------------------------------------------------------------------------
+
+  logic               clk;
+  logic               rst_n;
+  logic [7:0]         fastcmd;
+  logic [7:0]         lock_count;
+  logic [7:0]         unlock_count;
+  logic [LABEL_W-1:0] bcr_value;
+  oq_time_t           crossing;
+  logic               xing_valid;
+  oq_xing_t           xing;
+  logic               locked;
+  logic               cal;
+  logic [31:0]        corrected_count;
+  logic [31:0]        dropped_count;
+  logic               upset;
+
+  initial clk = 1'b0;
+  always #(CLK_PERIOD / 2) clk = ~clk;
+
+  oq_fastcmd u_dut (
+    .i_clk            (clk),
+    .i_rst_n          (rst_n),
+    .i_fastcmd        (fastcmd),
+    .i_lock_count     (lock_count),
+    .i_unlock_count   (unlock_count),
+    .i_bcr_value      (bcr_value),
+    .o_crossing       (crossing),
+    .o_xing_valid     (xing_valid),
+    .o_xing           (xing),
+    .o_locked         (locked),
+    .o_cal            (cal),
+    .o_corrected_count(corrected_count),
+    .o_dropped_count  (dropped_count),
+    .o_upset          (upset)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Error accounting
+  // ---------------------------------------------------------------------------
+
+  int errors;
+  int cycles;
+
+  task automatic fail(string message);
+    errors++;
+    $error("%s", message);
+  endtask
+
+  always @(posedge clk) begin
+    cycles++;
+    if (cycles > WATCHDOG) begin
+      $display("TEST FAILED: watchdog after %0d cycles", cycles);
+      $fatal(1, "watchdog");
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Reference model
+  // ---------------------------------------------------------------------------
+
+  typedef struct {
+    oq_xing_t    record;
+    logic        cal;
+    logic [31:0] corrected;
+    logic [31:0] dropped;
+  } expect_t;
+
+  // Model state after the last crossing it processed
+  bit          m_locked;
+  int          m_candidate;
+  int          m_lock_run;
+  int          m_unlock_run;
+  int          m_index;
+  logic [7:0]  m_prev_word;
+  oq_label_t   m_label_next;
+  int          m_event_next;
+  logic [31:0] m_corrected;
+  logic [31:0] m_dropped;
+  bit          m_locked_hist[$];
+  expect_t     expect_q[$];
+
+  // Coverage of the model's events
+  int seen_lock;
+  int seen_unlock;
+  int seen_move;
+  int seen_corrected;
+  int seen_dropped_locked;
+  int seen_dropped_unlocked;
+  int seen_trigger;
+  int seen_bcr;
+  int seen_ecr;
+  int seen_cal;
+
+  // Nearest codeword by exhaustive search, independent of the syndrome logic
+  task automatic model_decode(input logic [7:0] word, output int distance, output logic [3:0] data);
+    distance = 9;
+    data     = '0;
+    for (int value = 0; value < 16; value++) begin
+      int d;
+      d = $countones(word ^ cmd_encode(4'(value)));
+      if (d < distance) begin
+        distance = d;
+        data     = 4'(value);
+      end
+    end
+  endtask
+
+  task automatic model_reset();
+    m_locked     = 0;
+    m_candidate  = 0;
+    m_lock_run   = 0;
+    m_unlock_run = 0;
+    m_index      = 0;
+    m_prev_word  = '0;
+    m_label_next = '0;
+    m_event_next = 0;
+    m_corrected  = '0;
+    m_dropped    = '0;
+    m_locked_hist.delete();
+    expect_q.delete();
+  endtask
+
+  task automatic model_step(input logic [7:0] word);
+    logic [14:0] window;
+    logic [7:0]  symbol;
+    int          distance;
+    logic [3:0]  data;
+    int          lock_target;
+    int          unlock_target;
+    int          lowest;
+    bit          was_locked;
+    bit          command;
+    expect_t     entry;
+
+    window        = {word[6:0], m_prev_word};
+    m_prev_word   = word;
+    symbol        = window[m_candidate+:8];
+    lock_target   = (lock_count == 0) ? 1 : int'(lock_count);
+    unlock_target = (unlock_count == 0) ? 1 : int'(unlock_count);
+    was_locked    = m_locked;
+    model_decode(symbol, distance, data);
+    command = (distance <= 1) && (data inside {CMD_TRIGGER, CMD_BCR, CMD_ECR, CMD_CAL});
+
+    entry                     = '{default: '0};
+    entry.record.crossing     = oq_time_t'(m_index);
+    entry.record.restart      = (m_index == 0);
+
+    // Commands and counters use the state before this symbol
+    if (was_locked) begin
+      if (distance == 1) begin
+        m_corrected++;
+        seen_corrected++;
+      end
+      if (distance >= 2) begin
+        m_dropped++;
+        seen_dropped_locked++;
+      end
+      if (command) begin
+        entry.record.trigger = (data == CMD_TRIGGER);
+        entry.record.bcr     = (data == CMD_BCR);
+        entry.record.ecr     = (data == CMD_ECR);
+        entry.cal            = (data == CMD_CAL);
+      end
+    end else if (command) begin
+      m_dropped++;
+      seen_dropped_unlocked++;
+    end
+
+    entry.record.label = entry.record.bcr ? bcr_value : m_label_next;
+    m_label_next       = entry.record.label + 1'b1;
+    if (entry.record.ecr) begin
+      m_event_next = 0;
+    end
+    entry.record.event_number = EVENT_W'(m_event_next);
+    if (entry.record.trigger) begin
+      m_event_next++;
+    end
+    entry.corrected = m_corrected;
+    entry.dropped   = m_dropped;
+
+    seen_trigger += int'(entry.record.trigger);
+    seen_bcr     += int'(entry.record.bcr);
+    seen_ecr     += int'(entry.record.ecr);
+    seen_cal     += int'(entry.cal);
+
+    // Alignment
+    if (!was_locked) begin
+      lowest = -1;
+      for (int k = 7; k >= 0; k--) begin
+        if (window[k+:8] == cmd_encode(CMD_SYNC)) begin
+          lowest = k;
+        end
+      end
+      if (lowest >= 0 && window[m_candidate+:8] == cmd_encode(CMD_SYNC)) begin
+        m_lock_run++;
+      end else if (lowest >= 0) begin
+        m_candidate = lowest;
+        m_lock_run  = 1;
+        seen_move++;
+      end else begin
+        m_lock_run = 0;
+      end
+      if (m_lock_run >= lock_target) begin
+        m_locked     = 1;
+        m_lock_run   = 0;
+        m_unlock_run = 0;
+        seen_lock++;
+      end
+    end else if (distance >= 2) begin
+      m_unlock_run++;
+      if (m_unlock_run >= unlock_target) begin
+        m_locked     = 0;
+        m_lock_run   = 0;
+        m_unlock_run = 0;
+        seen_unlock++;
+      end
+    end else begin
+      m_unlock_run = 0;
+    end
+
+    expect_q.push_back(entry);
+    m_locked_hist.push_back(m_locked);
+    m_index++;
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Model stepping and output checks
+  // ---------------------------------------------------------------------------
+
+  // Records of the current run by crossing, for the directed checks
+  oq_xing_t   got_record[MAX_CROSSINGS];
+  int         got_count;
+  int         edge_index;
+  logic [7:0] pending_word;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      expect_t entry;
+
+      // Outputs seen here were registered at the previous edge
+      if (edge_index > 0 && crossing !== oq_time_t'(edge_index)) begin
+        fail($sformatf("o_crossing %0d after edge %0d", crossing, edge_index - 1));
+      end
+      if (edge_index >= LOCK_DELAY) begin
+        if (locked !== m_locked_hist[edge_index-LOCK_DELAY]) begin
+          fail($sformatf("o_locked %0b, model %0b at edge %0d", locked,
+                         m_locked_hist[edge_index-LOCK_DELAY], edge_index));
+        end
+      end else if (locked !== 1'b0) begin
+        fail("o_locked set right after reset");
+      end
+
+      if (xing_valid !== (edge_index >= RECORD_DELAY)) begin
+        fail($sformatf("o_xing_valid %0b at edge %0d", xing_valid, edge_index));
+      end
+      if (xing_valid === 1'b1) begin
+        if (expect_q.size() == 0) begin
+          fail("record with no expected record");
+        end else begin
+          entry = expect_q.pop_front();
+          if (xing !== entry.record) begin
+            fail($sformatf("record %p, expected %p", xing, entry.record));
+          end
+          if (cal !== entry.cal) begin
+            fail($sformatf("o_cal %0b, expected %0b at crossing %0d", cal, entry.cal,
+                           entry.record.crossing));
+          end
+          if (corrected_count !== entry.corrected || dropped_count !== entry.dropped) begin
+            fail($sformatf("counters %0d/%0d, expected %0d/%0d at crossing %0d",
+                           corrected_count, dropped_count, entry.corrected, entry.dropped,
+                           entry.record.crossing));
+          end
+          if (got_count < MAX_CROSSINGS) begin
+            got_record[got_count] = xing;
+            got_count++;
+          end
+        end
+      end else if (cal !== 1'b0) begin
+        fail("o_cal without a record");
+      end
+      if (upset !== 1'b0) begin
+        fail("o_upset with no injected upset");
+      end
+
+      // Registers are read at the edge after the word, where the unit decides
+      if (edge_index > 0) begin
+        model_step(pending_word);
+      end
+      pending_word = fastcmd;
+      edge_index++;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stream building
+  // ---------------------------------------------------------------------------
+
+  bit          stream[$];
+  int          symbol_start[$];
+  logic [3:0]  symbol_data[$];
+
+  task automatic stream_clear(int offset);
+    stream.delete();
+    symbol_start.delete();
+    symbol_data.delete();
+    for (int i = 0; i < offset; i++) begin
+      stream.push_back(1'b0);
+    end
+  endtask
+
+  task automatic push_symbol(logic [3:0] data, logic [7:0] flips = '0);
+    logic [7:0] word;
+    word = cmd_encode(data) ^ flips;
+    symbol_start.push_back(stream.size());
+    symbol_data.push_back(data);
+    for (int i = 0; i < 8; i++) begin
+      stream.push_back(word[i]);
+    end
+  endtask
+
+  task automatic push_idles(int count);
+    for (int i = 0; i < count; i++) begin
+      push_symbol(CMD_IDLE);
+    end
+  endtask
+
+  task automatic push_slip(int bits);
+    for (int i = 0; i < bits; i++) begin
+      stream.push_back(1'($urandom_range(0, 1)));
+    end
+  endtask
+
+  function automatic logic [7:0] random_flips(int count);
+    logic [7:0] flips;
+    flips = '0;
+    while ($countones(flips) < count) begin
+      flips[$urandom_range(0, 7)] = 1'b1;
+    end
+    return flips;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Running a stream
+  // ---------------------------------------------------------------------------
+
+  task automatic apply_reset(int length);
+    @(negedge clk);
+    rst_n   = 1'b0;
+    fastcmd = 8'($urandom());
+    repeat (length) @(negedge clk);
+    model_reset();
+    got_count  = 0;
+    edge_index = 0;
+    rst_n      = 1'b1;
+  endtask
+
+  // Drives word n before the edge of crossing n, bit 0 first
+  task automatic drive_stream(int tail_words);
+    int words;
+    words = (stream.size() + 7) / 8 + tail_words;
+    for (int n = 0; n < words; n++) begin
+      logic [7:0] word;
+      for (int i = 0; i < 8; i++) begin
+        word[i] = (8 * n + i < stream.size()) ? stream[8*n+i] : 1'b0;
+      end
+      fastcmd = word;
+      @(negedge clk);
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Directed: isolated commands at every offset
+  // ---------------------------------------------------------------------------
+
+  oq_xing_t reference_record[MAX_CROSSINGS];
+  int       reference_count;
+
+  task automatic isolated_commands();
+    logic [3:0] commands[4] = '{CMD_TRIGGER, CMD_BCR, CMD_ECR, CMD_CAL};
+    int         lock_symbol;
+    int         cal_seen;
+
+    lock_count   = 8'd4;
+    unlock_count = 8'd4;
+    bcr_value    = 14'd100;
+
+    for (int offset = 0; offset < 8; offset++) begin
+      stream_clear(offset);
+      push_idles(5);
+      push_symbol(CMD_TRIGGER);
+      push_idles(3);
+      push_symbol(CMD_CAL);
+      push_idles(3);
+      for (int i = 0; i < 4; i++) begin
+        push_symbol(CMD_SYNC);
+      end
+      lock_symbol = symbol_data.size() - 1;
+      for (int round = 0; round < 2; round++) begin
+        foreach (commands[c]) begin
+          push_idles(3);
+          push_symbol(commands[c]);
+        end
+      end
+      push_idles(3);
+      push_symbol(CMD_TRIGGER);
+      push_symbol(CMD_TRIGGER);
+      push_idles(8);
+
+      apply_reset(1 + offset % 3);
+      cal_seen = 0;
+      fork
+        drive_stream(4);
+        begin
+          while (rst_n) begin
+            @(posedge clk);
+            cal_seen += int'(cal === 1'b1);
+          end
+        end
+      join_any
+      disable fork;
+
+      // Symbol m acts at crossing m+1, and only after the lock
+      for (int m = 0; m < symbol_data.size(); m++) begin
+        bit       active;
+        oq_xing_t record;
+        if (m + 1 >= got_count) begin
+          fail($sformatf("offset %0d: no record for crossing %0d", offset, m + 1));
+          break;
+        end
+        record = got_record[m+1];
+        active = (m > lock_symbol);
+        if (record.trigger !== (active && symbol_data[m] == CMD_TRIGGER) ||
+            record.bcr !== (active && symbol_data[m] == CMD_BCR) ||
+            record.ecr !== (active && symbol_data[m] == CMD_ECR)) begin
+          fail($sformatf("offset %0d: crossing %0d carries %0b%0b%0b for symbol %0h", offset,
+                         m + 1, record.trigger, record.bcr, record.ecr, symbol_data[m]));
+        end
+      end
+      if (cal_seen != 2) begin
+        fail($sformatf("offset %0d: %0d CAL pulses, expected 2", offset, cal_seen));
+      end
+
+      // Every offset gives the same records
+      if (offset == 0) begin
+        reference_count = got_count;
+        for (int i = 0; i < got_count; i++) begin
+          reference_record[i] = got_record[i];
+        end
+      end else begin
+        for (int i = 0; i < got_count && i < reference_count; i++) begin
+          if (got_record[i] !== reference_record[i]) begin
+            fail($sformatf("offset %0d: record %0d differs from offset 0", offset, i));
+          end
+        end
+      end
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Directed: labels and event numbers
+  // ---------------------------------------------------------------------------
+
+  task automatic labels_and_events();
+    int        bcr_crossing;
+    oq_label_t bcr_label;
+    int        ecr_crossing;
+
+    lock_count   = 8'd1;
+    unlock_count = 8'd2;
+    stream_clear(3);
+    push_symbol(CMD_SYNC);
+    push_idles(2);
+    push_symbol(CMD_TRIGGER);
+    push_symbol(CMD_TRIGGER);
+    push_idles(2);
+    push_symbol(CMD_BCR);
+    bcr_crossing = symbol_data.size();
+    push_idles(2);
+    push_symbol(CMD_TRIGGER);
+    push_symbol(CMD_ECR);
+    ecr_crossing = symbol_data.size();
+    push_idles(2);
+    push_symbol(CMD_TRIGGER);
+    push_symbol(CMD_TRIGGER);
+    push_idles(6);
+
+    bcr_label = 14'(16383 - 2);
+    bcr_value = bcr_label;
+    apply_reset(2);
+    drive_stream(4);
+
+    for (int t = 0; t < got_count; t++) begin
+      oq_label_t expected_label;
+      expected_label = (t < bcr_crossing) ? oq_label_t'(t)
+                                          : oq_label_t'(int'(bcr_label) + t - bcr_crossing);
+      if (got_record[t].label !== expected_label) begin
+        fail($sformatf("label %0d at crossing %0d, expected %0d", got_record[t].label, t,
+                       expected_label));
+      end
+      if (got_record[t].restart !== (t == 0)) begin
+        fail($sformatf("restart %0b at crossing %0d", got_record[t].restart, t));
+      end
+    end
+    if (!(got_record[4].trigger && got_record[4].event_number == 0 &&
+          got_record[5].trigger && got_record[5].event_number == 1 &&
+          got_record[6].event_number == 2 &&
+          got_record[ecr_crossing-1].trigger && got_record[ecr_crossing-1].event_number == 2 &&
+          got_record[ecr_crossing].ecr && got_record[ecr_crossing].event_number == 0 &&
+          got_record[ecr_crossing+3].trigger && got_record[ecr_crossing+3].event_number == 0 &&
+          got_record[ecr_crossing+4].trigger && got_record[ecr_crossing+4].event_number == 1)) begin
+      fail("event numbers across ECR");
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Random: errors, slips, unlock and relock, resets
+  // ---------------------------------------------------------------------------
+
+  task automatic random_stream(int run);
+    int offset;
+    offset = $urandom_range(0, 7);
+    stream_clear(offset);
+    lock_count   = 8'($urandom_range(0, 6));
+    unlock_count = 8'($urandom_range(0, 6));
+    bcr_value    = 14'($urandom());
+    if (run % 4 == 3) begin
+      lock_count   = 8'($urandom_range(100, 255));
+      unlock_count = 8'($urandom_range(0, 2));
+    end
+
+    while (symbol_data.size() < RANDOM_LENGTH) begin
+      int choice;
+      choice = $urandom_range(0, 99);
+      if (choice < 4) begin
+        repeat ($urandom_range(1, 10)) push_symbol(CMD_SYNC);
+      end else if (choice < 6) begin
+        push_slip($urandom_range(1, 7));
+      end else if (choice < 10) begin
+        push_symbol(4'($urandom()), random_flips(2));
+      end else if (choice < 12) begin
+        repeat ($urandom_range(1, 8)) push_symbol(4'($urandom()), random_flips(2));
+      end else if (choice < 17) begin
+        push_symbol(4'($urandom()), random_flips(1));
+      end else if (choice < 30) begin
+        push_symbol(4'($urandom()));
+      end else if (choice < 40) begin
+        logic [3:0] commands[4] = '{CMD_TRIGGER, CMD_BCR, CMD_ECR, CMD_CAL};
+        push_symbol(commands[$urandom_range(0, 3)]);
+      end else begin
+        push_idles($urandom_range(1, 4));
+      end
+    end
+
+    apply_reset($urandom_range(1, 6));
+    fork
+      drive_stream(4);
+      begin
+        repeat ($urandom_range(1, 30)) begin
+          repeat ($urandom_range(50, 400)) @(negedge clk);
+          bcr_value = 14'($urandom());
+        end
+      end
+    join_any
+    disable fork;
+
+    // A short reset in the middle of traffic
+    if (run % 3 == 1) begin
+      apply_reset(1);
+      stream_clear(offset);
+      repeat (6) push_symbol(CMD_SYNC);
+      push_symbol(CMD_TRIGGER);
+      push_idles(4);
+      drive_stream(4);
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Sequence
+  // ---------------------------------------------------------------------------
+
+  initial begin
+    errors       = 0;
+    cycles       = 0;
+    rst_n        = 1'b0;
+    fastcmd      = '0;
+    lock_count   = 8'd4;
+    unlock_count = 8'd4;
+    bcr_value    = '0;
+    edge_index   = 0;
+    model_reset();
+
+    isolated_commands();
+    labels_and_events();
+    for (int run = 0; run < RANDOM_RUNS; run++) begin
+      random_stream(run);
+    end
+
+    @(negedge clk);
+    rst_n = 1'b0;
+    repeat (2) @(negedge clk);
+
+    if (seen_lock == 0 || seen_unlock == 0 || seen_move == 0 || seen_corrected == 0 ||
+        seen_dropped_locked == 0 || seen_dropped_unlocked == 0 || seen_trigger == 0 ||
+        seen_bcr == 0 || seen_ecr == 0 || seen_cal == 0) begin
+      fail("a scenario was not reached");
+    end
+    $display("locks %0d unlocks %0d moves %0d corrected %0d dropped %0d/%0d", seen_lock,
+             seen_unlock, seen_move, seen_corrected, seen_dropped_locked, seen_dropped_unlocked);
+    $display("triggers %0d BCR %0d ECR %0d CAL %0d", seen_trigger, seen_bcr, seen_ecr, seen_cal);
+
+    if (errors == 0) begin
+      $display("TEST PASSED");
+    end else begin
+      $display("TEST FAILED: %0d mismatches", errors);
+    end
+    $finish;
+  end
+
+  initial begin
+    assert (LOCK_DELAY <= LOCK_BOUND)
+    else $fatal(1, "lock delay beyond the specified bound");
+  end
+
+endmodule

@@ -1,0 +1,1 @@
+rtl/control/oq_fastcmd.sv

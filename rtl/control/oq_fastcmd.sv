@@ -1,0 +1,386 @@
+// =============================================================================
+// oq_fastcmd.sv : fast-command aligner, decoder and time base
+// =============================================================================
+
+module oq_fastcmd
+  import oq_pkg::*;
+(
+  input  logic               i_clk,
+  input  logic               i_rst_n,
+  input  logic [7:0]         i_fastcmd,
+  input  logic [7:0]         i_lock_count,
+  input  logic [7:0]         i_unlock_count,
+  input  logic [LABEL_W-1:0] i_bcr_value,
+  output oq_time_t           o_crossing,
+  output logic               o_xing_valid,
+  output oq_xing_t           o_xing,
+  output logic               o_locked,
+  output logic               o_cal,
+  output logic [31:0]        o_corrected_count,
+  output logic [31:0]        o_dropped_count,
+  output logic               o_upset
+);
+
+  // ---------------------------------------------------------------------------
+  // Constants and types
+  // ---------------------------------------------------------------------------
+
+  localparam int SYMBOL_W  = 8;
+  localparam int OFFSETS   = 8;
+  localparam int OFFSET_W  = 3;
+  localparam int SPAN_W  = SYMBOL_W + OFFSETS - 1;
+  localparam int RUN_W     = 8;
+  localparam int COUNTER_W = 32;
+
+  localparam logic [SYMBOL_W-1:0] SYNC_WORD = cmd_encode(CMD_SYNC);
+
+  typedef struct packed {
+    logic                locked;
+    logic [OFFSET_W-1:0] candidate;
+    logic [RUN_W-1:0]    lock_run;
+    logic [RUN_W-1:0]    unlock_run;
+  } align_t;
+
+  typedef struct packed {
+    logic               started;
+    logic               restart;
+    oq_label_t          label;
+    logic [EVENT_W-1:0] event_number;
+  } sequence_t;
+
+  localparam align_t    ALIGN_RESET    = '0;
+  localparam sequence_t SEQUENCE_RESET = '{started: 1'b0, restart: 1'b1, default: '0};
+
+  // Extended Hamming (8,4) check: syndrome over positions 1..7 plus overall parity
+  typedef struct packed {
+    logic       corrected;
+    logic       uncorrectable;
+    logic [3:0] data;
+  } decoded_t;
+
+  function automatic decoded_t secded_decode(logic [SYMBOL_W-1:0] word);
+    decoded_t   result;
+    logic [2:0] syndrome;
+    logic       parity;
+
+    syndrome[0] = word[1] ^ word[3] ^ word[5] ^ word[7];
+    syndrome[1] = word[2] ^ word[3] ^ word[6] ^ word[7];
+    syndrome[2] = word[4] ^ word[5] ^ word[6] ^ word[7];
+    parity      = ^word;
+
+    // A single error flips the bit the syndrome points at, or the parity bit
+    result.corrected     = parity;
+    result.uncorrectable = (syndrome != '0) && !parity;
+    result.data[0]       = word[3] ^ (parity && (syndrome == 3'd3));
+    result.data[1]       = word[5] ^ (parity && (syndrome == 3'd5));
+    result.data[2]       = word[6] ^ (parity && (syndrome == 3'd6));
+    result.data[3]       = word[7] ^ (parity && (syndrome == 3'd7));
+    return result;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Triplicated state
+  // ---------------------------------------------------------------------------
+
+  oq_time_t  crossing_q;
+  oq_time_t  crossing_nxt;
+  align_t    align_q;
+  align_t    align_nxt;
+  sequence_t sequence_q;
+  sequence_t sequence_nxt;
+  logic      crossing_mismatch;
+  logic      align_mismatch;
+  logic      sequence_mismatch;
+
+  oq_tmr_reg #(
+    .WIDTH       (TIME_W),
+    .RESET_VALUE ('0),
+    .SELF_CORRECT(1'b1)
+  ) u_crossing (
+    .i_clk     (i_clk),
+    .i_rst_n   (i_rst_n),
+    .i_load    (1'b1),
+    .i_d       (crossing_nxt),
+    .o_q       (crossing_q),
+    .o_mismatch(crossing_mismatch)
+  );
+
+  oq_tmr_reg #(
+    .WIDTH       ($bits(align_t)),
+    .RESET_VALUE (ALIGN_RESET),
+    .SELF_CORRECT(1'b1)
+  ) u_align (
+    .i_clk     (i_clk),
+    .i_rst_n   (i_rst_n),
+    .i_load    (1'b1),
+    .i_d       (align_nxt),
+    .o_q       (align_q),
+    .o_mismatch(align_mismatch)
+  );
+
+  oq_tmr_reg #(
+    .WIDTH       ($bits(sequence_t)),
+    .RESET_VALUE (SEQUENCE_RESET),
+    .SELF_CORRECT(1'b1)
+  ) u_sequence (
+    .i_clk     (i_clk),
+    .i_rst_n   (i_rst_n),
+    .i_load    (1'b1),
+    .i_d       (sequence_nxt),
+    .o_q       (sequence_q),
+    .o_mismatch(sequence_mismatch)
+  );
+
+  assign crossing_nxt = crossing_q + oq_time_t'(1);
+
+  // ---------------------------------------------------------------------------
+  // Input words
+  // ---------------------------------------------------------------------------
+
+  logic [SYMBOL_W-1:0] word_r;
+  logic [SYMBOL_W-1:0] word_prev_r;
+  logic [SPAN_W-1:0] window;
+
+  // Words sampled in reset read as IDLE, which is the all-zero codeword
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      word_r      <= '0;
+      word_prev_r <= '0;
+    end else begin
+      word_r      <= i_fastcmd;
+      word_prev_r <= word_r;
+    end
+  end
+
+  assign window = {word_r[SYMBOL_W-2:0], word_prev_r};
+
+  // ---------------------------------------------------------------------------
+  // SYNC search over all offsets
+  // ---------------------------------------------------------------------------
+
+  logic [OFFSETS-1:0]  sync_hit;
+  logic                sync_any;
+  logic [OFFSET_W-1:0] sync_lowest;
+
+  always_comb begin
+    for (int k = 0; k < OFFSETS; k++) begin
+      sync_hit[k] = (window[k+:SYMBOL_W] == SYNC_WORD);
+    end
+
+    sync_any    = |sync_hit;
+    sync_lowest = '0;
+    for (int k = OFFSETS - 1; k >= 0; k--) begin
+      if (sync_hit[k]) begin
+        sync_lowest = OFFSET_W'(k);
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Decode at the candidate offset
+  // ---------------------------------------------------------------------------
+
+  logic [SYMBOL_W-1:0] symbol;
+  decoded_t            decoded;
+  logic                is_command;
+
+  assign symbol  = window[{1'b0, align_q.candidate}+:SYMBOL_W];
+  assign decoded = secded_decode(symbol);
+
+  always_comb begin
+    case (decoded.data)
+      CMD_TRIGGER, CMD_BCR, CMD_ECR, CMD_CAL: is_command = !decoded.uncorrectable;
+      default:                                is_command = 1'b0;
+    endcase
+  end
+
+  // ---------------------------------------------------------------------------
+  // Lock and unlock
+  // ---------------------------------------------------------------------------
+
+  logic [RUN_W:0] lock_target;
+  logic [RUN_W:0] unlock_target;
+  logic [RUN_W:0] lock_run_inc;
+  logic [RUN_W:0] unlock_run_inc;
+
+  assign lock_target    = (i_lock_count == '0) ? (RUN_W + 1)'(1) : {1'b0, i_lock_count};
+  assign unlock_target  = (i_unlock_count == '0) ? (RUN_W + 1)'(1) : {1'b0, i_unlock_count};
+  assign lock_run_inc   = {1'b0, align_q.lock_run} + (RUN_W + 1)'(1);
+  assign unlock_run_inc = {1'b0, align_q.unlock_run} + (RUN_W + 1)'(1);
+
+  always_comb begin
+    align_nxt = align_q;
+
+    if (!align_q.locked) begin
+      if (sync_hit[align_q.candidate]) begin
+        if (lock_run_inc >= lock_target) begin
+          align_nxt.locked     = 1'b1;
+          align_nxt.lock_run   = '0;
+          align_nxt.unlock_run = '0;
+        end else begin
+          align_nxt.lock_run = lock_run_inc[RUN_W-1:0];
+        end
+      end else if (sync_any) begin
+        // The SYNC that moves the candidate is the first of the new run
+        align_nxt.candidate = sync_lowest;
+        if (lock_target == (RUN_W + 1)'(1)) begin
+          align_nxt.locked     = 1'b1;
+          align_nxt.lock_run   = '0;
+          align_nxt.unlock_run = '0;
+        end else begin
+          align_nxt.lock_run = RUN_W'(1);
+        end
+      end else begin
+        align_nxt.lock_run = '0;
+      end
+    end else if (decoded.uncorrectable) begin
+      if (unlock_run_inc >= unlock_target) begin
+        align_nxt.locked     = 1'b0;
+        align_nxt.lock_run   = '0;
+        align_nxt.unlock_run = '0;
+      end else begin
+        align_nxt.unlock_run = unlock_run_inc[RUN_W-1:0];
+      end
+    end else begin
+      align_nxt.unlock_run = '0;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Command of this crossing
+  // ---------------------------------------------------------------------------
+
+  logic     act_trigger;
+  logic     act_bcr;
+  logic     act_ecr;
+  logic     act_cal;
+  logic     count_corrected;
+  logic     count_dropped;
+  oq_time_t window_crossing;
+
+  assign act_trigger = align_q.locked && is_command && (decoded.data == CMD_TRIGGER);
+  assign act_bcr     = align_q.locked && is_command && (decoded.data == CMD_BCR);
+  assign act_ecr     = align_q.locked && is_command && (decoded.data == CMD_ECR);
+  assign act_cal     = align_q.locked && is_command && (decoded.data == CMD_CAL);
+
+  assign count_corrected = sequence_q.started && align_q.locked && decoded.corrected;
+  assign count_dropped   = sequence_q.started
+                         && (align_q.locked ? decoded.uncorrectable : is_command);
+
+  // The window was sampled one edge ago, so its crossing is one behind the counter
+  assign window_crossing = crossing_q - oq_time_t'(1);
+
+  // ---------------------------------------------------------------------------
+  // Label and event number
+  // ---------------------------------------------------------------------------
+
+  oq_label_t          label;
+  logic [EVENT_W-1:0] event_number;
+
+  always_comb begin
+    sequence_nxt         = sequence_q;
+    sequence_nxt.started = 1'b1;
+
+    label        = act_bcr ? i_bcr_value : sequence_q.label;
+    event_number = act_ecr ? '0 : sequence_q.event_number;
+
+    if (sequence_q.started) begin
+      sequence_nxt.restart      = 1'b0;
+      sequence_nxt.label        = label + oq_label_t'(1);
+      sequence_nxt.event_number = act_trigger ? event_number + EVENT_W'(1) : event_number;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Record and counters
+  // ---------------------------------------------------------------------------
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_xing_valid      <= 1'b0;
+      o_xing            <= '0;
+      o_cal             <= 1'b0;
+      o_corrected_count <= '0;
+      o_dropped_count   <= '0;
+      o_upset           <= 1'b0;
+    end else begin
+      o_xing_valid        <= sequence_q.started;
+      o_xing.crossing     <= window_crossing;
+      o_xing.label        <= label;
+      o_xing.event_number <= event_number;
+      o_xing.restart      <= sequence_q.restart;
+      o_xing.trigger      <= act_trigger;
+      o_xing.bcr          <= act_bcr;
+      o_xing.ecr          <= act_ecr;
+      o_cal               <= act_cal;
+
+      if (count_corrected) begin
+        o_corrected_count <= o_corrected_count + COUNTER_W'(1);
+      end
+      if (count_dropped) begin
+        o_dropped_count <= o_dropped_count + COUNTER_W'(1);
+      end
+
+      o_upset <= crossing_mismatch || align_mismatch || sequence_mismatch;
+    end
+  end
+
+  assign o_crossing = crossing_q;
+  assign o_locked   = align_q.locked;
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+
+`ifndef SYNTHESIS
+  property p_one_command;
+    @(posedge i_clk) disable iff (!i_rst_n)
+      $onehot0({o_xing.trigger, o_xing.bcr, o_xing.ecr, o_cal});
+  endproperty
+  a_one_command :
+  assert property (p_one_command)
+  else $error("oq_fastcmd: more than one command in a crossing");
+
+  property p_record_every_crossing;
+    @(posedge i_clk) disable iff (!i_rst_n)
+      o_xing_valid |=> o_xing_valid && (o_xing.crossing == $past(o_xing.crossing) + oq_time_t'(1));
+  endproperty
+  a_record_every_crossing :
+  assert property (p_record_every_crossing)
+  else $error("oq_fastcmd: crossing records not consecutive");
+
+  property p_fixed_latency;
+    @(posedge i_clk) disable iff (!i_rst_n)
+      o_xing_valid |-> (o_xing.crossing == crossing_q - oq_time_t'(2));
+  endproperty
+  a_fixed_latency :
+  assert property (p_fixed_latency)
+  else $error("oq_fastcmd: record latency changed");
+
+  property p_label_step;
+    @(posedge i_clk) disable iff (!i_rst_n)
+      o_xing_valid && !o_xing.bcr |=> o_xing.bcr
+                                      || (o_xing.label == $past(o_xing.label) + oq_label_t'(1));
+  endproperty
+  a_label_step :
+  assert property (p_label_step)
+  else $error("oq_fastcmd: label did not step by one");
+
+  property p_restart_once;
+    @(posedge i_clk) disable iff (!i_rst_n)
+      o_xing_valid |=> !o_xing.restart;
+  endproperty
+  a_restart_once :
+  assert property (p_restart_once)
+  else $error("oq_fastcmd: restart flag after the first record");
+
+  property p_commands_only_locked;
+    @(posedge i_clk) disable iff (!i_rst_n)
+      (act_trigger || act_bcr || act_ecr || act_cal) |-> align_q.locked;
+  endproperty
+  a_commands_only_locked :
+  assert property (p_commands_only_locked)
+  else $error("oq_fastcmd: command taken while unlocked");
+`endif
+
+endmodule
