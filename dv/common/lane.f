@@ -1,0 +1,1 @@
+dv/common/oq_lane_pkg.sv

@@ -1,0 +1,545 @@
+// =============================================================================
+// oq_lane_pkg.sv : testbench lane receivers and lane merge
+// =============================================================================
+
+package oq_lane_pkg;
+
+  // ---------------------------------------------------------------------------
+  // Format constants
+  // ---------------------------------------------------------------------------
+
+  localparam int RX_BLOCK_BITS    = 66;
+  localparam int RX_PAYLOAD_BITS  = 64;
+  localparam int RX_LOCK_GOOD     = 64;
+  localparam int RX_UNLOCK_BAD    = 16;
+  localparam int RX_UNLOCK_WINDOW = 64;
+  localparam int RX_LABEL_MOD     = 1 << 14;
+  localparam int RX_EPOCH_MOD     = 4;
+
+  localparam bit [1:0] RX_SYNC_DATA    = 2'b10;
+  localparam bit [1:0] RX_SYNC_CONTROL = 2'b01;
+
+  localparam bit [7:0] RX_BLOCK_IDLE     = 8'h1E;
+  localparam bit [7:0] RX_BLOCK_CROSSING = 8'h78;
+  localparam bit [7:0] RX_BLOCK_EVENT    = 8'h33;
+
+  localparam int RX_TOKEN_PAD    = 'h0;
+  localparam int RX_TOKEN_PACKET = 'h1;
+  localparam int RX_TOKEN_GAP    = 'h2;
+  localparam int RX_TOKEN_END    = 'hF;
+
+  localparam int RX_GAP_TOKEN_NIBBLES = 11;
+
+  // True when (epoch_a, label_a) comes strictly before (epoch_b, label_b). An
+  // epoch step of two is taken as forward, and labels compare over half the
+  // label range.
+  function automatic bit key_before(int epoch_a, int label_a, int epoch_b, int label_b);
+    int epoch_step;
+    int label_step;
+    epoch_step = (epoch_b - epoch_a) & (RX_EPOCH_MOD - 1);
+    if (epoch_step != 0) begin
+      return epoch_step <= 2;
+    end
+    label_step = (label_b - label_a) & (RX_LABEL_MOD - 1);
+    return (label_step != 0) && (label_step < RX_LABEL_MOD / 2);
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Received packet and crossing
+  // ---------------------------------------------------------------------------
+
+  class oq_rx_packet;
+    int        column;
+    int        station;
+    bit [15:0] hitmap;
+    int        tot[$];
+
+    function int hits();
+      return tot.size();
+    endfunction
+
+    function string sprint();
+      string text;
+      text = $sformatf("col %0d st %0d map %04h tot", column, station, hitmap);
+      foreach (tot[i]) text = {text, $sformatf(" %0d", tot[i])};
+      return text;
+    endfunction
+  endclass
+
+  class oq_rx_crossing;
+    int          lane;
+    int          epoch;
+    int          label;
+    bit          late;
+    bit          gap;
+    oq_rx_packet packets[$];
+    int          gap_column;
+    int          gap_packets;
+    int          gap_hits;
+    longint      index;
+
+    function int hits();
+      int total;
+      total = 0;
+      foreach (packets[i]) total += packets[i].hits();
+      return total;
+    endfunction
+
+    function string sprint();
+      return $sformatf("lane %0d epoch %0d label %0d late %0b gap %0b packets %0d",
+                       lane, epoch, label, late, gap, packets.size());
+    endfunction
+  endclass
+
+  // ---------------------------------------------------------------------------
+  // Lane receiver
+  // ---------------------------------------------------------------------------
+
+  class oq_lane_rx;
+    int lane;
+    int hitmap_w;
+    bit strict;
+
+    // Block lock
+    bit locked;
+    int lock_losses;
+    int hunt_good[RX_BLOCK_BITS];
+    longint bit_count;
+    bit [127:0] recent;
+    bit [RX_BLOCK_BITS-1:0] block;
+    int block_fill;
+    int window_blocks;
+    int window_bad;
+
+    // Descrambler history, bit 0 newest
+    bit [57:0] history;
+
+    // Idle block contents
+    int released_epoch;
+    int released_label;
+    int released_valid;
+
+    // Crossing being parsed
+    bit            open;
+    bit            after_end;
+    oq_rx_crossing current;
+    int            token[$];
+    int            token_need;
+
+    oq_rx_crossing done[$];
+
+    // Counters
+    longint blocks;
+    longint idle_blocks;
+    longint data_and_control_blocks;
+    longint zero_blocks;
+    longint header_errors;
+    longint format_errors;
+    longint behind_released;
+    longint crossings;
+
+    function new(int lane, int hitmap_w);
+      this.lane     = lane;
+      this.hitmap_w = hitmap_w;
+      strict        = 1'b1;
+      released_valid = 0;
+      released_epoch = 0;
+      released_label = 0;
+      unlock();
+    endfunction
+
+    // -------------------------------------------------------------------------
+    // Bit input
+    // -------------------------------------------------------------------------
+
+    function void push_word(logic [15:0] word);
+      for (int i = 0; i < 16; i++) begin
+        push_bit((word[i] === 1'b1));
+      end
+    endfunction
+
+    function void unlock();
+      if (locked) lock_losses++;
+      locked = 1'b0;
+      foreach (hunt_good[i]) hunt_good[i] = 0;
+      block_fill    = 0;
+      window_blocks = 0;
+      window_bad    = 0;
+      if (open) begin
+        format_error("lock lost inside a crossing");
+      end
+      open      = 1'b0;
+      after_end = 1'b0;
+    endfunction
+
+    // Every bit position is tried as a header at once, so lock is gained 64
+    // blocks after a good stream starts, whatever its offset.
+    function void push_bit(bit value);
+      int candidate;
+      bit valid;
+
+      recent = {recent[126:0], value};
+      bit_count++;
+
+      if (locked) begin
+        block[block_fill] = value;
+        block_fill++;
+        if (block_fill == RX_BLOCK_BITS) begin
+          block_fill = 0;
+          take_block(block);
+        end
+        return;
+      end
+
+      if (bit_count < 2) return;
+      candidate = int'(bit_count % RX_BLOCK_BITS);
+      valid     = recent[0] ^ recent[1];
+      hunt_good[candidate] = valid ? hunt_good[candidate] + 1 : 0;
+      if (hunt_good[candidate] >= RX_LOCK_GOOD) begin
+        locked = 1'b1;
+        block  = '0;
+        block[0] = recent[1];
+        block[1] = recent[0];
+        block_fill = 2;
+        window_blocks = 0;
+        window_bad    = 0;
+        // seed the descrambler from the previous block's payload
+        for (int j = 0; j < 58; j++) history[j] = recent[2+j];
+      end
+    endfunction
+
+    // -------------------------------------------------------------------------
+    // Block decode
+    // -------------------------------------------------------------------------
+
+    function void take_block(bit [RX_BLOCK_BITS-1:0] raw);
+      bit [1:0] header;
+      bit [RX_PAYLOAD_BITS-1:0] payload;
+      bit scrambled;
+
+      header = raw[1:0];
+      for (int i = 0; i < RX_PAYLOAD_BITS; i++) begin
+        scrambled  = raw[2+i];
+        payload[i] = scrambled ^ history[38] ^ history[57];
+        history    = {history[56:0], scrambled};
+      end
+
+      window_blocks++;
+      if (header != RX_SYNC_DATA && header != RX_SYNC_CONTROL) begin
+        window_bad++;
+        // A lane that has gone off sends zero, which is not a header error
+        if (raw == '0) begin
+          zero_blocks++;
+        end else begin
+          header_errors++;
+        end
+        if (open) format_error("bad sync header inside a crossing");
+        open = 1'b0;
+        if (window_bad >= RX_UNLOCK_BAD) begin
+          unlock();
+          return;
+        end
+      end else begin
+        blocks++;
+        decode(header, payload);
+      end
+      if (window_blocks == RX_UNLOCK_WINDOW) begin
+        window_blocks = 0;
+        window_bad    = 0;
+      end
+    endfunction
+
+    function void decode(bit [1:0] header, bit [RX_PAYLOAD_BITS-1:0] payload);
+      bit [7:0] kind;
+      int nibble[16];
+
+      if (header == RX_SYNC_DATA) begin
+        data_and_control_blocks++;
+        if (!open) begin
+          format_error("data block outside a crossing");
+          return;
+        end
+        after_end = 1'b0;
+        for (int i = 0; i < 16; i++) begin
+          take_nibble(int'(payload[4*i+:4]));
+        end
+        return;
+      end
+
+      kind = payload[7:0];
+      for (int i = 0; i < 14; i++) nibble[i] = int'(payload[8+4*i+:4]);
+
+      if (kind == RX_BLOCK_IDLE) begin
+        idle_blocks++;
+        if (open) begin
+          format_error("idle block inside a crossing");
+          open = 1'b0;
+        end
+        if (nibble[0][2] != 1'b0) format_error("idle flag bit 2 set");
+        for (int i = 5; i < 14; i++) begin
+          if (nibble[i] != 0) format_error("idle nibbles 5 to 13 not zero");
+        end
+        if (nibble[1][3:2] != 2'b00) format_error("idle label above 14 bits");
+        released_valid = int'(nibble[0][3]);
+        released_epoch = int'(nibble[0][1:0]);
+        released_label = (nibble[1] << 12) | (nibble[2] << 8) | (nibble[3] << 4) | nibble[4];
+        return;
+      end
+
+      data_and_control_blocks++;
+      if (kind == RX_BLOCK_CROSSING) begin
+        if (open) format_error("crossing start inside a crossing");
+        current       = new();
+        current.lane  = lane;
+        current.gap   = nibble[0][3];
+        current.late  = nibble[0][2];
+        current.epoch = int'(nibble[0][1:0]);
+        if (nibble[1][3:2] != 2'b00) format_error("crossing label above 14 bits");
+        current.label = (nibble[1] << 12) | (nibble[2] << 8) | (nibble[3] << 4) | nibble[4];
+        current.index = crossings;
+        open          = 1'b1;
+        after_end     = 1'b0;
+        token.delete();
+        token_need    = 0;
+        for (int i = 5; i < 14; i++) take_nibble(nibble[i]);
+      end else if (kind == RX_BLOCK_EVENT) begin
+        format_error("event start block");
+        open = 1'b0;
+      end else begin
+        format_error($sformatf("unknown block type %02h", kind));
+        open = 1'b0;
+      end
+    endfunction
+
+    // -------------------------------------------------------------------------
+    // Token stream
+    // -------------------------------------------------------------------------
+
+    function void take_nibble(int value);
+      if (!open) begin
+        if (after_end) begin
+          if (value != RX_TOKEN_PAD) format_error("nibble after the end token is not padding");
+        end else begin
+          format_error("nibble outside a crossing");
+        end
+        return;
+      end
+
+      if (token.size() == 0) begin
+        case (value)
+          RX_TOKEN_PACKET: token_need = 5 + hitmap_w / 4;
+          RX_TOKEN_GAP:    token_need = RX_GAP_TOKEN_NIBBLES;
+          RX_TOKEN_END: begin
+            close_crossing();
+            return;
+          end
+          default: begin
+            format_error($sformatf("unexpected token %h", value));
+            open = 1'b0;
+            return;
+          end
+        endcase
+      end
+
+      token.push_back(value);
+      if (token[0] == RX_TOKEN_PACKET && token.size() == 5 + hitmap_w / 4) begin
+        token_need += $countones(token_hitmap());
+      end
+      if (token.size() == token_need) begin
+        if (token[0] == RX_TOKEN_PACKET) begin
+          take_packet();
+        end else begin
+          take_gap();
+        end
+        token.delete();
+      end
+    endfunction
+
+    function bit [15:0] token_hitmap();
+      bit [15:0] hitmap;
+      hitmap = '0;
+      for (int i = 0; i < hitmap_w / 4; i++) begin
+        hitmap = (hitmap << 4) | 16'(token[5+i]);
+      end
+      return hitmap;
+    endfunction
+
+    function void take_packet();
+      oq_rx_packet packet;
+      int first_tot;
+      packet         = new();
+      packet.column  = (token[1] << 4) | token[2];
+      packet.station = (token[3] << 4) | token[4];
+      packet.hitmap  = token_hitmap();
+      first_tot      = 5 + hitmap_w / 4;
+      for (int i = first_tot; i < token.size(); i++) packet.tot.push_back(token[i]);
+      if (packet.hitmap == 0) format_error("packet with an empty hitmap");
+      if (current.gap) format_error("packet token in a gap crossing");
+      current.packets.push_back(packet);
+    endfunction
+
+    function void take_gap();
+      if (!current.gap) format_error("gap token outside a gap crossing");
+      if (current.gap_packets != 0 || current.gap_hits != 0 || current.gap_column != 0) begin
+        format_error("second gap token in a crossing");
+      end
+      current.gap_column  = (token[1] << 4) | token[2];
+      current.gap_packets = (token[3] << 12) | (token[4] << 8) | (token[5] << 4) | token[6];
+      current.gap_hits    = (token[7] << 12) | (token[8] << 8) | (token[9] << 4) | token[10];
+    endfunction
+
+    function void close_crossing();
+      open      = 1'b0;
+      after_end = 1'b1;
+      if (token.size() != 0) begin
+        format_error("end token inside a token");
+        return;
+      end
+      if (current.late && current.gap) format_error("crossing flagged both late and gap");
+      if (current.late && current.packets.size() != 1) begin
+        format_error("late crossing without exactly one packet");
+      end
+      if (!current.gap && current.packets.size() == 0) format_error("crossing without packets");
+      if (!current.late && !current.gap && released_valid != 0 &&
+          !key_before(released_epoch, released_label, current.epoch, current.label)) begin
+        behind_released++;
+        if (strict) begin
+          $error("lane %0d: crossing epoch %0d label %0d not after released epoch %0d label %0d",
+                 lane, current.epoch, current.label, released_epoch, released_label);
+        end
+      end
+      crossings++;
+      done.push_back(current);
+    endfunction
+
+    function void format_error(string message);
+      format_errors++;
+      if (strict) $error("lane %0d: %s", lane, message);
+    endfunction
+  endclass
+
+  // ---------------------------------------------------------------------------
+  // Lane merge
+  // ---------------------------------------------------------------------------
+
+  class oq_merge_lane;
+    oq_rx_crossing pending[$];
+    int taken;
+    bit last_valid;
+    int last_epoch;
+    int last_label;
+  endclass
+
+  class oq_lane_merge;
+    int n_lanes;
+    oq_merge_lane state[];
+    oq_rx_crossing merged[$];
+    bit merged_valid;
+    int merged_epoch;
+    int merged_label;
+    longint order_errors;
+    longint passed_through;
+
+    function new(int n_lanes);
+      this.n_lanes = n_lanes;
+      state = new[n_lanes];
+      foreach (state[i]) state[i] = new();
+      merged_valid = 1'b0;
+    endfunction
+
+    function void add(oq_lane_rx rx[]);
+      for (int i = 0; i < n_lanes && i < rx.size(); i++) begin
+        collect(i, rx[i]);
+      end
+      merge(rx, 1'b0);
+    endfunction
+
+    // Hands out every crossing still held, for the end of a test
+    function void flush(oq_lane_rx rx[]);
+      add(rx);
+      merge(rx, 1'b1);
+    endfunction
+
+    function void collect(int index, oq_lane_rx rx);
+      oq_merge_lane lane;
+      oq_rx_crossing crossing;
+      lane = state[index];
+      if (!rx.locked) lane.last_valid = 1'b0;
+      while (lane.taken < rx.done.size()) begin
+        crossing = rx.done[lane.taken];
+        lane.taken++;
+        if (crossing.late || crossing.gap) begin
+          passed_through++;
+          merged.push_back(crossing);
+          continue;
+        end
+        if (lane.last_valid &&
+            !key_before(lane.last_epoch, lane.last_label, crossing.epoch, crossing.label)) begin
+          order_errors++;
+          $error("lane %0d: crossing epoch %0d label %0d after epoch %0d label %0d",
+                 index, crossing.epoch, crossing.label, lane.last_epoch, lane.last_label);
+        end
+        lane.last_valid = 1'b1;
+        lane.last_epoch = crossing.epoch;
+        lane.last_label = crossing.label;
+        lane.pending.push_back(crossing);
+      end
+    endfunction
+
+    // A lane holds back a candidate unless it has a crossing of its own
+    // waiting, or its last crossing or released label is at or past it.
+    function bit lane_clear(int index, oq_lane_rx rx, oq_rx_crossing candidate);
+      oq_merge_lane lane;
+      lane = state[index];
+      if (!rx.locked) return 1'b1;
+      if (lane.pending.size() != 0) return 1'b1;
+      if (lane.last_valid &&
+          !key_before(lane.last_epoch, lane.last_label, candidate.epoch, candidate.label)) begin
+        return 1'b1;
+      end
+      if (rx.released_valid != 0 &&
+          !key_before(rx.released_epoch, rx.released_label, candidate.epoch, candidate.label)) begin
+        return 1'b1;
+      end
+      return 1'b0;
+    endfunction
+
+    function void merge(oq_lane_rx rx[], bit force_out);
+      int best;
+      oq_rx_crossing candidate;
+      bit clear;
+      forever begin
+        best = -1;
+        for (int i = 0; i < n_lanes; i++) begin
+          if (state[i].pending.size() == 0) continue;
+          if (best < 0 || key_before(state[i].pending[0].epoch, state[i].pending[0].label,
+                                     state[best].pending[0].epoch,
+                                     state[best].pending[0].label)) begin
+            best = i;
+          end
+        end
+        if (best < 0) return;
+        candidate = state[best].pending[0];
+        clear = 1'b1;
+        if (!force_out) begin
+          for (int i = 0; i < n_lanes && i < rx.size(); i++) begin
+            if (i != best && !lane_clear(i, rx[i], candidate)) clear = 1'b0;
+          end
+        end
+        if (!clear) return;
+        void'(state[best].pending.pop_front());
+        if (merged_valid &&
+            !key_before(merged_epoch, merged_label, candidate.epoch, candidate.label)) begin
+          order_errors++;
+          $error("merge: epoch %0d label %0d after epoch %0d label %0d", candidate.epoch,
+                 candidate.label, merged_epoch, merged_label);
+        end
+        merged_valid = 1'b1;
+        merged_epoch = candidate.epoch;
+        merged_label = candidate.label;
+        merged.push_back(candidate);
+      end
+    endfunction
+  endclass
+
+endpackage

@@ -1,0 +1,184 @@
+// =============================================================================
+// tb_lane_rx.sv : lane receiver and merge self-test
+// =============================================================================
+
+module tb_lane_rx;
+
+  import oq_lane_pkg::*;
+
+  localparam int HITMAP_BITS = 16;
+  localparam int LANES       = 2;
+  localparam int CROSSINGS   = 400;
+  localparam int WATCHDOG    = 400000;
+
+  // ---------------------------------------------------------------------------
+  // Behavioral transmitter
+  // ---------------------------------------------------------------------------
+
+  class lane_tx;
+    bit      stream[$];
+    bit [57:0] history;
+    int      nibbles[$];
+    int      tx_epoch;
+    int      tx_label;
+    bit      tx_valid;
+
+    function void put_block(bit control, bit [63:0] payload);
+      bit scrambled;
+      stream.push_back(control ? 1'b1 : 1'b0);
+      stream.push_back(control ? 1'b0 : 1'b1);
+      for (int i = 0; i < 64; i++) begin
+        scrambled = payload[i] ^ history[38] ^ history[57];
+        history   = {history[56:0], scrambled};
+        stream.push_back(scrambled);
+      end
+    endfunction
+
+    function void idle();
+      bit [63:0] payload;
+      payload        = '0;
+      payload[7:0]   = 8'h1E;
+      payload[11:8]  = {tx_valid, 1'b0, 2'(tx_epoch)};
+      for (int i = 0; i < 4; i++) payload[12+4*i+:4] = 4'(tx_label >> (12 - 4 * i));
+      put_block(1'b1, payload);
+    endfunction
+
+    function void put_nibbles_field(int value, int count);
+      for (int i = count - 1; i >= 0; i--) nibbles.push_back((value >> (4 * i)) & 15);
+    endfunction
+
+    // The crossing's tokens are queued in nibbles, then framed here
+    function void crossing(int epoch, int label, bit late, bit gap);
+      bit [63:0] payload;
+      int position;
+      nibbles.push_back(15);
+      while ((nibbles.size() + 7) % 16 != 0) nibbles.push_back(0);
+      payload       = '0;
+      payload[7:0]  = 8'h78;
+      payload[11:8] = {gap, late, 2'(epoch)};
+      for (int i = 0; i < 4; i++) payload[12+4*i+:4] = 4'(label >> (12 - 4 * i));
+      position = 0;
+      for (int i = 7; i < 16; i++) payload[4*i+:4] = 4'(nibbles[position++]);
+      put_block(1'b1, payload);
+      while (position < nibbles.size()) begin
+        for (int i = 0; i < 16; i++) payload[4*i+:4] = 4'(nibbles[position++]);
+        put_block(1'b0, payload);
+      end
+      nibbles.delete();
+    endfunction
+  endclass
+
+  // ---------------------------------------------------------------------------
+  // Test
+  // ---------------------------------------------------------------------------
+
+  lane_tx tx[LANES];
+  oq_lane_rx rx[];
+  oq_lane_merge merge;
+  int expected_packets[$];
+  int expected_hits;
+  int received_hits;
+  int errors;
+  int label;
+  int epoch;
+  int lane;
+  int packets;
+  bit [15:0] hitmap;
+
+  initial begin
+    rx = new[LANES];
+    merge = new(LANES);
+    errors = 0;
+    expected_hits = 0;
+    for (int i = 0; i < LANES; i++) begin
+      tx[i] = new();
+      tx[i].history = 58'($urandom()) << 20 ^ 58'($urandom());
+      rx[i] = new(i, HITMAP_BITS);
+    end
+
+    // training, then shift lane 1 by a few bits
+    for (int i = 0; i < LANES; i++) repeat (128) tx[i].idle();
+    repeat (7) tx[1].stream.push_front(1'b0);
+
+    label = 3560;
+    epoch = 0;
+    for (int c = 0; c < CROSSINGS; c++) begin
+      lane = (tx[0].stream.size() <= tx[1].stream.size()) ? 0 : 1;
+      if (c == 100 || c == 250) begin
+        epoch = (epoch + 1) % 4;
+        label = 0;
+      end
+      packets = 1 + $urandom_range(0, 6);
+      for (int p = 0; p < packets; p++) begin
+        hitmap = 16'($urandom_range(1, 65535));
+        tx[lane].nibbles.push_back(1);
+        tx[lane].put_nibbles_field(p, 2);
+        tx[lane].put_nibbles_field(c % 64, 2);
+        tx[lane].put_nibbles_field(hitmap, 4);
+        for (int b = 0; b < 16; b++) begin
+          if (hitmap[b]) tx[lane].nibbles.push_back($urandom_range(1, 15));
+        end
+        expected_hits += $countones(hitmap);
+      end
+      tx[lane].crossing(epoch, label, 1'b0, 1'b0);
+      for (int i = 0; i < LANES; i++) begin
+        tx[i].tx_valid = 1'b1;
+        tx[i].tx_epoch = epoch;
+        tx[i].tx_label = label;
+        while (tx[i].stream.size() < tx[lane].stream.size()) tx[i].idle();
+      end
+      label = (label + 1) % 16384;
+      expected_packets.push_back(packets);
+    end
+    for (int i = 0; i < LANES; i++) repeat (4) tx[i].idle();
+
+    // feed 16-bit words on both lanes and merge as it goes
+    for (int w = 0; w < WATCHDOG; w++) begin
+      bit any;
+      any = 1'b0;
+      for (int i = 0; i < LANES; i++) begin
+        logic [15:0] word;
+        if (tx[i].stream.size() >= 16) begin
+          for (int b = 0; b < 16; b++) word[b] = tx[i].stream.pop_front();
+          rx[i].push_word(word);
+          any = 1'b1;
+        end
+      end
+      merge.add(rx);
+      if (!any) break;
+    end
+    merge.flush(rx);
+
+    received_hits = 0;
+    foreach (merge.merged[i]) received_hits += merge.merged[i].hits();
+    if (merge.merged.size() != CROSSINGS) begin
+      $error("merged %0d crossings, expected %0d", merge.merged.size(), CROSSINGS);
+      errors++;
+    end else begin
+      foreach (merge.merged[i]) begin
+        if (merge.merged[i].packets.size() != expected_packets[i]) begin
+          $error("crossing %0d: %0d packets, expected %0d", i, merge.merged[i].packets.size(),
+                 expected_packets[i]);
+          errors++;
+        end
+      end
+    end
+    if (received_hits != expected_hits) begin
+      $error("received %0d hits, expected %0d", received_hits, expected_hits);
+      errors++;
+    end
+    for (int i = 0; i < LANES; i++) begin
+      if (!rx[i].locked || rx[i].format_errors != 0 || rx[i].header_errors != 0) begin
+        $error("lane %0d: locked %0b format errors %0d header errors %0d", i, rx[i].locked,
+               rx[i].format_errors, rx[i].header_errors);
+        errors++;
+      end
+    end
+    if (merge.order_errors != 0) errors++;
+
+    if (errors == 0) $display("TEST PASSED");
+    else $display("TEST FAILED: %0d errors", errors);
+    $finish;
+  end
+
+endmodule
