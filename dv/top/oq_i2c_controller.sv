@@ -1,0 +1,209 @@
+// =============================================================================
+// oq_i2c_controller.sv : I2C bus controller for the top testbench
+// =============================================================================
+
+`timescale 1ns / 1ps
+
+module oq_i2c_controller (
+    output logic o_scl,
+    output logic o_sda,
+    input  logic i_target_sda_low
+);
+
+  // ===========================================================================
+  // Bus
+  // ===========================================================================
+
+  logic   sda_pull;
+  int     rate_khz;
+  real    quarter_ns;
+  longint nacks;
+  bit     in_transfer;
+  bit     relax_checks;
+
+  assign o_sda = !(sda_pull || i_target_sda_low);
+
+  initial begin
+    o_scl       = 1'b1;
+    sda_pull    = 1'b0;
+    nacks       = 0;
+    in_transfer  = 0;
+    relax_checks = 0;
+    set_rate(400);
+  end
+
+  // Standard, fast and fast-mode plus. Quarter periods place data changes in
+  // the middle of SCL low and samples in the middle of SCL high.
+  function automatic void set_rate(input int khz);
+    if (!(khz inside {100, 400, 1000})) $error("i2c: rate %0d kHz is not supported", khz);
+    rate_khz   = khz;
+    quarter_ns = 1.0e6 / (4.0 * khz);
+  endfunction
+
+  function automatic logic [6:0] chip_address(input logic [3:0] chip_id);
+    return {3'b101, chip_id};
+  endfunction
+
+  // ===========================================================================
+  // Bit level
+  // ===========================================================================
+
+  task automatic start_condition();
+    if (o_scl) begin
+      sda_pull = 1'b0;
+      #(quarter_ns);
+    end else begin
+      sda_pull = 1'b0;
+      #(quarter_ns);
+      o_scl = 1'b1;
+      #(quarter_ns);
+    end
+    if (!o_sda) $error("i2c: SDA held low before START");
+    sda_pull = 1'b1;
+    #(2.0 * quarter_ns);
+    o_scl = 1'b0;
+    #(quarter_ns);
+    in_transfer = 1;
+  endtask
+
+  task automatic stop_condition();
+    sda_pull = 1'b1;
+    #(quarter_ns);
+    o_scl = 1'b1;
+    #(2.0 * quarter_ns);
+    sda_pull = 1'b0;
+    #(2.0 * quarter_ns);
+    in_transfer = 0;
+  endtask
+
+  // Enters and leaves with SCL low, a quarter period after its falling edge.
+  task automatic clock_bit(input logic bit_out, output logic bit_in);
+    sda_pull = !bit_out;
+    #(quarter_ns);
+    o_scl = 1'b1;
+    #(quarter_ns);
+    bit_in = o_sda;
+    #(quarter_ns);
+    o_scl = 1'b0;
+    #(quarter_ns);
+  endtask
+
+  task automatic write_byte(input logic [7:0] data, output bit acked);
+    logic sampled;
+    for (int i = 7; i >= 0; i--) clock_bit(data[i], sampled);
+    clock_bit(1'b1, sampled);
+    acked = !sampled;
+    if (!acked) nacks++;
+  endtask
+
+  task automatic read_byte(input bit ack, output logic [7:0] data);
+    logic sampled;
+    for (int i = 7; i >= 0; i--) begin
+      clock_bit(1'b1, sampled);
+      data[i] = sampled;
+    end
+    clock_bit(!ack, sampled);
+  endtask
+
+  // ===========================================================================
+  // Transfers
+  // ===========================================================================
+
+  // Every byte must be acknowledged; ok falls at the first byte that is not,
+  // and the transfer then ends with STOP.
+  task automatic write_words(input logic [6:0] device, input logic [15:0] address,
+                             input logic [15:0] data[$], output bit ok);
+    bit acked;
+    ok = 1;
+    start_condition();
+    write_byte({device, 1'b0}, acked);
+    ok &= acked;
+    if (ok) write_byte(address[15:8], acked);
+    ok &= acked;
+    if (ok) write_byte(address[7:0], acked);
+    ok &= acked;
+    foreach (data[i]) begin
+      if (ok) write_byte(data[i][15:8], acked);
+      ok &= acked;
+      if (ok) write_byte(data[i][7:0], acked);
+      ok &= acked;
+    end
+    stop_condition();
+  endtask
+
+  task automatic read_words(input logic [6:0] device, input logic [15:0] address,
+                            input int count, output logic [15:0] data[$], output bit ok);
+    bit acked;
+    ok = 1;
+    data.delete();
+    start_condition();
+    write_byte({device, 1'b0}, acked);
+    ok &= acked;
+    if (ok) write_byte(address[15:8], acked);
+    ok &= acked;
+    if (ok) write_byte(address[7:0], acked);
+    ok &= acked;
+    if (!ok) begin
+      stop_condition();
+      return;
+    end
+    read_body(device, count, data, ok);
+  endtask
+
+  // Read that continues from the current register address.
+  task automatic read_words_current(input logic [6:0] device, input int count,
+                                    output logic [15:0] data[$], output bit ok);
+    data.delete();
+    read_body(device, count, data, ok);
+  endtask
+
+  // START here is a repeated START when SCL is already low.
+  task automatic read_body(input logic [6:0] device, input int count,
+                           inout logic [15:0] data[$], output bit ok);
+    bit         acked;
+    logic [7:0] high;
+    logic [7:0] low;
+    start_condition();
+    write_byte({device, 1'b1}, acked);
+    ok = acked;
+    if (ok) begin
+      for (int i = 0; i < count; i++) begin
+        read_byte(1'b1, high);
+        read_byte(i != count - 1, low);
+        data.push_back({high, low});
+      end
+    end
+    stop_condition();
+  endtask
+
+  // Write to any device; counts the bytes acknowledged, address included.
+  task automatic raw_write(input logic [6:0] device, input logic [7:0] bytes[$],
+                           output int acked_bytes);
+    bit acked;
+    acked_bytes = 0;
+    start_condition();
+    write_byte({device, 1'b0}, acked);
+    if (acked) acked_bytes++;
+    foreach (bytes[i]) begin
+      write_byte(bytes[i], acked);
+      if (acked) acked_bytes++;
+    end
+    stop_condition();
+  endtask
+
+  // ===========================================================================
+  // Checks
+  // ===========================================================================
+
+  // The target may move SDA only while SCL is low.
+  always @(i_target_sda_low) begin
+    if (o_scl && in_transfer && !relax_checks)
+      $error("i2c: target moved SDA to %0b while SCL was high", !i_target_sda_low);
+  end
+
+  // The target holds SDA low only inside a transfer.
+  always @(posedge i_target_sda_low) begin
+    if (i_target_sda_low === 1'b1 && !in_transfer) $error("i2c: target pulled SDA low outside a transfer");
+  end
+
+endmodule
