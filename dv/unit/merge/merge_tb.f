@@ -1,0 +1,1 @@
+dv/unit/merge/tb_merge.sv

@@ -1,0 +1,142 @@
+// =============================================================================
+// oq_merge.sv : column merge tree
+// =============================================================================
+
+module oq_merge
+  import oq_pkg::*;
+#(
+    parameter int N_INPUTS = oq_pkg::N_SP_COLS
+) (
+    input  logic                         i_clk,
+    input  logic                         i_rst_n,
+    input  oq_time_t                     i_now,
+    input  logic       [AGE_LIMIT_W-1:0] i_age_limit,
+    input  logic                         i_valid    [N_INPUTS],
+    input  oq_record_t                   i_record   [N_INPUTS],
+    output logic                         o_ready    [N_INPUTS],
+    output logic                         o_valid,
+    output oq_record_t                   o_record,
+    input  logic                         i_ready
+);
+
+  // ---------------------------------------------------------------------------
+  // Tree shape
+  // ---------------------------------------------------------------------------
+
+  // Level 0 is the inputs. Each node takes up to four channels of the level
+  // below, and the last node of a level takes what is left.
+  function automatic int channels_at(int level);
+    int count;
+    count = N_INPUTS;
+    for (int i = 0; i < level; i++) begin
+      count = (count + 3) / 4;
+    end
+    return count;
+  endfunction
+
+  function automatic int level_count();
+    int count;
+    int levels;
+    count  = N_INPUTS;
+    levels = 0;
+    while (count > 1) begin
+      count  = (count + 3) / 4;
+      levels = levels + 1;
+    end
+    return levels;
+  endfunction
+
+  function automatic int first_channel(int level);
+    int first;
+    first = 0;
+    for (int i = 0; i < level; i++) begin
+      first = first + channels_at(i);
+    end
+    return first;
+  endfunction
+
+  localparam int LEVELS = level_count();
+  localparam int CHANNELS = first_channel(LEVELS + 1);
+  localparam int ROOT = first_channel(LEVELS);
+
+  logic       [CHANNELS-1:0] channel_valid;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The root's aged flag has no reader
+  logic       [CHANNELS-1:0] channel_aged;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic       [CHANNELS-1:0] channel_ready;
+  oq_record_t [CHANNELS-1:0] channel_record;
+
+  // ---------------------------------------------------------------------------
+  // Leaves and root
+  // ---------------------------------------------------------------------------
+
+  for (genvar i = 0; i < N_INPUTS; i++) begin : g_input
+    assign channel_valid[i] = i_valid[i];
+    assign channel_aged[i] = (i_record[i].kind == REC_GAP) || (age_of(
+        i_now, i_record[i].crossing
+    ) >= oq_time_t'(i_age_limit));
+    assign channel_record[i] = i_record[i];
+    assign o_ready[i] = channel_ready[i];
+  end
+
+  assign o_valid             = channel_valid[ROOT];
+  assign o_record            = channel_record[ROOT];
+  assign channel_ready[ROOT] = i_ready;
+
+  // ---------------------------------------------------------------------------
+  // Nodes
+  // ---------------------------------------------------------------------------
+
+  for (genvar level = 1; level <= LEVELS; level++) begin : g_level
+    localparam int BELOW = channels_at(level - 1);
+
+    for (genvar node = 0; node < channels_at(level); node++) begin : g_node
+      localparam int FIRST = first_channel(level - 1) + 4 * node;
+      localparam int FAN_IN = (BELOW - 4 * node > 4) ? 4 : BELOW - 4 * node;
+      localparam int OUTPUT = first_channel(level) + node;
+
+      oq_merge_node #(
+          .N_INPUTS(FAN_IN)
+      ) u_node (
+          .i_clk      (i_clk),
+          .i_rst_n    (i_rst_n),
+          .i_now      (i_now),
+          .i_age_limit(i_age_limit),
+          .i_valid    (channel_valid[FIRST+:FAN_IN]),
+          .i_aged     (channel_aged[FIRST+:FAN_IN]),
+          .i_record   (channel_record[FIRST+:FAN_IN]),
+          .o_ready    (channel_ready[FIRST+:FAN_IN]),
+          .o_valid    (channel_valid[OUTPUT]),
+          .o_aged     (channel_aged[OUTPUT]),
+          .o_record   (channel_record[OUTPUT]),
+          .i_ready    (channel_ready[OUTPUT])
+      );
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+
+`ifndef SYNTHESIS
+  initial begin
+    assert (N_INPUTS >= 2)
+    else $fatal(1, "oq_merge: N_INPUTS must be at least 2");
+  end
+
+  a_root_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_valid && !i_ready |=> o_valid && $stable(
+      o_record
+  ))
+  else $error("oq_merge: root output changed under backpressure");
+
+  for (genvar i = 0; i < N_INPUTS; i++) begin : g_input_check
+    a_ready_with_valid :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) o_ready[i] |-> i_valid[i])
+    else $error("oq_merge: ready to idle input %0d", i);
+  end
+`endif
+
+endmodule

@@ -1,0 +1,168 @@
+// =============================================================================
+// oq_merge_node.sv : registered merge node with aging arbiter
+// =============================================================================
+
+module oq_merge_node
+  import oq_pkg::*;
+#(
+    parameter  int N_INPUTS = 4,
+    localparam int SEL_W    = (N_INPUTS > 1) ? $clog2(N_INPUTS) : 1
+) (
+    input  logic                         i_clk,
+    input  logic                         i_rst_n,
+    input  oq_time_t                     i_now,
+    input  logic       [AGE_LIMIT_W-1:0] i_age_limit,
+    input  logic       [   N_INPUTS-1:0] i_valid,
+    input  logic       [   N_INPUTS-1:0] i_aged,
+    input  oq_record_t [   N_INPUTS-1:0] i_record,
+    output logic       [   N_INPUTS-1:0] o_ready,
+    output logic                         o_valid,
+    output logic                         o_aged,
+    output oq_record_t                   o_record,
+    input  logic                         i_ready
+);
+
+  // ---------------------------------------------------------------------------
+  // Control state, triplicated
+  // ---------------------------------------------------------------------------
+
+  typedef struct packed {
+    logic [SEL_W-1:0] next_turn;
+    logic             head;
+    logic [1:0]       count;
+  } state_t;
+
+  state_t state_r;
+  state_t state_nxt;
+
+  /* verilator lint_off PINCONNECTEMPTY */
+  // The copies correct themselves every cycle and the merge has no upset port
+  oq_tmr_reg #(
+      .WIDTH       ($bits(state_t)),
+      .RESET_VALUE ('0),
+      .SELF_CORRECT(1'b1)
+  ) u_state (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_load    (1'b1),
+      .i_d       (state_nxt),
+      .o_q       (state_r),
+      .o_mismatch()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  // ---------------------------------------------------------------------------
+  // Arbitration
+  // ---------------------------------------------------------------------------
+
+  // An input is aged when any record it holds is aged, so that young records
+  // queued ahead of an aged one are pulled out with it.
+  logic [N_INPUTS-1:0] request;
+  logic [   SEL_W-1:0] grant_index;
+  logic                grant_valid;
+
+  assign request = ((i_valid & i_aged) != '0) ? (i_valid & i_aged) : i_valid;
+
+  // Round robin from the input after the last winner
+  always_comb begin
+    int candidate;
+    grant_index = '0;
+    grant_valid = 1'b0;
+    for (int offset = N_INPUTS - 1; offset >= 0; offset--) begin
+      candidate = int'(state_r.next_turn) + offset;
+      if (candidate >= N_INPUTS) begin
+        candidate = candidate - N_INPUTS;
+      end
+      if (request[candidate]) begin
+        grant_index = SEL_W'(candidate);
+        grant_valid = 1'b1;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Two-entry skid buffer
+  // ---------------------------------------------------------------------------
+
+  oq_record_t entry_r    [2];
+  logic       accept;
+  logic       push;
+  logic       pop;
+  logic       write_slot;
+
+  assign accept     = state_r.count != 2'd2;
+  assign push       = accept && grant_valid;
+  assign pop        = o_valid && i_ready;
+  assign write_slot = state_r.head ^ state_r.count[0];
+
+  always_comb begin
+    o_ready = '0;
+    if (accept && grant_valid) begin
+      o_ready[grant_index] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (push) begin
+      entry_r[write_slot] <= i_record[grant_index];
+    end
+  end
+
+  always_comb begin
+    state_nxt = state_r;
+    if (push) begin
+      state_nxt.next_turn = (int'(grant_index) == N_INPUTS - 1) ? '0 : grant_index + SEL_W'(1);
+    end
+    if (pop) begin
+      state_nxt.head = ~state_r.head;
+    end
+    state_nxt.count = state_r.count + 2'(push) - 2'(pop);
+  end
+
+  assign o_valid  = state_r.count != 2'd0;
+  assign o_record = entry_r[state_r.head];
+
+  // Aged entries
+  logic [1:0] entry_aged;
+
+  always_comb begin
+    for (int i = 0; i < 2; i++) begin
+      entry_aged[i] = (entry_r[i].kind == REC_GAP) ||
+          (age_of(i_now, entry_r[i].crossing) >= oq_time_t'(i_age_limit));
+    end
+  end
+
+  assign o_aged = ((state_r.count != 2'd0) && entry_aged[state_r.head])
+               || ((state_r.count == 2'd2) && entry_aged[~state_r.head]);
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+
+`ifndef SYNTHESIS
+  a_count_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) state_r.count <= 2'd2)
+  else $error("oq_merge_node: skid count %0d", state_r.count);
+
+  a_one_grant :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(o_ready))
+  else $error("oq_merge_node: more than one input granted");
+
+  a_ready_only_when_valid :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_ready & ~i_valid) == '0)
+  else $error("oq_merge_node: ready to an idle input");
+
+  a_output_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_valid && !i_ready |=> o_valid && $stable(
+      o_record
+  ))
+  else $error("oq_merge_node: output changed under backpressure");
+
+  a_aged_first :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    push && ((i_valid & i_aged) != '0) |-> i_aged[grant_index])
+  else $error("oq_merge_node: young record won over an aged one");
+`endif
+
+endmodule

@@ -1,0 +1,4 @@
+rtl/periphery/oq_merge_node.sv
+rtl/periphery/oq_merge.sv
+rtl/periphery/oq_secded_enc.sv
+rtl/periphery/oq_secded_dec.sv
