@@ -1,0 +1,1 @@
+dv/unit/cdc_fifo/tb_cdc_fifo.sv

@@ -1,0 +1,5 @@
+TESTS += cdc_fifo
+cdc_fifo_FILES := rtl/pkg/pkg.f rtl/common/common.f dv/unit/cdc_fifo/cdc_fifo_tb.f
+cdc_fifo_TOP   := tb_cdc_fifo
+cdc_fifo_SEEDS := 1 2 3
+cdc_fifo_DUT   := oq_cdc_fifo

@@ -1,0 +1,68 @@
+// =============================================================================
+// oq_cdc_fifo.sv : dual-clock Gray FIFO with reset handshake
+// =============================================================================
+
+module oq_cdc_fifo #(
+  parameter int WIDTH = 8,
+  parameter int DEPTH = 16
+) (
+  // Write side
+  input  logic             i_wr_clk,
+  input  logic             i_wr_rst_n,
+  input  logic             i_wr_valid,
+  input  logic [WIDTH-1:0] i_wr_data,
+  output logic             o_wr_ready,
+  output logic             o_wr_open,
+  output logic             o_wr_restart,
+  output logic             o_wr_mismatch,
+
+  // Read side
+  input  logic             i_rd_clk,
+  input  logic             i_rd_rst_n,
+  output logic             o_rd_valid,
+  output logic [WIDTH-1:0] o_rd_data,
+  input  logic             i_rd_ready,
+  output logic             o_rd_open,
+  output logic             o_rd_mismatch
+);
+
+  localparam int PTR_W = ((DEPTH > 1) ? $clog2(DEPTH) : 1) + 1;
+
+  logic [PTR_W-1:0] wr_flushed;
+
+  oq_cdc_fifo_core #(
+    .WIDTH(WIDTH),
+    .DEPTH(DEPTH)
+  ) u_core (
+    .i_wr_clk     (i_wr_clk),
+    .i_wr_rst_n   (i_wr_rst_n),
+    .i_wr_valid   (i_wr_valid),
+    .i_wr_data    (i_wr_data),
+    .o_wr_ready   (o_wr_ready),
+    .o_wr_open    (o_wr_open),
+    .o_wr_restart (o_wr_restart),
+    .o_wr_flushed (wr_flushed),
+    .o_wr_mismatch(o_wr_mismatch),
+    .i_rd_clk     (i_rd_clk),
+    .i_rd_rst_n   (i_rd_rst_n),
+    .o_rd_valid   (o_rd_valid),
+    .o_rd_data    (o_rd_data),
+    .i_rd_ready   (i_rd_ready),
+    .o_rd_open    (o_rd_open),
+    .o_rd_mismatch(o_rd_mismatch)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+
+`ifndef SYNTHESIS
+  property p_flushed_only_at_restart;
+    @(posedge i_wr_clk) o_wr_open |-> (wr_flushed <= PTR_W'(DEPTH));
+  endproperty
+  a_flushed_only_at_restart :
+  assert property (p_flushed_only_at_restart)
+  else $error("oq_cdc_fifo: flush count %0d beyond depth", wr_flushed);
+`endif
+
+endmodule

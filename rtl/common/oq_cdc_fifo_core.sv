@@ -1,0 +1,275 @@
+// =============================================================================
+// oq_cdc_fifo_core.sv : dual-clock Gray FIFO with flush count
+// =============================================================================
+
+module oq_cdc_fifo_core #(
+  parameter int  WIDTH  = 8,
+  parameter int  DEPTH  = 16,
+  localparam int ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1,
+  localparam int PTR_W  = ADDR_W + 1
+) (
+  // Write side
+  input  logic             i_wr_clk,
+  input  logic             i_wr_rst_n,
+  input  logic             i_wr_valid,
+  input  logic [WIDTH-1:0] i_wr_data,
+  output logic             o_wr_ready,
+  output logic             o_wr_open,
+  output logic             o_wr_restart,
+  output logic [PTR_W-1:0] o_wr_flushed,
+  output logic             o_wr_mismatch,
+
+  // Read side
+  input  logic             i_rd_clk,
+  input  logic             i_rd_rst_n,
+  output logic             o_rd_valid,
+  output logic [WIDTH-1:0] o_rd_data,
+  input  logic             i_rd_ready,
+  output logic             o_rd_open,
+  output logic             o_rd_mismatch
+);
+
+  // ---------------------------------------------------------------------------
+  // Crossing copies
+  // ---------------------------------------------------------------------------
+
+  logic [PTR_W-1:0] wr_ptr_copy0;
+  logic [PTR_W-1:0] wr_ptr_copy1;
+  logic [PTR_W-1:0] wr_ptr_copy2;
+  logic             wr_req_copy0;
+  logic             wr_req_copy1;
+  logic             wr_req_copy2;
+  logic             wr_ack_copy0;
+  logic             wr_ack_copy1;
+  logic             wr_ack_copy2;
+
+  logic [PTR_W-1:0] rd_ptr_copy0;
+  logic [PTR_W-1:0] rd_ptr_copy1;
+  logic [PTR_W-1:0] rd_ptr_copy2;
+  logic             rd_req_copy0;
+  logic             rd_req_copy1;
+  logic             rd_req_copy2;
+  logic             rd_ack_copy0;
+  logic             rd_ack_copy1;
+  logic             rd_ack_copy2;
+
+  // ---------------------------------------------------------------------------
+  // Write side
+  // ---------------------------------------------------------------------------
+
+  logic [PTR_W-1:0] wr_bin;
+  logic [PTR_W-1:0] wr_rd_bin;
+  logic [PTR_W-1:0] wr_level;
+  logic             wr_full;
+  logic             wr_port_open;
+  logic             wr_restart;
+  logic             wr_session;
+  logic             wr_en;
+  logic             wr_restart_r;
+  logic [PTR_W-1:0] wr_flushed_r;
+
+  logic [WIDTH-1:0] mem[DEPTH];
+
+  oq_cdc_side #(
+    .PTR_W(PTR_W)
+  ) u_write (
+    .i_clk          (i_wr_clk),
+    .i_rst_n        (i_wr_rst_n),
+    .i_advance      (wr_en),
+    .o_ptr_copy0    (wr_ptr_copy0),
+    .o_ptr_copy1    (wr_ptr_copy1),
+    .o_ptr_copy2    (wr_ptr_copy2),
+    .o_req_copy0    (wr_req_copy0),
+    .o_req_copy1    (wr_req_copy1),
+    .o_req_copy2    (wr_req_copy2),
+    .o_ack_copy0    (wr_ack_copy0),
+    .o_ack_copy1    (wr_ack_copy1),
+    .o_ack_copy2    (wr_ack_copy2),
+    .i_far_ptr_copy0(rd_ptr_copy0),
+    .i_far_ptr_copy1(rd_ptr_copy1),
+    .i_far_ptr_copy2(rd_ptr_copy2),
+    .i_far_req_copy0(rd_req_copy0),
+    .i_far_req_copy1(rd_req_copy1),
+    .i_far_req_copy2(rd_req_copy2),
+    .i_far_ack_copy0(rd_ack_copy0),
+    .i_far_ack_copy1(rd_ack_copy1),
+    .i_far_ack_copy2(rd_ack_copy2),
+    .o_ptr_bin      (wr_bin),
+    .o_far_ptr_bin  (wr_rd_bin),
+    .o_open         (wr_port_open),
+    .o_restart      (wr_restart),
+    .o_session      (wr_session),
+    .o_mismatch     (o_wr_mismatch)
+  );
+
+  assign wr_level   = wr_bin - wr_rd_bin;
+  assign wr_full    = (wr_level == PTR_W'(DEPTH));
+  assign o_wr_ready = wr_port_open && !wr_full;
+  assign o_wr_open  = wr_port_open;
+  assign wr_en      = i_wr_valid && o_wr_ready;
+
+  always_ff @(posedge i_wr_clk) begin
+    if (wr_en) begin
+      mem[wr_bin[ADDR_W-1:0]] <= i_wr_data;
+    end
+  end
+
+  // Entries not yet read when the restart is taken. The level is only
+  // meaningful once this side has opened since its pointer was last cleared.
+  always_ff @(posedge i_wr_clk) begin
+    if (!i_wr_rst_n) begin
+      wr_restart_r <= 1'b0;
+      wr_flushed_r <= '0;
+    end else begin
+      wr_restart_r <= wr_restart;
+      if (wr_restart) begin
+        wr_flushed_r <= wr_session ? wr_level : '0;
+      end
+    end
+  end
+
+  assign o_wr_restart = wr_restart_r;
+  assign o_wr_flushed = wr_flushed_r;
+
+  // ---------------------------------------------------------------------------
+  // Read side
+  // ---------------------------------------------------------------------------
+
+  logic [PTR_W-1:0] rd_bin;
+  logic [PTR_W-1:0] rd_wr_bin;
+  logic             rd_empty;
+  logic             rd_port_open;
+  logic             rd_restart;
+  logic             rd_session;
+  logic             rd_en;
+
+  oq_cdc_side #(
+    .PTR_W(PTR_W)
+  ) u_read (
+    .i_clk          (i_rd_clk),
+    .i_rst_n        (i_rd_rst_n),
+    .i_advance      (rd_en),
+    .o_ptr_copy0    (rd_ptr_copy0),
+    .o_ptr_copy1    (rd_ptr_copy1),
+    .o_ptr_copy2    (rd_ptr_copy2),
+    .o_req_copy0    (rd_req_copy0),
+    .o_req_copy1    (rd_req_copy1),
+    .o_req_copy2    (rd_req_copy2),
+    .o_ack_copy0    (rd_ack_copy0),
+    .o_ack_copy1    (rd_ack_copy1),
+    .o_ack_copy2    (rd_ack_copy2),
+    .i_far_ptr_copy0(wr_ptr_copy0),
+    .i_far_ptr_copy1(wr_ptr_copy1),
+    .i_far_ptr_copy2(wr_ptr_copy2),
+    .i_far_req_copy0(wr_req_copy0),
+    .i_far_req_copy1(wr_req_copy1),
+    .i_far_req_copy2(wr_req_copy2),
+    .i_far_ack_copy0(wr_ack_copy0),
+    .i_far_ack_copy1(wr_ack_copy1),
+    .i_far_ack_copy2(wr_ack_copy2),
+    .o_ptr_bin      (rd_bin),
+    .o_far_ptr_bin  (rd_wr_bin),
+    .o_open         (rd_port_open),
+    .o_restart      (rd_restart),
+    .o_session      (rd_session),
+    .o_mismatch     (o_rd_mismatch)
+  );
+
+  assign rd_empty   = (rd_bin == rd_wr_bin);
+  assign o_rd_valid = rd_port_open && !rd_empty;
+  assign o_rd_open  = rd_port_open;
+  assign o_rd_data  = mem[rd_bin[ADDR_W-1:0]];
+  assign rd_en      = o_rd_valid && i_rd_ready;
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+
+`ifndef SYNTHESIS
+  initial begin
+    assert (DEPTH >= 2 && (1 << ADDR_W) == DEPTH)
+    else $fatal(1, "oq_cdc_fifo_core: DEPTH must be a power of two");
+  end
+
+  property p_wr_level;
+    @(posedge i_wr_clk) wr_port_open |-> (wr_level <= PTR_W'(DEPTH));
+  endproperty
+  a_wr_level :
+  assert property (p_wr_level)
+  else $error("oq_cdc_fifo_core: write level %0d beyond depth", wr_level);
+
+  property p_no_write_when_full;
+    @(posedge i_wr_clk) wr_en |-> !wr_full && wr_port_open;
+  endproperty
+  a_no_write_when_full :
+  assert property (p_no_write_when_full)
+  else $error("oq_cdc_fifo_core: write while full or closed");
+
+  property p_wr_closed_in_reset;
+    @(posedge i_wr_clk) !i_wr_rst_n |-> !o_wr_ready && !o_wr_open;
+  endproperty
+  a_wr_closed_in_reset :
+  assert property (p_wr_closed_in_reset)
+  else $error("oq_cdc_fifo_core: write port open during its reset");
+
+  property p_wr_restart_closed;
+    @(posedge i_wr_clk) wr_restart |-> !o_wr_open;
+  endproperty
+  a_wr_restart_closed :
+  assert property (p_wr_restart_closed)
+  else $error("oq_cdc_fifo_core: write restart while open");
+
+  property p_flushed_bound;
+    @(posedge i_wr_clk) disable iff (!i_wr_rst_n)
+    o_wr_restart |-> (o_wr_flushed <= PTR_W'(DEPTH));
+  endproperty
+  a_flushed_bound :
+  assert property (p_flushed_bound)
+  else $error("oq_cdc_fifo_core: restart flushed %0d entries", o_wr_flushed);
+
+  property p_rd_level;
+    @(posedge i_rd_clk) rd_port_open |-> (PTR_W'(rd_wr_bin - rd_bin) <= PTR_W'(DEPTH));
+  endproperty
+  a_rd_level :
+  assert property (p_rd_level)
+  else $error("oq_cdc_fifo_core: read level beyond depth");
+
+  property p_no_read_when_empty;
+    @(posedge i_rd_clk) rd_en |-> !rd_empty && rd_port_open;
+  endproperty
+  a_no_read_when_empty :
+  assert property (p_no_read_when_empty)
+  else $error("oq_cdc_fifo_core: read while empty or closed");
+
+  property p_rd_closed_in_reset;
+    @(posedge i_rd_clk) !i_rd_rst_n |-> !o_rd_valid && !o_rd_open;
+  endproperty
+  a_rd_closed_in_reset :
+  assert property (p_rd_closed_in_reset)
+  else $error("oq_cdc_fifo_core: read port open during its reset");
+
+  property p_rd_restart_closed;
+    @(posedge i_rd_clk) rd_restart |-> !o_rd_open;
+  endproperty
+  a_rd_restart_closed :
+  assert property (p_rd_restart_closed)
+  else $error("oq_cdc_fifo_core: read restart while open");
+
+  property p_rd_session;
+    @(posedge i_rd_clk) disable iff (!i_rd_rst_n) rd_en |=> rd_session;
+  endproperty
+  a_rd_session :
+  assert property (p_rd_session)
+  else $error("oq_cdc_fifo_core: read outside a session");
+
+  property p_rd_hold;
+    @(posedge i_rd_clk) disable iff (!i_rd_rst_n)
+    o_rd_valid && !i_rd_ready |=> !rd_port_open
+                                                    || (o_rd_valid && $stable(o_rd_data));
+  endproperty
+  a_rd_hold :
+  assert property (p_rd_hold)
+  else $error("oq_cdc_fifo_core: read data changed before it was taken");
+`endif
+
+endmodule

@@ -1,0 +1,282 @@
+// =============================================================================
+// oq_cdc_side.sv : dual-clock FIFO pointer and reset handshake
+// =============================================================================
+
+// A reset of either side raises a request that is held until the far side
+// echoes it, so both sides restart whatever the length of the reset. The
+// requester clears its pointer when it sees the echo and drops the request.
+// The acknowledger freezes its pointer while the request is high and clears
+// it when the request falls, in the same edge as its echo falls. A pointer
+// therefore jumps only while the far side is closed, and each side reopens
+// one cycle after the last handshake edge, when every bit of the far pointer
+// has crossed.
+module oq_cdc_side #(
+  parameter int PTR_W = 5
+) (
+  input  logic             i_clk,
+  input  logic             i_rst_n,
+  input  logic             i_advance,
+
+  // Own copies to the far side
+  output logic [PTR_W-1:0] o_ptr_copy0,
+  output logic [PTR_W-1:0] o_ptr_copy1,
+  output logic [PTR_W-1:0] o_ptr_copy2,
+  output logic             o_req_copy0,
+  output logic             o_req_copy1,
+  output logic             o_req_copy2,
+  output logic             o_ack_copy0,
+  output logic             o_ack_copy1,
+  output logic             o_ack_copy2,
+
+  // Far copies
+  input  logic [PTR_W-1:0] i_far_ptr_copy0,
+  input  logic [PTR_W-1:0] i_far_ptr_copy1,
+  input  logic [PTR_W-1:0] i_far_ptr_copy2,
+  input  logic             i_far_req_copy0,
+  input  logic             i_far_req_copy1,
+  input  logic             i_far_req_copy2,
+  input  logic             i_far_ack_copy0,
+  input  logic             i_far_ack_copy1,
+  input  logic             i_far_ack_copy2,
+
+  // Local view
+  output logic [PTR_W-1:0] o_ptr_bin,
+  output logic [PTR_W-1:0] o_far_ptr_bin,
+  output logic             o_open,
+  output logic             o_restart,
+  output logic             o_session,
+  output logic             o_mismatch
+);
+
+  // ---------------------------------------------------------------------------
+  // Gray code
+  // ---------------------------------------------------------------------------
+
+  function automatic logic [PTR_W-1:0] gray_to_bin(logic [PTR_W-1:0] gray);
+    logic [PTR_W-1:0] bin;
+    bin[PTR_W-1] = gray[PTR_W-1];
+    for (int i = PTR_W - 2; i >= 0; i--) begin
+      bin[i] = bin[i+1] ^ gray[i];
+    end
+    return bin;
+  endfunction
+
+  function automatic logic [PTR_W-1:0] bin_to_gray(logic [PTR_W-1:0] bin);
+    return bin ^ (bin >> 1);
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Local handshake state
+  // ---------------------------------------------------------------------------
+
+  typedef struct packed {
+    logic done_wait;
+    logic check_zero;
+    logic open;
+    logic ack_seen;
+    logic session;
+    logic armed;
+  } state_t;
+
+  localparam int STATE_W = $bits(state_t);
+
+  state_t           state;
+  state_t           state_nxt;
+  logic             state_mismatch;
+
+  logic [PTR_W-1:0] ptr_gray;
+  logic [PTR_W-1:0] ptr_nxt;
+  logic             ptr_mismatch;
+  logic             req;
+  logic             req_nxt;
+  logic             req_mismatch;
+  logic             ack;
+  logic             ack_mismatch;
+
+  logic [PTR_W-1:0] far_ptr_gray;
+  logic             far_req;
+  logic             far_ack;
+  logic             far_zero;
+
+  logic             request_done;
+  logic             echo_done;
+  logic             clear;
+
+  // ---------------------------------------------------------------------------
+  // Far side
+  // ---------------------------------------------------------------------------
+
+  oq_tmr_sync #(
+    .WIDTH(PTR_W)
+  ) u_far_ptr (
+    .i_clk  (i_clk),
+    .i_rst_n(i_rst_n),
+    .i_copy0(i_far_ptr_copy0),
+    .i_copy1(i_far_ptr_copy1),
+    .i_copy2(i_far_ptr_copy2),
+    .o_q    (far_ptr_gray)
+  );
+
+  oq_tmr_sync #(
+    .WIDTH(1)
+  ) u_far_req (
+    .i_clk  (i_clk),
+    .i_rst_n(i_rst_n),
+    .i_copy0(i_far_req_copy0),
+    .i_copy1(i_far_req_copy1),
+    .i_copy2(i_far_req_copy2),
+    .o_q    (far_req)
+  );
+
+  oq_tmr_sync #(
+    .WIDTH(1)
+  ) u_far_ack (
+    .i_clk  (i_clk),
+    .i_rst_n(i_rst_n),
+    .i_copy0(i_far_ack_copy0),
+    .i_copy1(i_far_ack_copy1),
+    .i_copy2(i_far_ack_copy2),
+    .o_q    (far_ack)
+  );
+
+  assign far_zero = (far_ptr_gray == '0);
+
+  // ---------------------------------------------------------------------------
+  // Handshake events
+  // ---------------------------------------------------------------------------
+
+  assign request_done = i_rst_n && req && far_ack;
+  assign echo_done    = ack && !far_req;
+  assign clear        = request_done || echo_done;
+
+  // ---------------------------------------------------------------------------
+  // Pointer, request and echo
+  // ---------------------------------------------------------------------------
+
+  always_comb begin
+    if (clear) begin
+      ptr_nxt = '0;
+    end else if (i_advance) begin
+      ptr_nxt = bin_to_gray(gray_to_bin(ptr_gray) + PTR_W'(1));
+    end else begin
+      ptr_nxt = ptr_gray;
+    end
+  end
+
+  assign req_nxt = req && !request_done;
+
+  // The pointer is not cleared by the reset of this side: the far side may
+  // still be open, and a jump of several Gray bits would reach it unordered.
+  // The handshake that follows every reset clears it instead.
+  oq_tmr_src #(
+    .WIDTH(PTR_W)
+  ) u_ptr (
+    .i_clk     (i_clk),
+    .i_rst_n   (1'b1),
+    .i_d       (ptr_nxt),
+    .o_copy0   (o_ptr_copy0),
+    .o_copy1   (o_ptr_copy1),
+    .o_copy2   (o_ptr_copy2),
+    .o_q       (ptr_gray),
+    .o_mismatch(ptr_mismatch)
+  );
+
+  oq_tmr_src #(
+    .WIDTH      (1),
+    .RESET_VALUE(1'b1)
+  ) u_req (
+    .i_clk     (i_clk),
+    .i_rst_n   (i_rst_n),
+    .i_d       (req_nxt),
+    .o_copy0   (o_req_copy0),
+    .o_copy1   (o_req_copy1),
+    .o_copy2   (o_req_copy2),
+    .o_q       (req),
+    .o_mismatch(req_mismatch)
+  );
+
+  oq_tmr_src #(
+    .WIDTH(1)
+  ) u_ack (
+    .i_clk     (i_clk),
+    .i_rst_n   (i_rst_n),
+    .i_d       (far_req),
+    .o_copy0   (o_ack_copy0),
+    .o_copy1   (o_ack_copy1),
+    .o_copy2   (o_ack_copy2),
+    .o_q       (ack),
+    .o_mismatch(ack_mismatch)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Local state
+  // ---------------------------------------------------------------------------
+
+  always_comb begin
+    state_nxt            = state;
+    state_nxt.done_wait  = request_done || (state.done_wait && far_ack);
+    state_nxt.check_zero = echo_done || (state.check_zero && !far_zero);
+    state_nxt.open       = !req && !state.done_wait && !far_req && !ack
+                        && (!state.check_zero || far_zero);
+    state_nxt.ack_seen   = ack;
+    state_nxt.session    = !clear && (state.session || state.open);
+    state_nxt.armed      = state.armed || clear;
+  end
+
+  oq_tmr_reg #(
+    .WIDTH       (STATE_W),
+    .RESET_VALUE ('0),
+    .SELF_CORRECT(1'b1)
+  ) u_state (
+    .i_clk     (i_clk),
+    .i_rst_n   (i_rst_n),
+    .i_load    (1'b1),
+    .i_d       (state_nxt),
+    .o_q       (state),
+    .o_mismatch(state_mismatch)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Outputs
+  // ---------------------------------------------------------------------------
+
+  assign o_ptr_bin     = gray_to_bin(ptr_gray);
+  assign o_far_ptr_bin = gray_to_bin(far_ptr_gray);
+  assign o_open        = i_rst_n && state.open && !far_req;
+  assign o_restart     = i_rst_n && ((ack && !state.ack_seen) || request_done);
+  assign o_session     = state.session;
+
+  // Before the first clear the pointer copies hold no defined value
+  assign o_mismatch    = state.armed
+                      && (ptr_mismatch || req_mismatch || ack_mismatch || state_mismatch);
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+
+`ifndef SYNTHESIS
+  property p_gray_step;
+    @(posedge i_clk) disable iff (!state.armed)
+    !$past(clear) |-> (ptr_gray == $past(ptr_gray))
+                   || (ptr_gray == bin_to_gray(gray_to_bin($past(ptr_gray)) + PTR_W'(1)));
+  endproperty
+  a_gray_step :
+  assert property (p_gray_step)
+  else $error("oq_cdc_side: Gray pointer moved more than one step");
+
+  property p_clear_to_zero;
+    @(posedge i_clk) $past(clear) |-> (ptr_gray == '0);
+  endproperty
+  a_clear_to_zero :
+  assert property (p_clear_to_zero)
+  else $error("oq_cdc_side: pointer not zero after a restart");
+
+  property p_frozen_while_closed;
+    @(posedge i_clk) !o_open |-> !i_advance;
+  endproperty
+  a_frozen_while_closed :
+  assert property (p_frozen_while_closed)
+  else $error("oq_cdc_side: pointer advanced while the port is closed");
+`endif
+
+endmodule
