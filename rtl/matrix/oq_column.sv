@@ -1,0 +1,206 @@
+// =============================================================================
+// oq_column.sv : super-pixel column with token ring and scrubber
+// =============================================================================
+
+module oq_column #(
+  parameter int  N_STATIONS = oq_pkg::N_STATIONS,
+  localparam int SP_PIXELS  = oq_pkg::SP_PIXELS,
+  localparam int STATION_W  = oq_pkg::STATION_W,
+  localparam int POS_W      = $clog2(N_STATIONS),
+  localparam int LOST_W     = $clog2(N_STATIONS * SP_PIXELS + 1)
+) (
+  input  logic                            i_clk,
+  input  logic                            i_rst_n,
+  input  oq_pkg::oq_time_t                i_crossing,
+  input  logic [N_STATIONS*SP_PIXELS-1:0] i_discriminator,
+  input  logic                            i_test_pulse,
+  input  logic                            i_cfg_we,
+  input  logic [STATION_W-1:0]            i_cfg_station,
+  input  logic [2*SP_PIXELS-1:0]          i_cfg_data,
+  output logic [2*SP_PIXELS-1:0]          o_cfg_rdata,
+  output logic                            o_bus_valid,
+  output oq_pkg::oq_bus_packet_t          o_bus_packet,
+  output logic [LOST_W-1:0]               o_lost_hits,
+  output logic                            o_upset
+);
+
+  import oq_pkg::HITS_W;
+  import oq_pkg::oq_bus_packet_t;
+
+  localparam int PACKET_W = $bits(oq_bus_packet_t);
+
+  // ---------------------------------------------------------------------------
+  // Stations
+  // ---------------------------------------------------------------------------
+
+  logic [N_STATIONS-1:0]                    request;
+  logic [N_STATIONS-1:0]                    grant;
+  logic [N_STATIONS-1:0]                    station_cfg_we;
+  logic [N_STATIONS-1:0][2*SP_PIXELS-1:0]   station_cfg_wdata;
+  logic [N_STATIONS-1:0][2*SP_PIXELS-1:0]   station_cfg_rdata;
+  logic [N_STATIONS-1:0]                    station_mismatch;
+  oq_bus_packet_t [N_STATIONS-1:0]          station_packet;
+  logic [N_STATIONS-1:0][HITS_W-1:0]        station_lost;
+
+  for (genvar s = 0; s < N_STATIONS; s++) begin : g_station
+    oq_superpixel u_superpixel (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_crossing     (i_crossing),
+      .i_discriminator(i_discriminator[s*SP_PIXELS+:SP_PIXELS]),
+      .i_test_pulse   (i_test_pulse),
+      .i_cfg_we       (station_cfg_we[s]),
+      .i_cfg_data     (station_cfg_wdata[s]),
+      .o_cfg_data     (station_cfg_rdata[s]),
+      .o_cfg_mismatch (station_mismatch[s]),
+      .o_request      (request[s]),
+      .i_grant        (grant[s]),
+      .o_packet       (station_packet[s]),
+      .o_lost_hits    (station_lost[s])
+    );
+  end
+
+  // ---------------------------------------------------------------------------
+  // Token ring
+  // ---------------------------------------------------------------------------
+
+  logic             bus_valid;
+  logic [POS_W-1:0] bus_station;
+  logic             token_mismatch;
+
+  oq_token_ring #(
+    .N_STATIONS(N_STATIONS)
+  ) u_token_ring (
+    .i_clk     (i_clk),
+    .i_rst_n   (i_rst_n),
+    .i_request (request),
+    .o_grant   (grant),
+    .o_valid   (bus_valid),
+    .o_station (bus_station),
+    .o_mismatch(token_mismatch)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Column bus
+  // ---------------------------------------------------------------------------
+
+  always_comb begin
+    logic [PACKET_W-1:0] bus;
+
+    bus = '0;
+    for (int s = 0; s < N_STATIONS; s++) begin
+      bus = bus | (station_packet[s] & {PACKET_W{grant[s]}});
+    end
+
+    o_bus_packet         = oq_bus_packet_t'(bus);
+    o_bus_packet.station = STATION_W'(bus_station);
+  end
+
+  assign o_bus_valid = bus_valid;
+
+  // ---------------------------------------------------------------------------
+  // Losses
+  // ---------------------------------------------------------------------------
+
+  always_comb begin
+    o_lost_hits = '0;
+    for (int s = 0; s < N_STATIONS; s++) begin
+      o_lost_hits = o_lost_hits + LOST_W'(station_lost[s]);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Scrubber
+  // ---------------------------------------------------------------------------
+
+  logic [POS_W-1:0] scrub;
+  logic [POS_W-1:0] scrub_nxt;
+  logic             scrub_mismatch;
+
+  oq_tmr_reg #(
+    .WIDTH       (POS_W),
+    .RESET_VALUE ('0),
+    .SELF_CORRECT(1'b1)
+  ) u_scrub (
+    .i_clk     (i_clk),
+    .i_rst_n   (i_rst_n),
+    .i_load    (1'b1),
+    .i_d       (scrub_nxt),
+    .o_q       (scrub),
+    .o_mismatch(scrub_mismatch)
+  );
+
+  assign scrub_nxt = (scrub >= POS_W'(N_STATIONS - 1)) ? '0 : scrub + POS_W'(1);
+
+  // A bus write of a station rewrites all of its copies, so the scrubber simply
+  // gives way to it and moves on
+  always_comb begin
+    for (int s = 0; s < N_STATIONS; s++) begin
+      if (i_cfg_we && (i_cfg_station == STATION_W'(s))) begin
+        station_cfg_we[s]    = 1'b1;
+        station_cfg_wdata[s] = i_cfg_data;
+      end else begin
+        station_cfg_we[s]    = (scrub == POS_W'(s));
+        station_cfg_wdata[s] = station_cfg_rdata[s];
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Readback and upsets
+  // ---------------------------------------------------------------------------
+
+  always_comb begin
+    o_cfg_rdata = '0;
+    for (int s = 0; s < N_STATIONS; s++) begin
+      if (i_cfg_station == STATION_W'(s)) begin
+        o_cfg_rdata = station_cfg_rdata[s];
+      end
+    end
+  end
+
+  always_comb begin
+    o_upset = token_mismatch || scrub_mismatch;
+    for (int s = 0; s < N_STATIONS; s++) begin
+      if (scrub == POS_W'(s)) begin
+        o_upset = o_upset || station_mismatch[s];
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+
+`ifndef SYNTHESIS
+  initial begin
+    assert (N_STATIONS <= (1 << STATION_W))
+    else $fatal(1, "oq_column: %0d stations do not fit the station field", N_STATIONS);
+  end
+
+  a_one_grant :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (|request) |-> $onehot(grant))
+  else $error("oq_column: %0d grants with requests %h", $countones(grant), request);
+
+  a_no_idle_grant :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(|request) |-> (grant == '0) && !o_bus_valid)
+  else $error("oq_column: grant without request");
+
+  for (genvar s = 0; s < N_STATIONS; s++) begin : g_service
+    a_service :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (request[s] && !grant[s]) [* N_STATIONS - 1] |=> grant[s])
+    else $error("oq_column: station %0d not served within %0d crossings", s, N_STATIONS);
+  end
+
+  a_bus_station :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_bus_valid |-> grant[o_bus_packet.station[POS_W-1:0]])
+  else $error("oq_column: bus station %0d is not the granted one", o_bus_packet.station);
+
+  a_scrub_in_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(scrub) < N_STATIONS)
+  else $error("oq_column: scrub pointer %0d out of range", scrub);
+`endif
+
+endmodule

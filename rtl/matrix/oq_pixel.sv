@@ -1,0 +1,187 @@
+// =============================================================================
+// oq_pixel.sv : pixel sampling, time over threshold and configuration
+// =============================================================================
+
+module oq_pixel
+  import oq_pkg::*;
+(
+  input  logic                i_clk,
+  input  logic                i_rst_n,
+  input  logic                i_discriminator,
+  input  logic                i_test_pulse,
+  input  logic                i_cfg_we,
+  input  logic                i_cfg_mask,
+  input  logic                i_cfg_tp_enable,
+  output logic                o_cfg_mask,
+  output logic                o_cfg_tp_enable,
+  output logic                o_cfg_mismatch,
+  output logic                o_hit,
+  output logic                o_done,
+  output logic [TOT_BITS-1:0] o_tot,
+  input  logic                i_release,
+  output logic                o_lost
+);
+
+  typedef enum logic [1:0] {
+    PIX_IDLE  = 2'd0,
+    PIX_COUNT = 2'd1,
+    PIX_DONE  = 2'd2
+  } pixel_state_e;
+
+  localparam logic [TOT_BITS-1:0] TOT_LAST = TOT_BITS'(TOT_MAX - 1);
+
+  // ---------------------------------------------------------------------------
+  // Configuration
+  // ---------------------------------------------------------------------------
+
+  logic [1:0] config_q;
+
+  oq_tmr_reg #(
+    .WIDTH       (2),
+    .RESET_VALUE (2'b00),
+    .SELF_CORRECT(1'b0)
+  ) u_config (
+    .i_clk     (i_clk),
+    .i_rst_n   (i_rst_n),
+    .i_load    (i_cfg_we),
+    .i_d       ({i_cfg_tp_enable, i_cfg_mask}),
+    .o_q       (config_q),
+    .o_mismatch(o_cfg_mismatch)
+  );
+
+  assign o_cfg_mask      = config_q[0];
+  assign o_cfg_tp_enable = config_q[1];
+
+  // ---------------------------------------------------------------------------
+  // Sampling
+  // ---------------------------------------------------------------------------
+
+  // The discriminator drives exactly one flop, and edges are found from the
+  // registered samples, so that an input changing near the clock edge can never
+  // be seen differently by two flops. Both samples reset high, so a pixel is not
+  // armed until it has seen its discriminator low.
+  logic sample_r;
+  logic previous_r;
+  logic rise;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      sample_r   <= 1'b1;
+      previous_r <= 1'b1;
+    end else begin
+      sample_r   <= i_discriminator | (i_test_pulse & o_cfg_tp_enable);
+      previous_r <= sample_r;
+    end
+  end
+
+  assign rise = sample_r && !previous_r && !o_cfg_mask;
+
+  // ---------------------------------------------------------------------------
+  // State and time over threshold
+  // ---------------------------------------------------------------------------
+
+  pixel_state_e        state;
+  pixel_state_e        state_nxt;
+  logic [1:0]          state_q;
+  logic [TOT_BITS-1:0] tot_r;
+  logic [TOT_BITS-1:0] tot_nxt;
+
+  // The state copies correct themselves, and the pixel has no upset output
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                state_mismatch;
+  /* verilator lint_on UNUSEDSIGNAL */
+  oq_tmr_reg #(
+    .WIDTH       (2),
+    .RESET_VALUE (PIX_IDLE),
+    .SELF_CORRECT(1'b1)
+  ) u_state (
+    .i_clk     (i_clk),
+    .i_rst_n   (i_rst_n),
+    .i_load    (1'b1),
+    .i_d       (state_nxt),
+    .o_q       (state_q),
+    .o_mismatch(state_mismatch)
+  );
+
+  assign state = pixel_state_e'(state_q);
+
+  always_comb begin
+    state_nxt = state;
+    tot_nxt   = tot_r;
+
+    case (state)
+      PIX_IDLE: begin
+        // A hit released in its own cycle belongs to a lost group
+        if (rise && !i_release) begin
+          state_nxt = PIX_COUNT;
+          tot_nxt   = TOT_BITS'(1);
+        end
+      end
+
+      PIX_COUNT: begin
+        if (!sample_r) begin
+          state_nxt = PIX_DONE;
+        end else if (tot_r == TOT_LAST) begin
+          state_nxt = PIX_DONE;
+          tot_nxt   = TOT_BITS'(TOT_MAX);
+        end else begin
+          tot_nxt = tot_r + TOT_BITS'(1);
+        end
+      end
+
+      PIX_DONE: begin
+        if (i_release) begin
+          state_nxt = PIX_IDLE;
+        end
+      end
+
+      default: begin
+        state_nxt = PIX_IDLE;
+      end
+    endcase
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      tot_r <= '0;
+    end else begin
+      tot_r <= tot_nxt;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Outputs
+  // ---------------------------------------------------------------------------
+
+  assign o_hit  = rise && (state == PIX_IDLE);
+  assign o_lost = rise && (state != PIX_IDLE);
+  assign o_done = (state == PIX_DONE);
+  assign o_tot  = tot_r;
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+
+`ifndef SYNTHESIS
+  a_release_when_done_or_hit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_release |-> (o_done || o_hit))
+  else $error("oq_pixel: release while neither done nor hit");
+
+  a_hit_or_lost :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(o_hit && o_lost))
+  else $error("oq_pixel: hit and lost together");
+
+  a_done_holds :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_done && !i_release |=> o_done && $stable(o_tot))
+  else $error("oq_pixel: done dropped or ToT changed before release");
+
+  a_tot_nonzero :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_done |-> (o_tot != '0))
+  else $error("oq_pixel: done with zero ToT");
+
+  a_state_legal :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) state_q != 2'd3)
+  else $error("oq_pixel: illegal state");
+`endif
+
+endmodule
