@@ -1,0 +1,473 @@
+// =============================================================================
+// tb_superpixel.sv : super-pixel testbench with real pixels
+// =============================================================================
+
+module tb_superpixel;
+
+  import oq_pkg::*;
+  import sp_model_pkg::*;
+
+  localparam int WATCHDOG_CYCLES = 40000;
+  localparam int RANDOM_CROSSINGS = 6000;
+
+  // ---------------------------------------------------------------------------
+  // Clock, reset and DUT
+  // ---------------------------------------------------------------------------
+
+  logic                   clk;
+  logic                   rst_n;
+  oq_time_t               crossing;
+  logic [SP_PIXELS-1:0]   discriminator;
+  logic                   test_pulse;
+  logic                   cfg_we;
+  logic [2*SP_PIXELS-1:0] cfg_data;
+  logic [2*SP_PIXELS-1:0] cfg_rdata;
+  logic                   cfg_mismatch;
+  logic                   request;
+  logic                   grant;
+  oq_bus_packet_t         packet;
+  logic [HITS_W-1:0]      lost_hits;
+
+  initial clk = 1'b0;
+  always #5 clk = ~clk;
+
+  oq_superpixel dut (
+    .i_clk          (clk),
+    .i_rst_n        (rst_n),
+    .i_crossing     (crossing),
+    .i_discriminator(discriminator),
+    .i_test_pulse   (test_pulse),
+    .i_cfg_we       (cfg_we),
+    .i_cfg_data     (cfg_data),
+    .o_cfg_data     (cfg_rdata),
+    .o_cfg_mismatch (cfg_mismatch),
+    .o_request      (request),
+    .i_grant        (grant),
+    .o_packet       (packet),
+    .o_lost_hits    (lost_hits)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Watchdog
+  // ---------------------------------------------------------------------------
+
+  int cycles;
+
+  always @(posedge clk) begin
+    cycles <= cycles + 1;
+    if (cycles > WATCHDOG_CYCLES) begin
+      $display("TEST FAILED: watchdog after %0d cycles", cycles);
+      $fatal(1, "tb_superpixel: watchdog");
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stimulus state
+  // ---------------------------------------------------------------------------
+
+  sp_model                model;
+  int                     errors;
+  int                     high_left[SP_PIXELS];
+  bit                     test_pulse_next;
+  int                     grant_percent;
+  bit                     cfg_we_next;
+  bit [2*SP_PIXELS-1:0]   cfg_data_next;
+
+  // Independent accounting from the driven samples
+  bit                     shadow_sample[SP_PIXELS];
+  bit                     shadow_previous[SP_PIXELS];
+  bit                     shadow_mask[SP_PIXELS];
+  bit                     shadow_tp_enable[SP_PIXELS];
+  int                     rises;
+  int                     delivered;
+  int                     lost_total;
+
+  // Packets seen on grants
+  oq_bus_packet_t         received[$];
+
+  // ---------------------------------------------------------------------------
+  // Checks
+  // ---------------------------------------------------------------------------
+
+  function automatic void fail(string what);
+    errors++;
+    $error("tb_superpixel: %s", what);
+  endfunction
+
+  function automatic void check_outputs();
+    oq_bus_packet_t expected;
+    if (request !== model.request()) begin
+      fail($sformatf("crossing %0d: request %b, model %b", crossing, request, model.request()));
+    end
+    if (int'(lost_hits) != model.lost_hits()) begin
+      fail($sformatf("crossing %0d: lost hits %0d, model %0d", crossing, lost_hits, model.lost_hits()));
+    end
+    expected = model.packet();
+    if (model.request() && packet !== expected) begin
+      fail($sformatf("crossing %0d: packet %h, model %h", crossing, packet, expected));
+    end
+    if (cfg_rdata !== model.config_word()) begin
+      fail($sformatf("configuration %h, model %h", cfg_rdata, model.config_word()));
+    end
+    if (cfg_mismatch !== 1'b0) begin
+      fail("configuration copies differ");
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // One crossing
+  // ---------------------------------------------------------------------------
+
+  task automatic tick();
+    bit [SP_PIXELS-1:0] next_discriminator;
+
+    check_outputs();
+    lost_total += int'(lost_hits);
+
+    for (int p = 0; p < SP_PIXELS; p++) begin
+      next_discriminator[p] = (high_left[p] > 0);
+      if (high_left[p] > 0) high_left[p]--;
+    end
+
+    grant         = request && (($urandom % 100) < grant_percent);
+    discriminator = next_discriminator;
+    test_pulse    = test_pulse_next;
+    cfg_we        = cfg_we_next;
+    cfg_data      = cfg_data_next;
+    if (grant) begin
+      received.push_back(packet);
+      delivered += int'(hit_count(packet.hitmap));
+    end
+
+    @(posedge clk);
+    model.advance(grant, next_discriminator, test_pulse_next, int'(crossing), cfg_we_next, cfg_data_next);
+
+    // Shadow accounting
+    for (int p = 0; p < SP_PIXELS; p++) begin
+      shadow_previous[p] = shadow_sample[p];
+      shadow_sample[p]   = next_discriminator[p] || (test_pulse_next && shadow_tp_enable[p]);
+    end
+    if (cfg_we_next) begin
+      for (int p = 0; p < SP_PIXELS; p++) begin
+        shadow_mask[p]      = cfg_data_next[2*p];
+        shadow_tp_enable[p] = cfg_data_next[2*p+1];
+      end
+    end
+    for (int p = 0; p < SP_PIXELS; p++) begin
+      if (shadow_sample[p] && !shadow_previous[p] && !shadow_mask[p]) rises++;
+    end
+
+    cfg_we_next     = 1'b0;
+    test_pulse_next = 1'b0;
+    #1;
+    crossing = crossing + 1'b1;
+    @(negedge clk);
+  endtask
+
+  task automatic ticks(int count);
+    for (int i = 0; i < count; i++) tick();
+  endtask
+
+  task automatic write_config(bit [2*SP_PIXELS-1:0] word);
+    cfg_we_next   = 1'b1;
+    cfg_data_next = word;
+    tick();
+  endtask
+
+  // Lets the pulses end, then grants until the buffer is empty
+  task automatic drain();
+    int guard;
+    int longest;
+    grant_percent = 100;
+    longest = 0;
+    for (int p = 0; p < SP_PIXELS; p++) begin
+      if (high_left[p] > longest) longest = high_left[p];
+    end
+    guard = 0;
+    ticks(longest + 20);
+    while (model.request() || request) begin
+      tick();
+      guard++;
+      if (guard > 100) begin
+        fail("buffer did not drain");
+        break;
+      end
+    end
+  endtask
+
+  task automatic apply_reset();
+    rst_n = 1'b0;
+    for (int i = 0; i < 4; i++) begin
+      discriminator = SP_PIXELS'($urandom);
+      test_pulse    = 1'($urandom);
+      cfg_we        = 1'b0;
+      grant         = 1'b0;
+      crossing      = '0;
+      @(negedge clk);
+    end
+    rst_n = 1'b1;
+    model.reset();
+    for (int p = 0; p < SP_PIXELS; p++) begin
+      shadow_sample[p]    = 1'b1;
+      shadow_previous[p]  = 1'b1;
+      shadow_mask[p]      = 1'b0;
+      shadow_tp_enable[p] = 1'b0;
+      high_left[p]        = 0;
+    end
+    received.delete();
+    rises      = 0;
+    delivered  = 0;
+    lost_total = 0;
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Directed expectations
+  // ---------------------------------------------------------------------------
+
+  function automatic bit [TOT_W-1:0] pack(int values[$]);
+    bit [TOT_W-1:0] word;
+    word = '0;
+    foreach (values[i]) word[i*TOT_BITS+:TOT_BITS] = TOT_BITS'(values[i]);
+    return word;
+  endfunction
+
+  function automatic void expect_packet(int index, int expected_crossing, bit [HITMAP_W-1:0] hitmap,
+                                        int values[$], string label);
+    if (index >= received.size()) begin
+      fail($sformatf("%s: packet %0d missing", label, index));
+      return;
+    end
+    if (int'(received[index].crossing) != expected_crossing || received[index].hitmap != hitmap
+        || received[index].tot != pack(values)) begin
+      fail($sformatf("%s: packet %0d is %0d/%h/%h, expected %0d/%h/%h", label, index,
+                     received[index].crossing, received[index].hitmap, received[index].tot,
+                     expected_crossing, hitmap, pack(values)));
+    end
+  endfunction
+
+  function automatic void expect_count(int actual, int expected, string label);
+    if (actual != expected) fail($sformatf("%s: %0d, expected %0d", label, actual, expected));
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Scenarios
+  // ---------------------------------------------------------------------------
+
+  task automatic case_single();
+    int start;
+    apply_reset();
+    ticks(3);
+    start = int'(crossing);
+    high_left[5] = 3;
+    high_left[9] = 1;
+    drain();
+    expect_count(received.size(), 1, "single: packets");
+    expect_packet(0, start, HITMAP_W'((1 << 5) | (1 << 9)), {3, 1}, "single");
+  endtask
+
+  task automatic case_saturation();
+    int first;
+    int second;
+    apply_reset();
+    ticks(2);
+    first = int'(crossing);
+    high_left[0] = 40;
+    ticks(42);
+    second = int'(crossing);
+    high_left[0] = 2;
+    drain();
+    expect_count(received.size(), 2, "saturation: packets");
+    expect_packet(0, first, HITMAP_W'(1), {15}, "saturation");
+    expect_packet(1, second, HITMAP_W'(1), {2}, "saturation re-arm");
+  endtask
+
+  task automatic case_high_at_reset();
+    apply_reset();
+    high_left[3] = 10;
+    ticks(12);
+    drain();
+    expect_count(received.size(), 0, "high at crossing 0: packets");
+    expect_count(lost_total, 0, "high at crossing 0: losses");
+  endtask
+
+  task automatic case_full_buffer();
+    int time_a;
+    int time_b;
+    int time_c;
+    int time_e;
+    apply_reset();
+    grant_percent = 0;
+    ticks(2);
+
+    // Two groups fill both slots
+    time_a = int'(crossing);
+    high_left[0] = 2;
+    high_left[1] = 2;
+    ticks(3);
+    time_b = int'(crossing);
+    high_left[2] = 1;
+    ticks(3);
+
+    // A third group waits
+    time_c = int'(crossing);
+    high_left[3] = 2;
+    high_left[4] = 3;
+    ticks(5);
+    expect_count(int'(model.waiting), 1, "full buffer: waiting group");
+
+    // A busy pixel of the waiting group rises again
+    high_left[3] = 1;
+    tick();
+    expect_count(int'(lost_hits), 1, "full buffer: busy pixel loss");
+    tick();
+
+    // A group that rises while another waits is lost and its pixels released
+    high_left[5] = 30;
+    high_left[6] = 30;
+    tick();
+    expect_count(int'(lost_hits), 2, "full buffer: lost group");
+    ticks(10);
+
+    // Service resumes, the waiting group keeps its own time
+    grant_percent = 100;
+    ticks(24);
+
+    // Pixels of the lost group hit again once they have been low
+    time_e = int'(crossing);
+    high_left[5] = 4;
+    high_left[6] = 2;
+    drain();
+
+    expect_count(lost_total, 3, "full buffer: lost hits");
+    expect_count(received.size(), 4, "full buffer: packets");
+    expect_packet(0, time_a, HITMAP_W'(3), {2, 2}, "full buffer slot A");
+    expect_packet(1, time_b, HITMAP_W'(4), {1}, "full buffer slot B");
+    expect_packet(2, time_c, HITMAP_W'(8 | 16), {2, 3}, "full buffer waiting group");
+    expect_packet(3, time_e, HITMAP_W'(32 | 64), {4, 2}, "full buffer released group");
+  endtask
+
+  task automatic case_mask_and_test_pulse();
+    bit [2*SP_PIXELS-1:0] word;
+    int                   start;
+    apply_reset();
+    word = '0;
+    for (int p = 8; p < 12; p++) word[2*p] = 1'b1;
+    word[2*12+1] = 1'b1;
+    word[2*13+1] = 1'b1;
+    word[2*8+1]  = 1'b1;
+    write_config(word);
+    ticks(2);
+
+    // Masked pixels give neither hits nor losses, even with the test pulse
+    for (int p = 8; p < 12; p++) high_left[p] = 3;
+    ticks(5);
+    for (int p = 8; p < 12; p++) high_left[p] = 2;
+    ticks(4);
+
+    // Test pulse on the enabled pixels only
+    start = int'(crossing);
+    test_pulse_next = 1'b1;
+    tick();
+    test_pulse_next = 1'b1;
+    tick();
+    drain();
+
+    expect_count(lost_total, 0, "mask: losses");
+    expect_count(received.size(), 1, "test pulse: packets");
+    expect_packet(0, start, HITMAP_W'((1 << 12) | (1 << 13)), {2, 2}, "test pulse");
+
+    write_config('0);
+    ticks(2);
+  endtask
+
+  // Random pulses with pile-up, clusters and slow service
+  task automatic case_random();
+    int gap[SP_PIXELS];
+    apply_reset();
+    for (int p = 0; p < SP_PIXELS; p++) gap[p] = 0;
+
+    for (int t = 0; t < RANDOM_CROSSINGS; t++) begin
+      // Service and configuration change by phase
+      if (t % 500 == 0) begin
+        grant_percent = 10 + ($urandom % 91);
+      end
+      if (t % 1500 == 750) begin
+        bit [2*SP_PIXELS-1:0] word;
+        word = '0;
+        for (int p = 0; p < SP_PIXELS; p++) begin
+          word[2*p]   = (($urandom % 8) == 0);
+          word[2*p+1] = (($urandom % 4) == 0);
+        end
+        cfg_we_next   = 1'b1;
+        cfg_data_next = word;
+      end
+      if (($urandom % 200) == 0) test_pulse_next = 1'b1;
+
+      // Clusters start together, single pixels on their own
+      if (($urandom % 6) == 0) begin
+        int base;
+        int size;
+        base = $urandom % SP_PIXELS;
+        size = 1 + ($urandom % 4);
+        for (int k = 0; k < size; k++) begin
+          int p;
+          p = (base + k * (1 + ($urandom % 3))) % SP_PIXELS;
+          if (high_left[p] == 0 && gap[p] == 0) high_left[p] = 1 + ($urandom % 18);
+        end
+      end
+      for (int p = 0; p < SP_PIXELS; p++) begin
+        if (high_left[p] == 0 && gap[p] == 0 && ($urandom % 90) == 0) high_left[p] = 1 + ($urandom % 6);
+        if (high_left[p] == 1) gap[p] = 1 + ($urandom % 3);
+        else if (high_left[p] == 0 && gap[p] > 0) gap[p]--;
+      end
+      tick();
+    end
+    drain();
+
+    expect_count(delivered + lost_total, rises, "random: delivered plus lost against rising edges");
+    if (model.count_waited == 0 || model.count_lost_group == 0 || model.count_lost_busy == 0
+        || model.count_saturated == 0 || model.count_both_ready == 0) begin
+      fail($sformatf("random: a case was never reached (waited %0d, lost groups %0d, busy %0d, saturated %0d, both ready %0d)",
+                     model.count_waited, model.count_lost_group, model.count_lost_busy,
+                     model.count_saturated, model.count_both_ready));
+    end
+    $display("tb_superpixel: random run, %0d rises, %0d delivered, %0d lost, %0d packets, %0d waited, %0d lost groups",
+             rises, delivered, lost_total, received.size(), model.count_waited, model.count_lost_group);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Main
+  // ---------------------------------------------------------------------------
+
+  initial begin
+    model           = new();
+    errors          = 0;
+    grant_percent   = 100;
+    test_pulse_next = 1'b0;
+    cfg_we_next     = 1'b0;
+    cfg_data_next   = '0;
+    rst_n           = 1'b0;
+    crossing        = '0;
+    discriminator   = '0;
+    test_pulse      = 1'b0;
+    cfg_we          = 1'b0;
+    cfg_data        = '0;
+    grant           = 1'b0;
+    @(negedge clk);
+
+    case_single();
+    case_saturation();
+    case_high_at_reset();
+    case_full_buffer();
+    case_mask_and_test_pulse();
+    case_random();
+
+    if (errors == 0) begin
+      $display("TEST PASSED");
+    end else begin
+      $display("TEST FAILED: %0d mismatches", errors);
+    end
+    $finish;
+  end
+
+endmodule
