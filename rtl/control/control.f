@@ -1,1 +1,4 @@
 rtl/control/oq_fastcmd.sv
+rtl/control/oq_i2c_target.sv
+rtl/control/oq_regfile.sv
+rtl/control/oq_slowctrl.sv

@@ -1,0 +1,1 @@
+dv/unit/slowctrl/tb_slowctrl.sv

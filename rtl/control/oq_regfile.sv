@@ -1,0 +1,206 @@
+// =============================================================================
+// oq_regfile.sv : triplicated global register file
+// =============================================================================
+
+module oq_regfile
+  import oq_pkg::*;
+(
+  input  logic               i_clk,
+  input  logic               i_rst_n,
+  input  logic               i_wr_en,
+  input  logic               i_rd_en,
+  input  oq_reg_addr_t       i_addr,
+  /* verilator lint_off UNUSEDSIGNAL */
+  // No register is wider than 14 bits, so the top data bits are never stored
+  input  oq_reg_data_t       i_wdata,
+  /* verilator lint_on UNUSEDSIGNAL */
+  output oq_reg_data_t       o_rdata,
+  input  logic [3:0]         i_chip_id,
+  input  logic               i_locked,
+  input  logic               i_per_ready,
+  input  logic [31:0]        i_corrected_count,
+  input  logic [31:0]        i_dropped_count,
+  output logic [7:0]         o_lock_count,
+  output logic [7:0]         o_unlock_count,
+  output logic [LABEL_W-1:0] o_bcr_value,
+  output oq_per_cfg_t        o_per_cfg,
+  output logic               o_mismatch
+);
+
+  // ---------------------------------------------------------------------------
+  // Register table
+  // ---------------------------------------------------------------------------
+
+  localparam int COUNT_W = 8;
+  localparam int N_REGS  = 8;
+
+  typedef enum int {
+    R_MODE            = 0,
+    R_LANES           = 1,
+    R_BCR_VALUE       = 2,
+    R_AGE_LIMIT       = 3,
+    R_LOCK_COUNT      = 4,
+    R_UNLOCK_COUNT    = 5,
+    R_TRIGGER_LATENCY = 6,
+    R_TRIGGER_WINDOW  = 7
+  } reg_index_e;
+
+  localparam oq_reg_addr_t REG_ADDRESS[N_REGS] = '{
+    REG_MODE,
+    REG_LANES,
+    REG_BCR_VALUE,
+    REG_AGE_LIMIT,
+    REG_LOCK_COUNT,
+    REG_UNLOCK_COUNT,
+    REG_TRIGGER_LATENCY,
+    REG_TRIGGER_WINDOW
+  };
+
+  localparam int REG_WIDTH[N_REGS] = '{
+    1,
+    LANES_W,
+    LABEL_W,
+    AGE_LIMIT_W,
+    COUNT_W,
+    COUNT_W,
+    LATENCY_W,
+    WINDOW_W
+  };
+
+  localparam oq_reg_data_t REG_RESET[N_REGS] = '{
+    '0,
+    REG_DATA_W'(LANES_RESET),
+    '0,
+    REG_DATA_W'(AGE_LIMIT_RESET),
+    REG_DATA_W'(LOCK_COUNT_RESET),
+    REG_DATA_W'(UNLOCK_COUNT_RESET),
+    REG_DATA_W'(LATENCY_RESET),
+    REG_DATA_W'(WINDOW_RESET)
+  };
+
+  // ---------------------------------------------------------------------------
+  // Triplicated registers
+  // ---------------------------------------------------------------------------
+
+  oq_reg_data_t      value[N_REGS];
+  logic [N_REGS-1:0] mismatch;
+
+  for (genvar r = 0; r < N_REGS; r++) begin : g_reg
+    localparam int WIDTH = REG_WIDTH[r];
+
+    logic [WIDTH-1:0] q;
+
+    oq_tmr_reg #(
+      .WIDTH       (WIDTH),
+      .RESET_VALUE (REG_RESET[r][WIDTH-1:0]),
+      .SELF_CORRECT(1'b1)
+    ) u_reg (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_load    (i_wr_en && (i_addr == REG_ADDRESS[r])),
+      .i_d       (i_wdata[WIDTH-1:0]),
+      .o_q       (q),
+      .o_mismatch(mismatch[r])
+    );
+
+    assign value[r] = REG_DATA_W'(q);
+  end
+
+  assign o_mismatch = |mismatch;
+
+  // ---------------------------------------------------------------------------
+  // Counter high halves
+  // ---------------------------------------------------------------------------
+
+  // Reading a low half latches its high half, so the pair reads atomically
+  logic [15:0] corrected_high_r;
+  logic [15:0] dropped_high_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      corrected_high_r <= '0;
+      dropped_high_r   <= '0;
+    end else if (i_rd_en) begin
+      if (i_addr == REG_CORRECTED_LO) begin
+        corrected_high_r <= i_corrected_count[31:16];
+      end
+      if (i_addr == REG_DROPPED_LO) begin
+        dropped_high_r <= i_dropped_count[31:16];
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Read
+  // ---------------------------------------------------------------------------
+
+  always_comb begin
+    o_rdata = '0;
+    case (i_addr)
+      REG_CHIP_INFO:       o_rdata = {CHIP_VERSION, 4'b0, i_chip_id};
+      REG_MODE:            o_rdata = value[R_MODE];
+      REG_LANES:           o_rdata = value[R_LANES];
+      REG_BCR_VALUE:       o_rdata = value[R_BCR_VALUE];
+      REG_AGE_LIMIT:       o_rdata = value[R_AGE_LIMIT];
+      REG_LOCK_COUNT:      o_rdata = value[R_LOCK_COUNT];
+      REG_UNLOCK_COUNT:    o_rdata = value[R_UNLOCK_COUNT];
+      REG_TRIGGER_LATENCY: o_rdata = value[R_TRIGGER_LATENCY];
+      REG_TRIGGER_WINDOW:  o_rdata = value[R_TRIGGER_WINDOW];
+      REG_STATUS: begin
+        o_rdata[STATUS_LOCKED_BIT]    = i_locked;
+        o_rdata[STATUS_PER_READY_BIT] = i_per_ready;
+      end
+      REG_CORRECTED_LO:    o_rdata = i_corrected_count[15:0];
+      REG_CORRECTED_HI:    o_rdata = corrected_high_r;
+      REG_DROPPED_LO:      o_rdata = i_dropped_count[15:0];
+      REG_DROPPED_HI:      o_rdata = dropped_high_r;
+      default:             o_rdata = '0;
+    endcase
+  end
+
+  // ---------------------------------------------------------------------------
+  // Outputs
+  // ---------------------------------------------------------------------------
+
+  assign o_lock_count   = value[R_LOCK_COUNT][COUNT_W-1:0];
+  assign o_unlock_count = value[R_UNLOCK_COUNT][COUNT_W-1:0];
+  assign o_bcr_value    = value[R_BCR_VALUE][LABEL_W-1:0];
+
+  assign o_per_cfg.trigger_mode    = value[R_MODE][0];
+  assign o_per_cfg.lanes           = value[R_LANES][LANES_W-1:0];
+  assign o_per_cfg.age_limit       = value[R_AGE_LIMIT][AGE_LIMIT_W-1:0];
+  assign o_per_cfg.trigger_latency = value[R_TRIGGER_LATENCY][LATENCY_W-1:0];
+  assign o_per_cfg.trigger_window  = value[R_TRIGGER_WINDOW][WINDOW_W-1:0];
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+
+`ifndef SYNTHESIS
+  property p_one_access;
+    @(posedge i_clk) disable iff (!i_rst_n)
+      !(i_wr_en && i_rd_en);
+  endproperty
+  a_one_access :
+  assert property (p_one_access)
+  else $error("oq_regfile: read and write in one cycle");
+
+  property p_write_lands;
+    @(posedge i_clk) disable iff (!i_rst_n)
+      i_wr_en && (i_addr == REG_BCR_VALUE) |=> o_bcr_value == $past(i_wdata[LABEL_W-1:0]);
+  endproperty
+  a_write_lands :
+  assert property (p_write_lands)
+  else $error("oq_regfile: BCR_VALUE write lost");
+
+  property p_high_latched;
+    @(posedge i_clk) disable iff (!i_rst_n)
+      i_rd_en && (i_addr == REG_CORRECTED_LO)
+      |=> corrected_high_r == $past(i_corrected_count[31:16]);
+  endproperty
+  a_high_latched :
+  assert property (p_high_latched)
+  else $error("oq_regfile: counter high half not latched");
+`endif
+
+endmodule
