@@ -1,0 +1,855 @@
+// =============================================================================
+// oq_top_tests.svh : directed top-level tests
+// =============================================================================
+
+`include "oq_config.svh"
+
+// =============================================================================
+// Sizes and register map
+// =============================================================================
+
+localparam int TEST_COLS       = `OQ_N_COLS;
+localparam int TEST_ROWS       = `OQ_N_ROWS;
+localparam int TEST_SP_COLS    = `OQ_SP_COLS;
+localparam int TEST_LANES      = `OQ_N_LANES;
+localparam int TEST_WINDOW     = `OQ_SORT_WINDOW;
+localparam int TEST_SP_COLUMNS = TEST_COLS / TEST_SP_COLS;
+localparam int TEST_STATIONS   = TEST_ROWS / 4;
+localparam int TEST_HITMAP_W   = 4 * TEST_SP_COLS;
+localparam int TEST_LABEL_MOD  = 16384;
+
+localparam logic [15:0] TEST_ADDR_CHIP_INFO       = 16'h0000;
+localparam logic [15:0] TEST_ADDR_MODE            = 16'h0001;
+localparam logic [15:0] TEST_ADDR_LANES           = 16'h0002;
+localparam logic [15:0] TEST_ADDR_BCR_VALUE       = 16'h0003;
+localparam logic [15:0] TEST_ADDR_AGE_LIMIT       = 16'h0004;
+localparam logic [15:0] TEST_ADDR_LOCK_COUNT      = 16'h0005;
+localparam logic [15:0] TEST_ADDR_UNLOCK_COUNT    = 16'h0006;
+localparam logic [15:0] TEST_ADDR_TRIGGER_LATENCY = 16'h0007;
+localparam logic [15:0] TEST_ADDR_TRIGGER_WINDOW  = 16'h0008;
+localparam logic [15:0] TEST_ADDR_STATUS          = 16'h0010;
+localparam logic [15:0] TEST_ADDR_CORRECTED_LO    = 16'h0020;
+localparam logic [15:0] TEST_ADDR_CORRECTED_HI    = 16'h0021;
+localparam logic [15:0] TEST_ADDR_DROPPED_LO      = 16'h0022;
+localparam logic [15:0] TEST_ADDR_DROPPED_HI      = 16'h0023;
+
+// Crossings from a packet's crossing to its delivery, with margin: sort
+// window, column service, lane training and receiver lock.
+localparam int TEST_DRAIN = TEST_WINDOW + TEST_STATIONS + 200;
+
+
+// =============================================================================
+// Monitor state
+// =============================================================================
+
+typedef struct {
+  int label;
+  int epoch;
+} test_time_t;
+
+typedef struct {
+  int row;
+  int col;
+  int generation;
+  int crossing;
+  int tot;
+  bit must;
+  int seen;
+} test_hit_t;
+
+oq_fastcmd_model test_decoder = new();
+
+bit         test_exclusive;
+int         test_errors;
+int         test_generation;
+int         test_crossing;
+bit         test_bx_running;
+int         test_label;
+int         test_epoch;
+bit         test_epoch_step_due;
+bit         test_epoch_restart_due;
+int         test_bcr_value;
+int         test_acted[$];
+int         test_acted_at[$];
+int         test_locked_at = -1;
+int         test_unlocked_at = -1;
+bit         test_locked_seen;
+test_time_t test_times[longint];
+test_hit_t  test_hits[$];
+
+function automatic longint test_key(int generation, int crossing);
+  return (longint'(generation) << 32) | longint'(crossing);
+endfunction
+
+function automatic void test_fail(string message);
+  test_errors++;
+  harness_fail($sformatf("directed: %s", message));
+endfunction
+
+// Internal time, decoder model, labels and epochs, kept apart from the
+// harness model.
+always @(posedge dut.i_bx_clk) begin
+  int acted;
+  if (dut.i_bx_rst_n !== 1'b1) begin
+    if (test_bx_running) begin
+      test_generation++;
+      test_epoch_step_due = 1;
+    end
+    test_bx_running = 0;
+    test_crossing   = -1;
+    test_bcr_value  = 0;
+    test_decoder.reset();
+  end else begin
+    if (!test_bx_running) begin
+      test_bx_running = 1;
+      test_crossing   = 0;
+      test_label      = 0;
+      if (test_epoch_step_due) test_epoch = (test_epoch + 1) % 4;
+      test_epoch_step_due = 0;
+    end else begin
+      test_crossing++;
+      test_label = (test_label + 1) % TEST_LABEL_MOD;
+    end
+    if (test_epoch_restart_due) test_epoch = 0;
+    test_epoch_restart_due = 0;
+    acted = test_decoder.sample(dut.i_fastcmd);
+    if (acted == int'(FC_BCR)) begin
+      test_label = test_bcr_value;
+      test_epoch = (test_epoch + 1) % 4;
+    end
+    if (acted == int'(FC_ECR)) test_epoch = (test_epoch + 1) % 4;
+    if (acted != FC_NONE) begin
+      test_acted.push_back(acted);
+      test_acted_at.push_back(test_crossing);
+    end
+    test_times[test_key(test_generation, test_crossing)] = '{label: test_label, epoch: test_epoch};
+  end
+end
+
+// Lock output seen half a cycle after each edge, named by that edge's crossing
+always @(negedge dut.i_bx_clk) begin
+  if (test_bx_running) begin
+    if (dut.o_fastcmd_locked === 1'b1 && !test_locked_seen) test_locked_at = test_crossing;
+    if (dut.o_fastcmd_locked !== 1'b1 && test_locked_seen) test_unlocked_at = test_crossing;
+    test_locked_seen = (dut.o_fastcmd_locked === 1'b1);
+  end else begin
+    test_locked_seen = 0;
+  end
+end
+
+// =============================================================================
+// Helpers
+// =============================================================================
+
+task automatic test_start(int khz = 1000);
+  test_errors = 0;
+  test_hits.delete();
+  power_up();
+  i2c.set_rate(khz);
+endtask
+
+// Hit a number of crossings ahead in the present time base
+task automatic test_hit(int row, int col, int ahead, int tot, bit must = 1);
+  test_hit_t hit;
+  hit.row        = row;
+  hit.col        = col;
+  hit.generation = test_generation;
+  hit.crossing   = test_crossing + ahead;
+  hit.tot        = tot;
+  hit.must       = must;
+  hit.seen       = 0;
+  test_hits.push_back(hit);
+  add_hit(row, col, hit.crossing, tot);
+endtask
+
+task automatic test_write(logic [15:0] address, logic [15:0] data);
+  i2c_write(address, data);
+  if (!i2c_ok) test_fail($sformatf("write of %h to register %h not acknowledged", data, address));
+  if (address == TEST_ADDR_BCR_VALUE) test_bcr_value = int'(data[13:0]);
+  if (address == TEST_ADDR_LOCK_COUNT) test_decoder.lock_count = int'(data[7:0]);
+  if (address == TEST_ADDR_UNLOCK_COUNT) test_decoder.unlock_count = int'(data[7:0]);
+endtask
+
+task automatic test_read(logic [15:0] address, output logic [15:0] data);
+  i2c_read(address, data);
+  if (!i2c_ok) test_fail($sformatf("read of register %h not acknowledged", address));
+endtask
+
+task automatic test_expect_reg(logic [15:0] address, logic [15:0] expected, string what);
+  logic [15:0] data;
+  test_read(address, data);
+  if (data !== expected)
+    test_fail($sformatf("%s: register %h reads %h, expected %h", what, address, data, expected));
+endtask
+
+// Both halves in one transfer, low half first
+task automatic test_read_counter(logic [15:0] low_address, output longint value);
+  logic [15:0] words[$];
+  bit          ok;
+  i2c.read_words(i2c.chip_address(chip_id), low_address, 2, words, ok);
+  if (!ok || words.size() != 2) begin
+    test_fail($sformatf("counter read at %h not acknowledged", low_address));
+    value = -1;
+  end else begin
+    value = longint'({words[1], words[0]});
+  end
+endtask
+
+task automatic test_check_counters(string what);
+  longint corrected;
+  longint dropped;
+  test_read_counter(TEST_ADDR_CORRECTED_LO, corrected);
+  test_read_counter(TEST_ADDR_DROPPED_LO, dropped);
+  if (corrected != test_decoder.corrected)
+    test_fail($sformatf("%s: CORRECTED %0d, expected %0d", what, corrected, test_decoder.corrected));
+  if (dropped < test_decoder.dropped_min || dropped > test_decoder.dropped_max)
+    test_fail($sformatf("%s: DROPPED %0d, expected %0d to %0d", what, dropped,
+                        test_decoder.dropped_min, test_decoder.dropped_max));
+endtask
+
+task automatic test_wait_drained();
+  wait_bx(fastcmd.cycles_to_drain() + 4);
+endtask
+
+// The output must rise no earlier than the edge of the last SYNC, and at
+// most three bx cycles after it.
+task automatic test_check_lock_time(string what);
+  if (test_decoder.lock_late < 0) begin
+    test_fail($sformatf("%s: decoder model did not lock", what));
+  end else if (test_locked_at < test_decoder.lock_early ||
+               test_locked_at > test_decoder.lock_late + 3) begin
+    test_fail($sformatf("%s: o_fastcmd_locked rose at crossing %0d, expected %0d to %0d", what,
+                        test_locked_at, test_decoder.lock_early, test_decoder.lock_late + 3));
+  end
+endtask
+
+task automatic test_lock(int offset, int syncs = 8);
+  test_decoder.clear_lock_marks();
+  test_locked_at = -1;
+  fastcmd.set_offset(offset);
+  fastcmd.send_sync(syncs);
+  fastcmd.send_idle(4);
+  test_wait_drained();
+  test_check_lock_time($sformatf("lock at offset %0d", offset));
+endtask
+
+// Symbol acting about ahead crossings from now; returns the crossing at
+// which the decoder model saw it act, or -1.
+task automatic test_command(logic [3:0] value, int ahead, output int crossing,
+                            input logic [7:0] flip = 8'h00);
+  int first;
+  int pad;
+  pad = ahead - fastcmd.cycles_to_drain() - 2;
+  fastcmd.send_idle(pad > 0 ? pad : 0);
+  first = test_acted.size();
+  fastcmd.send(value, flip);
+  fastcmd.send_idle(2);
+  test_wait_drained();
+  crossing = -1;
+  for (int i = first; i < test_acted.size(); i++) begin
+    if (test_acted[i] == int'(value)) crossing = test_acted_at[i];
+  end
+endtask
+
+function automatic void test_pixel_of(int column, int station, int p, output int row, output int col);
+  row = station * 4 + p / TEST_SP_COLS;
+  col = column * TEST_SP_COLS + p % TEST_SP_COLS;
+endfunction
+
+// Every directed hit must arrive once with the label and epoch of its
+// crossing. Random traffic can also hit a directed pixel, so only exclusive
+// tests treat an unmatched delivery of a directed pixel as wrong.
+function automatic void test_check_hits(string what);
+  int         row;
+  int         col;
+  int         tot_index;
+  bit         matched;
+  longint     key;
+  test_time_t time_of;
+  oq_rx_crossing crossing;
+  foreach (rx[lane]) begin
+    foreach (rx[lane].done[i]) begin
+      crossing = rx[lane].done[i];
+      if (crossing.gap) continue;
+      foreach (crossing.packets[j]) begin
+        tot_index = 0;
+        for (int p = 0; p < TEST_HITMAP_W; p++) begin
+          if (!crossing.packets[j].hitmap[p]) continue;
+          test_pixel_of(crossing.packets[j].column, crossing.packets[j].station, p, row, col);
+          matched = 0;
+          foreach (test_hits[h]) begin
+            if (test_hits[h].row != row || test_hits[h].col != col) continue;
+            key = test_key(test_hits[h].generation, test_hits[h].crossing);
+            if (!test_times.exists(key)) continue;
+            time_of = test_times[key];
+            if (time_of.label != crossing.label || time_of.epoch != crossing.epoch) continue;
+            matched = 1;
+            test_hits[h].seen++;
+            if (test_hits[h].seen > 1)
+              test_fail($sformatf("%s: pixel (%0d,%0d) of crossing %0d delivered again on lane %0d",
+                                  what, row, col, test_hits[h].crossing, lane));
+            if (tot_index < crossing.packets[j].tot.size() &&
+                crossing.packets[j].tot[tot_index] != test_hits[h].tot)
+              test_fail($sformatf("%s: pixel (%0d,%0d) of crossing %0d has ToT %0d, expected %0d",
+                                  what, row, col, test_hits[h].crossing,
+                                  crossing.packets[j].tot[tot_index], test_hits[h].tot));
+            break;
+          end
+          if (!matched && test_exclusive)
+            test_fail($sformatf("%s: pixel (%0d,%0d) on lane %0d with epoch %0d label %0d matches no hit",
+                                what, row, col, lane, crossing.epoch, crossing.label));
+          tot_index++;
+        end
+      end
+    end
+  end
+  foreach (test_hits[h]) begin
+    if (!test_hits[h].must || test_hits[h].seen != 0) continue;
+    key = test_key(test_hits[h].generation, test_hits[h].crossing);
+    time_of = test_times.exists(key) ? test_times[key] : '{label: -1, epoch: -1};
+    test_fail($sformatf("%s: pixel (%0d,%0d) of crossing %0d (epoch %0d label %0d) not delivered",
+                        what, test_hits[h].row, test_hits[h].col, test_hits[h].crossing,
+                        time_of.epoch, time_of.label));
+  end
+endfunction
+
+function automatic int test_lanes_used();
+  int used;
+  used = 0;
+  foreach (rx[lane]) if (rx[lane].done.size() != 0) used++;
+  return used;
+endfunction
+
+// The harness runs the scoreboard check and gives the verdict afterwards.
+task automatic test_finish(string what);
+  drain();
+  test_check_hits(what);
+  $display("directed %s: %0d directed hits, %0d own check errors", what, test_hits.size(), test_errors);
+endtask
+
+// A burst of exclusive hits on half the super-pixel columns per crossing,
+// four pixels each, so that crossings are large enough to spread over lanes.
+task automatic test_burst(int first_ahead, int crossings, bit must = 1);
+  int station;
+  int row;
+  for (int i = 0; i < crossings; i++) begin
+    station = (i / 2) % TEST_STATIONS;
+    row     = 4 * station + (i / (2 * TEST_STATIONS)) % 4;
+    for (int column = i % 2; column < TEST_SP_COLUMNS; column += 2) begin
+      for (int k = 0; k < TEST_SP_COLS; k++) begin
+        test_hit(row, column * TEST_SP_COLS + k, first_ahead + i, 1 + (i + k) % 3, must);
+      end
+    end
+  end
+endtask
+
+// =============================================================================
+// Fast-command alignment and lock
+// =============================================================================
+
+// Every offset: isolated TRIGGER, BCR, ECR and CAL between IDLEs, clean and
+// with one flipped bit, then a BCR with two flipped bits.
+task automatic test_fastcmd_align();
+  int         crossing;
+  logic [3:0] commands[4];
+  commands = '{FC_TRIGGER, FC_BCR, FC_ECR, FC_CAL};
+  test_start();
+  test_exclusive = 1;
+
+  for (int offset = 0; offset < 8; offset++) begin
+    bx_reset(4);
+    wait_bx(8);
+    test_write(TEST_ADDR_BCR_VALUE, 16'(1000 + 100 * offset));
+    test_lock(offset);
+
+    // Clean commands with hits on both sides
+    foreach (commands[c]) begin
+      test_hit(4 * offset, c, 10, 3);
+      test_hit(4 * offset + 1, c, 12, 3);
+      test_hit(4 * offset + 2, c, 14, 3);
+      test_command(commands[c], 12, crossing);
+      if (crossing < 0)
+        test_fail($sformatf("offset %0d: %s did not act in the model", offset, fc_name(int'(commands[c]))));
+    end
+
+    // One flipped bit, at a different position each time
+    foreach (commands[c]) begin
+      test_hit(4 * offset + 3, c + 4, 10, 2);
+      test_hit(4 * offset + 3, c + 8, 14, 2);
+      test_command(commands[c], 12, crossing, 8'h01 << ((offset + c) % 8));
+      if (crossing < 0)
+        test_fail($sformatf("offset %0d: corrected %s did not act in the model", offset,
+                            fc_name(int'(commands[c]))));
+    end
+
+    // Two flipped bits: dropped without action, lock kept
+    test_hit(4 * offset + 3, 12, 5, 2);
+    test_hit(4 * offset + 3, 13, 8, 2);
+    test_command(FC_BCR, 6, crossing, 8'h03 << (offset % 7));
+    if (crossing >= 0) test_fail($sformatf("offset %0d: model acted on an uncorrectable BCR", offset));
+    if (dut.o_fastcmd_locked !== 1'b1) test_fail($sformatf("offset %0d: lock lost after one bad symbol", offset));
+    if (test_decoder.corrected != 4 || test_decoder.dropped_max != 1)
+      test_fail($sformatf("offset %0d: model counted %0d corrected and %0d dropped", offset,
+                          test_decoder.corrected, test_decoder.dropped_max));
+    test_check_counters($sformatf("offset %0d", offset));
+    wait_bx(TEST_DRAIN);
+  end
+  test_finish("fastcmd_align");
+endtask
+
+// Unlock after UNLOCK_COUNT uncorrectable symbols in a row, commands while
+// unlocked, relock at another offset with other counts.
+task automatic test_fastcmd_lock();
+  int          crossing;
+  logic [15:0] status;
+  logic [3:0]  commands[4];
+  commands = '{FC_TRIGGER, FC_BCR, FC_ECR, FC_CAL};
+  test_start();
+  test_exclusive = 1;
+  test_write(TEST_ADDR_BCR_VALUE, 16'h0200);
+  test_write(TEST_ADDR_UNLOCK_COUNT, 16'd3);
+  test_lock(0);
+
+  // Runs of two broken by a good symbol keep the lock
+  repeat (3) begin
+    fastcmd.send(FC_IDLE, 8'h03);
+    fastcmd.send(FC_TRIGGER, 8'h81);
+    fastcmd.send(FC_IDLE, 8'h04);
+  end
+  test_wait_drained();
+  if (test_unlocked_at >= 0 || dut.o_fastcmd_locked !== 1'b1)
+    test_fail("lock lost on runs shorter than UNLOCK_COUNT");
+  test_check_counters("short bad runs");
+
+  // Three in a row unlock
+  fastcmd.send_idle(2);
+  repeat (3) fastcmd.send(FC_CAL, 8'h30);
+  fastcmd.send_idle(8);
+  test_wait_drained();
+  if (test_decoder.locked || test_decoder.unlock_crossing < 0) test_fail("decoder model did not unlock");
+  else if (test_unlocked_at < test_decoder.unlock_crossing || test_unlocked_at > test_decoder.unlock_crossing + 3)
+    test_fail($sformatf("o_fastcmd_locked fell at crossing %0d, expected %0d to %0d", test_unlocked_at,
+                        test_decoder.unlock_crossing, test_decoder.unlock_crossing + 3));
+  test_read(TEST_ADDR_STATUS, status);
+  if (status[0] !== 1'b0) test_fail($sformatf("STATUS %h shows lock while unlocked", status));
+
+  // Commands while unlocked are dropped and counted, a BCR changes no label
+  test_hit(5, 5, 8, 2);
+  test_hit(6, 5, 12, 2);
+  foreach (commands[c]) begin
+    fastcmd.send(commands[c]);
+    fastcmd.send_idle(1);
+  end
+  fastcmd.send(FC_BCR, 8'h40);
+  fastcmd.send_idle(4);
+  test_wait_drained();
+  test_check_counters("commands while unlocked");
+  if (test_decoder.dropped_min < 8) test_fail("model counted no commands while unlocked");
+
+  // Short train at another offset does not lock with LOCK_COUNT 6
+  test_write(TEST_ADDR_LOCK_COUNT, 16'd6);
+  test_decoder.clear_lock_marks();
+  test_locked_at = -1;
+  fastcmd.set_offset(5);
+  fastcmd.send_sync(5);
+  fastcmd.send_idle(6);
+  test_wait_drained();
+  if (test_locked_at >= 0 || test_decoder.locked) test_fail("locked on five SYNCs with LOCK_COUNT 6");
+  test_lock(5, 6);
+
+  // Commands act again at the new offset
+  test_hit(9, 9, 8, 2);
+  test_hit(10, 9, 12, 2);
+  test_command(FC_BCR, 10, crossing);
+  if (crossing < 0) test_fail("BCR did not act in the model after the relock");
+  test_read(TEST_ADDR_STATUS, status);
+  if (status[0] !== 1'b1) test_fail($sformatf("STATUS %h shows no lock while locked", status));
+
+  // Counts of zero act as one
+  test_write(TEST_ADDR_UNLOCK_COUNT, 16'd0);
+  test_write(TEST_ADDR_LOCK_COUNT, 16'd0);
+  test_unlocked_at = -1;
+  fastcmd.send(FC_ECR, 8'h0C);
+  fastcmd.send_idle(6);
+  test_wait_drained();
+  if (test_decoder.locked) test_fail("decoder model kept the lock with UNLOCK_COUNT 0");
+  if (test_unlocked_at < 0) test_fail("one uncorrectable symbol did not unlock with UNLOCK_COUNT 0");
+  fastcmd.set_offset(2);
+  test_lock(2, 1);
+  test_check_counters("after relock");
+  test_finish("fastcmd_lock");
+endtask
+
+// DROPPED runs past 16 bits while it is read: the high half must be the
+// one latched by the low half read.
+task automatic test_counter_atomic();
+  logic [15:0] low;
+  logic [15:0] high;
+  longint      start_count;
+  longint      end_count;
+  longint      value;
+  longint      boundary;
+  test_start();
+
+  // Unlocked: a TRIGGER in every symbol counts once per crossing
+  test_write(TEST_ADDR_UNLOCK_COUNT, 16'd1);
+  fastcmd.send(FC_IDLE, 8'h03);
+  test_wait_drained();
+  if (test_decoder.locked) test_fail("decoder model still locked");
+  for (int round = 0; round < 2; round++) begin
+    boundary = 65536 * (round + 1);
+    while (test_decoder.dropped_max < boundary - 2500) begin
+      while (fastcmd.cycles_to_drain() < 64) fastcmd.send(FC_TRIGGER);
+      wait_bx(32);
+    end
+    while (fastcmd.cycles_to_drain() < 6000) fastcmd.send(FC_TRIGGER);
+    start_count = test_decoder.dropped_min;
+    test_read(TEST_ADDR_DROPPED_LO, low);
+    end_count = test_decoder.dropped_max;
+    test_read(TEST_ADDR_DROPPED_HI, high);
+    value = longint'({high, low});
+    if (value < start_count || value > end_count)
+      test_fail($sformatf("DROPPED read %h while the count ran from %h to %h", value, start_count, end_count));
+    if (end_count >= boundary || test_decoder.dropped_min <= boundary)
+      test_fail($sformatf("count %h after the low half and %h after the high half do not straddle %h",
+                          end_count, test_decoder.dropped_min, boundary));
+  end
+  fastcmd.send_idle(4);
+  test_finish("counter_atomic");
+endtask
+
+// =============================================================================
+// Registers
+// =============================================================================
+
+task automatic test_registers(int khz);
+  logic [15:0] words[$];
+  logic [15:0] data;
+  logic [15:0] expected[9];
+  logic [15:0] masks[9];
+  logic [15:0] patterns[3];
+  logic [7:0]  bytes[$];
+  bit          ok;
+  int          acked;
+  logic [6:0]  own;
+  logic [15:0] unmapped[6];
+  logic [6:0]  others[3];
+  unmapped = '{16'h0009, 16'h000F, 16'h0011, 16'h0024, 16'h4000, 16'hFFFF};
+  others   = '{7'h01, 7'h08, 7'h40};
+  test_start(khz);
+  own = i2c.chip_address(chip_id);
+
+  // Reset values through one auto-incrementing read
+  expected = '{{8'h01, 4'h0, chip_id}, 16'd0, 16'(TEST_LANES), 16'd0, 16'd128, 16'd4, 16'd4, 16'd400, 16'd3};
+  masks    = '{16'h0000, 16'h0001, 16'h0007, 16'h3FFF, 16'h03FF, 16'h00FF, 16'h00FF, 16'h01FF, 16'h000F};
+  i2c.read_words(own, TEST_ADDR_CHIP_INFO, 9, words, ok);
+  if (!ok || words.size() != 9) test_fail("nine-word read not acknowledged");
+  foreach (words[i])
+    if (words[i] !== expected[i])
+      test_fail($sformatf("register %h resets to %h, expected %h", i, words[i], expected[i]));
+  test_expect_reg(TEST_ADDR_STATUS, 16'h0003, "status after power-up");
+  test_expect_reg(TEST_ADDR_CORRECTED_LO, 16'(test_decoder.corrected), "corrected after power-up");
+  test_expect_reg(TEST_ADDR_CORRECTED_HI, 16'h0000, "corrected after power-up");
+  test_expect_reg(TEST_ADDR_DROPPED_LO, 16'(test_decoder.dropped_min), "dropped after power-up");
+  test_expect_reg(TEST_ADDR_DROPPED_HI, 16'h0000, "dropped after power-up");
+
+  // Write and read back, then restore
+  patterns = '{16'hFFFF, 16'h0000, 16'hA5A5};
+  if (khz != 1000) patterns = '{16'hA5A5, 16'h5A5A, 16'hA5A5};
+  for (int address = 1; address <= 8; address++) begin
+    foreach (patterns[p]) begin
+      test_write(16'(address), patterns[p]);
+      test_read(16'(address), data);
+      // LANES may read back as written or as the count in use
+      if (address == int'(TEST_ADDR_LANES)) begin
+        if (data !== (patterns[p] & masks[address]) &&
+            data !== 16'((patterns[p][2:0] == 0) ? 1 : (patterns[p][2:0] > TEST_LANES) ? TEST_LANES : patterns[p][2:0]))
+          test_fail($sformatf("LANES reads %h after writing %h", data, patterns[p]));
+      end else if (data !== (patterns[p] & masks[address])) begin
+        test_fail($sformatf("register %h reads %h after writing %h", address, data, patterns[p]));
+      end
+    end
+    test_write(16'(address), expected[address]);
+  end
+
+  // Auto-increment on write, and a read that continues from the address
+  words = '{16'h1234, 16'h0055, 16'h0007};
+  i2c.write_words(own, TEST_ADDR_BCR_VALUE, words, ok);
+  if (!ok) test_fail("three-word write not acknowledged");
+  test_expect_reg(TEST_ADDR_BCR_VALUE, 16'h1234, "first of three written words");
+  i2c.read_words_current(own, 2, words, ok);
+  if (!ok || words.size() != 2 || words[0] !== 16'h0055 || words[1] !== 16'h0007)
+    test_fail($sformatf("read from the current address gave %p, expected 0055 0007", words));
+  test_write(TEST_ADDR_BCR_VALUE, 16'h0000);
+  test_write(TEST_ADDR_AGE_LIMIT, 16'd128);
+  test_write(TEST_ADDR_LOCK_COUNT, 16'd4);
+
+  // Read-only and unmapped addresses
+  test_write(TEST_ADDR_CHIP_INFO, 16'hFFFF);
+  test_write(TEST_ADDR_STATUS, 16'hFFFF);
+  test_write(TEST_ADDR_CORRECTED_LO, 16'h1234);
+  test_write(TEST_ADDR_DROPPED_HI, 16'h1234);
+  test_write(16'h0009, 16'hFFFF);
+  test_expect_reg(TEST_ADDR_CHIP_INFO, expected[0], "read-only after a write");
+  test_expect_reg(TEST_ADDR_STATUS, 16'h0003, "read-only after a write");
+  test_expect_reg(TEST_ADDR_CORRECTED_LO, 16'(test_decoder.corrected), "read-only after a write");
+  test_expect_reg(TEST_ADDR_DROPPED_HI, 16'h0000, "read-only after a write");
+  foreach (unmapped[i]) test_expect_reg(unmapped[i], 16'h0000, "unmapped");
+
+  // Other chip addresses get no answer and change nothing
+  words = '{16'h0ABC};
+  foreach (others[i]) begin
+    i2c.write_words(own ^ others[i], TEST_ADDR_BCR_VALUE, words, ok);
+    if (ok) test_fail($sformatf("write to chip address %h acknowledged", own ^ others[i]));
+  end
+  bytes = '{{own, 1'b0}, 8'h00, 8'h03, 8'h0D, 8'hEF};
+  i2c.raw_write(own ^ 7'h02, bytes, acked);
+  if (acked != 0) test_fail($sformatf("%0d bytes of a transfer to another address acknowledged", acked));
+  test_expect_reg(TEST_ADDR_BCR_VALUE, 16'h0000, "after transfers to other addresses");
+  test_finish($sformatf("registers_%0dk", khz));
+endtask
+
+// =============================================================================
+// Label changes with crossings in flight
+// =============================================================================
+
+// BCR to 0 from above label 3,563, or an ECR, in the middle of a burst that
+// keeps several lanes busy. Every label and epoch must change exactly at the
+// crossing where the command acts.
+task automatic test_command_in_flight(logic [3:0] value, string what);
+  int crossing;
+  test_start();
+  test_exclusive = 1;
+  test_write(TEST_ADDR_BCR_VALUE, 16'h0000);
+  while (test_crossing < 3564 - 40) wait_bx(50);
+
+  test_burst(4, 90);
+  test_command(value, 45, crossing);
+  if (crossing < 0) test_fail($sformatf("%s did not act in the decoder model", what));
+
+  // A second command in a second burst
+  wait_bx(50);
+  test_burst(4, 40);
+  test_command(value, 20, crossing);
+  if (crossing < 0) test_fail($sformatf("second %s did not act in the decoder model", what));
+  test_finish(what);
+  if (test_lanes_used() < 2)
+    test_fail($sformatf("%s: crossings used %0d lane, the case needs several", what, test_lanes_used()));
+endtask
+
+// =============================================================================
+// Time wrap, column load and busy pixels
+// =============================================================================
+
+// Traffic across crossing 16,383; the exclusive probe hits straddle the wrap
+// with random traffic paused around them.
+task automatic test_wrap();
+  test_start();
+  start_random_tracks(0.05);
+  while (test_crossing < 16384 - 100) wait_bx(10);
+  stop_tracks();
+  wait_bx(40);
+  for (int i = 0; i < 60; i++) test_hit(i % TEST_ROWS, (7 * i) % TEST_COLS, 10 + i, 1 + i % 4);
+  wait_bx(75);
+  start_random_tracks(0.05);
+  while (test_crossing < 16384 + 2 * TEST_WINDOW) wait_bx(100);
+  test_finish("wrap");
+  if (test_hits[0].crossing >= 16384 || test_hits[test_hits.size() - 1].crossing < 16384)
+    test_fail("probe hits do not straddle the wrap");
+endtask
+
+// Every station of one super-pixel column, and of a second column with two
+// pixels each, hit in the same crossing.
+task automatic test_all_stations();
+  test_start();
+  test_exclusive = 1;
+  for (int station = 0; station < TEST_STATIONS; station++) begin
+    test_hit(4 * station + station % 4, 5 * TEST_SP_COLS + station % TEST_SP_COLS, 6, 1 + station % 15);
+    test_hit(4 * station, (TEST_SP_COLUMNS - 1) * TEST_SP_COLS, 6, 2);
+    test_hit(4 * station + 3, TEST_COLS - 1, 6, 3);
+  end
+  test_finish("all_stations");
+endtask
+
+// Two packets held by every super-pixel of a column, a third group waiting,
+// then a fourth group and a pixel of the waiting group hit again. Stations
+// served early may free a slot in time, so the losses are required of half
+// of them.
+task automatic test_busy_full();
+  int lost;
+  int first;
+  test_start();
+  test_exclusive = 1;
+  first = test_hits.size();
+  for (int station = 0; station < TEST_STATIONS; station++) begin
+    test_hit(4 * station, 0, 6, 1);
+    test_hit(4 * station, 1, 7, 1);
+    test_hit(4 * station + 1, 0, 8, 1);
+    test_hit(4 * station + 2, 0, 9, 1, 0);
+    test_hit(4 * station + 1, 0, 10, 1, 0);
+  end
+  test_finish("busy_full");
+  lost = 0;
+  for (int h = first; h < test_hits.size(); h++) if (!test_hits[h].must && test_hits[h].seen == 0) lost++;
+  if (lost < TEST_STATIONS)
+    test_fail($sformatf("busy_full: %0d of %0d later hits lost, at least %0d expected", lost,
+                        2 * TEST_STATIONS, TEST_STATIONS));
+endtask
+
+// =============================================================================
+// Resets of one domain
+// =============================================================================
+
+localparam int TEST_RESET_LENGTHS[5] = '{1, 2, 3, 7, 50};
+
+// Bx reset alone under traffic. Right after each one: a register write, a
+// hit at crossing 1 (and a pulse high at crossing 0, which gives no hit), and
+// a SYNC train from the first word.
+task automatic test_bx_reset_alone();
+  logic [15:0] words[$];
+  logic [15:0] data;
+  bit          ok;
+  test_start();
+  start_random_tracks(0.05);
+
+  foreach (TEST_RESET_LENGTHS[i]) begin
+    wait_bx(150);
+    fastcmd.send_idle(TEST_RESET_LENGTHS[i] + 2 - fastcmd.cycles_to_drain() > 0 ?
+                             TEST_RESET_LENGTHS[i] + 2 - fastcmd.cycles_to_drain() : 0);
+    fastcmd.send_sync(8);
+    test_decoder.clear_lock_marks();
+    test_locked_at = -1;
+    bx_reset(TEST_RESET_LENGTHS[i]);
+    add_hit(2 * i, 30, 0, 3);
+    test_hit(2 * i + 1, 31, 2, 2, 0);
+    @(posedge dut.i_bx_rst_n);
+    test_write(TEST_ADDR_BCR_VALUE, 16'(100 + i));
+    test_expect_reg(TEST_ADDR_BCR_VALUE, 16'(100 + i), $sformatf("bx reset of %0d cycles", TEST_RESET_LENGTHS[i]));
+    test_wait_drained();
+    test_check_lock_time($sformatf("SYNC train from the first word after a bx reset of %0d cycles",
+                                   TEST_RESET_LENGTHS[i]));
+  end
+
+  // Held long enough for a whole I2C byte: nothing acknowledged
+  fork
+    bx_reset(1500);
+    begin
+      wait_bx(3);
+      words = '{16'h0777};
+      i2c.write_words(i2c.chip_address(chip_id), TEST_ADDR_BCR_VALUE, words, ok);
+      if (ok) test_fail("write acknowledged during the bx reset");
+      i2c.read_words(i2c.chip_address(chip_id), TEST_ADDR_CHIP_INFO, 1, words, ok);
+      if (ok) test_fail("read acknowledged during the bx reset");
+    end
+  join
+  @(posedge dut.i_bx_rst_n);
+  test_read(TEST_ADDR_BCR_VALUE, data);
+  if (data !== 16'h0000) test_fail($sformatf("BCR_VALUE %h after a write during the bx reset", data));
+  test_lock(0);
+
+  // Probe hits after the last recovery, with traffic paused
+  wait_bx(100);
+  stop_tracks();
+  wait_bx(40);
+  for (int i = 0; i < 20; i++) test_hit(4 + i, 20 - i / 2, 4 + i, 2);
+  wait_bx(30);
+  start_random_tracks(0.05);
+  wait_bx(200);
+  test_finish("bx_reset_alone");
+endtask
+
+// Periphery reset alone under traffic; the harness checks that the lanes are
+// zero during it. Probes after every recovery must arrive with epoch 0.
+task automatic test_per_reset_alone(bit after_bcr);
+  int crossing;
+  test_start();
+  if (after_bcr) begin
+    test_write(TEST_ADDR_BCR_VALUE, 16'h2345);
+    test_command(FC_BCR, 10, crossing);
+    if (crossing < 0) test_fail("BCR did not act in the decoder model");
+  end
+  start_random_tracks(0.05);
+
+  foreach (TEST_RESET_LENGTHS[i]) begin
+    wait_bx(100);
+    per_reset(TEST_RESET_LENGTHS[i]);
+    test_epoch_restart_due = 1;
+    wait_bx(TEST_WINDOW / 2 + 250);
+    stop_tracks();
+    wait_bx(40);
+    for (int k = 0; k < 8; k++) test_hit(4 * i + k % 4, 3 * k + i, 4 + 2 * k, 2);
+    wait_bx(30);
+    start_random_tracks(0.05);
+  end
+  wait_bx(200);
+  test_finish(after_bcr ? "per_reset_after_bcr" : "per_reset_alone");
+endtask
+
+// Bx reset in the middle of a burst on several lanes: older crossings are
+// delivered first with the old epoch, and the new time base follows with the
+// epoch stepped once.
+task automatic test_bx_reset_in_flight();
+  int first;
+  test_start();
+  test_exclusive = 1;
+  first = test_hits.size();
+  test_burst(4, 40);
+  test_burst(44, 30, 0);
+  wait_bx(70);
+  bx_reset(5);
+  @(posedge dut.i_bx_rst_n);
+  fastcmd.send_sync(8);
+  test_burst(4, 60);
+  test_finish("bx_reset_in_flight");
+  if (test_lanes_used() < 2)
+    test_fail($sformatf("bx_reset_in_flight: crossings used %0d lane, the case needs several", test_lanes_used()));
+endtask
+
+// =============================================================================
+// Lane count changes
+// =============================================================================
+
+task automatic test_lane_change();
+  int counts[5];
+  counts = '{1, 2, 4, 1, 3};
+  test_start();
+  start_random_tracks(0.08);
+  wait_bx(200);
+  foreach (counts[i]) begin
+    if (counts[i] > TEST_LANES) continue;
+    test_write(TEST_ADDR_LANES, 16'(counts[i]));
+    wait_bx(TEST_WINDOW + 300);
+    for (int lane = counts[i]; lane < TEST_LANES; lane++) begin
+      if (dut.o_lane_data[16*lane+:16] !== 16'h0000)
+        test_fail($sformatf("lane %0d still drives %h with %0d lanes enabled", lane,
+                            dut.o_lane_data[16*lane+:16], counts[i]));
+    end
+  end
+  test_finish("lane_change");
+endtask
+
+// =============================================================================
+// Dispatch
+// =============================================================================
+
+task automatic run_named_test(input string name);
+  case (name)
+    "fastcmd_align":       test_fastcmd_align();
+    "fastcmd_lock":        test_fastcmd_lock();
+    "counter_atomic":      test_counter_atomic();
+    "registers_100k":      test_registers(100);
+    "registers_400k":      test_registers(400);
+    "registers_1m":        test_registers(1000);
+    "bcr_in_flight":       test_command_in_flight(FC_BCR, "bcr_in_flight");
+    "ecr_in_flight":       test_command_in_flight(FC_ECR, "ecr_in_flight");
+    "wrap":                test_wrap();
+    "all_stations":        test_all_stations();
+    "busy_full":           test_busy_full();
+    "bx_reset_alone":      test_bx_reset_alone();
+    "per_reset_alone":     test_per_reset_alone(0);
+    "per_reset_after_bcr": test_per_reset_alone(1);
+    "bx_reset_in_flight":  test_bx_reset_in_flight();
+    "lane_change":         test_lane_change();
+    default:               harness_fail($sformatf("unknown test %s", name));
+  endcase
+endtask
