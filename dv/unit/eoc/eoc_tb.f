@@ -1,0 +1,1 @@
+dv/unit/eoc/tb_eoc.sv

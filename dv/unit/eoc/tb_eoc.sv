@@ -1,0 +1,497 @@
+// =============================================================================
+// tb_eoc.sv : end of column unit testbench
+// =============================================================================
+
+`timescale 1ps / 1ps
+
+module tb_eoc;
+
+  import oq_pkg::*;
+
+  localparam int COLUMN        = 5;
+  localparam int PTR_W         = $clog2(EOC_DEPTH) + 1;
+  localparam int CLOSE_LATENCY = 4;
+  localparam int WATCHDOG      = 200_000;
+
+  // ---------------------------------------------------------------------------
+  // Clocks
+  // ---------------------------------------------------------------------------
+
+  logic bx_clk  = 1'b0;
+  logic per_clk = 1'b0;
+  int   jitter  = 0;
+
+  always begin
+    #(12_500 + ((jitter > 0) ? int'($urandom_range(jitter)) : 0));
+    bx_clk = ~bx_clk;
+  end
+
+  always begin
+    #(1_302 + ((jitter > 0) ? int'($urandom_range(jitter / 10)) : 0));
+    per_clk = ~per_clk;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Device under test
+  // ---------------------------------------------------------------------------
+
+  logic              bx_rst_n;
+  logic              bus_valid;
+  oq_bus_packet_t    bus_packet;
+  logic [HITS_W-1:0] hits_inc;
+  logic              overflow_packets_inc;
+  logic [HITS_W-1:0] overflow_hits_inc;
+  logic              upset;
+  logic              per_rst_n;
+  logic              rec_valid;
+  oq_record_t        record;
+  logic              rec_ready;
+
+  oq_eoc #(
+    .COLUMN(COLUMN)
+  ) u_dut (
+    .i_bx_clk              (bx_clk),
+    .i_bx_rst_n            (bx_rst_n),
+    .i_bus_valid           (bus_valid),
+    .i_bus_packet          (bus_packet),
+    .o_hits_inc            (hits_inc),
+    .o_overflow_packets_inc(overflow_packets_inc),
+    .o_overflow_hits_inc   (overflow_hits_inc),
+    .o_upset               (upset),
+    .i_per_clk             (per_clk),
+    .i_per_rst_n           (per_rst_n),
+    .o_valid               (rec_valid),
+    .o_record              (record),
+    .i_ready               (rec_ready)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Reference model
+  // ---------------------------------------------------------------------------
+
+  // Packets sent and neither delivered nor covered by a delivered gap record,
+  // in send order. A gap record covers the oldest of them, and its crossing
+  // is the oldest lost crossing because crossings rise with send order here.
+  typedef struct {
+    oq_bus_packet_t packet;
+    int             hits;
+    int             epoch;
+    bit             must_lose;
+  } sent_t;
+
+  sent_t sent[$];
+  int    errors           = 0;
+  int    bx_epoch         = 0;
+  int    crossing         = 0;
+  int    bus_load         = 10;
+  int    ready_load       = 100;
+  bit    bus_quiet        = 1'b0;
+  int    upsets           = 0;
+
+  // Segment totals, cleared after each drain
+  int    seg_delivered_hits;
+  int    seg_gap_packets;
+  int    seg_gap_hits;
+  int    seg_hits_inc;
+  int    seg_overflow_packets;
+  int    seg_overflow_hits;
+  bit    seg_bx_reset;
+
+  // Whole run
+  int    total_sent       = 0;
+  int    total_delivered  = 0;
+  int    total_gap_packets = 0;
+  int    total_gaps       = 0;
+
+  task automatic fail(string message);
+    errors++;
+    $error("%s", message);
+  endtask
+
+  function automatic oq_bus_packet_t random_packet();
+    oq_bus_packet_t packet;
+    int             nibble;
+    packet          = '0;
+    packet.station  = STATION_W'($urandom);
+    packet.crossing = oq_time_t'(crossing);
+    packet.hitmap   = HITMAP_W'($urandom);
+    if (packet.hitmap == '0) packet.hitmap[$urandom_range(HITMAP_W - 1)] = 1'b1;
+    nibble = 0;
+    for (int i = 0; i < HITMAP_W; i++) begin
+      if (packet.hitmap[i]) begin
+        packet.tot[nibble*TOT_BITS+:TOT_BITS] = TOT_BITS'($urandom_range(TOT_MAX, 1));
+        nibble++;
+      end
+    end
+    return packet;
+  endfunction
+
+  function automatic int count_hits(logic [HITMAP_W-1:0] hitmap);
+    int count;
+    count = 0;
+    for (int i = 0; i < HITMAP_W; i++) count += int'(hitmap[i]);
+    return count;
+  endfunction
+
+  // Bus driver
+  always @(posedge bx_clk) begin
+    crossing = (crossing + 1) % (1 << TIME_W);
+    if (bx_rst_n && bus_valid) begin
+      sent.push_back('{packet: bus_packet, hits: count_hits(bus_packet.hitmap),
+                       epoch: bx_epoch, must_lose: 1'b0});
+      total_sent++;
+    end
+    bus_valid  <= bx_rst_n && !bus_quiet && (int'($urandom_range(99)) < bus_load);
+    bus_packet <= random_packet();
+  end
+
+  // A gap record written while a packet is due must take that packet along
+  always @(posedge bx_clk) begin
+    if (bx_rst_n && u_dut.fifo_wr_valid && u_dut.fifo_wr_ready
+        && u_dut.fifo_wr_data.kind == REC_GAP && u_dut.bus_valid_r) begin
+      int position;
+      position = -1;
+      foreach (sent[i]) if (sent[i].packet == u_dut.bus_packet_r) position = i;
+      if (position < 0) begin
+        fail("due packet not found for a gap record written beside it");
+      end else begin
+        sent[position].must_lose = 1'b1;
+      end
+    end
+  end
+
+  // Counter increments
+  always @(posedge bx_clk) begin
+    if (bx_rst_n) begin
+      seg_hits_inc         += int'(hits_inc);
+      seg_overflow_packets += int'(overflow_packets_inc);
+      seg_overflow_hits    += int'(overflow_hits_inc);
+      upsets               += int'(upset);
+    end
+  end
+
+  // Record checker. After every restart the first record must be the gap
+  // when older packets are outstanding.
+  bit rd_was_open   = 1'b0;
+  bit after_restart = 1'b0;
+  int boundary      = 0;
+
+  always @(posedge per_clk) begin
+    if (u_dut.rd_open && !rd_was_open) begin
+      after_restart = 1'b1;
+      if (boundary != bx_epoch) begin
+        while (sent.size() > 0 && sent[0].epoch < bx_epoch) void'(sent.pop_front());
+        boundary = bx_epoch;
+      end
+    end
+    rd_was_open = u_dut.rd_open;
+    if (per_rst_n && rec_valid && rec_ready) begin
+      if (int'(record.column) != COLUMN) fail($sformatf("record column %0d", record.column));
+      if (record.kind == REC_PACKET) begin
+        int position;
+        position = -1;
+        foreach (sent[i]) begin
+          if (position < 0 && sent[i].packet.station == record.station
+              && sent[i].packet.crossing == record.crossing
+              && sent[i].packet.hitmap == record.hitmap && sent[i].packet.tot == record.tot) begin
+            position = i;
+          end
+        end
+        if (after_restart && position > 0) begin
+          fail($sformatf("packet of crossing %0d delivered ahead of the gap after a restart",
+                         record.crossing));
+        end
+        if (position < 0) begin
+          fail($sformatf("packet of crossing %0d delivered but not outstanding", record.crossing));
+        end else begin
+          if (sent[position].must_lose) fail("packet dropped into a gap was delivered too");
+          seg_delivered_hits += sent[position].hits;
+          total_delivered++;
+          sent.delete(position);
+        end
+        after_restart = 1'b0;
+      end else begin
+        int packets;
+        int hits;
+        int covered_hits;
+        packets = int'(record.tot[GAP_PACKETS_LSB+:GAP_COUNT_W]);
+        hits    = int'(record.tot[GAP_HITS_LSB+:GAP_COUNT_W]);
+        total_gaps++;
+        if (packets == 0 || packets > sent.size()) begin
+          fail($sformatf("gap of %0d packets with %0d outstanding", packets, sent.size()));
+        end else begin
+          if (sent[0].packet.crossing != record.crossing) begin
+            fail($sformatf("gap first loss %0d, expected %0d", record.crossing,
+                           sent[0].packet.crossing));
+          end
+          covered_hits = 0;
+          repeat (packets) begin
+            covered_hits += sent[0].hits;
+            void'(sent.pop_front());
+          end
+          if (covered_hits != hits) begin
+            fail($sformatf("gap of %0d packets counts %0d hits, expected %0d", packets, hits,
+                           covered_hits));
+          end
+        end
+        seg_gap_packets   += packets;
+        after_restart      = 1'b0;
+        seg_gap_hits      += hits;
+        total_gap_packets += packets;
+      end
+    end
+    rec_ready <= (int'($urandom_range(99)) < ready_load);
+  end
+
+  // ---------------------------------------------------------------------------
+  // Resets
+  // ---------------------------------------------------------------------------
+
+  // Packets of an earlier bx epoch may be lost unaccounted, because the bx
+  // reset clears the pending gap. They leave the model when the read side
+  // reopens after that reset.
+  int bx_cycle     = 0;
+  int per_deadline = -1;
+  bit bx_in_reset  = 1'b1;
+
+  always @(posedge bx_clk) begin
+    bx_cycle++;
+    if (bx_cycle > WATCHDOG) begin
+      $display("TEST FAILED: watchdog expired");
+      $fatal(1, "cycle watchdog");
+    end
+    if (!bx_rst_n && !bx_in_reset) bx_epoch++;
+    bx_in_reset = !bx_rst_n;
+  end
+
+  always @(posedge per_clk) begin
+    if (!per_rst_n && rec_valid) fail("record offered during the periphery reset");
+    if (bx_in_reset) begin
+      if (per_deadline < 0) per_deadline = CLOSE_LATENCY;
+      else if (per_deadline > 0) per_deadline--;
+      if (per_deadline == 0 && rec_valid) fail("record offered during the bx reset");
+    end else begin
+      per_deadline = -1;
+    end
+  end
+
+  task automatic bx_reset(int cycles);
+    seg_bx_reset = 1'b1;
+    @(negedge bx_clk);
+    bx_rst_n = 1'b0;
+    repeat (cycles) @(negedge bx_clk);
+    bx_rst_n = 1'b1;
+  endtask
+
+  task automatic per_reset(int cycles);
+    @(negedge per_clk);
+    per_rst_n = 1'b0;
+    repeat (cycles) @(negedge per_clk);
+    per_rst_n = 1'b1;
+  endtask
+
+  task automatic wait_open();
+    int guard;
+    guard = 0;
+    while (!(u_dut.fifo_wr_open && u_dut.rd_open)) begin
+      @(posedge bx_clk);
+      guard++;
+      if (guard > 100) begin
+        fail("buffer did not reopen after a reset");
+        return;
+      end
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Sequences
+  // ---------------------------------------------------------------------------
+
+  task automatic clear_segment();
+    seg_delivered_hits   = 0;
+    seg_gap_packets      = 0;
+    seg_gap_hits         = 0;
+    seg_hits_inc         = 0;
+    seg_overflow_packets = 0;
+    seg_overflow_hits    = 0;
+    seg_bx_reset         = 1'b0;
+  endtask
+
+  task automatic drain(string name);
+    bus_quiet  = 1'b1;
+    ready_load = 100;
+    repeat (EOC_DEPTH + 40) @(posedge bx_clk);
+    if (sent.size() != 0) begin
+      fail($sformatf("%s: %0d packets neither delivered nor in a gap", name, sent.size()));
+      sent.delete();
+    end
+    if (!seg_bx_reset) begin
+      if (seg_overflow_packets != seg_gap_packets) begin
+        fail($sformatf("%s: overflow counted %0d packets, gap records %0d", name,
+                       seg_overflow_packets, seg_gap_packets));
+      end
+      if (seg_overflow_hits != seg_gap_hits) begin
+        fail($sformatf("%s: overflow counted %0d hits, gap records %0d", name,
+                       seg_overflow_hits, seg_gap_hits));
+      end
+      if (seg_hits_inc < seg_delivered_hits
+          || seg_hits_inc > seg_delivered_hits + seg_gap_hits) begin
+        fail($sformatf("%s: %0d hits written, %0d delivered, %0d in gaps", name, seg_hits_inc,
+                       seg_delivered_hits, seg_gap_hits));
+      end
+    end
+    $display("%s: gap packets %0d, delivered hits %0d", name, seg_gap_packets,
+             seg_delivered_hits);
+    clear_segment();
+    bus_quiet = 1'b0;
+  endtask
+
+  task automatic run(int cycles);
+    repeat (cycles) @(posedge bx_clk);
+  endtask
+
+  logic [PTR_W-1:0] upset_value;
+
+  task automatic inject(bit write_side);
+    int count_start;
+    count_start = upsets;
+    if (write_side) begin
+      @(posedge bx_clk);
+      #1;
+      upset_value = u_dut.u_fifo.u_write.u_ptr.copy1_r ^ PTR_W'(1 << $urandom_range(PTR_W - 1));
+      force u_dut.u_fifo.u_write.u_ptr.copy1_r = upset_value;
+      @(negedge bx_clk);
+      release u_dut.u_fifo.u_write.u_ptr.copy1_r;
+      repeat (3) @(posedge bx_clk);
+      if (upsets - count_start != 1) begin
+        fail($sformatf("upset reported in %0d cycles, expected one", upsets - count_start));
+      end
+    end else begin
+      @(posedge per_clk);
+      #1;
+      upset_value = u_dut.u_fifo.u_read.u_ptr.copy0_r ^ PTR_W'(1 << $urandom_range(PTR_W - 1));
+      force u_dut.u_fifo.u_read.u_ptr.copy0_r = upset_value;
+      @(negedge per_clk);
+      release u_dut.u_fifo.u_read.u_ptr.copy0_r;
+      repeat (3) @(posedge bx_clk);
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Main
+  // ---------------------------------------------------------------------------
+
+  initial begin
+    bx_rst_n   = 1'b0;
+    per_rst_n  = 1'b0;
+    bus_valid  = 1'b0;
+    bus_packet = '0;
+    rec_ready  = 1'b0;
+    clear_segment();
+    repeat (4) @(posedge bx_clk);
+    fork
+      bx_reset(2);
+      per_reset(5);
+    join
+    wait_open();
+    drain("start");
+
+    // Random traffic with backpressure
+    bus_load   = 30;
+    ready_load = 20;
+    run(400);
+    bus_load   = 60;
+    ready_load = 5;
+    run(400);
+    drain("random traffic");
+
+    // Peak rate, no upset may be reported
+    bus_load   = 11;
+    ready_load = 100;
+    run(2000);
+    bus_load   = 100;
+    run(100);
+    drain("peak rate");
+    if (upsets != 0) fail($sformatf("%0d upsets reported without injection", upsets));
+
+    // Overflow, then drain while packets are due
+    for (int round = 0; round < 6; round++) begin
+      bus_load   = 70;
+      ready_load = 0;
+      run(60);
+      bus_load   = (round % 2 == 0) ? 100 : 80;
+      ready_load = 2 + round;
+      run(300);
+    end
+    drain("overflow draining");
+
+    // Upsets in one pointer copy during overflow
+    bus_load   = 90;
+    ready_load = 0;
+    run(40);
+    repeat (3) inject(1'b1);
+    repeat (3) inject(1'b0);
+    ready_load = 3;
+    run(60);
+    repeat (3) inject(1'b1);
+    repeat (3) inject(1'b0);
+    drain("upsets");
+
+    // Periphery reset alone, one cycle upward
+    for (int length = 1; length <= 8; length++) begin
+      bus_load   = 50;
+      ready_load = (length % 2 == 0) ? 5 : 60;
+      run(int'($urandom_range(10, 40)));
+      ready_load = 100;
+      per_reset(length);
+      wait_open();
+    end
+    repeat (8) begin
+      bus_load   = 60;
+      ready_load = int'($urandom_range(1, 40));
+      run(int'($urandom_range(5, 60)));
+      per_reset(int'($urandom_range(1, 200)));
+      ready_load = 100;
+      wait_open();
+    end
+    drain("periphery resets");
+
+    // bx reset alone, one cycle upward
+    for (int length = 1; length <= 8; length++) begin
+      bus_load   = 50;
+      ready_load = 10;
+      run(int'($urandom_range(10, 40)));
+      bus_load = 100;
+      bx_reset(length);
+      wait_open();
+      bus_load = 50;
+      run(20);
+    end
+    drain("bx resets");
+
+    // Changing clock phase
+    jitter = 200;
+    bus_load   = 40;
+    ready_load = 10;
+    run(600);
+    repeat (4) begin
+      run(int'($urandom_range(5, 60)));
+      per_reset(int'($urandom_range(1, 4)));
+      wait_open();
+    end
+    drain("jitter");
+    jitter = 0;
+
+    $display("sent %0d, delivered %0d, lost %0d in %0d gap records", total_sent,
+             total_delivered, total_gap_packets, total_gaps);
+    if (total_gaps == 0 || total_delivered == 0) fail("no gap record or no packet delivered");
+    if (errors == 0) begin
+      $display("TEST PASSED");
+    end else begin
+      $display("TEST FAILED: %0d errors", errors);
+      $fatal(1, "errors");
+    end
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,1 @@
+rtl/eoc/oq_eoc.sv

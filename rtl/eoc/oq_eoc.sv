@@ -1,0 +1,339 @@
+// =============================================================================
+// oq_eoc.sv : end of column receive buffer
+// =============================================================================
+
+module oq_eoc
+  import oq_pkg::*;
+#(
+  parameter int COLUMN = 0
+) (
+  // Bunch-crossing side
+  input  logic                i_bx_clk,
+  input  logic                i_bx_rst_n,
+  input  logic                i_bus_valid,
+  input  oq_bus_packet_t      i_bus_packet,
+  output logic [HITS_W-1:0]   o_hits_inc,
+  output logic                o_overflow_packets_inc,
+  output logic [HITS_W-1:0]   o_overflow_hits_inc,
+  output logic                o_upset,
+
+  // Periphery side
+  input  logic                i_per_clk,
+  input  logic                i_per_rst_n,
+  output logic                o_valid,
+  output oq_record_t          o_record,
+  input  logic                i_ready
+);
+
+  localparam int SLOT_W   = $clog2(EOC_DEPTH);
+  localparam int LEVEL_W  = SLOT_W + 1;
+  localparam int COUNT_W  = GAP_COUNT_W;
+
+  typedef logic [COUNT_W-1:0] count_t;
+
+  // ---------------------------------------------------------------------------
+  // Helpers
+  // ---------------------------------------------------------------------------
+
+  function automatic count_t add_saturate(count_t a, count_t b);
+    logic [COUNT_W:0] sum;
+    sum = {1'b0, a} + {1'b0, b};
+    return sum[COUNT_W] ? '1 : sum[COUNT_W-1:0];
+  endfunction
+
+  // Crossings in flight are far less than half the 14-bit range apart
+  function automatic logic is_older(oq_time_t a, oq_time_t b);
+    oq_time_t difference;
+    difference = b - a;
+    return (difference != '0) && !difference[TIME_W-1];
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Input register
+  // ---------------------------------------------------------------------------
+
+  logic           bus_valid_r;
+  oq_bus_packet_t bus_packet_r;
+
+  always_ff @(posedge i_bx_clk) begin
+    if (!i_bx_rst_n) begin
+      bus_valid_r <= 1'b0;
+    end else begin
+      bus_valid_r <= i_bus_valid;
+    end
+  end
+
+  always_ff @(posedge i_bx_clk) begin
+    if (i_bus_valid) begin
+      bus_packet_r <= i_bus_packet;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Receive buffer
+  // ---------------------------------------------------------------------------
+
+  logic               fifo_wr_valid;
+  oq_record_t         fifo_wr_data;
+  logic               fifo_wr_ready;
+  logic               fifo_wr_open;
+  logic               fifo_restart;
+  logic [LEVEL_W-1:0] fifo_flushed;
+  logic               rd_open;
+
+  // The EOC has no periphery-side upset port, so read pointer upsets are
+  // corrected but not counted here
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic               rd_mismatch;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  oq_cdc_fifo_core #(
+    .WIDTH(RECORD_W),
+    .DEPTH(EOC_DEPTH)
+  ) u_fifo (
+    .i_wr_clk     (i_bx_clk),
+    .i_wr_rst_n   (i_bx_rst_n),
+    .i_wr_valid   (fifo_wr_valid),
+    .i_wr_data    (fifo_wr_data),
+    .o_wr_ready   (fifo_wr_ready),
+    .o_wr_open    (fifo_wr_open),
+    .o_wr_restart (fifo_restart),
+    .o_wr_flushed (fifo_flushed),
+    .o_wr_mismatch(o_upset),
+    .i_rd_clk     (i_per_clk),
+    .i_rd_rst_n   (i_per_rst_n),
+    .o_rd_valid   (o_valid),
+    .o_rd_data    (o_record),
+    .i_rd_ready   (i_ready),
+    .o_rd_open    (rd_open),
+    .o_rd_mismatch(rd_mismatch)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Held entries
+  // ---------------------------------------------------------------------------
+
+  // One slot per FIFO entry, in write order, so that a restart can return
+  // the entries it flushed to the pending gap.
+  logic              slot_is_gap[EOC_DEPTH];
+  oq_time_t          slot_crossing[EOC_DEPTH];
+  count_t            slot_packets[EOC_DEPTH];
+  count_t            slot_hits[EOC_DEPTH];
+  logic [SLOT_W-1:0] write_slot_r;
+
+  // ---------------------------------------------------------------------------
+  // Pending gap and flush walk
+  // ---------------------------------------------------------------------------
+
+  count_t             gap_packets_r;
+  count_t             gap_hits_r;
+  oq_time_t           gap_first_r;
+  logic               gap_priority_r;
+  logic [SLOT_W-1:0]  walk_slot_r;
+  logic [LEVEL_W-1:0] walk_left_r;
+
+  count_t             gap_packets_nxt;
+  count_t             gap_hits_nxt;
+  oq_time_t           gap_first_nxt;
+  logic               gap_priority_nxt;
+  logic [SLOT_W-1:0]  walk_slot_nxt;
+  logic [LEVEL_W-1:0] walk_left_nxt;
+
+  logic               gap_pending;
+  logic               walking;
+  logic [HITS_W-1:0]  bus_hits;
+  logic               write_gap;
+  logic               write_packet;
+  logic               drop_packet;
+  logic               walk_step;
+  oq_record_t         packet_record;
+  oq_record_t         gap_record;
+  count_t             drop_packets;
+  count_t             drop_hits;
+  oq_time_t           drop_first;
+
+  assign gap_pending = (gap_packets_r != '0);
+  assign walking     = (walk_left_r != '0);
+  assign bus_hits    = hit_count(bus_packet_r.hitmap);
+
+  // After a restart the gap goes first, so a packet due then joins it.
+  // Otherwise a due packet wins and the gap waits for a free cycle.
+  assign write_gap    = fifo_wr_ready && gap_pending && !walking && (gap_priority_r || !bus_valid_r);
+  assign write_packet = fifo_wr_ready && bus_valid_r && !walking && !(gap_priority_r && gap_pending);
+  assign drop_packet  = bus_valid_r && !write_packet;
+  assign walk_step    = walking && !bus_valid_r;
+
+  // Gap including a packet dropped this cycle
+  always_comb begin
+    drop_packets = gap_packets_r;
+    drop_hits    = gap_hits_r;
+    drop_first   = gap_first_r;
+    if (drop_packet) begin
+      drop_packets = add_saturate(gap_packets_r, count_t'(1));
+      drop_hits    = add_saturate(gap_hits_r, count_t'(bus_hits));
+      if (!gap_pending) begin
+        drop_first = bus_packet_r.crossing;
+      end
+    end
+  end
+
+  always_comb begin
+    gap_packets_nxt  = drop_packets;
+    gap_hits_nxt     = drop_hits;
+    gap_first_nxt    = drop_first;
+    gap_priority_nxt = gap_priority_r;
+    walk_slot_nxt    = walk_slot_r;
+    walk_left_nxt    = walk_left_r;
+
+    if (write_gap || write_packet) begin
+      gap_priority_nxt = 1'b0;
+    end
+
+    if (write_gap) begin
+      gap_packets_nxt = '0;
+      gap_hits_nxt    = '0;
+    end
+
+    // Flushed entries rejoin the gap one per cycle
+    if (walk_step) begin
+      gap_packets_nxt = add_saturate(gap_packets_r, slot_packets[walk_slot_r]);
+      gap_hits_nxt    = add_saturate(gap_hits_r, slot_hits[walk_slot_r]);
+      if (!gap_pending || is_older(slot_crossing[walk_slot_r], gap_first_r)) begin
+        gap_first_nxt = slot_crossing[walk_slot_r];
+      end
+      walk_slot_nxt = walk_slot_r + SLOT_W'(1);
+      walk_left_nxt = walk_left_r - LEVEL_W'(1);
+    end
+
+    if (drop_packet && !fifo_wr_open) begin
+      gap_priority_nxt = 1'b1;
+    end
+
+    if (fifo_restart) begin
+      gap_priority_nxt = 1'b1;
+      if (fifo_flushed != '0) begin
+        walk_slot_nxt = write_slot_r - fifo_flushed[SLOT_W-1:0];
+        walk_left_nxt = fifo_flushed;
+      end
+    end
+  end
+
+  always_ff @(posedge i_bx_clk) begin
+    if (!i_bx_rst_n) begin
+      gap_packets_r  <= '0;
+      gap_hits_r     <= '0;
+      gap_first_r    <= '0;
+      gap_priority_r <= 1'b0;
+      walk_slot_r    <= '0;
+      walk_left_r    <= '0;
+    end else begin
+      gap_packets_r  <= gap_packets_nxt;
+      gap_hits_r     <= gap_hits_nxt;
+      gap_first_r    <= gap_first_nxt;
+      gap_priority_r <= gap_priority_nxt;
+      walk_slot_r    <= walk_slot_nxt;
+      walk_left_r    <= walk_left_nxt;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Records
+  // ---------------------------------------------------------------------------
+
+  always_comb begin
+    packet_record          = '0;
+    packet_record.kind     = REC_PACKET;
+    packet_record.column   = COL_W'(COLUMN);
+    packet_record.station  = bus_packet_r.station;
+    packet_record.crossing = bus_packet_r.crossing;
+    packet_record.hitmap   = bus_packet_r.hitmap;
+    packet_record.tot      = bus_packet_r.tot;
+  end
+
+  assign gap_record    = make_gap(COL_W'(COLUMN), drop_first, drop_packets, drop_hits);
+  assign fifo_wr_valid = write_gap || write_packet;
+  assign fifo_wr_data  = write_gap ? gap_record : packet_record;
+
+  always_ff @(posedge i_bx_clk) begin
+    if (fifo_wr_valid) begin
+      slot_is_gap[write_slot_r]   <= write_gap;
+      slot_crossing[write_slot_r] <= write_gap ? drop_first : bus_packet_r.crossing;
+      slot_packets[write_slot_r]  <= write_gap ? drop_packets : count_t'(1);
+      slot_hits[write_slot_r]     <= write_gap ? drop_hits : count_t'(bus_hits);
+    end
+  end
+
+  always_ff @(posedge i_bx_clk) begin
+    if (!i_bx_rst_n) begin
+      write_slot_r <= '0;
+    end else if (fifo_wr_valid) begin
+      write_slot_r <= write_slot_r + SLOT_W'(1);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Counter increments
+  // ---------------------------------------------------------------------------
+
+  // A flushed gap record was counted when its packets were dropped
+  logic walk_packet;
+
+  assign walk_packet            = walk_step && !slot_is_gap[walk_slot_r];
+  assign o_hits_inc             = write_packet ? bus_hits : '0;
+  assign o_overflow_packets_inc = drop_packet || walk_packet;
+  assign o_overflow_hits_inc    = drop_packet ? bus_hits
+                                : walk_packet ? slot_hits[walk_slot_r][HITS_W-1:0]
+                                : '0;
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+
+`ifndef SYNTHESIS
+  property p_one_write;
+    @(posedge i_bx_clk) disable iff (!i_bx_rst_n) !(write_gap && write_packet);
+  endproperty
+  a_one_write :
+  assert property (p_one_write)
+  else $error("oq_eoc: gap record and packet written in one cycle");
+
+  property p_gap_waits_for_packet;
+    @(posedge i_bx_clk) disable iff (!i_bx_rst_n)
+    write_gap && bus_valid_r |-> gap_priority_r;
+  endproperty
+  a_gap_waits_for_packet :
+  assert property (p_gap_waits_for_packet)
+  else $error("oq_eoc: gap record took the cycle of a due packet");
+
+  property p_restart_while_closed;
+    @(posedge i_bx_clk) disable iff (!i_bx_rst_n) fifo_restart |-> !fifo_wr_open;
+  endproperty
+  a_restart_while_closed :
+  assert property (p_restart_while_closed)
+  else $error("oq_eoc: restart while the buffer is open");
+
+  property p_no_flush_during_walk;
+    @(posedge i_bx_clk) disable iff (!i_bx_rst_n)
+    fifo_restart && walking |-> (fifo_flushed == '0);
+  endproperty
+  a_no_flush_during_walk :
+  assert property (p_no_flush_during_walk)
+  else $error("oq_eoc: restart flushed entries while a flush was being counted");
+
+  property p_walk_bound;
+    @(posedge i_bx_clk) disable iff (!i_bx_rst_n) walk_left_r <= LEVEL_W'(EOC_DEPTH);
+  endproperty
+  a_walk_bound :
+  assert property (p_walk_bound)
+  else $error("oq_eoc: flush walk beyond the buffer depth");
+
+  property p_record_hold;
+    @(posedge i_per_clk) disable iff (!i_per_rst_n)
+    o_valid && !i_ready && rd_open |=> !rd_open || (o_valid && $stable(o_record));
+  endproperty
+  a_record_hold :
+  assert property (p_record_hold)
+  else $error("oq_eoc: record changed before it was taken");
+`endif
+
+endmodule
