@@ -2,3 +2,4 @@ rtl/control/oq_fastcmd.sv
 rtl/control/oq_i2c_target.sv
 rtl/control/oq_regfile.sv
 rtl/control/oq_slowctrl.sv
+rtl/control/oq_bridge.sv

@@ -1,0 +1,1 @@
+dv/unit/bridge/tb_bridge.sv

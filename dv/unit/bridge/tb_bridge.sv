@@ -1,0 +1,364 @@
+// =============================================================================
+// tb_bridge.sv : register bridge testbench
+// =============================================================================
+
+`timescale 1ns / 1ps
+
+module tb_bridge;
+  import oq_pkg::*;
+
+  // ---------------------------------------------------------------------------
+  // Settings
+  // ---------------------------------------------------------------------------
+
+  localparam real BX_PERIOD      = 25.0;
+  localparam real PER_PERIOD     = 2.604;
+  localparam int  DELIVERY_BOUND = 60;
+  localparam int  DROP_BOUND     = 8;
+  localparam int  EPISODES       = 400;
+  localparam int  WATCHDOG       = 400000;
+
+  localparam oq_per_cfg_t CFG_RESET = '{
+    trigger_mode:    1'b0,
+    lanes:           LANES_RESET,
+    age_limit:       AGE_LIMIT_RESET,
+    trigger_latency: LATENCY_RESET,
+    trigger_window:  WINDOW_RESET
+  };
+
+  // ---------------------------------------------------------------------------
+  // Clocks, resets and DUT
+  // ---------------------------------------------------------------------------
+
+  logic        bx_clk;
+  logic        bx_rst_n;
+  logic        per_clk;
+  logic        per_rst_n;
+  oq_per_cfg_t cfg;
+  logic        bx_per_ready;
+  oq_per_cfg_t per_cfg;
+  logic        per_cfg_valid;
+  real         per_half;
+
+  initial begin
+    bx_clk = 1'b0;
+    forever #(BX_PERIOD / 2) bx_clk = ~bx_clk;
+  end
+
+  // The periphery period and phase move a little with the seed
+  initial begin
+    per_clk  = 1'b0;
+    per_half = PER_PERIOD / 2 * (1.0 + real'($urandom_range(0, 200)) / 10000.0);
+    #(real'($urandom_range(0, 2600)) / 1000.0);
+    forever #(per_half) per_clk = ~per_clk;
+  end
+
+  oq_bridge u_dut (
+    .i_bx_clk       (bx_clk),
+    .i_bx_rst_n     (bx_rst_n),
+    .i_cfg          (cfg),
+    .o_bx_per_ready (bx_per_ready),
+    .i_per_clk      (per_clk),
+    .i_per_rst_n    (per_rst_n),
+    .o_per_cfg      (per_cfg),
+    .o_per_cfg_valid(per_cfg_valid)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Error accounting and watchdog
+  // ---------------------------------------------------------------------------
+
+  int errors;
+  int bx_cycles;
+
+  task automatic fail(string message);
+    errors++;
+    $error("%s", message);
+  endtask
+
+  always @(posedge bx_clk) begin
+    bx_cycles++;
+    if (bx_cycles > WATCHDOG) begin
+      $display("TEST FAILED: watchdog after %0d bx cycles", bx_cycles);
+      $fatal(1, "watchdog");
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Image history
+  // ---------------------------------------------------------------------------
+
+  // Every value the register file offers gets a generation number in order
+  oq_per_cfg_t history[$];
+  int          applied_gen;
+  int          bx_reset_gen;
+
+  task automatic offer(oq_per_cfg_t value);
+    cfg = value;
+    history.push_back(value);
+  endtask
+
+  function automatic int find_image(oq_per_cfg_t value, int from);
+    for (int gen = from; gen < history.size(); gen++) begin
+      if (history[gen] == value) begin
+        return gen;
+      end
+    end
+    return -1;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Periphery side checks
+  // ---------------------------------------------------------------------------
+
+  bit          per_in_reset_prev;
+  bit          invalid_since_per_reset;
+  oq_per_cfg_t per_cfg_prev;
+  bit          per_valid_prev;
+  realtime     per_valid_seen;
+  int          images_applied;
+  int          valid_rises;
+
+  // Outputs are random until the first reset edge
+  bit per_started;
+
+  always @(posedge per_clk) begin
+    per_started = per_started || per_in_reset_prev;
+    if (!per_started) begin
+      per_cfg_prev = per_cfg;
+    end else if (per_in_reset_prev) begin
+      if (per_cfg_valid !== 1'b0 || per_cfg !== CFG_RESET) begin
+        fail("periphery image not at reset values after its reset");
+      end
+      invalid_since_per_reset = 1'b1;
+    end else begin
+      if (per_cfg_valid === 1'b1) begin
+        invalid_since_per_reset = 1'b0;
+      end
+      if (invalid_since_per_reset && per_cfg !== CFG_RESET) begin
+        fail("periphery image changed before the first complete image");
+      end
+      if (!per_cfg_valid && per_cfg !== per_cfg_prev) begin
+        fail("periphery image changed while not valid");
+      end
+
+      // A new image must be one the register file offered, in order, and not
+      // older than the last bx reset once it becomes valid
+      if (per_cfg !== per_cfg_prev || (per_cfg_valid && !per_valid_prev)) begin
+        int from;
+        int gen;
+        from = applied_gen;
+        if (per_cfg_valid && !per_valid_prev && bx_reset_gen > from) begin
+          from = bx_reset_gen;
+        end
+        gen = find_image(per_cfg, from);
+        if (gen < 0) begin
+          fail($sformatf("periphery image %h was never offered from generation %0d on",
+                         per_cfg, from));
+        end else begin
+          applied_gen = gen;
+        end
+        images_applied += int'(per_cfg !== per_cfg_prev);
+        valid_rises    += int'(per_cfg_valid && !per_valid_prev);
+      end
+    end
+    if (per_cfg_valid === 1'b1) begin
+      per_valid_seen = $realtime;
+    end
+    per_cfg_prev      = per_cfg;
+    per_valid_prev    = per_cfg_valid;
+    per_in_reset_prev = !per_rst_n;
+  end
+
+  // ---------------------------------------------------------------------------
+  // bx side checks
+  // ---------------------------------------------------------------------------
+
+  bit bx_in_reset_prev;
+  int since_bx_reset;
+  bit drop_pending;
+
+  bit bx_started;
+
+  always @(posedge bx_clk) begin
+    bx_started = bx_started || bx_in_reset_prev;
+    if (bx_in_reset_prev && bx_per_ready !== 1'b0) begin
+      fail("o_bx_per_ready set right after a bx reset");
+    end
+    if (bx_started && bx_per_ready === 1'b1 && $realtime - per_valid_seen > 4 * BX_PERIOD) begin
+      fail("o_bx_per_ready set while the periphery holds no image");
+    end
+
+    // The periphery must drop its valid flag soon after every bx reset
+    if (!bx_rst_n) begin
+      since_bx_reset = 0;
+      drop_pending   = 1'b1;
+    end else begin
+      since_bx_reset++;
+    end
+    if (drop_pending && per_cfg_valid === 1'b0) begin
+      drop_pending = 1'b0;
+    end
+    if (drop_pending && since_bx_reset > DROP_BOUND && per_rst_n) begin
+      fail("periphery still valid long after a bx reset");
+      drop_pending = 1'b0;
+    end
+    bx_in_reset_prev = !bx_rst_n;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stimulus
+  // ---------------------------------------------------------------------------
+
+  function automatic oq_per_cfg_t random_cfg();
+    return oq_per_cfg_t'({$urandom(), $urandom()});
+  endfunction
+
+  // The register file returns to its reset values with the bx reset
+  task automatic bx_reset(int length);
+    @(negedge bx_clk);
+    bx_rst_n = 1'b0;
+    offer(CFG_RESET);
+    bx_reset_gen = history.size() - 1;
+    repeat (length) @(negedge bx_clk);
+    bx_rst_n = 1'b1;
+  endtask
+
+  task automatic per_reset(int length);
+    @(negedge per_clk);
+    per_rst_n = 1'b0;
+    repeat (length) @(negedge per_clk);
+    per_rst_n = 1'b1;
+  endtask
+
+  function automatic int reset_length();
+    case ($urandom_range(0, 3))
+      0, 1:    return 1;
+      2:       return $urandom_range(2, 5);
+      default: return $urandom_range(6, 60);
+    endcase
+  endfunction
+
+  task automatic change_cfg(int count, int gap);
+    repeat (count) begin
+      @(negedge bx_clk);
+      if (bx_rst_n) begin
+        offer(random_cfg());
+      end
+      repeat (gap) @(negedge bx_clk);
+    end
+  endtask
+
+  // Waits until a transfer is in flight, then a little more
+  task automatic wait_mid_transfer();
+    int guard;
+    guard = 0;
+    while (u_dut.bx_req !== 1'b1 && guard < 200) begin
+      @(posedge per_clk);
+      guard++;
+    end
+    repeat ($urandom_range(0, 12)) @(posedge per_clk);
+  endtask
+
+  int convergence_checks;
+
+  task automatic check_converged(string where);
+    repeat (DELIVERY_BOUND) @(negedge bx_clk);
+    convergence_checks++;
+    if (per_cfg_valid !== 1'b1 || per_cfg !== cfg) begin
+      fail($sformatf("%s: periphery holds %h valid %0b, register file %h", where, per_cfg,
+                     per_cfg_valid, cfg));
+    end
+    if (bx_per_ready !== 1'b1) begin
+      fail($sformatf("%s: o_bx_per_ready low after delivery", where));
+    end
+  endtask
+
+  // A change in the first bx cycle after an image completes
+  task automatic change_after_image();
+    change_cfg(1, 0);
+    @(posedge per_cfg_valid or posedge u_dut.per_apply);
+    @(negedge bx_clk);
+    offer(random_cfg());
+    check_converged("change after image");
+  endtask
+
+  task automatic episode();
+    case ($urandom_range(0, 9))
+      0: change_cfg($urandom_range(1, 30), 0);
+      1: change_cfg($urandom_range(1, 10), $urandom_range(1, 20));
+      2: bx_reset(reset_length());
+      3: per_reset(reset_length());
+      4: begin
+        change_cfg(1, 0);
+        wait_mid_transfer();
+        bx_reset(reset_length());
+      end
+      5: begin
+        change_cfg(1, 0);
+        wait_mid_transfer();
+        per_reset(reset_length());
+      end
+      6: begin
+        fork
+          bx_reset(reset_length());
+          per_reset(reset_length());
+        join
+      end
+      7: change_after_image();
+      default: begin
+        change_cfg($urandom_range(0, 3), $urandom_range(0, 5));
+        check_converged("quiet period");
+      end
+    endcase
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Sequence
+  // ---------------------------------------------------------------------------
+
+  initial begin
+    errors                  = 0;
+    bx_cycles               = 0;
+    applied_gen             = 0;
+    bx_reset_gen            = 0;
+    invalid_since_per_reset = 1'b1;
+    per_cfg_prev            = CFG_RESET;
+    per_valid_prev          = 1'b0;
+    per_valid_seen          = -1000.0;
+    bx_rst_n                = 1'b0;
+    per_rst_n               = 1'b0;
+    history.delete();
+    offer(CFG_RESET);
+
+    fork
+      begin
+        repeat ($urandom_range(1, 4)) @(negedge bx_clk);
+        bx_rst_n = 1'b1;
+      end
+      begin
+        repeat ($urandom_range(1, 40)) @(negedge per_clk);
+        per_rst_n = 1'b1;
+      end
+    join
+    check_converged("after power-up");
+
+    for (int i = 0; i < EPISODES; i++) begin
+      episode();
+    end
+    check_converged("end");
+
+    $display("images applied %0d, valid rises %0d, convergence checks %0d", images_applied,
+             valid_rises, convergence_checks);
+    if (images_applied < EPISODES / 4 || valid_rises < EPISODES / 10) begin
+      fail("too few images delivered");
+    end
+    if (errors == 0) begin
+      $display("TEST PASSED");
+    end else begin
+      $display("TEST FAILED: %0d mismatches", errors);
+    end
+    $finish;
+  end
+
+endmodule
