@@ -48,10 +48,11 @@ module oq_i2c_controller (
   // Bit level
   // ===========================================================================
 
+  // From an idle bus the START comes at once, so that a transfer can begin
+  // in the first cycle after a reset.
   task automatic start_condition();
     if (o_scl) begin
       sda_pull = 1'b0;
-      #(quarter_ns);
     end else begin
       sda_pull = 1'b0;
       #(quarter_ns);

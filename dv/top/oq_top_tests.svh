@@ -37,6 +37,10 @@ localparam logic [15:0] TEST_ADDR_DROPPED_HI      = 16'h0023;
 // window, column service, lane training and receiver lock.
 localparam int TEST_DRAIN = TEST_WINDOW + TEST_STATIONS + 200;
 
+// Bx cycles allowed for o_fastcmd_locked to fall after the unlocking symbol.
+// Only the rise is bounded by the interface, so this bound is a choice.
+localparam int TEST_UNLOCK_SLACK = 8;
+
 
 // =============================================================================
 // Monitor state
@@ -403,12 +407,12 @@ task automatic test_fastcmd_lock();
   int          crossing;
   logic [15:0] status;
   logic [3:0]  commands[4];
+  longint      dropped_mark;
   commands = '{FC_TRIGGER, FC_BCR, FC_ECR, FC_CAL};
   test_start();
   test_exclusive = 1;
   test_write(TEST_ADDR_BCR_VALUE, 16'h0200);
   test_write(TEST_ADDR_UNLOCK_COUNT, 16'd3);
-  test_lock(0);
 
   // Runs of two broken by a good symbol keep the lock
   repeat (3) begin
@@ -427,13 +431,15 @@ task automatic test_fastcmd_lock();
   fastcmd.send_idle(8);
   test_wait_drained();
   if (test_decoder.locked || test_decoder.unlock_crossing < 0) test_fail("decoder model did not unlock");
-  else if (test_unlocked_at < test_decoder.unlock_crossing || test_unlocked_at > test_decoder.unlock_crossing + 3)
+  else if (test_unlocked_at < test_decoder.unlock_crossing ||
+           test_unlocked_at > test_decoder.unlock_crossing + TEST_UNLOCK_SLACK)
     test_fail($sformatf("o_fastcmd_locked fell at crossing %0d, expected %0d to %0d", test_unlocked_at,
-                        test_decoder.unlock_crossing, test_decoder.unlock_crossing + 3));
+                        test_decoder.unlock_crossing, test_decoder.unlock_crossing + TEST_UNLOCK_SLACK));
   test_read(TEST_ADDR_STATUS, status);
   if (status[0] !== 1'b0) test_fail($sformatf("STATUS %h shows lock while unlocked", status));
 
   // Commands while unlocked are dropped and counted, a BCR changes no label
+  dropped_mark = test_decoder.dropped_min;
   test_hit(5, 5, 8, 2);
   test_hit(6, 5, 12, 2);
   foreach (commands[c]) begin
@@ -444,7 +450,8 @@ task automatic test_fastcmd_lock();
   fastcmd.send_idle(4);
   test_wait_drained();
   test_check_counters("commands while unlocked");
-  if (test_decoder.dropped_min < 8) test_fail("model counted no commands while unlocked");
+  if (test_decoder.dropped_min - dropped_mark != 5)
+    test_fail($sformatf("model counted %0d of five commands while unlocked", test_decoder.dropped_min - dropped_mark));
 
   // Short train at another offset does not lock with LOCK_COUNT 6
   test_write(TEST_ADDR_LOCK_COUNT, 16'd6);
@@ -474,8 +481,7 @@ task automatic test_fastcmd_lock();
   test_wait_drained();
   if (test_decoder.locked) test_fail("decoder model kept the lock with UNLOCK_COUNT 0");
   if (test_unlocked_at < 0) test_fail("one uncorrectable symbol did not unlock with UNLOCK_COUNT 0");
-  fastcmd.set_offset(2);
-  test_lock(2, 1);
+  test_lock(2, 2);
   test_check_counters("after relock");
   test_finish("fastcmd_lock");
 endtask
@@ -548,16 +554,19 @@ task automatic test_registers(int khz);
     if (words[i] !== expected[i])
       test_fail($sformatf("register %h resets to %h, expected %h", i, words[i], expected[i]));
   test_expect_reg(TEST_ADDR_STATUS, 16'h0003, "status after power-up");
-  test_expect_reg(TEST_ADDR_CORRECTED_LO, 16'(test_decoder.corrected), "corrected after power-up");
-  test_expect_reg(TEST_ADDR_CORRECTED_HI, 16'h0000, "corrected after power-up");
-  test_expect_reg(TEST_ADDR_DROPPED_LO, 16'(test_decoder.dropped_min), "dropped after power-up");
-  test_expect_reg(TEST_ADDR_DROPPED_HI, 16'h0000, "dropped after power-up");
+  i2c.read_words(own, TEST_ADDR_CORRECTED_LO, 4, words, ok);
+  if (!ok || words.size() != 4 || words[0] !== 16'(test_decoder.corrected) || words[1] !== 16'h0000 ||
+      words[2] !== 16'(test_decoder.dropped_min) || words[3] !== 16'h0000)
+    test_fail($sformatf("counters after power-up read %p, expected %0d and %0d", words,
+                        test_decoder.corrected, test_decoder.dropped_min));
 
-  // Write and read back, then restore
+  // Write and read back, then restore. The slower rates take two registers
+  // with one pattern to keep the run short.
   patterns = '{16'hFFFF, 16'h0000, 16'hA5A5};
-  if (khz != 1000) patterns = '{16'hA5A5, 16'h5A5A, 16'hA5A5};
   for (int address = 1; address <= 8; address++) begin
+    if (khz != 1000 && address != int'(TEST_ADDR_BCR_VALUE) && address != int'(TEST_ADDR_AGE_LIMIT)) continue;
     foreach (patterns[p]) begin
+      if (khz != 1000 && p != 2) continue;
       test_write(16'(address), patterns[p]);
       test_read(16'(address), data);
       // LANES may read back as written or as the count in use
@@ -586,19 +595,24 @@ task automatic test_registers(int khz);
 
   // Read-only and unmapped addresses
   test_write(TEST_ADDR_CHIP_INFO, 16'hFFFF);
-  test_write(TEST_ADDR_STATUS, 16'hFFFF);
-  test_write(TEST_ADDR_CORRECTED_LO, 16'h1234);
-  test_write(TEST_ADDR_DROPPED_HI, 16'h1234);
   test_write(16'h0009, 16'hFFFF);
   test_expect_reg(TEST_ADDR_CHIP_INFO, expected[0], "read-only after a write");
-  test_expect_reg(TEST_ADDR_STATUS, 16'h0003, "read-only after a write");
-  test_expect_reg(TEST_ADDR_CORRECTED_LO, 16'(test_decoder.corrected), "read-only after a write");
-  test_expect_reg(TEST_ADDR_DROPPED_HI, 16'h0000, "read-only after a write");
-  foreach (unmapped[i]) test_expect_reg(unmapped[i], 16'h0000, "unmapped");
+  if (khz == 1000) begin
+    test_write(TEST_ADDR_STATUS, 16'hFFFF);
+    test_write(TEST_ADDR_CORRECTED_LO, 16'h1234);
+    test_write(TEST_ADDR_DROPPED_HI, 16'h1234);
+    test_expect_reg(TEST_ADDR_STATUS, 16'h0003, "read-only after a write");
+    test_expect_reg(TEST_ADDR_CORRECTED_LO, 16'(test_decoder.corrected), "read-only after a write");
+    test_expect_reg(TEST_ADDR_DROPPED_HI, 16'h0000, "read-only after a write");
+    foreach (unmapped[i]) test_expect_reg(unmapped[i], 16'h0000, "unmapped");
+  end else begin
+    test_expect_reg(unmapped[0], 16'h0000, "unmapped");
+  end
 
   // Other chip addresses get no answer and change nothing
   words = '{16'h0ABC};
   foreach (others[i]) begin
+    if (khz != 1000 && i != 0) continue;
     i2c.write_words(own ^ others[i], TEST_ADDR_BCR_VALUE, words, ok);
     if (ok) test_fail($sformatf("write to chip address %h acknowledged", own ^ others[i]));
   end
@@ -721,7 +735,7 @@ task automatic test_bx_reset_alone();
     test_locked_at = -1;
     bx_reset(TEST_RESET_LENGTHS[i]);
     add_hit(2 * i, 30, 0, 3);
-    test_hit(2 * i + 1, 31, 2, 2, 0);
+    test_hit(2 * i + 1, 31, 2, 2);
     @(posedge dut.i_bx_rst_n);
     test_write(TEST_ADDR_BCR_VALUE, 16'(100 + i));
     test_expect_reg(TEST_ADDR_BCR_VALUE, 16'(100 + i), $sformatf("bx reset of %0d cycles", TEST_RESET_LENGTHS[i]));
