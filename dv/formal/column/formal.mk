@@ -1,0 +1,2 @@
+FORMAL += column
+column_SBY := dv/formal/column/column.sby
