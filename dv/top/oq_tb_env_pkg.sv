@@ -1,0 +1,870 @@
+// =============================================================================
+// oq_tb_env_pkg.sv : top-level tracks, reference model and scoreboard
+// =============================================================================
+
+package oq_tb_env_pkg;
+
+  import oq_lane_pkg::*;
+
+  localparam int LABEL_MOD   = 1 << 14;
+  localparam int EPOCH_MOD   = 4;
+  localparam int TOT_MAX     = 15;
+  localparam int EOC_DEPTH   = 16;
+  localparam int NO_CROSSING = -1;
+  localparam int CMD_BCR     = 4;
+  localparam int CMD_ECR     = 6;
+
+  // ===========================================================================
+  // Build sizes
+  // ===========================================================================
+
+  class oq_tb_config;
+    int n_cols;
+    int n_rows;
+    int sp_cols;
+    int n_lanes;
+    int sort_window;
+    int n_sp_cols;
+    int n_stations;
+    int sp_pixels;
+
+    // Crossings before a hit in which another hit of its own pixel, or two
+    // other groups of its super-pixel, make a loss to the busy rules
+    // possible. The specification gives no latency from the end of a ToT to
+    // the packet, so both windows are generous and can be set by plusarg.
+    int pixel_risk_window;
+    int group_risk_window;
+
+    function new(int n_cols, int n_rows, int sp_cols, int n_lanes, int sort_window);
+      this.n_cols       = n_cols;
+      this.n_rows       = n_rows;
+      this.sp_cols      = sp_cols;
+      this.n_lanes      = n_lanes;
+      this.sort_window  = sort_window;
+      n_sp_cols         = n_cols / sp_cols;
+      n_stations        = n_rows / 4;
+      sp_pixels         = 4 * sp_cols;
+      pixel_risk_window = 2 * TOT_MAX + 2;
+      group_risk_window = TOT_MAX + 2 * n_stations + 32;
+      if ($value$plusargs("PIXEL_RISK=%d", pixel_risk_window)) begin
+        $display("pixel risk window %0d crossings", pixel_risk_window);
+      end
+      if ($value$plusargs("GROUP_RISK=%d", group_risk_window)) begin
+        $display("group risk window %0d crossings", group_risk_window);
+      end
+    endfunction
+
+    function int pixels();
+      return n_rows * n_cols;
+    endfunction
+
+    function int pixel_index(int row, int col);
+      return row * n_cols + col;
+    endfunction
+
+    function int sp_index(int pixel);
+      int row;
+      int col;
+      row = pixel / n_cols;
+      col = pixel % n_cols;
+      return (row / 4) * n_sp_cols + col / sp_cols;
+    endfunction
+
+    function int sp_column_of(int pixel);
+      return (pixel % n_cols) / sp_cols;
+    endfunction
+  endclass
+
+  // ===========================================================================
+  // Track generator
+  // ===========================================================================
+
+  class oq_pulse;
+    int pixel;
+    int start;
+    int tot;
+
+    function new(int pixel, int start, int tot);
+      this.pixel = pixel;
+      this.start = start;
+      this.tot   = tot;
+    endfunction
+  endclass
+
+  // Cluster sizes 1 to 4 with weights 30, 35, 20 and 15 percent give the
+  // mean of 2.2 pixels.
+  class oq_track_gen;
+    oq_tb_config cfg;
+    real         hits_per_col;
+    real         pileup_fraction;
+    int          pileup_delay_max;
+    int          size_weight[4];
+    longint      clusters;
+    longint      pulses;
+    longint      pileups;
+
+    function new(oq_tb_config cfg);
+      this.cfg         = cfg;
+      hits_per_col     = 0.0;
+      pileup_fraction  = 0.0;
+      pileup_delay_max = 40;
+      size_weight      = '{30, 35, 20, 15};
+      clusters         = 0;
+      pulses           = 0;
+      pileups          = 0;
+    endfunction
+
+    function real uniform();
+      return (real'($urandom) + 0.5) / 4294967296.0;
+    endfunction
+
+    function int poisson(real mean);
+      real limit;
+      real product;
+      int  count;
+      limit   = $exp(-mean);
+      product = uniform();
+      count   = 0;
+      while (product > limit) begin
+        count++;
+        product = product * uniform();
+      end
+      return count;
+    endfunction
+
+    function int cluster_size();
+      int draw;
+      draw = $urandom_range(99);
+      for (int i = 0; i < 4; i++) begin
+        if (draw < size_weight[i]) return i + 1;
+        draw -= size_weight[i];
+      end
+      return 4;
+    endfunction
+
+    function real mean_cluster_size();
+      real mean;
+      mean = 0.0;
+      for (int i = 0; i < 4; i++) mean += real'((i + 1) * size_weight[i]) / 100.0;
+      return mean;
+    endfunction
+
+    // Grow a compact cluster by adding random neighbours of its own pixels,
+    // which lets it cross super-pixel borders freely.
+    function void make_cluster(int crossing, ref oq_pulse out[$]);
+      int size;
+      int rows[$];
+      int cols[$];
+      int seed_row;
+      int seed_col;
+      int tries;
+      int pick;
+      int dir;
+      int row;
+      int col;
+      bit taken;
+      oq_pulse pulse;
+
+      size     = cluster_size();
+      seed_row = $urandom_range(cfg.n_rows - 1);
+      seed_col = $urandom_range(cfg.n_cols - 1);
+      rows.push_back(seed_row);
+      cols.push_back(seed_col);
+      tries = 0;
+      while (rows.size() < size && tries < 64) begin
+        tries++;
+        pick = $urandom_range(rows.size() - 1);
+        dir  = $urandom_range(3);
+        row  = rows[pick] + ((dir == 0) ? 1 : (dir == 1) ? -1 : 0);
+        col  = cols[pick] + ((dir == 2) ? 1 : (dir == 3) ? -1 : 0);
+        if (row < 0 || row >= cfg.n_rows || col < 0 || col >= cfg.n_cols) continue;
+        taken = 0;
+        foreach (rows[i]) if (rows[i] == row && cols[i] == col) taken = 1;
+        if (taken) continue;
+        rows.push_back(row);
+        cols.push_back(col);
+      end
+
+      clusters++;
+      foreach (rows[i]) begin
+        pulse = new(cfg.pixel_index(rows[i], cols[i]), crossing, $urandom_range(TOT_MAX, 1));
+        out.push_back(pulse);
+        pulses++;
+      end
+
+      // Pile-up hits one pixel again, often while its first pulse is high or
+      // its super-pixel still holds the first hit.
+      if (pileup_fraction > 0.0 && uniform() < pileup_fraction) begin
+        pick  = $urandom_range(rows.size() - 1);
+        pulse = new(cfg.pixel_index(rows[pick], cols[pick]),
+                    crossing + $urandom_range(pileup_delay_max, 1), $urandom_range(TOT_MAX, 1));
+        out.push_back(pulse);
+        pulses++;
+        pileups++;
+      end
+    endfunction
+
+    function void crossing_pulses(int crossing, ref oq_pulse out[$]);
+      int count;
+      if (hits_per_col <= 0.0) return;
+      count = poisson(hits_per_col * real'(cfg.n_sp_cols) / mean_cluster_size());
+      repeat (count) make_cluster(crossing, out);
+    endfunction
+  endclass
+
+  // ===========================================================================
+  // Behavioral matrix
+  // ===========================================================================
+
+  // Pulses are kept as rise and fall events per crossing. Overlapping pulses
+  // of one pixel merge into one high level, as a discriminator would show.
+  class oq_matrix;
+    oq_tb_config cfg;
+    int          events[int][$];
+    int          high_count[int];
+    int          rises[$];
+    int          falls[$];
+
+    function new(oq_tb_config cfg);
+      this.cfg = cfg;
+    endfunction
+
+    function void add_pulse(oq_pulse pulse);
+      events[pulse.start].push_back(pulse.pixel * 2 + 1);
+      events[pulse.start + pulse.tot].push_back(pulse.pixel * 2);
+    endfunction
+
+    // Level changes that take effect at this crossing
+    function void step(int crossing);
+      int was_high[int];
+      int pixel;
+      rises.delete();
+      falls.delete();
+      if (!events.exists(crossing)) return;
+
+      for (int i = 0; i < events[crossing].size(); i++) begin
+        pixel = events[crossing][i] / 2;
+        if (!was_high.exists(pixel)) was_high[pixel] = high_count.exists(pixel) ? 1 : 0;
+        if (events[crossing][i] % 2 == 1) begin
+          high_count[pixel] = high_count.exists(pixel) ? high_count[pixel] + 1 : 1;
+        end else if (high_count.exists(pixel)) begin
+          high_count[pixel]--;
+          if (high_count[pixel] == 0) high_count.delete(pixel);
+        end
+      end
+      events.delete(crossing);
+
+      foreach (was_high[p]) begin
+        if (was_high[p] == 0 && high_count.exists(p)) rises.push_back(p);
+        if (was_high[p] == 1 && !high_count.exists(p)) falls.push_back(p);
+      end
+    endfunction
+
+    // Bx reset: every discriminator is driven low and pending pulses go
+    function void clear(ref int low_now[$]);
+      low_now.delete();
+      foreach (high_count[p]) low_now.push_back(p);
+      high_count.delete();
+      events.delete();
+    endfunction
+
+    function int pending();
+      return events.num();
+    endfunction
+  endclass
+
+  // ===========================================================================
+  // Reference model
+  // ===========================================================================
+
+  class oq_hit;
+    int pixel;
+    int crossing;
+    int tot;
+    bit tot_final;
+    bit at_risk;
+    bit delivered;
+    bit measured;
+    int sp;
+    int column;
+
+    function string sprint(oq_tb_config cfg);
+      return $sformatf("pixel (row %0d, col %0d) crossing %0d tot %0d%s", pixel / cfg.n_cols,
+                       pixel % cfg.n_cols, crossing, tot, at_risk ? " (at risk)" : "");
+    endfunction
+  endclass
+
+  class oq_group;
+    int    sp;
+    int    column;
+    int    crossing;
+    int    packets;
+    oq_hit members[$];
+  endclass
+
+  class oq_crossing_info;
+    int crossing;
+    int internal;
+    int label;
+    int epoch;
+    int periphery_generation;
+  endclass
+
+  class oq_ref_model;
+    oq_tb_config cfg;
+
+    // Time base
+    int              next_crossing;
+    int              next_internal;
+    int              label;
+    int              epoch;
+    bit              label_valid;
+    int              bcr_value;
+    int              periphery_generation;
+    bit              periphery_timed;
+    oq_crossing_info info[int];
+    int              crossing_of_key[int];
+    int              crossing_of_label[int];
+
+    // Hits
+    oq_hit   hits[$];
+    oq_hit   pixel_hits[int][$];
+    oq_hit   open_hit[int];
+    int      high_since[int];
+    int      last_rise[int];
+    int      sp_groups[int][$];
+    oq_group groups[longint];
+    int      last_hit_crossing;
+
+    // Measurement window
+    bit      measuring;
+
+    function new(oq_tb_config cfg);
+      this.cfg             = cfg;
+      next_crossing        = 0;
+      next_internal        = 0;
+      label                = 0;
+      epoch                = 0;
+      label_valid          = 0;
+      bcr_value            = 0;
+      periphery_generation = 0;
+      periphery_timed      = 0;
+      last_hit_crossing    = NO_CROSSING;
+      measuring            = 0;
+    endfunction
+
+    function longint group_key(int sp, int crossing);
+      return (longint'(crossing) << 20) | longint'(sp);
+    endfunction
+
+    // -------------------------------------------------------------------------
+    // Discriminator edges at next_crossing
+    // -------------------------------------------------------------------------
+
+    function void rise(int pixel);
+      oq_hit   hit;
+      oq_group group;
+      longint  key;
+      int      sp;
+      int      others;
+
+      high_since[pixel] = next_crossing;
+
+      // Not armed until a low sample after the bx reset
+      if (next_internal == 0) return;
+
+      sp             = cfg.sp_index(pixel);
+      hit            = new();
+      hit.pixel      = pixel;
+      hit.crossing   = next_crossing;
+      hit.tot        = 0;
+      hit.tot_final  = 0;
+      hit.sp         = sp;
+      hit.column     = cfg.sp_column_of(pixel);
+      hit.measured   = measuring;
+
+      // Busy rules
+      if (last_rise.exists(pixel) && next_crossing - last_rise[pixel] <= cfg.pixel_risk_window) begin
+        hit.at_risk = 1;
+      end
+      last_rise[pixel] = next_crossing;
+      while (sp_groups.exists(sp) && sp_groups[sp].size() > 0 &&
+             next_crossing - sp_groups[sp][0] > cfg.group_risk_window) begin
+        void'(sp_groups[sp].pop_front());
+      end
+      others = 0;
+      if (sp_groups.exists(sp)) begin
+        for (int i = 0; i < sp_groups[sp].size(); i++) begin
+          if (sp_groups[sp][i] != next_crossing) others++;
+        end
+      end
+      if (others >= 2) hit.at_risk = 1;
+
+      key = group_key(sp, next_crossing);
+      if (!groups.exists(key)) begin
+        group          = new();
+        group.sp       = sp;
+        group.column   = hit.column;
+        group.crossing = next_crossing;
+        group.packets  = 0;
+        groups[key]    = group;
+        sp_groups[sp].push_back(next_crossing);
+      end
+      groups[key].members.push_back(hit);
+
+      hits.push_back(hit);
+      pixel_hits[pixel].push_back(hit);
+      open_hit[pixel]   = hit;
+      last_hit_crossing = next_crossing;
+    endfunction
+
+    function void fall(int pixel);
+      int length;
+      if (open_hit.exists(pixel)) begin
+        length = next_crossing - open_hit[pixel].crossing;
+        open_hit[pixel].tot       = (length > TOT_MAX) ? TOT_MAX : length;
+        open_hit[pixel].tot_final = 1;
+        open_hit.delete(pixel);
+      end
+      high_since.delete(pixel);
+    endfunction
+
+    // A ToT still high after 15 crossings is known to saturate
+    function bit tot_known(oq_hit hit);
+      if (hit.tot_final) return 1;
+      if (next_crossing - hit.crossing >= TOT_MAX) begin
+        hit.tot       = TOT_MAX;
+        hit.tot_final = 1;
+        return 1;
+      end
+      return 0;
+    endfunction
+
+    // -------------------------------------------------------------------------
+    // Crossing commit, commands and resets
+    // -------------------------------------------------------------------------
+
+    // Called at every bx edge that samples the reset high. Command is the
+    // fast command acting at this crossing (negative for none).
+    function void commit(int command, bit periphery_running);
+      oq_crossing_info entry;
+
+      if (!label_valid) begin
+        label       = next_internal % LABEL_MOD;
+        label_valid = 1;
+      end else begin
+        label = (label + 1) % LABEL_MOD;
+      end
+      if (command == CMD_BCR) begin
+        label = bcr_value % LABEL_MOD;
+        epoch = (epoch + 1) % EPOCH_MOD;
+      end else if (command == CMD_ECR) begin
+        epoch = (epoch + 1) % EPOCH_MOD;
+      end
+
+      entry                      = new();
+      entry.crossing             = next_crossing;
+      entry.internal             = next_internal;
+      entry.label                = label;
+      entry.epoch                = epoch;
+      entry.periphery_generation = periphery_generation;
+      info[next_crossing]        = entry;
+      crossing_of_key[epoch * LABEL_MOD + label] = next_crossing;
+      crossing_of_label[label]   = next_crossing;
+      if (periphery_running) periphery_timed = 1;
+
+      next_crossing++;
+      next_internal++;
+    endfunction
+
+    // Hits still in the matrix or the column are cleared by a bx reset, so
+    // every recent one is at risk and open pulses end.
+    function void bx_reset();
+      mark_recent_at_risk(cfg.group_risk_window + 2 * cfg.n_stations);
+      foreach (open_hit[p]) begin
+        open_hit[p].tot = (next_crossing - open_hit[p].crossing > TOT_MAX) ?
+                          TOT_MAX : next_crossing - open_hit[p].crossing;
+        open_hit[p].tot_final = 1;
+        open_hit[p].at_risk   = 1;
+      end
+      open_hit.delete();
+      high_since.delete();
+      sp_groups.delete();
+      if (periphery_timed) epoch = (epoch + 1) % EPOCH_MOD;
+      next_internal = 0;
+      label_valid   = 0;
+      bcr_value     = 0;
+    endfunction
+
+    // The periphery drops what it holds, so no undelivered hit is sure to
+    // arrive, and the epoch restarts for the crossings after it.
+    function void periphery_reset();
+      foreach (hits[i]) if (!hits[i].delivered) hits[i].at_risk = 1;
+      periphery_generation++;
+      periphery_timed = 0;
+      epoch           = 0;
+    endfunction
+
+    function void mark_recent_at_risk(int window);
+      for (int i = hits.size() - 1; i >= 0; i--) begin
+        if (next_crossing - hits[i].crossing > window) break;
+        hits[i].at_risk = 1;
+      end
+    endfunction
+
+    // Crossing of a label and epoch seen on a lane, or NO_CROSSING
+    function int crossing_of(int epoch_seen, int label_seen, bit label_only);
+      int key;
+      key = epoch_seen * LABEL_MOD + label_seen;
+      if (crossing_of_key.exists(key)) return crossing_of_key[key];
+      if (label_only && crossing_of_label.exists(label_seen)) return crossing_of_label[label_seen];
+      return NO_CROSSING;
+    endfunction
+
+    function oq_hit find_hit(int pixel, int crossing);
+      if (!pixel_hits.exists(pixel)) return null;
+      for (int i = pixel_hits[pixel].size() - 1; i >= 0; i--) begin
+        if (pixel_hits[pixel][i].crossing == crossing) return pixel_hits[pixel][i];
+        if (pixel_hits[pixel][i].crossing < crossing) break;
+      end
+      return null;
+    endfunction
+  endclass
+
+  // ===========================================================================
+  // Scoreboard
+  // ===========================================================================
+
+  class oq_scoreboard;
+    oq_tb_config cfg;
+    oq_ref_model model;
+    string       name;
+
+    int      errors;
+    int      error_prints;
+    longint  delivered_hits;
+    longint  delivered_packets;
+    longint  late_packets;
+    longint  late_crossings;
+    longint  gap_crossings;
+    longint  normal_crossings;
+    longint  gap_packets[int];
+    longint  gap_hits[int];
+    int      lane_last[int];
+    int      seen_crossing[int];
+    int      merged_last;
+
+    function new(oq_tb_config cfg, oq_ref_model model);
+      this.cfg          = cfg;
+      this.model        = model;
+      errors            = 0;
+      error_prints      = 0;
+      delivered_hits    = 0;
+      delivered_packets = 0;
+      late_packets      = 0;
+      late_crossings    = 0;
+      gap_crossings     = 0;
+      normal_crossings  = 0;
+      merged_last       = NO_CROSSING;
+    endfunction
+
+    function void fail(string message);
+      errors++;
+      if (error_prints < 50) begin
+        error_prints++;
+        $error("scoreboard: %s", message);
+      end
+    endfunction
+
+    // -------------------------------------------------------------------------
+    // One crossing from a lane receiver
+    // -------------------------------------------------------------------------
+
+    function void take(oq_rx_crossing rx);
+      int crossing;
+      oq_crossing_info entry;
+      bit label_only;
+
+      if (rx.gap) begin
+        gap_crossings++;
+        gap_packets[rx.gap_column] = gap_packets.exists(rx.gap_column) ?
+                                     gap_packets[rx.gap_column] + rx.gap_packets : rx.gap_packets;
+        gap_hits[rx.gap_column]    = gap_hits.exists(rx.gap_column) ?
+                                     gap_hits[rx.gap_column] + rx.gap_hits : rx.gap_hits;
+        if (rx.gap_column >= cfg.n_sp_cols) begin
+          fail($sformatf("lane %0d: gap for column %0d beyond the matrix", rx.lane, rx.gap_column));
+        end
+        if (rx.packets.size() != 0) fail($sformatf("lane %0d: packets in a gap crossing", rx.lane));
+        return;
+      end
+
+      // Late crossings of a time before the last periphery reset may carry
+      // either epoch numbering, so they are matched on the label alone.
+      label_only = rx.late && model.periphery_generation > 0;
+      crossing = model.crossing_of(rx.epoch, rx.label, label_only);
+      if (crossing == NO_CROSSING) begin
+        fail($sformatf("lane %0d: crossing epoch %0d label %0d names no past crossing", rx.lane,
+                       rx.epoch, rx.label));
+        return;
+      end
+      entry = model.info[crossing];
+      if (entry.epoch != rx.epoch && !(label_only && entry.periphery_generation <
+                                        model.periphery_generation)) begin
+        fail($sformatf("lane %0d: crossing %0d label %0d sent with epoch %0d, expected %0d", rx.lane,
+                       crossing, rx.label, rx.epoch, entry.epoch));
+      end
+
+      if (rx.late) begin
+        late_crossings++;
+        late_packets += rx.packets.size();
+      end else begin
+        normal_crossings++;
+        if (rx.packets.size() == 0) fail($sformatf("lane %0d: crossing %0d sent empty", rx.lane, crossing));
+        if (lane_last.exists(rx.lane) && crossing <= lane_last[rx.lane]) begin
+          fail($sformatf("lane %0d: crossing %0d (label %0d) after crossing %0d", rx.lane, crossing,
+                         rx.label, lane_last[rx.lane]));
+        end
+        lane_last[rx.lane] = crossing;
+        if (seen_crossing.exists(crossing)) begin
+          fail($sformatf("crossing %0d (label %0d) sent on lane %0d and again on lane %0d", crossing,
+                         rx.label, seen_crossing[crossing], rx.lane));
+        end
+        seen_crossing[crossing] = rx.lane;
+      end
+
+      foreach (rx.packets[i]) take_packet(rx, rx.packets[i], crossing);
+    endfunction
+
+    function void take_packet(oq_rx_crossing rx, oq_rx_packet packet, int crossing);
+      int      pixel;
+      int      row;
+      int      col;
+      int      sp;
+      int      tot_index;
+      longint  key;
+      oq_hit   hit;
+      oq_group group;
+      string   where;
+
+      delivered_packets++;
+      where = $sformatf("lane %0d crossing %0d (label %0d%s) column %0d station %0d", rx.lane,
+                        crossing, rx.label, rx.late ? ", late" : "", packet.column, packet.station);
+
+      if (packet.column >= cfg.n_sp_cols || packet.station >= cfg.n_stations) begin
+        fail($sformatf("%s: address beyond the matrix", where));
+        return;
+      end
+      if ((packet.hitmap >> cfg.sp_pixels) != 0) begin
+        fail($sformatf("%s: hitmap %h beyond the super-pixel", where, packet.hitmap));
+        return;
+      end
+      if (packet.tot.size() != $countones(packet.hitmap)) begin
+        fail($sformatf("%s: %0d ToT nibbles for hitmap %h", where, packet.tot.size(), packet.hitmap));
+        return;
+      end
+
+      sp  = packet.station * cfg.n_sp_cols + packet.column;
+      key = model.group_key(sp, crossing);
+      if (!model.groups.exists(key)) begin
+        fail($sformatf("%s: no hit expected in this super-pixel and crossing", where));
+        return;
+      end
+      group = model.groups[key];
+      group.packets++;
+      if (group.packets > 1) fail($sformatf("%s: second packet of one super-pixel crossing", where));
+
+      tot_index = 0;
+      for (int p = 0; p < cfg.sp_pixels; p++) begin
+        if (!packet.hitmap[p]) continue;
+        row   = packet.station * 4 + p / cfg.sp_cols;
+        col   = packet.column * cfg.sp_cols + p % cfg.sp_cols;
+        pixel = cfg.pixel_index(row, col);
+        hit   = model.find_hit(pixel, crossing);
+        if (hit == null) begin
+          fail($sformatf("%s: pixel (row %0d, col %0d) was not hit", where, row, col));
+        end else if (hit.delivered) begin
+          fail($sformatf("%s: pixel (row %0d, col %0d) delivered twice", where, row, col));
+        end else begin
+          hit.delivered = 1;
+          delivered_hits++;
+          if (!model.tot_known(hit)) begin
+            fail($sformatf("%s: pixel (row %0d, col %0d) sent before its ToT ended", where, row, col));
+          end else if (hit.tot != packet.tot[tot_index]) begin
+            fail($sformatf("%s: pixel (row %0d, col %0d) ToT %0d, expected %0d", where, row, col,
+                           packet.tot[tot_index], hit.tot));
+          end
+        end
+        tot_index++;
+      end
+    endfunction
+
+    // Merged crossings of all lanes must ascend in time
+    function void take_merged(oq_rx_crossing rx);
+      int crossing;
+      if (rx.late || rx.gap) return;
+      crossing = model.crossing_of(rx.epoch, rx.label, 0);
+      if (crossing == NO_CROSSING) return;
+      if (merged_last != NO_CROSSING && crossing <= merged_last) begin
+        fail($sformatf("lane merge: crossing %0d after crossing %0d", crossing, merged_last));
+      end
+      merged_last = crossing;
+    endfunction
+
+    // -------------------------------------------------------------------------
+    // Final accounting
+    // -------------------------------------------------------------------------
+
+    // Missing hits that no busy rule explains must have been reported lost in
+    // gap crossings, and gaps may never report more than went missing.
+    function void account_losses(int due, ref longint missing_total, ref longint missing_at_risk,
+                                 ref longint not_due);
+      longint missing_sure[int];
+      longint missing_all[int];
+      longint groups_lost_sure[int];
+      longint groups_lost_all[int];
+      longint gap_sum;
+      longint sure_sum;
+      longint sorter_gap_hits;
+      longint sorter_gap_packets;
+      int     printed;
+      bit     sure;
+
+      missing_total   = 0;
+      missing_at_risk = 0;
+      not_due         = 0;
+      printed         = 0;
+      for (int c = 0; c < cfg.n_sp_cols; c++) begin
+        missing_sure[c]     = 0;
+        missing_all[c]      = 0;
+        groups_lost_sure[c] = 0;
+        groups_lost_all[c]  = 0;
+      end
+
+      foreach (model.groups[key]) begin
+        if (model.groups[key].crossing > due) begin
+          foreach (model.groups[key].members[i]) begin
+            if (!model.groups[key].members[i].delivered) not_due++;
+          end
+          continue;
+        end
+        sure = 0;
+        foreach (model.groups[key].members[i]) begin
+          if (model.groups[key].members[i].delivered) continue;
+          missing_all[model.groups[key].column]++;
+          missing_total++;
+          if (model.groups[key].members[i].at_risk) begin
+            missing_at_risk++;
+            continue;
+          end
+          missing_sure[model.groups[key].column]++;
+          sure = 1;
+          if (model.groups[key].packets > 0) begin
+            fail($sformatf("%s missing from the packet of its group",
+                           model.groups[key].members[i].sprint(cfg)));
+          end else if (printed < 10) begin
+            printed++;
+            $display("missing hit (no busy rule applies): %s",
+                     model.groups[key].members[i].sprint(cfg));
+          end
+        end
+        if (model.groups[key].packets == 0) begin
+          groups_lost_all[model.groups[key].column]++;
+          if (sure) groups_lost_sure[model.groups[key].column]++;
+        end
+      end
+
+      // Column 0 also reports a discarded sorter store, which may hold hits
+      // of any column, so its excess over its own losses covers the others.
+      sorter_gap_hits    = 0;
+      sorter_gap_packets = 0;
+      if (gap_hits.exists(0) && gap_hits[0] > missing_all[0]) begin
+        sorter_gap_hits = gap_hits[0] - missing_all[0];
+      end
+      if (gap_packets.exists(0) && gap_packets[0] > groups_lost_all[0]) begin
+        sorter_gap_packets = gap_packets[0] - groups_lost_all[0];
+      end
+
+      gap_sum  = 0;
+      sure_sum = 0;
+      for (int c = 0; c < cfg.n_sp_cols; c++) begin
+        longint hits_reported;
+        longint packets_reported;
+        hits_reported    = gap_hits.exists(c) ? gap_hits[c] : 0;
+        packets_reported = gap_packets.exists(c) ? gap_packets[c] : 0;
+        gap_sum  += hits_reported;
+        sure_sum += missing_sure[c];
+        if (c != 0 && hits_reported > missing_all[c]) begin
+          fail($sformatf("column %0d: gaps report %0d lost hits, %0d missing", c, hits_reported,
+                         missing_all[c]));
+        end
+        if (c != 0 && packets_reported > groups_lost_all[c]) begin
+          fail($sformatf("column %0d: gaps report %0d lost packets, %0d groups missing", c,
+                         packets_reported, groups_lost_all[c]));
+        end
+        if (missing_sure[c] > hits_reported + ((c == 0) ? 0 : sorter_gap_hits)) begin
+          fail($sformatf("column %0d: %0d hits missing without a busy cause, gaps report %0d", c,
+                         missing_sure[c], hits_reported));
+        end
+        if (groups_lost_sure[c] > packets_reported + ((c == 0) ? 0 : sorter_gap_packets)) begin
+          fail($sformatf("column %0d: %0d groups missing without a busy cause, gaps report %0d", c,
+                         groups_lost_sure[c], packets_reported));
+        end
+      end
+      if (sure_sum > gap_sum) begin
+        fail($sformatf("%0d hits missing without a busy cause, gaps report %0d", sure_sum, gap_sum));
+      end
+    endfunction
+    // -------------------------------------------------------------------------
+    // Peak-load figures
+    // -------------------------------------------------------------------------
+
+    // Prints the four figures against the requirements' targets and returns
+    // how many were missed.
+    function int report_figures(string target, longint busy_blocks, longint window_blocks,
+                                longint window_busy);
+      longint measured;
+      longint measured_delivered;
+      real    delivered_fraction;
+      real    bits_per_hit;
+      real    late_fraction;
+      real    utilization;
+      int     missed;
+
+      measured           = 0;
+      measured_delivered = 0;
+      foreach (model.hits[i]) begin
+        if (!model.hits[i].measured) continue;
+        measured++;
+        if (model.hits[i].delivered) measured_delivered++;
+      end
+
+      delivered_fraction = (measured == 0) ? 0.0 : real'(measured_delivered) / real'(measured);
+      bits_per_hit       = (delivered_hits == 0) ? 1.0e9 :
+                           real'(busy_blocks) * 66.0 / real'(delivered_hits);
+      late_fraction      = (delivered_packets == 0) ? 1.0 :
+                           real'(late_packets) / real'(delivered_packets);
+      utilization        = (window_blocks == 0) ? 1.0 : real'(window_busy) / real'(window_blocks);
+
+      missed = 0;
+      $display("Figures measured by %s", target);
+      $display("  figure                      measured    target    result");
+      $display("  delivered hits            %9.3f %%    >= 99 %%    %s", 100.0 * delivered_fraction,
+               (delivered_fraction >= 0.99) ? "met" : "MISSED");
+      if (measured == 0 || delivered_fraction < 0.99) missed++;
+      $display("  output bits per hit       %9.2f      <= 36     %s", bits_per_hit,
+               (bits_per_hit <= 36.0) ? "met" : "MISSED");
+      if (delivered_hits == 0 || bits_per_hit > 36.0) missed++;
+      $display("  late packets              %9.4f %%    < 0.1 %%   %s", 100.0 * late_fraction,
+               (late_fraction < 0.001) ? "met" : "MISSED");
+      if (delivered_packets == 0 || late_fraction >= 0.001) missed++;
+      $display("  lane utilization          %9.2f %%    < 80 %%    %s", 100.0 * utilization,
+               (utilization < 0.8) ? "met" : "MISSED");
+      if (window_blocks == 0 || utilization >= 0.8) missed++;
+      $display("  hits %0d in the window, %0d delivered; %0d packets, %0d late; %0d blocks, %0d busy",
+               measured, measured_delivered, delivered_packets, late_packets, window_blocks,
+               window_busy);
+      return missed;
+    endfunction
+  endclass
+
+endpackage

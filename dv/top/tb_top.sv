@@ -1,0 +1,591 @@
+// =============================================================================
+// tb_top.sv : top-level testbench harness
+// =============================================================================
+
+`timescale 1ns / 1ps
+
+`include "oq_config.svh"
+
+module tb_top;
+
+  import oq_lane_pkg::*;
+  import oq_tb_ctrl_pkg::*;
+  import oq_tb_env_pkg::*;
+
+  // ===========================================================================
+  // Sizes and clocks
+  // ===========================================================================
+
+  localparam int N_COLS      = `OQ_N_COLS;
+  localparam int N_ROWS      = `OQ_N_ROWS;
+  localparam int SP_COLS     = `OQ_SP_COLS;
+  localparam int N_LANES     = `OQ_N_LANES;
+  localparam int SORT_WINDOW = `OQ_SORT_WINDOW;
+  localparam int N_PIXELS    = N_ROWS * N_COLS;
+  localparam int N_STATIONS  = N_ROWS / 4;
+
+  localparam realtime BX_HALF  = 12.5ns;
+  localparam realtime PER_HALF = 1.302ns;
+
+  localparam int LOCK_WAIT_BX   = 400;
+  localparam int FASTCMD_WAIT   = 64;
+  localparam logic [15:0] ADDR_LANES     = 16'h0002;
+  localparam logic [15:0] ADDR_BCR_VALUE = 16'h0003;
+  localparam logic [15:0] ADDR_LOCK      = 16'h0005;
+  localparam logic [15:0] ADDR_UNLOCK    = 16'h0006;
+
+  // ===========================================================================
+  // Signals and design
+  // ===========================================================================
+
+  logic                  bx_clk;
+  logic                  per_clk;
+  logic                  bx_rst_n;
+  logic                  per_rst_n;
+  logic [N_PIXELS-1:0]   discriminator;
+  logic [7:0]            fastcmd_word;
+  logic [3:0]            chip_id;
+  logic                  scl;
+  logic                  sda;
+  logic                  sda_low;
+  logic                  fastcmd_locked;
+  logic [N_LANES*16-1:0] lane_data;
+
+  oq_top dut (
+    .i_bx_clk        (bx_clk),
+    .i_bx_rst_n      (bx_rst_n),
+    .i_per_clk       (per_clk),
+    .i_per_rst_n     (per_rst_n),
+    .i_discriminator (discriminator),
+    .i_fastcmd       (fastcmd_word),
+    .i_chip_id       (chip_id),
+    .i_scl           (scl),
+    .i_sda           (sda),
+    .o_sda_low       (sda_low),
+    .o_fastcmd_locked(fastcmd_locked),
+    .o_lane_data     (lane_data)
+  );
+
+  oq_i2c_controller i2c (
+    .o_scl           (scl),
+    .o_sda           (sda),
+    .i_target_sda_low(sda_low)
+  );
+
+  // ===========================================================================
+  // Environment
+  // ===========================================================================
+
+  oq_tb_config      cfg;
+  oq_track_gen      tracks;
+  oq_matrix         matrix;
+  oq_ref_model      model;
+  oq_scoreboard     scoreboard;
+  oq_lane_rx        rx[];
+  oq_lane_merge     merge;
+  oq_fastcmd_driver fastcmd;
+  oq_fastcmd_model  fastcmd_model;
+
+  bit     env_ready;
+  int     rx_taken[N_LANES];
+  int     enabled_lanes;
+  int     harness_errors;
+  bit     final_checked;
+  longint final_not_due;
+  int     driven_crossing;
+  int     bx_reset_left;
+  int     per_reset_left;
+  longint bx_cycles;
+  longint per_cycles;
+  longint watchdog_bx;
+  longint window_start_blocks;
+  longint window_start_busy;
+  longint window_blocks;
+  longint window_busy;
+  bit     window_open;
+  int     per_reset_edges;
+
+  function automatic void harness_fail(string message);
+    harness_errors++;
+    $error("harness: %s", message);
+  endfunction
+
+  initial begin
+    cfg            = new(N_COLS, N_ROWS, SP_COLS, N_LANES, SORT_WINDOW);
+    tracks         = new(cfg);
+    matrix         = new(cfg);
+    model          = new(cfg);
+    scoreboard     = new(cfg, model);
+    merge          = new(N_LANES);
+    fastcmd        = new(0);
+    fastcmd_model  = new();
+    rx             = new[N_LANES];
+    foreach (rx[l]) rx[l] = new(l, 4 * SP_COLS);
+    enabled_lanes   = N_LANES;
+    harness_errors  = 0;
+    final_checked   = 0;
+    final_not_due   = 0;
+    driven_crossing = NO_CROSSING;
+    window_open     = 0;
+    window_blocks   = 0;
+    window_busy     = 0;
+    per_reset_edges = 0;
+    env_ready       = 1;
+  end
+
+  // ===========================================================================
+  // Clocks
+  // ===========================================================================
+
+  initial begin
+    bx_clk = 1'b0;
+    forever #(BX_HALF) bx_clk = ~bx_clk;
+  end
+
+  initial begin
+    per_clk = 1'b0;
+    #(1ps * $urandom_range(2604, 1));
+    forever #(PER_HALF) per_clk = ~per_clk;
+  end
+
+  // ===========================================================================
+  // Bx domain: resets, matrix and fast-command drive
+  // ===========================================================================
+
+  initial begin
+    bx_rst_n       = 1'b0;
+    per_rst_n      = 1'b0;
+    discriminator  = '0;
+    fastcmd_word   = 8'h00;
+    chip_id        = 4'($urandom_range(15));
+    bx_reset_left  = 4;
+    per_reset_left = 0;
+    bx_cycles      = 0;
+    per_cycles     = 0;
+    watchdog_bx    = 200000;
+    if ($value$plusargs("WATCHDOG=%d", watchdog_bx)) $display("watchdog %0d bx cycles", watchdog_bx);
+  end
+
+  // Everything the design samples at the next rising edge is driven here, so
+  // a reset request and the crossing it affects always agree.
+  always @(negedge bx_clk) begin
+    int          low_now[$];
+    oq_pulse     pulses[$];
+
+    low_now.delete();
+    pulses.delete();
+    if (env_ready) begin
+      if (bx_reset_left > 0) begin
+        if (bx_rst_n) begin
+          model.bx_reset();
+          matrix.clear(low_now);
+          foreach (low_now[i]) discriminator[low_now[i]] = 1'b0;
+          fastcmd_model.reset();
+          enabled_lanes = N_LANES;
+        end
+        bx_rst_n = 1'b0;
+        bx_reset_left--;
+      end else begin
+        bx_rst_n = 1'b1;
+      end
+
+      fastcmd_word = fastcmd.next_word();
+
+      if (bx_rst_n) begin
+        tracks.crossing_pulses(model.next_crossing, pulses);
+        foreach (pulses[i]) matrix.add_pulse(pulses[i]);
+        matrix.step(model.next_crossing);
+        foreach (matrix.falls[i]) begin
+          discriminator[matrix.falls[i]] = 1'b0;
+          model.fall(matrix.falls[i]);
+        end
+        foreach (matrix.rises[i]) begin
+          discriminator[matrix.rises[i]] = 1'b1;
+          model.rise(matrix.rises[i]);
+        end
+        driven_crossing = model.next_crossing;
+      end
+    end
+  end
+
+  always @(posedge bx_clk) begin
+    int command;
+    bx_cycles++;
+    if (bx_cycles > watchdog_bx) begin
+      $display("TEST FAILED: watchdog after %0d bx cycles", bx_cycles);
+      $fatal(1, "watchdog");
+    end
+    if (env_ready && bx_rst_n) begin
+      command = fastcmd_model.sample(fastcmd_word);
+      model.commit(command, per_rst_n);
+    end
+    if (env_ready) begin
+      merge.add(rx);
+      while (merge.merged.size() > 0) scoreboard.take_merged(merge.merged.pop_front());
+    end
+  end
+
+  // ===========================================================================
+  // Periphery domain: resets and lane receivers
+  // ===========================================================================
+
+  always @(negedge per_clk) begin
+    if (env_ready) begin
+      if (per_reset_left > 0) begin
+        if (per_rst_n) model.periphery_reset();
+        per_rst_n = 1'b0;
+        per_reset_left--;
+      end else if (bx_reset_left == 0 && bx_rst_n) begin
+        per_rst_n = 1'b1;
+      end
+    end
+  end
+
+  always @(posedge per_clk) begin
+    per_cycles++;
+    if (env_ready) begin
+      // Lanes are zero from the first edge after the reset is sampled
+      if (per_reset_edges > 0 && lane_data != '0) begin
+        harness_fail($sformatf("lane data %h during the periphery reset", lane_data));
+      end
+      per_reset_edges = per_rst_n ? 0 : per_reset_edges + 1;
+
+      for (int l = 0; l < N_LANES; l++) begin
+        rx[l].push_word(lane_data[16*l+:16]);
+        while (rx_taken[l] < rx[l].done.size()) begin
+          scoreboard.take(rx[l].done[rx_taken[l]]);
+          rx_taken[l]++;
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Register write snoop
+  // ===========================================================================
+
+  // Every write the target acknowledges reaches the model, whichever task
+  // or test sent it.
+  int          snoop_bits;
+  int          snoop_count;
+  bit          snoop_ours;
+  bit          snoop_write;
+  logic [7:0]  snoop_byte;
+  logic [7:0]  snoop_high;
+  logic [15:0] snoop_addr;
+
+  initial snoop_count = -1;
+
+  always @(negedge sda) begin
+    if (scl === 1'b1) begin
+      snoop_bits  = 0;
+      snoop_count = 0;
+    end
+  end
+
+  always @(posedge sda) begin
+    if (scl === 1'b1) snoop_count = -1;
+  end
+
+  always @(posedge scl) begin
+    if (snoop_count >= 0) begin
+      if (snoop_bits < 8) begin
+        snoop_byte = {snoop_byte[6:0], sda};
+        snoop_bits++;
+      end else begin
+        snoop_bits = 0;
+        snoop_take(snoop_byte, sda === 1'b0);
+      end
+    end
+  end
+
+  function automatic void snoop_take(logic [7:0] value, bit acked);
+    if (snoop_count == 0) begin
+      snoop_ours  = acked && value[7:1] == {3'b101, chip_id};
+      snoop_write = !value[0];
+    end else if (snoop_ours && snoop_write && acked) begin
+      if (snoop_count == 1) begin
+        snoop_addr[15:8] = value;
+      end else if (snoop_count == 2) begin
+        snoop_addr[7:0] = value;
+      end else if (snoop_count % 2 == 1) begin
+        snoop_high = value;
+      end else begin
+        register_written(snoop_addr, {snoop_high, value});
+        snoop_addr++;
+      end
+    end
+    snoop_count++;
+  endfunction
+
+  function automatic void register_written(logic [15:0] addr, logic [15:0] data);
+    case (addr)
+      ADDR_LANES: begin
+        enabled_lanes = (data[2:0] == 0) ? 1 : (int'(data[2:0]) > N_LANES) ? N_LANES : int'(data[2:0]);
+      end
+      ADDR_BCR_VALUE: model.bcr_value = int'(data[13:0]);
+      ADDR_LOCK:      fastcmd_model.lock_count = int'(data[7:0]);
+      ADDR_UNLOCK:    fastcmd_model.unlock_count = int'(data[7:0]);
+      default: ;
+    endcase
+  endfunction
+
+  // ===========================================================================
+  // Harness tasks
+  // ===========================================================================
+
+  task automatic wait_bx(input int n);
+    repeat (n) @(posedge bx_clk);
+  endtask
+
+  task automatic wait_per(input int n);
+    repeat (n) @(posedge per_clk);
+  endtask
+
+  // The periphery leaves its reset with the bx domain, or after it
+  task automatic bx_reset(input int cycles);
+    @(posedge bx_clk);
+    bx_reset_left = (cycles < 1) ? 1 : cycles;
+    wait (bx_reset_left == 0);
+    @(posedge bx_clk);
+  endtask
+
+  task automatic per_reset(input int cycles);
+    @(posedge per_clk);
+    per_reset_left = (cycles < 1) ? 1 : cycles;
+    wait (per_reset_left == 0);
+    @(posedge per_clk);
+  endtask
+
+  // Crossing counts from the first crossing after the latest bx reset
+  task automatic add_hit(input int row, input int col, input int crossing, input int tot);
+    oq_pulse pulse;
+    int      start;
+    start = model.next_crossing - model.next_internal + crossing;
+    if (row < 0 || row >= N_ROWS || col < 0 || col >= N_COLS || tot < 1) begin
+      harness_fail($sformatf("add_hit: row %0d col %0d tot %0d out of range", row, col, tot));
+      return;
+    end
+    if (start <= driven_crossing) begin
+      harness_fail($sformatf("add_hit: crossing %0d has already been driven", crossing));
+      return;
+    end
+    pulse = new(cfg.pixel_index(row, col), start, tot);
+    matrix.add_pulse(pulse);
+  endtask
+
+  function automatic longint lane_blocks(bit busy_only);
+    longint total;
+    total = 0;
+    for (int l = 0; l < enabled_lanes; l++) begin
+      total += busy_only ? rx[l].data_and_control_blocks : rx[l].blocks;
+    end
+    return total;
+  endfunction
+
+  function automatic void start_random_tracks(input real hits_per_col_per_crossing);
+    tracks.hits_per_col = hits_per_col_per_crossing;
+    window_start_blocks = lane_blocks(0);
+    window_start_busy   = lane_blocks(1);
+    window_open         = 1;
+  endfunction
+
+  function automatic void stop_tracks();
+    tracks.hits_per_col = 0.0;
+    if (window_open) begin
+      window_blocks += lane_blocks(0) - window_start_blocks;
+      window_busy   += lane_blocks(1) - window_start_busy;
+      window_open    = 0;
+    end
+  endfunction
+
+  task automatic set_fastcmd_symbol(input logic [3:0] value, input logic [7:0] flip = 8'h00);
+    fastcmd.send(value, flip);
+  endtask
+
+  // The last I2C transfer's outcome is left in i2c_ok for the tests
+  bit i2c_ok;
+
+  task automatic i2c_write(input logic [15:0] addr, input logic [15:0] data);
+    logic [15:0] words[$];
+    words.push_back(data);
+    i2c.write_words(i2c.chip_address(chip_id), addr, words, i2c_ok);
+  endtask
+
+  task automatic i2c_read(input logic [15:0] addr, output logic [15:0] data);
+    logic [15:0] words[$];
+    i2c.read_words(i2c.chip_address(chip_id), addr, 1, words, i2c_ok);
+    data = (i2c_ok && words.size() > 0) ? words[0] : 16'hxxxx;
+  endtask
+
+  // Lanes train and fast commands lock after the resets of power-up
+  task automatic power_up();
+    int waited;
+    wait (bx_reset_left == 0 && bx_rst_n && per_rst_n);
+
+    fastcmd.send_sync(8);
+    waited = 0;
+    while (!fastcmd_locked && waited < FASTCMD_WAIT) begin
+      wait_bx(1);
+      waited++;
+    end
+    if (!fastcmd_locked) harness_fail("fast commands did not lock on a SYNC train");
+
+    waited = 0;
+    while (!lanes_locked() && waited < LOCK_WAIT_BX) begin
+      wait_bx(1);
+      waited++;
+    end
+    if (!lanes_locked()) harness_fail("lane receivers did not lock after training");
+  endtask
+
+  function automatic bit lanes_locked();
+    for (int l = 0; l < enabled_lanes; l++) if (!rx[l].locked) return 0;
+    return 1;
+  endfunction
+
+  // Newest crossing whose hits and gap records must all have arrived
+  function automatic int due_crossing();
+    int due;
+    int released;
+    due = model.next_crossing - (TOT_MAX + 4 * N_STATIONS + 64);
+    for (int l = 0; l < enabled_lanes; l++) begin
+      if (!rx[l].locked || rx[l].released_valid == 0) return NO_CROSSING;
+      released = model.crossing_of(rx[l].released_epoch, rx[l].released_label, 0);
+      if (released == NO_CROSSING) return NO_CROSSING;
+      if (released < due) due = released;
+    end
+    return due;
+  endfunction
+
+  // Waits until every hit so far is due, or gives up after the limit
+  task automatic drain();
+    int waited;
+    int limit;
+    stop_tracks();
+    limit  = 4 * SORT_WINDOW + 8 * N_STATIONS + 1000;
+    waited = 0;
+    while ((matrix.pending() > 0 || due_crossing() < model.last_hit_crossing) && waited < limit) begin
+      wait_bx(1);
+      waited++;
+    end
+  endtask
+
+  // Scoreboard report; returns the error count. Hits after the due crossing
+  // are left unchecked and counted.
+  function automatic int final_check();
+    longint missing_total;
+    longint missing_at_risk;
+    longint not_due;
+    int     due;
+
+    stop_tracks();
+    merge.flush(rx);
+    while (merge.merged.size() > 0) scoreboard.take_merged(merge.merged.pop_front());
+    due = due_crossing();
+    scoreboard.account_losses(due, missing_total, missing_at_risk, not_due);
+
+    for (int l = 0; l < N_LANES; l++) begin
+      if (rx[l].header_errors != 0 || rx[l].format_errors != 0 || rx[l].behind_released != 0) begin
+        scoreboard.fail($sformatf("lane %0d: %0d header errors, %0d format errors, %0d behind release",
+                                  l, rx[l].header_errors, rx[l].format_errors,
+                                  rx[l].behind_released));
+      end
+    end
+    if (merge.order_errors != 0) begin
+      scoreboard.fail($sformatf("%0d lane merge order errors", merge.order_errors));
+    end
+
+    $display("scoreboard: %0d hits expected, %0d delivered, %0d missing (%0d at risk of a busy loss)",
+             model.hits.size(), scoreboard.delivered_hits, missing_total, missing_at_risk);
+    $display("scoreboard: %0d crossings, %0d late, %0d gap; %0d packets; %0d clusters, %0d pile-ups",
+             scoreboard.normal_crossings, scoreboard.late_crossings, scoreboard.gap_crossings,
+             scoreboard.delivered_packets, tracks.clusters, tracks.pileups);
+    if (not_due > 0) begin
+      $display("scoreboard: %0d hits after crossing %0d not yet due, left unchecked", not_due, due);
+    end
+    final_checked = 1;
+    final_not_due = not_due;
+    return scoreboard.errors + harness_errors;
+  endfunction
+
+  // ===========================================================================
+  // Tests
+  // ===========================================================================
+
+  `include "oq_top_tests.svh"
+
+  // Every hit must be due once the lanes have drained
+  task automatic finish_own_test();
+    int errors;
+    drain();
+    errors = final_check();
+    if (final_not_due > 0) harness_fail($sformatf("%0d hits still not due after the drain", final_not_due));
+  endtask
+
+  task automatic run_peak();
+    int missed;
+    power_up();
+    model.measuring = 1;
+    start_random_tracks(0.22);
+    wait_bx(10000);
+    stop_tracks();
+    model.measuring = 0;
+    finish_own_test();
+    missed = scoreboard.report_figures("make test (top_peak)", lane_blocks(1), window_blocks,
+                                       window_busy);
+    if (missed > 0) harness_fail($sformatf("%0d of the four peak-load targets missed", missed));
+  endtask
+
+  task automatic run_smoke();
+    real rate;
+    int  crossings;
+    rate      = 0.05;
+    crossings = 400;
+    if ($value$plusargs("RATE=%f", rate)) $display("smoke: %f hits per column per crossing", rate);
+    if ($value$plusargs("CROSSINGS=%d", crossings)) $display("smoke: %0d crossings", crossings);
+    power_up();
+    tracks.pileup_fraction = 0.05;
+    model.measuring = 1;
+    start_random_tracks(rate);
+    wait_bx(crossings);
+    stop_tracks();
+    model.measuring = 0;
+    finish_own_test();
+    if (scoreboard.delivered_hits == 0) harness_fail("no hit was delivered");
+  endtask
+
+  // Named tests print their own verdict when they call final_check
+  initial begin
+    string name;
+    bit    own;
+    int    errors;
+    if (!$value$plusargs("TEST=%s", name)) name = "smoke";
+    wait (env_ready);
+    $display("tb_top: test %s, %0d x %0d pixels, %0d-column super-pixels, %0d lanes, window %0d",
+             name, N_ROWS, N_COLS, SP_COLS, N_LANES, SORT_WINDOW);
+
+    own = 1;
+    if (name == "peak") begin
+      run_peak();
+    end else if (name == "smoke") begin
+      run_smoke();
+    end else begin
+      run_named_test(name);
+      own = !final_checked;
+      if (!final_checked) finish_own_test();
+    end
+
+    errors = scoreboard.errors + harness_errors;
+    if (own) begin
+      if (errors == 0) begin
+        $display("TEST PASSED");
+      end else begin
+        $display("TEST FAILED: %0d scoreboard and %0d harness errors", scoreboard.errors,
+                 harness_errors);
+      end
+    end
+    $finish;
+  end
+
+endmodule
