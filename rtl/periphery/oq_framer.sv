@@ -1,0 +1,385 @@
+// =============================================================================
+// oq_framer.sv : crossing framer and lane outputs
+// =============================================================================
+
+module oq_framer
+  import oq_pkg::*;
+(
+  input  logic               i_clk,
+  input  logic               i_rst_n,
+  input  logic [LANES_W-1:0] i_lanes,
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Kept for the trigger-matched mode, which this framer does not yet frame
+  input  logic               i_trigger_mode,
+  /* verilator lint_on UNUSEDSIGNAL */
+  input  logic               i_valid,
+  input  oq_sorted_t         i_data,
+  output logic               o_ready,
+  input  oq_time_t           i_released,
+  input  logic               i_released_valid,
+  input  logic               i_released_restart,
+  input  logic               i_xing_valid,
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Only time, label and the BCR, ECR and restart flags are used here
+  input  oq_xing_t           i_xing,
+  /* verilator lint_on UNUSEDSIGNAL */
+  output logic [LANE_W-1:0]  o_lane_data[N_LANES],
+  output oq_lane_state_e     o_lane_state[N_LANES]
+);
+
+  localparam int HEADER_NIBBLES = 7;
+  localparam int ITEM_NIBBLES   = HEADER_NIBBLES + 5 + HITMAP_W / 4 + SP_PIXELS + 1;
+  localparam int ITEM_W         = 4 * ITEM_NIBBLES;
+  localparam int ITEM_LEN_W     = $clog2(ITEM_NIBBLES + 1);
+  localparam int COUNT_W        = $clog2(LANE_QUEUE_DEPTH + 1);
+
+  // ---------------------------------------------------------------------------
+  // Port gate after reset
+  // ---------------------------------------------------------------------------
+
+  logic open_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      open_r <= 1'b0;
+    end else begin
+      open_r <= 1'b1;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stage 0: input record and released-through update
+  // ---------------------------------------------------------------------------
+
+  // A release rides with the stage after any record already there, and a
+  // newer release replaces an older one still waiting in the same stage.
+  logic       last_known_r;
+  oq_time_t   last_released_r;
+  logic       release_event;
+
+  logic       s0_record_r;
+  oq_sorted_t s0_data_r;
+  logic       s0_release_r;
+  oq_time_t   s0_release_time_r;
+  logic       s0_restart_r;
+  logic       s0_valid;
+  logic       s0_free;
+  logic       s0_move;
+  logic       s1_free;
+
+  assign release_event = i_released_valid
+                      && (!last_known_r || i_released != last_released_r || i_released_restart);
+  assign s0_valid      = s0_record_r || s0_release_r;
+  assign s0_free       = !s0_valid || s1_free;
+  assign s0_move       = s0_valid && s1_free;
+  assign o_ready       = open_r && s0_free;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      last_known_r    <= 1'b0;
+      last_released_r <= '0;
+    end else if (i_released_valid) begin
+      last_known_r    <= 1'b1;
+      last_released_r <= i_released;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      s0_record_r       <= 1'b0;
+      s0_data_r         <= '0;
+      s0_release_r      <= 1'b0;
+      s0_release_time_r <= '0;
+      s0_restart_r      <= 1'b0;
+    end else if (s0_free) begin
+      s0_record_r       <= i_valid && o_ready;
+      s0_data_r         <= i_data;
+      s0_release_r      <= release_event;
+      s0_release_time_r <= i_released;
+      s0_restart_r      <= release_event && i_released_restart;
+    end else if (release_event) begin
+      s0_release_r      <= 1'b1;
+      s0_release_time_r <= i_released;
+      s0_restart_r      <= s0_restart_r || i_released_restart;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stage 1: labels and epochs
+  // ---------------------------------------------------------------------------
+
+  oq_label_t  lookup_label;
+  oq_epoch_t  lookup_epoch;
+  logic       label_known;
+  oq_label_t  release_label;
+  oq_epoch_t  release_epoch;
+  logic       label_mismatch;
+
+  oq_label_queue u_labels (
+    .i_clk            (i_clk),
+    .i_rst_n          (i_rst_n),
+    .i_xing_valid     (i_xing_valid),
+    .i_xing           (i_xing),
+    .i_lookup_time    (s0_data_r.record.crossing),
+    .o_lookup_label   (lookup_label),
+    .o_lookup_epoch   (lookup_epoch),
+    .o_known          (label_known),
+    .i_release        (s0_move && s0_release_r),
+    .i_release_time   (s0_release_time_r),
+    .i_release_restart(s0_restart_r),
+    .o_release_label  (release_label),
+    .o_release_epoch  (release_epoch),
+    .o_mismatch       (label_mismatch)
+  );
+
+  logic       s1_record_r;
+  oq_sorted_t s1_data_r;
+  oq_label_t  s1_label_r;
+  oq_epoch_t  s1_epoch_r;
+  logic       s1_release_r;
+  logic       s1_known_r;
+  oq_label_t  s1_release_label_r;
+  oq_epoch_t  s1_release_epoch_r;
+  logic       s1_valid;
+  logic       s2_free;
+
+  assign s1_valid = s1_record_r || s1_release_r;
+  assign s1_free  = !s1_valid || s2_free;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      s1_record_r        <= 1'b0;
+      s1_data_r          <= '0;
+      s1_label_r         <= '0;
+      s1_epoch_r         <= '0;
+      s1_release_r       <= 1'b0;
+      s1_known_r         <= 1'b0;
+      s1_release_label_r <= '0;
+      s1_release_epoch_r <= '0;
+    end else if (s1_free) begin
+      s1_record_r        <= s0_move && s0_record_r;
+      s1_data_r          <= s0_data_r;
+      s1_label_r         <= lookup_label;
+      s1_epoch_r         <= lookup_epoch;
+      s1_release_r       <= s0_move && s0_release_r;
+      s1_known_r         <= label_known;
+      s1_release_label_r <= release_label;
+      s1_release_epoch_r <= release_epoch;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stage 2: tokens
+  // ---------------------------------------------------------------------------
+
+  logic [ITEM_W-1:0]     nibbles;
+  logic [ITEM_LEN_W-1:0] length;
+
+  oq_framer_tokens u_tokens (
+    .i_data   (s1_data_r),
+    .i_label  (s1_label_r),
+    .i_epoch  (s1_epoch_r),
+    .o_nibbles(nibbles),
+    .o_length (length)
+  );
+
+  logic                  s2_record_r;
+  logic [ITEM_W-1:0]     s2_nibbles_r;
+  logic [ITEM_LEN_W-1:0] s2_length_r;
+  logic                  s2_start_r;
+  logic                  s2_end_r;
+  logic                  s2_release_r;
+  logic                  s2_known_r;
+  oq_label_t             s2_release_label_r;
+  oq_epoch_t             s2_release_epoch_r;
+  logic                  s2_valid;
+  logic                  packer_ready;
+
+  assign s2_valid = s2_record_r || s2_release_r;
+  assign s2_free  = !s2_valid || packer_ready;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      s2_record_r        <= 1'b0;
+      s2_nibbles_r       <= '0;
+      s2_length_r        <= '0;
+      s2_start_r         <= 1'b0;
+      s2_end_r           <= 1'b0;
+      s2_release_r       <= 1'b0;
+      s2_known_r         <= 1'b0;
+      s2_release_label_r <= '0;
+      s2_release_epoch_r <= '0;
+    end else if (s2_free) begin
+      s2_record_r        <= s1_valid && s1_record_r;
+      s2_nibbles_r       <= nibbles;
+      s2_length_r        <= length;
+      s2_start_r         <= s1_data_r.crossing_start;
+      s2_end_r           <= s1_data_r.crossing_end;
+      s2_release_r       <= s1_valid && s1_release_r;
+      s2_known_r         <= s1_known_r;
+      s2_release_label_r <= s1_release_label_r;
+      s2_release_epoch_r <= s1_release_epoch_r;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Packer and lane choice
+  // ---------------------------------------------------------------------------
+
+  localparam int LANES_MAX = N_LANES;
+
+  logic [LANES_W-1:0] lanes_r;
+  logic [LANES_W-1:0] lanes_enabled;
+  logic               lane_enable[N_LANES];
+  logic               lanes_change;
+  oq_lane_state_e     lane_state[N_LANES];
+  logic [COUNT_W-1:0] lane_count[N_LANES];
+  logic               lane_full[N_LANES];
+  logic               lane_write[N_LANES];
+  logic               lane_pending[N_LANES];
+  logic               write_control;
+  logic               write_last;
+  logic [PAYLOAD_W-1:0] write_payload;
+  logic               boundary;
+  logic               released_valid;
+  oq_label_t          released_label;
+  oq_epoch_t          released_epoch;
+  logic               packer_mismatch;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      lanes_r <= LANES_W'(1);
+    end else begin
+      lanes_r <= i_lanes;
+    end
+  end
+
+  // Zero lanes counts as one, and more than the build has as all of them
+  assign lanes_enabled = (lanes_r == '0) ? LANES_W'(1)
+                       : (int'(lanes_r) > LANES_MAX) ? LANES_W'(LANES_MAX) : lanes_r;
+
+  always_comb begin
+    lanes_change = 1'b0;
+    for (int i = 0; i < N_LANES; i++) begin
+      lane_enable[i] = (i < int'(lanes_enabled));
+      if (lane_enable[i] != (lane_state[i] inside {LANE_TRAINING, LANE_ACTIVE})) begin
+        lanes_change = 1'b1;
+      end
+    end
+  end
+
+  oq_framer_packer #(
+    .ITEM_NIBBLES(ITEM_NIBBLES)
+  ) u_packer (
+    .i_clk           (i_clk),
+    .i_rst_n         (i_rst_n),
+    .i_item_valid    (s2_record_r),
+    .i_item_nibbles  (s2_nibbles_r),
+    .i_item_length   (s2_length_r),
+    .i_item_start    (s2_start_r),
+    .i_item_end      (s2_end_r),
+    .i_release_valid (s2_release_r),
+    .i_release_known (s2_known_r),
+    .i_release_label (s2_release_label_r),
+    .i_release_epoch (s2_release_epoch_r),
+    .o_ready         (packer_ready),
+    .i_lane_state    (lane_state),
+    .i_lane_count    (lane_count),
+    .i_lane_full     (lane_full),
+    .i_lanes_change  (lanes_change),
+    .o_write         (lane_write),
+    .o_write_control (write_control),
+    .o_write_last    (write_last),
+    .o_write_payload (write_payload),
+    .o_pending       (lane_pending),
+    .o_boundary      (boundary),
+    .o_released_valid(released_valid),
+    .o_released_label(released_label),
+    .o_released_epoch(released_epoch),
+    .o_mismatch      (packer_mismatch)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Idle block
+  // ---------------------------------------------------------------------------
+
+  logic [PAYLOAD_W-1:0] idle_payload;
+  logic [15:0]          idle_label;
+
+  assign idle_label = 16'(released_label);
+
+  always_comb begin
+    idle_payload        = '0;
+    idle_payload[7:0]   = BLOCK_IDLE;
+    idle_payload[11:8]  = {released_valid, 1'b0, released_epoch};
+    idle_payload[15:12] = idle_label[15:12];
+    idle_payload[19:16] = idle_label[11:8];
+    idle_payload[23:20] = idle_label[7:4];
+    idle_payload[27:24] = idle_label[3:0];
+  end
+
+  // ---------------------------------------------------------------------------
+  // Lanes
+  // ---------------------------------------------------------------------------
+
+  logic [N_LANES-1:0] lane_mismatch;
+
+  for (genvar i = 0; i < N_LANES; i++) begin : g_lane
+    oq_framer_lane u_lane (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_enable       (lane_enable[i]),
+      .i_apply        (boundary),
+      .i_write        (lane_write[i]),
+      .i_write_control(write_control),
+      .i_write_last   (write_last),
+      .i_write_payload(write_payload),
+      .i_pending      (lane_pending[i]),
+      .i_idle_payload (idle_payload),
+      .o_count        (lane_count[i]),
+      .o_full         (lane_full[i]),
+      .o_state        (lane_state[i]),
+      .o_word         (o_lane_data[i]),
+      .o_mismatch     (lane_mismatch[i])
+    );
+  end
+
+  assign o_lane_state = lane_state;
+
+  // The fixed port list has no upset output, and every copy corrects itself
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic mismatch;
+  assign mismatch = label_mismatch || packer_mismatch || (|lane_mismatch);
+  /* verilator lint_on UNUSEDSIGNAL */
+
+`ifndef SYNTHESIS
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+
+  a_input_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_valid && !o_ready && $past(open_r) |=> i_valid && $stable(i_data))
+  else $error("oq_framer: input record changed while stalled");
+
+  a_closed_in_reset :
+  assert property (@(posedge i_clk) !i_rst_n |=> !o_ready)
+  else $error("oq_framer: ready right after reset");
+
+  a_zero_in_reset :
+  assert property (@(posedge i_clk) !i_rst_n |=> o_lane_data[0] == '0)
+  else $error("oq_framer: lane 0 not zero in reset");
+
+  a_label_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    s0_move && s0_record_r |-> label_known)
+  else $error("oq_framer: record before any crossing record");
+
+  a_one_unit_crossings :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_valid && o_ready && (i_data.late || i_data.record.kind == REC_GAP)
+    |-> i_data.crossing_start && i_data.crossing_end)
+  else $error("oq_framer: late or gap record not a crossing of its own");
+`endif
+
+endmodule

@@ -1,0 +1,292 @@
+// =============================================================================
+// oq_framer_lane.sv : lane queue, state, scrambler and gearbox
+// =============================================================================
+
+module oq_framer_lane
+  import oq_pkg::*;
+#(
+  parameter int  DEPTH    = LANE_QUEUE_DEPTH,
+  localparam int COUNT_W  = $clog2(DEPTH + 1)
+) (
+  input  logic                 i_clk,
+  input  logic                 i_rst_n,
+  input  logic                 i_enable,
+  input  logic                 i_apply,
+  input  logic                 i_write,
+  input  logic                 i_write_control,
+  input  logic                 i_write_last,
+  input  logic [PAYLOAD_W-1:0] i_write_payload,
+  input  logic                 i_pending,
+  input  logic [PAYLOAD_W-1:0] i_idle_payload,
+  output logic [COUNT_W-1:0]   o_count,
+  output logic                 o_full,
+  output oq_lane_state_e       o_state,
+  output logic [LANE_W-1:0]    o_word,
+  output logic                 o_mismatch
+);
+
+  localparam int INDEX_W    = $clog2(DEPTH);
+  localparam int PTR_W      = INDEX_W + 1;
+  localparam int TRAINING_W = $clog2(TRAINING_BLOCKS);
+  localparam int ENTRY_W    = PAYLOAD_W + 2;
+  localparam int LAST_BIT   = PAYLOAD_W + 1;
+  localparam int STATE_W    = 58;
+
+  typedef struct packed {
+    oq_lane_state_e          state;
+    logic [TRAINING_W-1:0]   trained;
+    logic                    sending;
+    logic [COUNT_W-1:0]      ends;
+  } control_t;
+
+  localparam control_t CONTROL_RESET = '{state: LANE_OFF, default: '0};
+
+  // ---------------------------------------------------------------------------
+  // Triplicated pointers and lane state
+  // ---------------------------------------------------------------------------
+
+  logic [PTR_W-1:0] write_ptr;
+  logic [PTR_W-1:0] write_ptr_nxt;
+  logic [PTR_W-1:0] read_ptr;
+  logic [PTR_W-1:0] read_ptr_nxt;
+  control_t         control;
+  control_t         control_nxt;
+  logic [3:0]       mismatch;
+
+  oq_tmr_reg #(
+    .WIDTH       (PTR_W),
+    .RESET_VALUE ('0),
+    .SELF_CORRECT(1'b1)
+  ) u_write_ptr (
+    .i_clk     (i_clk),
+    .i_rst_n   (i_rst_n),
+    .i_load    (1'b1),
+    .i_d       (write_ptr_nxt),
+    .o_q       (write_ptr),
+    .o_mismatch(mismatch[0])
+  );
+
+  oq_tmr_reg #(
+    .WIDTH       (PTR_W),
+    .RESET_VALUE ('0),
+    .SELF_CORRECT(1'b1)
+  ) u_read_ptr (
+    .i_clk     (i_clk),
+    .i_rst_n   (i_rst_n),
+    .i_load    (1'b1),
+    .i_d       (read_ptr_nxt),
+    .o_q       (read_ptr),
+    .o_mismatch(mismatch[1])
+  );
+
+  oq_tmr_reg #(
+    .WIDTH       ($bits(control_t)),
+    .RESET_VALUE (CONTROL_RESET),
+    .SELF_CORRECT(1'b1)
+  ) u_control (
+    .i_clk     (i_clk),
+    .i_rst_n   (i_rst_n),
+    .i_load    (1'b1),
+    .i_d       (control_nxt),
+    .o_q       (control),
+    .o_mismatch(mismatch[2])
+  );
+
+  assign o_mismatch = |mismatch;
+
+  // ---------------------------------------------------------------------------
+  // Block queue
+  // ---------------------------------------------------------------------------
+
+  logic [ENTRY_W-1:0] queue_r[DEPTH];
+  logic [ENTRY_W-1:0] head;
+  logic [PTR_W-1:0]   used;
+  logic               pop;
+
+  assign used    = write_ptr - read_ptr;
+  assign o_count = COUNT_W'(used);
+  assign o_full  = (used == PTR_W'(DEPTH));
+  assign head    = queue_r[read_ptr[INDEX_W-1:0]];
+
+  assign write_ptr_nxt = write_ptr + PTR_W'(i_write);
+  assign read_ptr_nxt  = read_ptr + PTR_W'(pop);
+
+  always_ff @(posedge i_clk) begin
+    if (i_write) begin
+      queue_r[write_ptr[INDEX_W-1:0]] <= {i_write_last, i_write_control, i_write_payload};
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Next block, scrambled ahead of the gearbox
+  // ---------------------------------------------------------------------------
+
+  // The gearbox takes a block at most once every four cycles, so the stage
+  // is refilled in the cycle after each take and is always ready in time.
+  logic                 stage_valid_r;
+  logic                 stage_queued_r;
+  logic [BLOCK_W-1:0]   stage_block_r;
+  logic [STATE_W-1:0]   scrambler_r;
+  logic                 running;
+  logic                 refill;
+  logic                 from_queue;
+  logic                 next_control;
+  logic [PAYLOAD_W-1:0] next_payload;
+  logic [PAYLOAD_W-1:0] scrambled;
+  logic [STATE_W-1:0]   scrambler_nxt;
+  logic                 need;
+  logic                 take;
+  logic                 offer;
+  logic                 stop;
+  logic                 trained_out;
+  logic                 gearbox_mismatch;
+
+  assign running    = (control.state != LANE_OFF);
+  assign refill     = running && !stage_valid_r;
+  // A crossing starts out only once its last block is queued, or the queue is
+  // full, because an idle block must never fall inside a crossing
+  assign from_queue = (used != '0) && (control.sending || control.ends != '0 || o_full);
+  assign pop        = refill && from_queue;
+
+  always_comb begin
+    if (from_queue) begin
+      next_control = head[PAYLOAD_W];
+      next_payload = head[PAYLOAD_W-1:0];
+    end else begin
+      next_control = 1'b1;
+      next_payload = i_idle_payload;
+    end
+  end
+
+  oq_scrambler u_scrambler (
+    .i_state    (scrambler_r),
+    .i_payload  (next_payload),
+    .o_scrambled(scrambled),
+    .o_state    (scrambler_nxt)
+  );
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      stage_valid_r  <= 1'b0;
+      stage_queued_r <= 1'b0;
+      stage_block_r  <= '0;
+      scrambler_r    <= '0;
+    end else if (refill) begin
+      stage_valid_r  <= 1'b1;
+      stage_queued_r <= from_queue;
+      stage_block_r  <= {scrambled, next_control ? SYNC_CONTROL : SYNC_DATA};
+      scrambler_r    <= scrambler_nxt;
+    end else if (take || !running) begin
+      stage_valid_r  <= 1'b0;
+      stage_queued_r <= 1'b0;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Lane state
+  // ---------------------------------------------------------------------------
+
+  // A draining lane stops at the first take point that finds nothing left for
+  // it, and the gearbox then sends the tail of its last block.
+  assign stop  = (control.state == LANE_DRAINING) && need && stage_valid_r && !stage_queued_r
+              && (used == '0) && !i_pending && !(i_apply && i_enable);
+  assign offer = stage_valid_r && !stop;
+
+  assign trained_out = (control.trained == TRAINING_W'(TRAINING_BLOCKS - 1));
+
+  always_comb begin
+    control_nxt = control;
+    control_nxt.ends = control.ends + COUNT_W'(i_write && i_write_last) - COUNT_W'(pop && head[LAST_BIT]);
+    if (pop) begin
+      control_nxt.sending = !head[LAST_BIT];
+    end
+    if (take && control.state == LANE_TRAINING) begin
+      if (trained_out) begin
+        control_nxt.state = LANE_ACTIVE;
+      end else begin
+        control_nxt.trained = control.trained + 1'b1;
+      end
+    end
+    if (stop) begin
+      control_nxt.state = LANE_OFF;
+    end
+    if (i_apply) begin
+      case (control.state)
+        LANE_OFF: begin
+          if (i_enable) begin
+            control_nxt.state   = LANE_TRAINING;
+            control_nxt.trained = '0;
+          end
+        end
+        LANE_TRAINING, LANE_ACTIVE: begin
+          if (!i_enable) control_nxt.state = LANE_DRAINING;
+        end
+        // a lane disabled during training finishes its training first
+        default: begin
+          if (i_enable) control_nxt.state = trained_out ? LANE_ACTIVE : LANE_TRAINING;
+        end
+      endcase
+    end
+  end
+
+  assign o_state = control.state;
+
+  // ---------------------------------------------------------------------------
+  // Gearbox
+  // ---------------------------------------------------------------------------
+
+  oq_gearbox u_gearbox (
+    .i_clk        (i_clk),
+    .i_rst_n      (i_rst_n),
+    .i_enable     (running),
+    .i_block_valid(offer),
+    .i_block      (stage_block_r),
+    .o_need       (need),
+    .o_take       (take),
+    .o_word       (o_word),
+    .o_mismatch   (gearbox_mismatch)
+  );
+
+  assign mismatch[3] = gearbox_mismatch;
+
+`ifndef SYNTHESIS
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+
+  a_no_overflow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_write |-> !o_full)
+  else $error("oq_framer_lane: write to a full queue");
+
+  a_used_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) used <= PTR_W'(DEPTH))
+  else $error("oq_framer_lane: pointer difference %0d", used);
+
+  a_write_when_open :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_write |-> control.state inside {LANE_ACTIVE, LANE_DRAINING})
+  else $error("oq_framer_lane: block written to a lane in state %s", control.state.name());
+
+  // Once running, the gearbox finds a block at every take point
+  a_never_starves :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    running && $past(running) && $past(running, 2) && need |-> stage_valid_r)
+  else $error("oq_framer_lane: gearbox starved");
+
+  a_off_is_zero :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !running && $past(!running) |-> o_word == '0)
+  else $error("oq_framer_lane: lane off with a non-zero word");
+
+  // Records of a crossing larger than the queue must keep up with the lane
+  a_no_underrun :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) refill && control.sending |-> from_queue)
+  else $error("oq_framer_lane: queue ran dry inside a crossing");
+
+  a_training_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    control.state == LANE_TRAINING |-> !pop)
+  else $error("oq_framer_lane: queued block sent during training");
+`endif
+
+endmodule

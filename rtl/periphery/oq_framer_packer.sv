@@ -1,0 +1,295 @@
+// =============================================================================
+// oq_framer_packer.sv : nibble packer, block cutter and lane choice
+// =============================================================================
+
+module oq_framer_packer
+  import oq_pkg::*;
+#(
+  parameter int  ITEM_NIBBLES = 33,
+  localparam int ITEM_W       = 4 * ITEM_NIBBLES,
+  localparam int ITEM_LEN_W   = $clog2(ITEM_NIBBLES + 1),
+  localparam int LANE_INDEX_W = (N_LANES > 1) ? $clog2(N_LANES) : 1,
+  localparam int COUNT_W      = $clog2(LANE_QUEUE_DEPTH + 1)
+) (
+  input  logic                  i_clk,
+  input  logic                  i_rst_n,
+  input  logic                  i_item_valid,
+  input  logic [ITEM_W-1:0]     i_item_nibbles,
+  input  logic [ITEM_LEN_W-1:0] i_item_length,
+  input  logic                  i_item_start,
+  input  logic                  i_item_end,
+  input  logic                  i_release_valid,
+  input  logic                  i_release_known,
+  input  oq_label_t             i_release_label,
+  input  oq_epoch_t             i_release_epoch,
+  output logic                  o_ready,
+  input  oq_lane_state_e        i_lane_state[N_LANES],
+  input  logic [COUNT_W-1:0]    i_lane_count[N_LANES],
+  input  logic                  i_lane_full[N_LANES],
+  input  logic                  i_lanes_change,
+  output logic                  o_write[N_LANES],
+  output logic                  o_write_control,
+  output logic                  o_write_last,
+  output logic [PAYLOAD_W-1:0]  o_write_payload,
+  output logic                  o_pending[N_LANES],
+  output logic                  o_boundary,
+  output logic                  o_released_valid,
+  output oq_label_t             o_released_label,
+  output oq_epoch_t             o_released_epoch,
+  output logic                  o_mismatch
+);
+
+  localparam int SLOTS       = 4;
+  localparam int SLOT_NIB    = NIBBLES_PER_DATA_BLOCK;
+  localparam int ACC_NIBBLES = SLOTS * SLOT_NIB;
+  localparam int ACC_W       = 4 * ACC_NIBBLES;
+  localparam int FILL_W      = $clog2(ACC_NIBBLES + 1);
+  localparam int SLOT_W      = $clog2(SLOTS + 1);
+
+  typedef struct packed {
+    logic [LANE_INDEX_W-1:0] lane;
+    logic                    control;
+    logic                    last;
+  } tag_t;
+
+  typedef struct packed {
+    logic [FILL_W-1:0]       fill;
+    tag_t [SLOTS-1:0]        tags;
+    logic                    open;
+    logic [LANE_INDEX_W-1:0] lane;
+  } packer_t;
+
+  // ---------------------------------------------------------------------------
+  // Triplicated fill, slot tags and open crossing
+  // ---------------------------------------------------------------------------
+
+  packer_t packer;
+  packer_t packer_nxt;
+
+  oq_tmr_reg #(
+    .WIDTH       ($bits(packer_t)),
+    .RESET_VALUE ('0),
+    .SELF_CORRECT(1'b1)
+  ) u_packer (
+    .i_clk     (i_clk),
+    .i_rst_n   (i_rst_n),
+    .i_load    (1'b1),
+    .i_d       (packer_nxt),
+    .o_q       (packer),
+    .o_mismatch(o_mismatch)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Lane choice
+  // ---------------------------------------------------------------------------
+
+  logic                    best_found;
+  logic [LANE_INDEX_W-1:0] best_lane;
+
+  always_comb begin
+    best_found = 1'b0;
+    best_lane  = '0;
+    for (int i = 0; i < N_LANES; i++) begin
+      if (i_lane_state[i] == LANE_ACTIVE &&
+          (!best_found || i_lane_count[i] < i_lane_count[best_lane])) begin
+        best_found = 1'b1;
+        best_lane  = LANE_INDEX_W'(i);
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Block emission
+  // ---------------------------------------------------------------------------
+
+  logic [ACC_W-1:0]        acc_r;
+  logic [ACC_W-1:0]        acc_nxt;
+  logic [ACC_W-1:0]        acc_shifted;
+  logic [FILL_W-1:0]       fill_shifted;
+  tag_t [SLOTS-1:0]        tags_shifted;
+  logic                    head_full;
+  logic                    emit;
+
+  assign head_full = i_lane_full[packer.tags[0].lane];
+  assign emit      = (packer.fill >= FILL_W'(SLOT_NIB)) && !head_full;
+
+  always_comb begin
+    acc_shifted  = acc_r;
+    fill_shifted = packer.fill;
+    tags_shifted = packer.tags;
+    if (emit) begin
+      acc_shifted  = acc_r >> (4 * SLOT_NIB);
+      fill_shifted = packer.fill - FILL_W'(SLOT_NIB);
+      tags_shifted = {tag_t'('0), packer.tags[SLOTS-1:1]};
+    end
+  end
+
+  always_comb begin
+    for (int i = 0; i < N_LANES; i++) begin
+      o_write[i] = emit && (packer.tags[0].lane == LANE_INDEX_W'(i));
+    end
+  end
+
+  assign o_write_control = packer.tags[0].control;
+  assign o_write_last    = packer.tags[0].last;
+  assign o_write_payload = acc_r[PAYLOAD_W-1:0];
+
+  // ---------------------------------------------------------------------------
+  // Item append
+  // ---------------------------------------------------------------------------
+
+  // Room is judged on the fill before this cycle's emission, which keeps the
+  // ready path short at the cost of one slot of headroom.
+  logic                    room;
+  logic                    lane_ready;
+  logic                    accept;
+  logic [LANE_INDEX_W-1:0] item_lane;
+  logic [FILL_W:0]         fill_sum;
+  logic [FILL_W:0]         fill_end;
+
+  assign room       = (FILL_W + 1)'(packer.fill) + (FILL_W + 1)'(i_item_length)
+                   <= (FILL_W + 1)'(ACC_NIBBLES);
+  assign lane_ready = !i_item_start || (best_found && !i_lanes_change);
+  assign accept     = i_item_valid && room && lane_ready;
+  assign o_ready    = !i_item_valid || (room && lane_ready);
+  assign item_lane  = i_item_start ? best_lane : packer.lane;
+  assign fill_sum   = (FILL_W + 1)'(fill_shifted) + (FILL_W + 1)'(i_item_length);
+  assign fill_end   = i_item_end ? ((fill_sum + (FILL_W + 1)'(SLOT_NIB - 1))
+                                    & ~(FILL_W + 1)'(SLOT_NIB - 1))
+                                 : fill_sum;
+
+  always_comb begin
+    acc_nxt    = acc_shifted;
+    packer_nxt = packer;
+    packer_nxt.fill = fill_shifted;
+    packer_nxt.tags = tags_shifted;
+    if (accept) begin
+      acc_nxt         = acc_shifted | (ACC_W'(i_item_nibbles) << (4 * fill_shifted));
+      packer_nxt.fill = FILL_W'(fill_end);
+      packer_nxt.open = !i_item_end;
+      packer_nxt.lane = item_lane;
+      for (int s = 0; s < SLOTS; s++) begin
+        if ((FILL_W + 1)'(SLOT_NIB * s) < fill_sum &&
+            (FILL_W + 1)'(SLOT_NIB * (s + 1)) > (FILL_W + 1)'(fill_shifted)) begin
+          packer_nxt.tags[s].lane    = item_lane;
+          // a slot begun by an earlier item of the crossing keeps its flag
+          packer_nxt.tags[s].control = ((FILL_W + 1)'(SLOT_NIB * s) == (FILL_W + 1)'(fill_shifted))
+                                    ? i_item_start : tags_shifted[s].control;
+          packer_nxt.tags[s].last    = i_item_end
+                                    && ((FILL_W + 1)'(SLOT_NIB * (s + 1)) >= fill_sum);
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      acc_r <= '0;
+    end else begin
+      acc_r <= acc_nxt;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Blocks held per lane
+  // ---------------------------------------------------------------------------
+
+  always_comb begin
+    for (int i = 0; i < N_LANES; i++) begin
+      o_pending[i] = packer.open && (packer.lane == LANE_INDEX_W'(i));
+      for (int s = 0; s < SLOTS; s++) begin
+        if (packer.fill > FILL_W'(SLOT_NIB * s) && packer.tags[s].lane == LANE_INDEX_W'(i)) begin
+          o_pending[i] = 1'b1;
+        end
+      end
+    end
+  end
+
+  assign o_boundary = !packer.open;
+
+  // ---------------------------------------------------------------------------
+  // Released label for idle blocks
+  // ---------------------------------------------------------------------------
+
+  // The released label goes out on idle blocks only once every block ahead of
+  // it has reached its lane queue, so that no lane can announce a crossing
+  // that it has still to send.
+  logic                waiting_r;
+  logic [SLOT_W-1:0]   blocks_ahead_r;
+  logic                waiting_known_r;
+  oq_label_t           waiting_label_r;
+  oq_epoch_t           waiting_epoch_r;
+  logic                take_release;
+  logic [SLOT_W-1:0]   blocks_new;
+  logic [SLOT_W-1:0]   blocks_left;
+
+  assign take_release = i_release_valid && o_ready;
+  assign blocks_new   = SLOT_W'((i_item_valid ? fill_end : (FILL_W + 1)'(fill_shifted))
+                                >> $clog2(SLOT_NIB));
+  assign blocks_left  = blocks_ahead_r - SLOT_W'(emit);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      waiting_r        <= 1'b0;
+      blocks_ahead_r   <= '0;
+      waiting_known_r  <= 1'b0;
+      waiting_label_r  <= '0;
+      waiting_epoch_r  <= '0;
+      o_released_valid <= 1'b0;
+      o_released_label <= '0;
+      o_released_epoch <= '0;
+    end else if (take_release) begin
+      if (blocks_new == '0) begin
+        waiting_r        <= 1'b0;
+        o_released_valid <= i_release_known;
+        o_released_label <= i_release_label;
+        o_released_epoch <= i_release_epoch;
+      end else begin
+        waiting_r       <= 1'b1;
+        blocks_ahead_r  <= blocks_new;
+        waiting_known_r <= i_release_known;
+        waiting_label_r <= i_release_label;
+        waiting_epoch_r <= i_release_epoch;
+      end
+    end else if (waiting_r) begin
+      blocks_ahead_r <= blocks_left;
+      if (blocks_left == '0) begin
+        waiting_r        <= 1'b0;
+        o_released_valid <= waiting_known_r;
+        o_released_label <= waiting_label_r;
+        o_released_epoch <= waiting_epoch_r;
+      end
+    end
+  end
+
+`ifndef SYNTHESIS
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+
+  a_fill_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) packer.fill <= FILL_W'(ACC_NIBBLES))
+  else $error("oq_framer_packer: fill %0d beyond the accumulator", packer.fill);
+
+  a_start_when_closed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    accept |-> (i_item_start == !packer.open))
+  else $error("oq_framer_packer: crossing start %0b while open %0b", i_item_start, packer.open);
+
+  a_start_aligned :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !packer.open |-> packer.fill[$clog2(SLOT_NIB)-1:0] == '0)
+  else $error("oq_framer_packer: closed crossing not padded to a block");
+
+  a_start_on_active :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    accept && i_item_start |-> i_lane_state[best_lane] == LANE_ACTIVE)
+  else $error("oq_framer_packer: crossing assigned to a lane that is not active");
+
+  a_item_length :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_item_valid |-> i_item_length != '0 && int'(i_item_length) <= ITEM_NIBBLES)
+  else $error("oq_framer_packer: item length %0d", i_item_length);
+`endif
+
+endmodule

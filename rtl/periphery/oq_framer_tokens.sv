@@ -1,0 +1,119 @@
+// =============================================================================
+// oq_framer_tokens.sv : record to nibble token formatter
+// =============================================================================
+
+module oq_framer_tokens
+  import oq_pkg::*;
+#(
+  localparam int HEADER_NIBBLES = 7,
+  localparam int ITEM_NIBBLES   = HEADER_NIBBLES + 5 + HITMAP_W / 4 + SP_PIXELS + 1,
+  localparam int ITEM_LEN_W     = $clog2(ITEM_NIBBLES + 1)
+) (
+  input  oq_sorted_t                  i_data,
+  input  oq_label_t                   i_label,
+  input  oq_epoch_t                   i_epoch,
+  output logic [4*ITEM_NIBBLES-1:0]   o_nibbles,
+  output logic [ITEM_LEN_W-1:0]       o_length
+);
+
+  localparam int HITMAP_NIBBLES = HITMAP_W / 4;
+  localparam int PACKET_FIXED   = 5 + HITMAP_NIBBLES;
+  localparam int GAP_NIBBLES    = 11;
+  localparam int TOKEN_NIBBLES  = PACKET_FIXED + SP_PIXELS;
+  localparam int TOKEN_W        = 4 * TOKEN_NIBBLES;
+  localparam int HEADER_W       = 4 * HEADER_NIBBLES;
+  localparam int ITEM_W         = 4 * ITEM_NIBBLES;
+
+  // Reverses the nibble order of a field so that its top nibble goes first
+  function automatic logic [15:0] msn_first16(logic [15:0] value);
+    return {value[3:0], value[7:4], value[11:8], value[15:12]};
+  endfunction
+
+  function automatic logic [7:0] msn_first8(logic [7:0] value);
+    return {value[3:0], value[7:4]};
+  endfunction
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The crossing time reaches the stream only as the label
+  oq_record_t          record;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [7:0]          column;
+  logic [7:0]          station;
+  logic [HITMAP_W-1:0] hitmap_sent;
+  logic [HITS_W-1:0]   hits;
+  logic [TOT_W-1:0]    tot_sent;
+  logic [TOKEN_W-1:0]  token;
+  logic [ITEM_LEN_W-1:0] token_length;
+  logic [HEADER_W-1:0] header;
+  logic [ITEM_W-1:0]   body;
+  logic [ITEM_LEN_W-1:0] body_length;
+
+  assign record  = i_data.record;
+  assign column  = 8'(record.column);
+  assign station = 8'(record.station);
+  assign hits    = hit_count(record.hitmap);
+
+  // ---------------------------------------------------------------------------
+  // Hitmap nibbles, most significant first
+  // ---------------------------------------------------------------------------
+
+  always_comb begin
+    for (int i = 0; i < HITMAP_NIBBLES; i++) begin
+      hitmap_sent[4*i+:4] = record.hitmap[HITMAP_W-4-4*i+:4];
+    end
+  end
+
+  // ToT nibbles past the hit count are cleared so that they never reach padding
+  always_comb begin
+    for (int i = 0; i < SP_PIXELS; i++) begin
+      tot_sent[TOT_BITS*i+:TOT_BITS] = (i < int'(hits)) ? record.tot[TOT_BITS*i+:TOT_BITS] : '0;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Packet or gap token
+  // ---------------------------------------------------------------------------
+
+  always_comb begin
+    token = '0;
+    if (record.kind == REC_GAP) begin
+      token[3:0]   = TOKEN_GAP;
+      token[11:4]  = msn_first8(column);
+      token[27:12] = msn_first16(record.tot[GAP_PACKETS_LSB+:GAP_COUNT_W]);
+      token[43:28] = msn_first16(record.tot[GAP_HITS_LSB+:GAP_COUNT_W]);
+      token_length = ITEM_LEN_W'(GAP_NIBBLES);
+    end else begin
+      token[3:0]                        = TOKEN_PACKET;
+      token[11:4]                       = msn_first8(column);
+      token[19:12]                      = msn_first8(station);
+      token[20+:HITMAP_W]               = hitmap_sent;
+      token[4*PACKET_FIXED+:TOT_W]      = tot_sent;
+      token_length                      = ITEM_LEN_W'(PACKET_FIXED) + ITEM_LEN_W'(hits);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Crossing start header and end token
+  // ---------------------------------------------------------------------------
+
+  assign header[7:0]   = BLOCK_CROSSING;
+  assign header[11:8]  = {record.kind == REC_GAP, i_data.late, i_epoch};
+  assign header[27:12] = msn_first16(16'(i_label));
+
+  always_comb begin
+    if (i_data.crossing_start) begin
+      body        = ITEM_W'({token, header});
+      body_length = ITEM_LEN_W'(HEADER_NIBBLES) + token_length;
+    end else begin
+      body        = ITEM_W'(token);
+      body_length = token_length;
+    end
+    o_nibbles = body;
+    o_length  = body_length;
+    if (i_data.crossing_end) begin
+      o_nibbles = body | (ITEM_W'(TOKEN_END) << (4 * body_length));
+      o_length  = body_length + 1'b1;
+    end
+  end
+
+endmodule

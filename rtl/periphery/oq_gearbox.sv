@@ -1,0 +1,106 @@
+// =============================================================================
+// oq_gearbox.sv : 66-bit block to 16-bit word gearbox
+// =============================================================================
+
+module oq_gearbox
+  import oq_pkg::*;
+#(
+  localparam int FILL_W = $clog2(BLOCK_W + 1)
+) (
+  input  logic               i_clk,
+  input  logic               i_rst_n,
+  input  logic               i_enable,
+  input  logic               i_block_valid,
+  input  logic [BLOCK_W-1:0] i_block,
+  output logic               o_need,
+  output logic               o_take,
+  output logic [LANE_W-1:0]  o_word,
+  output logic               o_mismatch
+);
+
+  localparam int JOIN_W = BLOCK_W + LANE_W;
+
+  logic [BLOCK_W-1:0] buffer_r;
+  logic [BLOCK_W-1:0] buffer_nxt;
+  logic [LANE_W-1:0]  word_r;
+  logic [LANE_W-1:0]  word_nxt;
+  logic [FILL_W-1:0]  fill;
+  logic [FILL_W-1:0]  fill_nxt;
+  logic [JOIN_W-1:0]  joined;
+
+  // ---------------------------------------------------------------------------
+  // Fill count
+  // ---------------------------------------------------------------------------
+
+  oq_tmr_reg #(
+    .WIDTH       (FILL_W),
+    .RESET_VALUE ('0),
+    .SELF_CORRECT(1'b1)
+  ) u_fill (
+    .i_clk     (i_clk),
+    .i_rst_n   (i_rst_n),
+    .i_load    (1'b1),
+    .i_d       (fill_nxt),
+    .o_q       (fill),
+    .o_mismatch(o_mismatch)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Word selection
+  // ---------------------------------------------------------------------------
+
+  assign o_need = (fill < FILL_W'(LANE_W));
+  assign o_take = i_enable && o_need && i_block_valid;
+  assign joined = JOIN_W'(buffer_r[LANE_W-1:0]) | (JOIN_W'(i_block) << fill[$clog2(LANE_W)-1:0]);
+
+  // Without a block at a take point the remaining bits go out padded with
+  // zero, which is how a lane starts and how a draining lane ends.
+  always_comb begin
+    buffer_nxt = buffer_r;
+    fill_nxt   = fill;
+    word_nxt   = '0;
+    if (!i_enable) begin
+      buffer_nxt = '0;
+      fill_nxt   = '0;
+    end else if (!o_need) begin
+      word_nxt   = buffer_r[LANE_W-1:0];
+      buffer_nxt = buffer_r >> LANE_W;
+      fill_nxt   = fill - FILL_W'(LANE_W);
+    end else if (i_block_valid) begin
+      word_nxt   = joined[LANE_W-1:0];
+      buffer_nxt = joined[LANE_W+:BLOCK_W];
+      fill_nxt   = fill + FILL_W'(BLOCK_W - LANE_W);
+    end else begin
+      word_nxt   = buffer_r[LANE_W-1:0];
+      buffer_nxt = '0;
+      fill_nxt   = '0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      buffer_r <= '0;
+      word_r   <= '0;
+    end else begin
+      buffer_r <= buffer_nxt;
+      word_r   <= word_nxt;
+    end
+  end
+
+  assign o_word = word_r;
+
+`ifndef SYNTHESIS
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+
+  a_fill_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) fill <= FILL_W'(BLOCK_W))
+  else $error("oq_gearbox: fill %0d beyond one block", fill);
+
+  a_off_is_zero :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_enable |=> o_word == '0)
+  else $error("oq_gearbox: word not zero while disabled");
+`endif
+
+endmodule
