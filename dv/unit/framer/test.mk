@@ -3,3 +3,23 @@ lane_rx_FILES := rtl/pkg/pkg.f dv/unit/framer/lane_rx_tb.f
 lane_rx_TOP   := tb_lane_rx
 lane_rx_SEEDS := 1 2 3
 lane_rx_DUT   := tb_lane_rx
+
+FRAMER_FILES := rtl/pkg/pkg.f rtl/common/common.f rtl/periphery/framer.f dv/unit/framer/framer_tb.f
+
+# scenario name, build
+FRAMER_CASES := tokens:default tokens4:default big:default lanes12:default lanes41:default \
+                bcr:default restart:default random:default \
+                tokens:lane1 big:lane1 bcr:lane1 restart:lane1 bcr_overload:lane1 \
+                tokens4:sp2x4 big:sp2x4 bcr:sp2x4
+
+define framer_case
+TESTS += framer_$(1)$(if $(filter default,$(2)),,_$(2))
+framer_$(1)$(if $(filter default,$(2)),,_$(2))_FILES := $(FRAMER_FILES)
+framer_$(1)$(if $(filter default,$(2)),,_$(2))_TOP   := tb_framer
+framer_$(1)$(if $(filter default,$(2)),,_$(2))_SEEDS := 1 2 3
+framer_$(1)$(if $(filter default,$(2)),,_$(2))_DUT   := oq_framer
+framer_$(1)$(if $(filter default,$(2)),,_$(2))_BUILD := $(2)
+framer_$(1)$(if $(filter default,$(2)),,_$(2))_ARGS  := +scenario=$(1)
+endef
+
+$(foreach case,$(FRAMER_CASES),$(eval $(call framer_case,$(word 1,$(subst :, ,$(case))),$(word 2,$(subst :, ,$(case))))))

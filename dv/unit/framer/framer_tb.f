@@ -1,0 +1,2 @@
+-f dv/common/lane.f
+dv/unit/framer/tb_framer.sv
