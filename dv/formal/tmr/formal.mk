@@ -1,0 +1,2 @@
+FORMAL += tmr
+tmr_SBY := dv/formal/tmr/tmr.sby
