@@ -587,6 +587,37 @@ module tb_slowctrl;
   endtask
 
   // ---------------------------------------------------------------------------
+  // Software register header
+  // ---------------------------------------------------------------------------
+
+  import "DPI-C" function int oq_header_rw_address(int index);
+  import "DPI-C" function int oq_header_rw_mask(int index);
+  import "DPI-C" function int oq_header_rw_reset(int index);
+  import "DPI-C" function int oq_header_constant(int index);
+
+  // The header must agree with the map this testbench checks the DUT against
+  task automatic check_header();
+    int expected[10];
+    expected = '{
+      REG_CHIP_INFO, REG_STATUS, REG_CORRECTED_LO, REG_CORRECTED_HI, REG_DROPPED_LO,
+      REG_DROPPED_HI, {I2C_ADDR_HIGH, CHIP_ID}, 16'h0100, 16'h0001, 16'h0002
+    };
+    for (int i = 0; i < N_RW; i++) begin
+      if (oq_header_rw_address(i) != int'(rw_address[i]) ||
+          oq_header_rw_mask(i) != int'(rw_mask[i]) ||
+          oq_header_rw_reset(i) != int'(rw_reset[i])) begin
+        fail($sformatf("register header differs for register 0x%04h", rw_address[i]));
+      end
+    end
+    foreach (expected[i]) begin
+      if (oq_header_constant(i) != expected[i]) begin
+        fail($sformatf("register header constant %0d is 0x%0h, expected 0x%0h", i,
+                       oq_header_constant(i), expected[i]));
+      end
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Sequence
   // ---------------------------------------------------------------------------
 
@@ -607,6 +638,7 @@ module tb_slowctrl;
     dropped_base    = $urandom();
     set_rate(100);
     model_reset();
+    check_header();
 
     repeat (3) @(negedge clk);
     rst_n = 1'b1;

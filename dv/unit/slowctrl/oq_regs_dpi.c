@@ -1,0 +1,38 @@
+// =============================================================================
+// oq_regs_dpi.c : software register header seen from the testbench
+// =============================================================================
+
+#include "../../../sw/oq_regs.h"
+
+static const unsigned rw_address[] = {
+  OQ_REG_MODE,       OQ_REG_LANES,        OQ_REG_BCR_VALUE,        OQ_REG_AGE_LIMIT,
+  OQ_REG_LOCK_COUNT, OQ_REG_UNLOCK_COUNT, OQ_REG_TRIGGER_LATENCY,  OQ_REG_TRIGGER_WINDOW
+};
+
+static const unsigned rw_mask[] = {
+  OQ_MODE_TRIGGER_MASK, OQ_LANES_MASK,        OQ_BCR_VALUE_MASK,       OQ_AGE_LIMIT_MASK,
+  OQ_LOCK_COUNT_MASK,   OQ_UNLOCK_COUNT_MASK, OQ_TRIGGER_LATENCY_MASK, OQ_TRIGGER_WINDOW_MASK
+};
+
+static const unsigned rw_reset[] = {
+  OQ_MODE_RESET,       OQ_LANES_RESET,        OQ_BCR_VALUE_RESET,       OQ_AGE_LIMIT_RESET,
+  OQ_LOCK_COUNT_RESET, OQ_UNLOCK_COUNT_RESET, OQ_TRIGGER_LATENCY_RESET, OQ_TRIGGER_WINDOW_RESET
+};
+
+static const unsigned constants[] = {
+  OQ_REG_CHIP_INFO,
+  OQ_REG_STATUS,
+  OQ_REG_CORRECTED_LO,
+  OQ_REG_CORRECTED_HI,
+  OQ_REG_DROPPED_LO,
+  OQ_REG_DROPPED_HI,
+  OQ_I2C_ADDR(0xA),
+  OQ_CHIP_VERSION << OQ_CHIP_INFO_VERSION_SHIFT,
+  OQ_STATUS_LOCKED_MASK,
+  OQ_STATUS_PER_READY_MASK
+};
+
+int oq_header_rw_address(int index) { return (int)rw_address[index]; }
+int oq_header_rw_mask(int index) { return (int)rw_mask[index]; }
+int oq_header_rw_reset(int index) { return (int)rw_reset[index]; }
+int oq_header_constant(int index) { return (int)constants[index]; }

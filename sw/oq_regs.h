@@ -1,0 +1,86 @@
+// =============================================================================
+// oq_regs.h : Oiapoque-ROC register map for software
+// =============================================================================
+
+#ifndef OQ_REGS_H
+#define OQ_REGS_H
+
+// -----------------------------------------------------------------------------
+// I2C access
+// -----------------------------------------------------------------------------
+
+// 7-bit target address: the upper three bits are fixed, the lower four are
+// the chip identifier strapped on i_chip_id
+#define OQ_I2C_ADDR_HIGH        0x5u
+#define OQ_I2C_ADDR(chip_id)    ((OQ_I2C_ADDR_HIGH << 4) | ((chip_id) & 0xFu))
+
+// -----------------------------------------------------------------------------
+// Register addresses
+// -----------------------------------------------------------------------------
+
+#define OQ_REG_CHIP_INFO        0x0000u
+#define OQ_REG_MODE             0x0001u
+#define OQ_REG_LANES            0x0002u
+#define OQ_REG_BCR_VALUE        0x0003u
+#define OQ_REG_AGE_LIMIT        0x0004u
+#define OQ_REG_LOCK_COUNT       0x0005u
+#define OQ_REG_UNLOCK_COUNT     0x0006u
+#define OQ_REG_TRIGGER_LATENCY  0x0007u
+#define OQ_REG_TRIGGER_WINDOW   0x0008u
+#define OQ_REG_STATUS           0x0010u
+#define OQ_REG_CORRECTED_LO     0x0020u
+#define OQ_REG_CORRECTED_HI     0x0021u
+#define OQ_REG_DROPPED_LO       0x0022u
+#define OQ_REG_DROPPED_HI       0x0023u
+
+// Reserved for registers not built yet
+#define OQ_RANGE_TRIGGER_FIRST  0x0100u
+#define OQ_RANGE_TRIGGER_LAST   0x01FFu
+#define OQ_RANGE_PULSE_FIRST    0x0200u
+#define OQ_RANGE_PULSE_LAST     0x02FFu
+#define OQ_RANGE_MATRIX_FIRST   0x1000u
+#define OQ_RANGE_MATRIX_LAST    0x1FFFu
+#define OQ_RANGE_COUNTER_FIRST  0x2000u
+#define OQ_RANGE_COUNTER_LAST   0x3FFFu
+
+// -----------------------------------------------------------------------------
+// Fields
+// -----------------------------------------------------------------------------
+
+#define OQ_CHIP_INFO_VERSION_SHIFT    8u
+#define OQ_CHIP_INFO_VERSION_MASK     0xFF00u
+#define OQ_CHIP_INFO_CHIP_ID_SHIFT    0u
+#define OQ_CHIP_INFO_CHIP_ID_MASK     0x000Fu
+#define OQ_CHIP_VERSION               0x01u
+
+#define OQ_MODE_TRIGGER_MASK          0x0001u
+#define OQ_LANES_MASK                 0x0007u
+#define OQ_BCR_VALUE_MASK             0x3FFFu
+#define OQ_AGE_LIMIT_MASK             0x03FFu
+#define OQ_LOCK_COUNT_MASK            0x00FFu
+#define OQ_UNLOCK_COUNT_MASK          0x00FFu
+#define OQ_TRIGGER_LATENCY_MASK       0x01FFu
+#define OQ_TRIGGER_WINDOW_MASK        0x000Fu
+
+#define OQ_STATUS_LOCKED_MASK         0x0001u
+#define OQ_STATUS_PER_READY_MASK      0x0002u
+
+// -----------------------------------------------------------------------------
+// Reset values
+// -----------------------------------------------------------------------------
+
+// The lane count resets to the number of lanes of the build
+#ifndef OQ_N_LANES
+#define OQ_N_LANES                    4u
+#endif
+
+#define OQ_MODE_RESET                 0x0000u
+#define OQ_LANES_RESET                OQ_N_LANES
+#define OQ_BCR_VALUE_RESET            0x0000u
+#define OQ_AGE_LIMIT_RESET            128u
+#define OQ_LOCK_COUNT_RESET           4u
+#define OQ_UNLOCK_COUNT_RESET         4u
+#define OQ_TRIGGER_LATENCY_RESET      400u
+#define OQ_TRIGGER_WINDOW_RESET       3u
+
+#endif
