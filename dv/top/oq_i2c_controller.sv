@@ -19,7 +19,6 @@ module oq_i2c_controller (
   real    quarter_ns;
   longint nacks;
   bit     in_transfer;
-  bit     relax_checks;
 
   assign o_sda = !(sda_pull || i_target_sda_low);
 
@@ -27,8 +26,7 @@ module oq_i2c_controller (
     o_scl       = 1'b1;
     sda_pull    = 1'b0;
     nacks       = 0;
-    in_transfer  = 0;
-    relax_checks = 0;
+    in_transfer = 0;
     set_rate(400);
   end
 
@@ -198,7 +196,7 @@ module oq_i2c_controller (
 
   // The target may move SDA only while SCL is low.
   always @(i_target_sda_low) begin
-    if (o_scl && in_transfer && !relax_checks)
+    if (o_scl && in_transfer)
       $error("i2c: target moved SDA to %0b while SCL was high", !i_target_sda_low);
   end
 
