@@ -56,6 +56,7 @@ module oq_cdc_fifo #(
   // Assertions
   // ---------------------------------------------------------------------------
 
+  // verilog_format: off
 `ifndef SYNTHESIS
   property p_flushed_only_at_restart;
     @(posedge i_wr_clk) o_wr_open |-> (wr_flushed <= PTR_W'(DEPTH));
@@ -64,5 +65,6 @@ module oq_cdc_fifo #(
   assert property (p_flushed_only_at_restart)
   else $error("oq_cdc_fifo: flush count %0d beyond depth", wr_flushed);
 `endif
+  // verilog_format: on
 
 endmodule

@@ -3,8 +3,8 @@
 // =============================================================================
 
 module oq_cdc_fifo_core #(
-  parameter int  WIDTH  = 8,
-  parameter int  DEPTH  = 16,
+  parameter  int WIDTH  = 8,
+  parameter  int DEPTH  = 16,
   localparam int ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1,
   localparam int PTR_W  = ADDR_W + 1
 ) (
@@ -185,6 +185,7 @@ module oq_cdc_fifo_core #(
   // Assertions
   // ---------------------------------------------------------------------------
 
+  // verilog_format: off
 `ifndef SYNTHESIS
   initial begin
     assert (DEPTH >= 2 && (1 << ADDR_W) == DEPTH)
@@ -271,5 +272,6 @@ module oq_cdc_fifo_core #(
   assert property (p_rd_hold)
   else $error("oq_cdc_fifo_core: read data changed before it was taken");
 `endif
+  // verilog_format: on
 
 endmodule

@@ -254,6 +254,7 @@ module oq_cdc_side #(
   // Assertions
   // ---------------------------------------------------------------------------
 
+  // verilog_format: off
 `ifndef SYNTHESIS
   property p_gray_step;
     @(posedge i_clk) disable iff (!state.armed)
@@ -278,5 +279,6 @@ module oq_cdc_side #(
   assert property (p_frozen_while_closed)
   else $error("oq_cdc_side: pointer advanced while the port is closed");
 `endif
+  // verilog_format: on
 
 endmodule

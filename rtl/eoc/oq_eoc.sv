@@ -25,9 +25,9 @@ module oq_eoc
   input  logic                i_ready
 );
 
-  localparam int SLOT_W   = $clog2(EOC_DEPTH);
-  localparam int LEVEL_W  = SLOT_W + 1;
-  localparam int COUNT_W  = GAP_COUNT_W;
+  localparam int SLOT_W = $clog2(EOC_DEPTH);
+  localparam int LEVEL_W = SLOT_W + 1;
+  localparam int COUNT_W = GAP_COUNT_W;
 
   typedef logic [COUNT_W-1:0] count_t;
 
@@ -289,6 +289,7 @@ module oq_eoc
   // Assertions
   // ---------------------------------------------------------------------------
 
+  // verilog_format: off
 `ifndef SYNTHESIS
   property p_one_write;
     @(posedge i_bx_clk) disable iff (!i_bx_rst_n) !(write_gap && write_packet);
@@ -335,5 +336,6 @@ module oq_eoc
   assert property (p_record_hold)
   else $error("oq_eoc: record changed before it was taken");
 `endif
+  // verilog_format: on
 
 endmodule

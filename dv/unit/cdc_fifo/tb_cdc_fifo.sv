@@ -311,6 +311,8 @@ module tb_cdc_fifo;
     check_flush = 1'b1;
     for (int length = 1; length <= 6; length++) begin
       traffic(int'($urandom_range(10, 60)));
+      wr_load = 100;
+      rd_load = 100;
       rd_reset(length);
       wait_open();
     end
@@ -323,6 +325,8 @@ module tb_cdc_fifo;
     // Write reset alone
     for (int length = 1; length <= 6; length++) begin
       traffic(int'($urandom_range(10, 60)));
+      wr_load = 100;
+      rd_load = 100;
       check_flush = 1'b0;
       wr_reset(length);
       wait_open();

@@ -141,7 +141,7 @@ module tb_eoc;
                        epoch: bx_epoch, must_lose: 1'b0});
       total_sent++;
     end
-    bus_valid  <= bx_rst_n && !bus_quiet && (int'($urandom_range(99)) < bus_load);
+    bus_valid  <= !bus_quiet && (int'($urandom_range(99)) < bus_load);
     bus_packet <= random_packet();
   end
 
