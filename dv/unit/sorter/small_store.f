@@ -1,0 +1,1 @@
++define+TB_STORE_DEPTH=256

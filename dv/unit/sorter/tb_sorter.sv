@@ -1,0 +1,757 @@
+// =============================================================================
+// tb_sorter.sv : sorter unit testbench
+// =============================================================================
+
+module tb_sorter;
+  import oq_pkg::*;
+
+  // ---------------------------------------------------------------------------
+  // Configuration
+  // ---------------------------------------------------------------------------
+
+`ifdef TB_STORE_DEPTH
+  localparam int DEPTH = `TB_STORE_DEPTH;
+`else
+  localparam int DEPTH = STORE_DEPTH;
+`endif
+  localparam int WINDOW = SORT_WINDOW;
+  localparam int CROSSING_CYCLES = 10;
+  localparam int ID_W = 24;
+  localparam int TB_GAP_BIT = 40;
+
+  // Store layout, as given in the interface description
+  localparam int ADDR_W = $clog2(DEPTH);
+  localparam int COUNT_W = ADDR_W + 1;
+  localparam int SLOT_DATA_W = 2 * ADDR_W + COUNT_W;
+  localparam int PACKET_W = COL_W + STATION_W + HITMAP_W + TOT_W;
+  localparam int LINK_CODE_W = ADDR_W + ((ADDR_W <= 4) ? 3 : (ADDR_W <= 11) ? 4 : 5) + 1;
+  localparam int STORE_W = LINK_CODE_W + PACKET_W;
+  localparam int INDEX_W = ADDR_W - 2;
+
+  logic                         clk;
+  logic                         rst_n;
+  oq_time_t                     now;
+  logic                         now_valid;
+  logic                         restart;
+  logic                         trigger_mode;
+  logic                         in_valid;
+  oq_record_t                   in_record;
+  logic                         in_ready;
+  logic                         out_valid;
+  oq_sorted_t                   out_data;
+  logic                         out_ready;
+  oq_time_t                     released;
+  logic                         released_valid;
+  logic                         released_restart;
+  logic                         late_inc;
+  logic       [      COL_W-1:0] late_column;
+  logic       [            1:0] upset_inc;
+  logic                         loss_inc;
+  logic       [GAP_COUNT_W-1:0] loss_packets;
+  logic       [GAP_COUNT_W-1:0] loss_hits;
+  logic                         stall;
+
+  oq_sorter #(
+      .SORT_WINDOW(WINDOW),
+      .STORE_DEPTH(DEPTH)
+  ) dut (
+      .i_clk             (clk),
+      .i_rst_n           (rst_n),
+      .i_now             (now),
+      .i_now_valid       (now_valid),
+      .i_restart         (restart),
+      .i_trigger_mode    (trigger_mode),
+      .i_valid           (in_valid),
+      .i_record          (in_record),
+      .o_ready           (in_ready),
+      .o_valid           (out_valid),
+      .o_data            (out_data),
+      .i_ready           (out_ready),
+      .o_released        (released),
+      .o_released_valid  (released_valid),
+      .o_released_restart(released_restart),
+      .o_late_inc        (late_inc),
+      .o_late_column     (late_column),
+      .o_upset_inc       (upset_inc),
+      .o_loss_inc        (loss_inc),
+      .o_loss_packets    (loss_packets),
+      .o_loss_hits       (loss_hits),
+      .o_stall           (stall)
+  );
+
+  initial begin
+    clk = 1'b0;
+    forever #1 clk = ~clk;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Scenario knobs
+  // ---------------------------------------------------------------------------
+
+  string mode;
+  int    run_crossings;
+  int    in_percent;
+  int    out_percent;
+  int    late_percent;
+  int    gap_percent;
+  int    stall_period;
+  int    stall_length;
+  int    max_age;
+  bit    strict_late;
+
+  // ---------------------------------------------------------------------------
+  // Reference model state
+  // ---------------------------------------------------------------------------
+
+  typedef struct {
+    oq_record_t record;
+    int         accept_age;
+    int         epoch;
+    bit         seen;
+  } expect_t;
+
+  expect_t  expected              [int];
+  int       next_id;
+  int       epoch;
+  int       time_base;
+  int       in_time_base;
+  int       errors;
+  int       cycle;
+  bit       generating;
+  bit       draining;
+
+  int       accepted;
+  int       delivered_sorted;
+  int       delivered_late;
+  int       delivered_gaps;
+  int       late_pulses;
+  int       late_by_column        [int];
+  int       upsets;
+  int       loss_events;
+  int       loss_packet_total;
+  int       loss_hit_total;
+  int       discard_gaps;
+  int       stall_seen;
+  int       stall_reported;
+  int       full_rate_in;
+  int       full_rate_out;
+  int       full_rate_cycles;
+  int       forward_while_reading;
+  int       held_cycles;
+  int       full_cycles;
+
+  bit       in_group;
+  oq_time_t group_crossing;
+  bit       have_sorted;
+  oq_time_t previous_crossing;
+  oq_time_t released_max;
+  bit       released_seen;
+  int       restart_flags;
+  oq_time_t restart_old_now;
+  oq_time_t restart_value;
+  bit       restart_check;
+
+  function automatic bit after(oq_time_t later, oq_time_t earlier);
+    oq_time_t difference;
+    difference = later - earlier;
+    return (difference != '0) && !difference[TIME_W-1];
+  endfunction
+
+  function automatic int age(oq_time_t crossing);
+    return int'(oq_time_t'(now - crossing));
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Time base
+  // ---------------------------------------------------------------------------
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (rst_n && now_valid && (cycle % CROSSING_CYCLES == 0)) begin
+      now <= now + 14'd1;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Input driver
+  // ---------------------------------------------------------------------------
+
+  function automatic oq_record_t new_record(int id, bit gap, bit late);
+    oq_record_t rec;
+    int         record_age;
+    rec         = '0;
+    rec.kind    = gap ? REC_GAP : REC_PACKET;
+    rec.column  = COL_W'($urandom_range(0, N_SP_COLS - 1));
+    rec.station = STATION_W'($urandom);
+    rec.hitmap  = HITMAP_W'($urandom) | HITMAP_W'(1);
+    if (late) begin
+      record_age = WINDOW + 1 + $urandom_range(0, WINDOW);
+    end else if (mode == "full_rate") begin
+      // Every crossing gets exactly one packet per cycle of its period, in
+      // two bursts of back-to-back packets
+      record_age = ((cycle % CROSSING_CYCLES) < CROSSING_CYCLES / 2) ? 3 : 11;
+    end else begin
+      record_age = $urandom_range(0, max_age);
+    end
+    rec.crossing      = oq_time_t'(now - oq_time_t'(record_age));
+    rec.tot           = TOT_W'({$urandom, $urandom});
+    rec.tot[ID_W-1:0] = ID_W'(id);
+    if (gap) begin
+      rec.column = COL_W'($urandom_range(1, N_SP_COLS - 1));
+      rec.tot[TB_GAP_BIT] = 1'b1;
+    end
+    return rec;
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      in_valid <= 1'b0;
+    end else begin
+      if (in_valid && in_ready) begin
+        expect_t entry;
+        entry.record                            = in_record;
+        entry.accept_age                        = age(in_record.crossing);
+        entry.epoch                             = in_time_base;
+        entry.seen                              = 1'b0;
+        expected[int'(in_record.tot[ID_W-1:0])] = entry;
+        accepted++;
+      end
+      if (!in_valid || in_ready) begin
+        if (generating && ($urandom_range(0, 99) < in_percent)) begin
+          bit gap;
+          bit late;
+          gap  = $urandom_range(0, 999) < gap_percent * 10;
+          late = !gap && ($urandom_range(0, 999) < late_percent * 10);
+          in_valid <= 1'b1;
+          in_record <= new_record(next_id, gap, late);
+          in_time_base <= time_base;
+          next_id++;
+        end else begin
+          in_valid <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // Output backpressure, with long stalls for the store-full and held cases
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      out_ready <= 1'b0;
+    end else if (draining) begin
+      out_ready <= 1'b1;
+    end else if (stall_period > 0 && (cycle % stall_period) < stall_length) begin
+      out_ready <= 1'b0;
+    end else begin
+      out_ready <= $urandom_range(0, 99) < out_percent;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Output checks
+  // ---------------------------------------------------------------------------
+
+  task automatic fail(string text);
+    $error("tb_sorter: %s", text);
+    errors++;
+  endtask
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (stall) begin
+        stall_reported++;
+      end
+      if (in_valid && !in_ready) begin
+        stall_seen++;
+      end
+      if (late_inc) begin
+        late_pulses++;
+        late_by_column[int'(late_column)]++;
+      end
+      upsets += int'(upset_inc);
+      if (loss_inc) begin
+        loss_events++;
+        loss_packet_total += int'(loss_packets);
+        loss_hit_total += int'(loss_hits);
+      end
+
+      // Released-through
+      if (released_valid) begin
+        if (released_restart) begin
+          restart_flags++;
+          if (!restart_check) begin
+            fail("restart flag without a restart");
+          end else if (!(released == oq_time_t'(now - oq_time_t'(WINDOW))
+                         || released == oq_time_t'(now - oq_time_t'(WINDOW + 1)))) begin
+            fail($sformatf("first released value %0d after restart, now %0d", released, now));
+          end
+          if (released_max != restart_old_now) begin
+            fail($sformatf(
+                 "released %0d before the restart flag, expected %0d", released_max, restart_old_now
+                 ));
+          end
+          restart_check = 1'b0;
+          released_max  = released;
+          epoch++;
+          have_sorted = 1'b0;
+        end else if (released_seen && after(released_max, released)) begin
+          fail($sformatf("released-through moved back from %0d to %0d", released_max, released));
+        end else begin
+          released_max = released;
+        end
+        released_seen = 1'b1;
+      end
+
+      if (out_valid && out_ready) begin
+        oq_record_t rec;
+        int         id;
+        rec = out_data.record;
+        id  = int'(rec.tot[ID_W-1:0]);
+
+        if (rec.kind == REC_GAP && !rec.tot[TB_GAP_BIT]) begin
+          // Discard gap
+          discard_gaps++;
+          if (!out_data.crossing_start || !out_data.crossing_end || out_data.late
+              || rec.column != '0) begin
+            fail("discard gap record framed wrongly");
+          end
+          if (int'(rec.tot[GAP_PACKETS_LSB+:GAP_COUNT_W]) != loss_packet_total
+              || int'(rec.tot[GAP_HITS_LSB+:GAP_COUNT_W]) != loss_hit_total) begin
+            fail("discard gap counts differ from the loss outputs");
+          end
+          if (in_group) begin
+            fail("gap record inside a crossing");
+          end
+        end else if (!expected.exists(id)) begin
+          fail($sformatf("record %0d was never sent", id));
+        end else if (expected[id].seen) begin
+          fail($sformatf("record %0d delivered twice", id));
+        end else begin
+          expected[id].seen = 1'b1;
+          if (rec != expected[id].record) begin
+            fail($sformatf("record %0d changed on its way", id));
+          end
+
+          if (rec.kind == REC_GAP) begin
+            delivered_gaps++;
+            if (!out_data.crossing_start || !out_data.crossing_end || out_data.late || in_group) begin
+              fail($sformatf("gap record %0d framed wrongly", id));
+            end
+          end else if (out_data.late) begin
+            delivered_late++;
+            if (!out_data.crossing_start || !out_data.crossing_end || in_group) begin
+              fail($sformatf("late record %0d framed wrongly", id));
+            end
+            if (trigger_mode) begin
+              fail($sformatf("late record %0d passed in trigger mode", id));
+            end
+            if (expected[id].epoch == epoch && age(rec.crossing) < WINDOW) begin
+              fail($sformatf("record %0d of age %0d passed as late", id, age(rec.crossing)));
+            end
+            if (strict_late && expected[id].accept_age <= WINDOW - 3) begin
+              fail($sformatf(
+                   "record %0d accepted at age %0d came out late", id, expected[id].accept_age));
+            end
+          end else begin
+            delivered_sorted++;
+            if (expected[id].accept_age > WINDOW && expected[id].epoch == epoch) begin
+              fail($sformatf(
+                   "record %0d accepted at age %0d was not late", id, expected[id].accept_age));
+            end
+            if (expected[id].epoch != epoch) begin
+              fail($sformatf("record %0d of crossing %0d from before the restart", id, rec.crossing
+                   ));
+            end
+            if (!after(rec.crossing, released_max)) begin
+              fail($sformatf(
+                   "record of crossing %0d after released-through %0d", rec.crossing, released_max
+                   ));
+            end
+            if (in_group) begin
+              if (out_data.crossing_start || rec.crossing != group_crossing) begin
+                fail($sformatf(
+                     "crossing %0d interrupted by crossing %0d", group_crossing, rec.crossing));
+              end
+            end else begin
+              if (!out_data.crossing_start) begin
+                fail($sformatf("crossing %0d without a start mark", rec.crossing));
+              end
+              if (have_sorted && !after(rec.crossing, previous_crossing)) begin
+                fail($sformatf("crossing %0d after crossing %0d", rec.crossing, previous_crossing));
+              end
+              group_crossing = rec.crossing;
+            end
+            in_group          = !out_data.crossing_end;
+            have_sorted       = 1'b1;
+            previous_crossing = rec.crossing;
+          end
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Internal observation for the scenario counts
+  // ---------------------------------------------------------------------------
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (dut.write_advance && dut.state_r.write_forward && dut.read_valid
+          && (dut.read_bank == dut.bank_first)) begin
+        forward_while_reading++;
+      end
+      if (dut.state_r.in_valid && dut.in_held) begin
+        held_cycles++;
+      end
+      if (dut.state_r.write_valid && !dut.write_advance && !dut.state_r.fatal_pending) begin
+        full_cycles++;
+      end
+      if (mode == "full_rate" && generating && cycle > (WINDOW + 20) * CROSSING_CYCLES) begin
+        full_rate_cycles++;
+        full_rate_in += int'(in_valid && in_ready);
+        full_rate_out += int'(out_valid && out_ready);
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Fault injection into the store and the pools
+  // ---------------------------------------------------------------------------
+
+  task automatic flip_store(int address, int bit0, int bit1);
+    int bank;
+    int index;
+    bank  = address >> INDEX_W;
+    index = address & ((1 << INDEX_W) - 1);
+    case (bank)
+      0: begin
+        dut.g_bank[0].u_ram.mem[index][bit0] = ~dut.g_bank[0].u_ram.mem[index][bit0];
+        if (bit1 >= 0) dut.g_bank[0].u_ram.mem[index][bit1] = ~dut.g_bank[0].u_ram.mem[index][bit1];
+      end
+      1: begin
+        dut.g_bank[1].u_ram.mem[index][bit0] = ~dut.g_bank[1].u_ram.mem[index][bit0];
+        if (bit1 >= 0) dut.g_bank[1].u_ram.mem[index][bit1] = ~dut.g_bank[1].u_ram.mem[index][bit1];
+      end
+      2: begin
+        dut.g_bank[2].u_ram.mem[index][bit0] = ~dut.g_bank[2].u_ram.mem[index][bit0];
+        if (bit1 >= 0) dut.g_bank[2].u_ram.mem[index][bit1] = ~dut.g_bank[2].u_ram.mem[index][bit1];
+      end
+      default: begin
+        dut.g_bank[3].u_ram.mem[index][bit0] = ~dut.g_bank[3].u_ram.mem[index][bit0];
+        if (bit1 >= 0) dut.g_bank[3].u_ram.mem[index][bit1] = ~dut.g_bank[3].u_ram.mem[index][bit1];
+      end
+    endcase
+  endtask
+
+  // Flip bits in the oldest word of the first pool that holds one
+  task automatic flip_pool(int bit0, int bit1, output bit done);
+    done = 1'b0;
+    if (dut.g_bank[0].u_pool.state_r.words > 1) begin
+      int word;
+      word = int'(dut.g_bank[0].u_pool.state_r.read_pointer);
+      dut.g_bank[0].u_pool.u_ram.mem[word][bit0] = ~dut.g_bank[0].u_pool.u_ram.mem[word][bit0];
+      if (bit1 >= 0) begin
+        dut.g_bank[0].u_pool.u_ram.mem[word][bit1] = ~dut.g_bank[0].u_pool.u_ram.mem[word][bit1];
+      end
+      done = 1'b1;
+    end
+  endtask
+
+  // Flip bits in the link of the newest packet of a crossing whose first list
+  // holds at least two packets, so that the link is followed
+  task automatic flip_link(int bit0, int bit1, output bit done);
+    done = 1'b0;
+    for (int offset = 2; offset < WINDOW / 2 && !done; offset++) begin
+      logic [SLOT_DATA_W-1:0] slot;
+      int                     slot_index;
+      slot_index = int'(oq_time_t'(now - oq_time_t'(offset))) % WINDOW;
+      slot       = dut.slot_r[slot_index][SLOT_DATA_W-1:0];
+      if (int'(slot[COUNT_W-1:0]) >= 4) begin
+        int head0;
+        head0 = int'(slot[SLOT_DATA_W-1-:ADDR_W]);
+        flip_store(head0, STORE_W - 1 - bit0, (bit1 >= 0) ? STORE_W - 1 - bit1 : -1);
+        done = 1'b1;
+      end
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Sequence
+  // ---------------------------------------------------------------------------
+
+  always @(posedge clk) begin
+    if (cycle > (run_crossings + 3 * WINDOW + 400) * CROSSING_CYCLES) begin
+      $display("TEST FAILED: watchdog at cycle %0d", cycle);
+      $fatal(1, "tb_sorter: watchdog");
+    end
+  end
+
+  initial begin
+    int       start_now;
+    int       fault_bits;
+    bit       fault_done;
+    int       missing;
+    int       missing_hits;
+    int       missing_late;
+    oq_time_t final_now;
+
+    if (!$value$plusargs("mode=%s", mode)) mode = "random";
+    run_crossings = 3 * WINDOW;
+    in_percent    = 60;
+    out_percent   = 85;
+    late_percent  = 2;
+    gap_percent   = 1;
+    stall_period  = 0;
+    stall_length  = 0;
+    max_age       = WINDOW - 1;
+    strict_late   = 1'b1;
+    trigger_mode  = 1'b0;
+    fault_bits    = 0;
+
+    case (mode)
+      "random": begin
+      end
+      "trigger": begin
+        trigger_mode = 1'b1;
+        late_percent = 5;
+      end
+      "full_rate": begin
+        in_percent   = 100;
+        max_age      = 11;
+        out_percent  = 100;
+        late_percent = 0;
+        gap_percent  = 0;
+      end
+      "backpressure": begin
+        // Output stops for longer than the window, so the store fills and
+        // slots of new crossings are still held
+        in_percent   = 90;
+        stall_period = (WINDOW + WINDOW / 2) * CROSSING_CYCLES;
+        stall_length = (WINDOW + WINDOW / 4) * CROSSING_CYCLES;
+        strict_late  = 1'b0;
+        max_age      = WINDOW / 4;
+      end
+      "store_full": begin
+        // Output stops for half a window while packets arrive every cycle
+        in_percent   = 100;
+        stall_period = 2 * WINDOW * CROSSING_CYCLES;
+        stall_length = WINDOW / 2 * CROSSING_CYCLES;
+        strict_late  = 1'b0;
+        max_age      = WINDOW / 2;
+      end
+      "link_single", "pool_single": begin
+        fault_bits   = 1;
+        late_percent = 0;
+      end
+      "link_double", "pool_double": begin
+        fault_bits   = 2;
+        late_percent = 0;
+      end
+      "restart": begin
+      end
+      default: begin
+        $fatal(1, "tb_sorter: unknown mode %s", mode);
+      end
+    endcase
+
+    // Start near the top of the coarse time so that the window wraps
+    start_now = 16384 - WINDOW / 2 - $urandom_range(0, 40);
+
+    errors = 0;
+    cycle = 0;
+    next_id = 1;
+    epoch = 0;
+    time_base = 0;
+    in_time_base = 0;
+    accepted = 0;
+    delivered_sorted = 0;
+    delivered_late = 0;
+    delivered_gaps = 0;
+    late_pulses = 0;
+    upsets = 0;
+    loss_events = 0;
+    loss_packet_total = 0;
+    loss_hit_total = 0;
+    discard_gaps = 0;
+    stall_seen = 0;
+    stall_reported = 0;
+    full_rate_in = 0;
+    full_rate_out = 0;
+    full_rate_cycles = 0;
+    forward_while_reading = 0;
+    held_cycles = 0;
+    full_cycles = 0;
+    in_group = 1'b0;
+    have_sorted = 1'b0;
+    released_seen = 1'b0;
+    restart_flags = 0;
+    restart_check = 1'b0;
+    generating = 1'b0;
+    draining = 1'b0;
+    now = oq_time_t'(start_now);
+    now_valid = 1'b0;
+    restart = 1'b0;
+
+    rst_n = 1'b0;
+    repeat (4) @(posedge clk);
+    rst_n <= 1'b1;
+    repeat (3) @(posedge clk);
+    now_valid  <= 1'b1;
+    generating <= 1'b1;
+
+    // Traffic, with a fault or a restart in the middle
+    repeat (run_crossings * CROSSING_CYCLES / 2) @(posedge clk);
+
+    if (fault_bits > 0) begin
+      fault_done = 1'b0;
+      while (!fault_done && cycle < run_crossings * CROSSING_CYCLES) begin
+        @(negedge clk);
+        if (mode == "link_single" || mode == "link_double") begin
+          flip_link(3, (fault_bits == 2) ? 7 : -1, fault_done);
+        end else begin
+          flip_pool(5, (fault_bits == 2) ? 17 : -1, fault_done);
+        end
+      end
+      if (!fault_done) begin
+        fail("no place for the fault was found");
+      end
+    end
+
+    if (mode == "restart") begin
+      generating <= 1'b0;
+      repeat (20) @(posedge clk);
+      wait (!in_valid);
+      @(posedge clk);
+      restart_old_now = now;
+      restart_check   = 1'b1;
+      restart <= 1'b1;
+      @(posedge clk);
+      restart <= 1'b0;
+      now     <= oq_time_t'($urandom_range(0, 16383));
+      time_base++;
+      repeat (5) @(posedge clk);
+      generating <= 1'b1;
+    end
+
+    repeat (run_crossings * CROSSING_CYCLES / 2) @(posedge clk);
+
+    // Drain: no input, the window passes
+    generating <= 1'b0;
+    draining   <= 1'b1;
+    repeat ((WINDOW + 20) * CROSSING_CYCLES) @(posedge clk);
+    final_now    = now;
+
+    // Every record once, or counted
+    missing      = 0;
+    missing_hits = 0;
+    missing_late = 0;
+    foreach (expected[id]) begin
+      if (!expected[id].seen) begin
+        if (expected[id].record.kind == REC_GAP) begin
+          fail($sformatf("gap record %0d lost", id));
+        end else if (trigger_mode && expected[id].accept_age > WINDOW) begin
+          missing_late++;
+        end else if (trigger_mode && expected[id].accept_age >= WINDOW - 2) begin
+          missing_late++;
+        end else begin
+          missing++;
+          missing_hits += int'(hit_count(expected[id].record.hitmap));
+        end
+      end
+    end
+
+    if (trigger_mode) begin
+      if (missing_late != late_pulses) begin
+        fail($sformatf("%0d late records missing, %0d counted", missing_late, late_pulses));
+      end
+    end else if (delivered_late != late_pulses) begin
+      fail($sformatf("%0d late records delivered, %0d counted", delivered_late, late_pulses));
+    end
+    if (missing != loss_packet_total || missing_hits != loss_hit_total) begin
+      fail($sformatf(
+           "%0d packets (%0d hits) missing, %0d (%0d) counted lost",
+           missing,
+           missing_hits,
+           loss_packet_total,
+           loss_hit_total
+           ));
+    end
+    if (loss_events != discard_gaps) begin
+      fail($sformatf("%0d discards, %0d discard gap records", loss_events, discard_gaps));
+    end
+    if (released != oq_time_t'(final_now - oq_time_t'(WINDOW))
+        && released != oq_time_t'(final_now - oq_time_t'(WINDOW + 1))) begin
+      fail($sformatf("released-through stopped at %0d with now %0d", released, final_now));
+    end
+    if (stall_seen != stall_reported) begin
+      fail($sformatf("%0d stall cycles seen, %0d reported", stall_seen, stall_reported));
+    end
+    if (accepted < 100 || in_group) begin
+      fail("too little traffic, or a crossing left open");
+    end
+
+    // Scenario expectations
+    case (mode)
+      "full_rate": begin
+        if (full_rate_in * 1000 < full_rate_cycles * 995 || full_rate_out * 1000 < full_rate_cycles * 995) begin
+          fail($sformatf(
+               "full rate: %0d in, %0d out in %0d cycles",
+               full_rate_in,
+               full_rate_out,
+               full_rate_cycles
+               ));
+        end
+        if (forward_while_reading == 0) begin
+          fail("no back-to-back insert while the release was reading");
+        end
+      end
+      "backpressure": begin
+        if (held_cycles == 0) begin
+          fail("the input was never held by an older crossing");
+        end
+      end
+      "store_full": begin
+        if (full_cycles == 0) begin
+          fail("the store never filled");
+        end
+      end
+      "link_single", "pool_single": begin
+        if (upsets != 1 || loss_events != 0) begin
+          fail($sformatf("single flip: %0d upsets, %0d discards", upsets, loss_events));
+        end
+      end
+      "link_double", "pool_double": begin
+        if (loss_events != 1 || loss_packet_total == 0) begin
+          fail($sformatf("double flip: %0d discards of %0d packets", loss_events, loss_packet_total
+               ));
+        end
+      end
+      "restart": begin
+        if (restart_flags != 1) begin
+          fail($sformatf("%0d restart flags", restart_flags));
+        end
+      end
+      default: begin
+        if (upsets != 0 || loss_events != 0) begin
+          fail($sformatf("%0d upsets and %0d discards without a fault", upsets, loss_events));
+        end
+      end
+    endcase
+
+    $display("tb_sorter %s: window %0d, store %0d, %0d accepted, %0d sorted, %0d late, %0d gaps",
+             mode, WINDOW, DEPTH, accepted, delivered_sorted, delivered_late, delivered_gaps);
+    $display("tb_sorter %s: %0d stall cycles, %0d held, %0d store full, %0d upsets, %0d lost",
+             mode, stall_reported, held_cycles, full_cycles, upsets, loss_packet_total);
+    if (mode == "full_rate") begin
+      $display("tb_sorter full_rate: %0d in and %0d out in %0d cycles, %0d forwards during reads",
+               full_rate_in, full_rate_out, full_rate_cycles, forward_while_reading);
+    end
+    if (errors == 0) begin
+      $display("TEST PASSED");
+    end else begin
+      $display("TEST FAILED: %0d errors", errors);
+      $fatal(1, "tb_sorter: failed");
+    end
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,95 @@
+SORTER_FILES := rtl/pkg/pkg.f rtl/common/common.f rtl/periphery/sorter.f dv/unit/sorter/sorter_tb.f
+
+# Random arrivals over the window, one test per window size
+TESTS += sorter
+sorter_FILES := $(SORTER_FILES)
+sorter_TOP   := tb_sorter
+sorter_SEEDS := 1 2 3
+sorter_DUT   := oq_sorter
+sorter_ARGS  := +mode=random
+
+TESTS += sorter_win64
+sorter_win64_BUILD := win64
+sorter_win64_FILES := $(SORTER_FILES)
+sorter_win64_TOP   := tb_sorter
+sorter_win64_SEEDS := 1 2 3
+sorter_win64_DUT   := oq_sorter
+sorter_win64_ARGS  := +mode=random
+
+TESTS += sorter_win1024
+sorter_win1024_BUILD := win1024
+sorter_win1024_FILES := $(SORTER_FILES)
+sorter_win1024_TOP   := tb_sorter
+sorter_win1024_SEEDS := 1 2 3
+sorter_win1024_DUT   := oq_sorter
+sorter_win1024_ARGS  := +mode=random
+
+# Late packets discarded and counted
+TESTS += sorter_trigger
+sorter_trigger_FILES := $(SORTER_FILES)
+sorter_trigger_TOP   := tb_sorter
+sorter_trigger_SEEDS := 1 2 3
+sorter_trigger_DUT   := oq_sorter
+sorter_trigger_ARGS  := +mode=trigger
+
+# One record in and one out every cycle
+TESTS += sorter_full_rate
+sorter_full_rate_FILES := $(SORTER_FILES)
+sorter_full_rate_TOP   := tb_sorter
+sorter_full_rate_SEEDS := 1 2 3
+sorter_full_rate_DUT   := oq_sorter
+sorter_full_rate_ARGS  := +mode=full_rate
+
+# Output stopped for longer than the window, slots held
+TESTS += sorter_backpressure
+sorter_backpressure_FILES := $(SORTER_FILES)
+sorter_backpressure_TOP   := tb_sorter
+sorter_backpressure_SEEDS := 1 2 3
+sorter_backpressure_DUT   := oq_sorter
+sorter_backpressure_ARGS  := +mode=backpressure
+
+# Store of 256 entries filled
+TESTS += sorter_store_full
+sorter_store_full_BUILD := win64
+sorter_store_full_FILES := dv/unit/sorter/small_store.f $(SORTER_FILES)
+sorter_store_full_TOP   := tb_sorter
+sorter_store_full_SEEDS := 1 2 3
+sorter_store_full_DUT   := oq_sorter
+sorter_store_full_ARGS  := +mode=store_full
+
+# Bit flips forced into a link and a pool word
+TESTS += sorter_link_single
+sorter_link_single_FILES := $(SORTER_FILES)
+sorter_link_single_TOP   := tb_sorter
+sorter_link_single_SEEDS := 1 2 3
+sorter_link_single_DUT   := oq_sorter
+sorter_link_single_ARGS  := +mode=link_single
+
+TESTS += sorter_link_double
+sorter_link_double_FILES := $(SORTER_FILES)
+sorter_link_double_TOP   := tb_sorter
+sorter_link_double_SEEDS := 1 2 3
+sorter_link_double_DUT   := oq_sorter
+sorter_link_double_ARGS  := +mode=link_double
+
+TESTS += sorter_pool_single
+sorter_pool_single_FILES := $(SORTER_FILES)
+sorter_pool_single_TOP   := tb_sorter
+sorter_pool_single_SEEDS := 1 2 3
+sorter_pool_single_DUT   := oq_sorter
+sorter_pool_single_ARGS  := +mode=pool_single
+
+TESTS += sorter_pool_double
+sorter_pool_double_FILES := $(SORTER_FILES)
+sorter_pool_double_TOP   := tb_sorter
+sorter_pool_double_SEEDS := 1 2 3
+sorter_pool_double_DUT   := oq_sorter
+sorter_pool_double_ARGS  := +mode=pool_double
+
+# Time base restart with crossings held
+TESTS += sorter_restart
+sorter_restart_FILES := $(SORTER_FILES)
+sorter_restart_TOP   := tb_sorter
+sorter_restart_SEEDS := 1 2 3
+sorter_restart_DUT   := oq_sorter
+sorter_restart_ARGS  := +mode=restart

@@ -1,0 +1,802 @@
+// =============================================================================
+// oq_sorter.sv : crossing sorter with linked-list packet store
+// =============================================================================
+
+module oq_sorter #(
+    parameter int SORT_WINDOW = oq_pkg::SORT_WINDOW,
+    parameter int STORE_DEPTH = oq_pkg::STORE_DEPTH
+) (
+    input logic             i_clk,
+    input logic             i_rst_n,
+    input oq_pkg::oq_time_t i_now,
+    input logic             i_now_valid,
+    input logic             i_restart,
+    input logic             i_trigger_mode,
+
+    input  logic               i_valid,
+    input  oq_pkg::oq_record_t i_record,
+    output logic               o_ready,
+
+    output logic               o_valid,
+    output oq_pkg::oq_sorted_t o_data,
+    input  logic               i_ready,
+
+    output oq_pkg::oq_time_t o_released,
+    output logic             o_released_valid,
+    output logic             o_released_restart,
+
+    output logic                           o_late_inc,
+    output logic [      oq_pkg::COL_W-1:0] o_late_column,
+    output logic [                    1:0] o_upset_inc,
+    output logic                           o_loss_inc,
+    output logic [oq_pkg::GAP_COUNT_W-1:0] o_loss_packets,
+    output logic [oq_pkg::GAP_COUNT_W-1:0] o_loss_hits,
+    output logic                           o_stall
+);
+
+  import oq_pkg::*;
+
+  // ---------------------------------------------------------------------------
+  // Sizes and types
+  // ---------------------------------------------------------------------------
+
+  localparam int SLOT_W = $clog2(SORT_WINDOW);
+  localparam int ADDR_W = $clog2(STORE_DEPTH);
+  localparam int BANK_W = $clog2(STORE_BANKS);
+  localparam int BANK_DEPTH = STORE_DEPTH / STORE_BANKS;
+  localparam int INDEX_W = ADDR_W - BANK_W;
+  localparam int COUNT_W = ADDR_W + 1;
+  localparam int HELD_HITS_W = ADDR_W + HITS_W;
+  localparam int QUEUE_DEPTH = 3;
+  localparam int BYPASS_DEPTH = 4;
+
+  typedef logic [ADDR_W-1:0] address_t;
+
+  typedef struct packed {
+    address_t           head0;
+    address_t           head1;
+    logic [COUNT_W-1:0] count;
+  } slot_t;
+
+  typedef struct packed {
+    logic [COL_W-1:0]     column;
+    logic [STATION_W-1:0] station;
+    logic [HITMAP_W-1:0]  hitmap;
+    logic [TOT_W-1:0]     tot;
+  } payload_t;
+
+  localparam int SLOT_DATA_W = $bits(slot_t);
+  localparam int SLOT_CODE_W = SLOT_DATA_W + ((SLOT_DATA_W <= 26) ? 5 : (SLOT_DATA_W <= 57) ? 6 : 7) + 1;
+  localparam int PACKET_W = $bits(payload_t);
+  localparam int LINK_CODE_W = ADDR_W + ((ADDR_W <= 4) ? 3 : (ADDR_W <= 11) ? 4 : 5) + 1;
+  localparam int STORE_W = LINK_CODE_W + PACKET_W;
+
+  typedef logic [SLOT_CODE_W-1:0] slot_code_t;
+
+  // ---------------------------------------------------------------------------
+  // Control state, triplicated
+  // ---------------------------------------------------------------------------
+
+  typedef struct packed {
+    logic              started;
+    logic              drain;
+    logic              now_seen;
+    oq_time_t          open_first;
+    oq_time_t          release_next;
+    oq_time_t          released;
+    logic              in_valid;
+    logic              insert_valid;
+    logic              write_valid;
+    logic              write_forward;
+    logic              take_valid;
+    logic              fatal_pending;
+    logic [BANK_W-1:0] bank_turn;
+    logic [1:0]        bypass_head;
+    logic [2:0]        bypass_count;
+    logic              out_valid;
+    logic              out_sorted;
+    logic              in_crossing;
+  } state_t;
+
+  state_t state_r;
+  state_t state_nxt;
+  logic   state_mismatch;
+
+  oq_tmr_reg #(
+      .WIDTH       ($bits(state_t)),
+      .RESET_VALUE ('0),
+      .SELF_CORRECT(1'b1)
+  ) u_state (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_load    (1'b1),
+      .i_d       (state_nxt),
+      .o_q       (state_r),
+      .o_mismatch(state_mismatch)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Declarations shared by the stages
+  // ---------------------------------------------------------------------------
+
+  slot_code_t                   slot_r               [ SORT_WINDOW];
+
+  oq_record_t                   in_record_r;
+  payload_t                     insert_payload_r;
+  oq_time_t                     insert_crossing_r;
+  logic       [     HITS_W-1:0] insert_hits_r;
+  payload_t                     write_payload_r;
+  oq_time_t                     write_crossing_r;
+  logic       [     HITS_W-1:0] write_hits_r;
+  slot_code_t                   write_slot_code_r;
+  slot_t                        write_forward_slot_r;
+  slot_code_t                   take_slot_code_r;
+  oq_time_t                     take_crossing_r;
+  oq_sorted_t                   bypass_r             [BYPASS_DEPTH];
+  logic       [    COUNT_W-1:0] held_packets_r;
+  logic       [HELD_HITS_W-1:0] held_hits_r;
+
+  logic                         fatal;
+  logic                         discard;
+  logic                         bypass_room;
+
+  // ---------------------------------------------------------------------------
+  // Input stage: late, held and bypass decisions
+  // ---------------------------------------------------------------------------
+
+  logic                         in_gap;
+  logic                         in_open;
+  logic                         in_late;
+  logic                         in_held;
+  logic                         in_bypass;
+  logic                         in_advance;
+  logic                         insert_advance;
+  oq_time_t                     in_from_open;
+  oq_time_t                     in_from_release;
+
+  assign in_from_open    = in_record_r.crossing - state_r.open_first;
+  assign in_from_release = in_record_r.crossing - state_r.release_next;
+  assign in_gap          = in_record_r.kind == REC_GAP;
+  assign in_open         = (in_from_open >> SLOT_W) == '0;
+  assign in_late         = !in_gap && (!in_open || state_r.drain);
+  assign in_held         = !in_gap && !in_late && ((in_from_release >> SLOT_W) != '0);
+  assign in_bypass       = in_gap || (in_late && !i_trigger_mode);
+
+  always_comb begin
+    in_advance = 1'b0;
+    if (state_r.in_valid && !state_r.fatal_pending) begin
+      if (in_bypass) begin
+        in_advance = bypass_room;
+      end else if (in_late) begin
+        in_advance = 1'b1;
+      end else begin
+        in_advance = !in_held && (!state_r.insert_valid || insert_advance);
+      end
+    end
+  end
+
+  assign o_ready = state_r.started && !state_r.drain && (!state_r.in_valid || in_advance);
+  assign o_stall = i_valid && !o_ready;
+
+  always_ff @(posedge i_clk) begin
+    if (i_valid && o_ready) begin
+      in_record_r <= i_record;
+    end
+    o_late_inc    <= i_rst_n && in_advance && in_late;
+    o_late_column <= in_record_r.column;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Insert stage: slot table read
+  // ---------------------------------------------------------------------------
+
+  logic              write_advance;
+  logic [SLOT_W-1:0] insert_slot;
+  logic [SLOT_W-1:0] write_slot;
+
+  assign insert_slot = insert_crossing_r[SLOT_W-1:0];
+  assign write_slot = write_crossing_r[SLOT_W-1:0];
+  assign insert_advance = state_r.insert_valid && !state_r.fatal_pending
+                       && (!state_r.write_valid || write_advance);
+
+  always_ff @(posedge i_clk) begin
+    if (in_advance && !in_bypass && !in_late) begin
+      insert_payload_r <= '{
+          column: in_record_r.column,
+          station: in_record_r.station,
+          hitmap: in_record_r.hitmap,
+          tot: in_record_r.tot
+      };
+      insert_crossing_r <= in_record_r.crossing;
+      insert_hits_r <= hit_count(in_record_r.hitmap);
+    end
+    if (insert_advance) begin
+      write_payload_r   <= insert_payload_r;
+      write_crossing_r  <= insert_crossing_r;
+      write_hits_r      <= insert_hits_r;
+      write_slot_code_r <= slot_r[insert_slot];
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Write stage: list head insertion and store write
+  // ---------------------------------------------------------------------------
+
+  slot_t                        write_slot_read;
+  logic                         write_slot_single;
+  logic                         write_slot_double;
+  slot_t                        write_slot_old;
+  slot_t                        write_slot_new;
+  slot_code_t                   write_slot_new_code;
+  logic                         write_list;
+  address_t                     write_link;
+  logic       [LINK_CODE_W-1:0] write_link_code;
+
+  oq_secded_dec #(
+      .DATA_W(SLOT_DATA_W)
+  ) u_write_slot_decode (
+      .i_code  (write_slot_code_r),
+      .o_data  (write_slot_read),
+      .o_single(write_slot_single),
+      .o_double(write_slot_double)
+  );
+
+  // Back-to-back packets of one crossing read the slot before the previous
+  // write lands, so they take the entry that was just written
+  assign write_slot_old = state_r.write_forward ? write_forward_slot_r : write_slot_read;
+  assign write_list     = write_slot_old.count[0];
+  assign write_link     = write_list ? write_slot_old.head1 : write_slot_old.head0;
+
+  // Bank choice
+  logic     [STORE_BANKS-1:0] pool_available;
+  logic     [    INDEX_W-1:0] pool_index      [STORE_BANKS];
+  logic                       release_busy;
+  logic                       read_valid;
+  address_t                   read_address;
+  logic     [     BANK_W-1:0] read_bank;
+  logic     [     BANK_W-1:0] bank_first;
+  logic     [     BANK_W-1:0] bank_second;
+  logic     [     BANK_W-1:0] write_bank;
+  logic     [            2:0] banks_available;
+
+  assign read_bank = read_address[ADDR_W-1-:BANK_W];
+
+  always_comb begin
+    logic [BANK_W-1:0] candidate;
+    bank_first      = '0;
+    bank_second     = '0;
+    banks_available = '0;
+    for (int offset = STORE_BANKS - 1; offset >= 0; offset--) begin
+      candidate = state_r.bank_turn + BANK_W'(offset);
+      if (pool_available[candidate]) begin
+        bank_second = bank_first;
+        bank_first  = candidate;
+      end
+    end
+    for (int bank = 0; bank < STORE_BANKS; bank++) begin
+      banks_available = banks_available + 3'(pool_available[bank]);
+    end
+  end
+
+  // The write avoids the bank that the release reads in this cycle. With one
+  // bank left it waits while the release may read, which keeps the read
+  // address out of the input handshake.
+  assign write_bank = (read_valid && (read_bank == bank_first)) ? bank_second : bank_first;
+  assign write_advance = state_r.write_valid && !state_r.fatal_pending
+                      && ((banks_available >= 3'd2)
+                          || ((banks_available == 3'd1) && !release_busy));
+
+  always_comb begin
+    write_slot_new       = write_slot_old;
+    write_slot_new.count = write_slot_old.count + COUNT_W'(1);
+    if (write_list) begin
+      write_slot_new.head1 = {write_bank, pool_index[write_bank]};
+    end else begin
+      write_slot_new.head0 = {write_bank, pool_index[write_bank]};
+    end
+  end
+
+  oq_secded_enc #(
+      .DATA_W(SLOT_DATA_W)
+  ) u_write_slot_encode (
+      .i_data(write_slot_new),
+      .o_code(write_slot_new_code)
+  );
+
+  oq_secded_enc #(
+      .DATA_W(ADDR_W)
+  ) u_link_encode (
+      .i_data(write_link),
+      .o_code(write_link_code)
+  );
+
+  always_ff @(posedge i_clk) begin
+    if (write_advance) begin
+      write_forward_slot_r <= write_slot_new;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Take stages: closed crossings leave the slot table
+  // ---------------------------------------------------------------------------
+
+  logic               take;
+  logic  [       1:0] queue_count;
+  logic  [SLOT_W-1:0] take_slot;
+  slot_t              take_slot_read;
+  logic               take_single;
+  logic               take_double;
+  logic               take_push;
+
+  assign take_slot = state_r.release_next[SLOT_W-1:0];
+
+  // A crossing is taken only once no insert for it is still in the pipeline
+  assign take = state_r.started && !state_r.fatal_pending
+             && (state_r.release_next != state_r.open_first)
+             && !(state_r.insert_valid && (insert_crossing_r == state_r.release_next))
+             && !(state_r.write_valid && (write_crossing_r == state_r.release_next))
+             && ((int'(queue_count) + int'(state_r.take_valid)) < QUEUE_DEPTH);
+
+  always_ff @(posedge i_clk) begin
+    if (take) begin
+      take_slot_code_r <= slot_r[take_slot];
+      take_crossing_r  <= state_r.release_next;
+    end
+  end
+
+  oq_secded_dec #(
+      .DATA_W(SLOT_DATA_W)
+  ) u_take_decode (
+      .i_code  (take_slot_code_r),
+      .o_data  (take_slot_read),
+      .o_single(take_single),
+      .o_double(take_double)
+  );
+
+  assign take_push = state_r.take_valid && !state_r.fatal_pending && !take_double
+                  && (take_slot_read.count != '0);
+
+  // ---------------------------------------------------------------------------
+  // Slot table
+  // ---------------------------------------------------------------------------
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || discard) begin
+      for (int i = 0; i < SORT_WINDOW; i++) begin
+        slot_r[i] <= '0;
+      end
+    end else begin
+      if (write_advance) begin
+        slot_r[write_slot] <= write_slot_new_code;
+      end
+      if (take) begin
+        slot_r[take_slot] <= '0;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Store banks and free pools
+  // ---------------------------------------------------------------------------
+
+  logic [    STORE_W-1:0] store_read_data    [STORE_BANKS];
+  logic [STORE_BANKS-1:0] pool_corrected;
+  logic [STORE_BANKS-1:0] pool_uncorrectable;
+  logic [STORE_BANKS-1:0] pool_mismatch;
+
+  for (genvar bank = 0; bank < STORE_BANKS; bank++) begin : g_bank
+    logic               bank_read;
+    logic               bank_write;
+    logic [INDEX_W-1:0] bank_index;
+
+    assign bank_read  = read_valid && (read_bank == BANK_W'(bank));
+    assign bank_write = write_advance && (write_bank == BANK_W'(bank));
+    assign bank_index = bank_read ? read_address[INDEX_W-1:0] : pool_index[bank];
+
+    oq_ram_sp #(
+        .WIDTH       (STORE_W),
+        .DEPTH       (BANK_DEPTH),
+        .READ_LATENCY(2)
+    ) u_ram (
+        .i_clk  (i_clk),
+        .i_en   (bank_read || bank_write),
+        .i_we   (bank_write),
+        .i_addr (bank_index),
+        .i_wdata({write_link_code, write_payload_r}),
+        .o_rdata(store_read_data[bank])
+    );
+
+    oq_sorter_pool #(
+        .BANK_DEPTH  (BANK_DEPTH),
+        .READ_LATENCY(2)
+    ) u_pool (
+        .i_clk          (i_clk),
+        .i_rst_n        (i_rst_n),
+        .i_flush        (discard),
+        .o_available    (pool_available[bank]),
+        .o_index        (pool_index[bank]),
+        .i_pop          (bank_write),
+        .i_push         (bank_read),
+        .i_push_index   (read_address[INDEX_W-1:0]),
+        .o_corrected    (pool_corrected[bank]),
+        .o_uncorrectable(pool_uncorrectable[bank]),
+        .o_mismatch     (pool_mismatch[bank])
+    );
+  end
+
+  // ---------------------------------------------------------------------------
+  // Release
+  // ---------------------------------------------------------------------------
+
+  logic                    release_return;
+  logic     [  HITS_W-1:0] release_return_hits;
+  logic                    link_corrected;
+  logic                    link_uncorrectable;
+  logic                    sorted_valid;
+  logic     [PACKET_W-1:0] sorted_payload;
+  oq_time_t                sorted_crossing;
+  logic                    sorted_start;
+  logic                    sorted_end;
+  logic                    sorted_ready;
+  logic                    release_idle;
+  logic                    release_inflight;
+  logic                    release_mismatch;
+
+  oq_sorter_release #(
+      .STORE_DEPTH(STORE_DEPTH),
+      .PACKET_W(PACKET_W)
+  ) u_release (
+      .i_clk               (i_clk),
+      .i_rst_n             (i_rst_n),
+      .i_crossing_valid    (take_push),
+      .i_crossing          (take_crossing_r),
+      .i_head0             (take_slot_read.head0),
+      .i_head1             (take_slot_read.head1),
+      .i_count             (take_slot_read.count),
+      .o_queue_count       (queue_count),
+      .i_hold              (state_r.fatal_pending),
+      .i_discard           (discard),
+      .o_read_valid        (read_valid),
+      .o_read_address      (read_address),
+      .i_read_data         (store_read_data),
+      .o_return_valid      (release_return),
+      .o_return_hits       (release_return_hits),
+      .o_link_corrected    (link_corrected),
+      .o_link_uncorrectable(link_uncorrectable),
+      .o_valid             (sorted_valid),
+      .o_payload           (sorted_payload),
+      .o_crossing          (sorted_crossing),
+      .o_start             (sorted_start),
+      .o_end               (sorted_end),
+      .i_ready             (sorted_ready),
+      .o_busy              (release_busy),
+      .o_idle              (release_idle),
+      .o_inflight          (release_inflight),
+      .o_mismatch          (release_mismatch)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Upsets and discard
+  // ---------------------------------------------------------------------------
+
+  logic [3:0] corrections;
+
+  assign fatal = (state_r.write_valid && !state_r.write_forward && write_slot_double)
+              || (state_r.take_valid && take_double)
+              || link_uncorrectable
+              || (pool_uncorrectable != '0);
+
+  always_comb begin
+    corrections = 4'(write_advance && !state_r.write_forward && write_slot_single)
+                + 4'(state_r.take_valid && take_single)
+                + 4'(link_corrected)
+                + 4'($countones(pool_corrected)) +
+        4'(state_mismatch || release_mismatch || (pool_mismatch != '0));
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_upset_inc <= '0;
+    end else begin
+      o_upset_inc <= (corrections > 4'd3) ? 2'd3 : corrections[1:0];
+    end
+  end
+
+  // The store is dropped once the reads already issued have returned, so that
+  // every record is either delivered or counted
+  assign discard = state_r.fatal_pending && !release_inflight && bypass_room;
+
+  // Held packets and hits
+  logic [    COUNT_W:0] lost_packets;
+  logic [HELD_HITS_W:0] lost_hits;
+
+  assign lost_packets = (COUNT_W + 1)'(held_packets_r) + (COUNT_W + 1)'(state_r.insert_valid)
+                      + (COUNT_W + 1)'(state_r.write_valid);
+  assign lost_hits    = (HELD_HITS_W + 1)'(held_hits_r)
+                      + (state_r.insert_valid ? (HELD_HITS_W + 1)'(insert_hits_r) : '0)
+                      + (state_r.write_valid ? (HELD_HITS_W + 1)'(write_hits_r) : '0);
+
+  function automatic logic [GAP_COUNT_W-1:0] saturate(logic [31:0] value);
+    return (value > 32'((1 << GAP_COUNT_W) - 1)) ? '1 : value[GAP_COUNT_W-1:0];
+  endfunction
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || discard) begin
+      held_packets_r <= '0;
+      held_hits_r    <= '0;
+    end else begin
+      held_packets_r <= held_packets_r + COUNT_W'(write_advance) - COUNT_W'(release_return);
+      held_hits_r    <= held_hits_r + (write_advance ? HELD_HITS_W'(write_hits_r) : '0)
+                      - (release_return ? HELD_HITS_W'(release_return_hits) : '0);
+    end
+    o_loss_inc     <= i_rst_n && discard;
+    o_loss_packets <= saturate(32'(lost_packets));
+    o_loss_hits    <= saturate(32'(lost_hits));
+  end
+
+  // ---------------------------------------------------------------------------
+  // Bypass queue: gap and late records
+  // ---------------------------------------------------------------------------
+
+  logic             bypass_push;
+  oq_sorted_t       bypass_entry;
+  logic             bypass_pop;
+  logic       [1:0] bypass_tail;
+
+  assign bypass_room = state_r.bypass_count != 3'(BYPASS_DEPTH);
+  assign bypass_push = (in_advance && in_bypass) || discard;
+  assign bypass_tail = state_r.bypass_head + state_r.bypass_count[1:0];
+
+  always_comb begin
+    if (discard) begin
+      bypass_entry.record = make_gap('0, state_r.released + 14'd1, saturate(32'(lost_packets)),
+                                     saturate(32'(lost_hits)));
+      bypass_entry.late = 1'b0;
+    end else begin
+      bypass_entry.record = in_record_r;
+      bypass_entry.late   = !in_gap;
+    end
+    bypass_entry.crossing_start = 1'b1;
+    bypass_entry.crossing_end   = 1'b1;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (bypass_push) begin
+      bypass_r[bypass_tail] <= bypass_entry;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Output register
+  // ---------------------------------------------------------------------------
+
+  logic out_load;
+  logic take_bypass;
+  logic take_sorted;
+
+  assign out_load     = !state_r.out_valid || i_ready;
+  assign take_bypass  = out_load && !state_r.in_crossing && (state_r.bypass_count != '0);
+  assign take_sorted  = out_load && !take_bypass && sorted_valid;
+  assign sorted_ready = take_sorted;
+  assign bypass_pop   = take_bypass;
+
+  always_ff @(posedge i_clk) begin
+    if (take_bypass) begin
+      o_data <= bypass_r[state_r.bypass_head];
+    end else if (take_sorted) begin
+      o_data.record <= '{
+          kind: REC_PACKET,
+          column: sorted_payload[PACKET_W-1-:COL_W],
+          station: sorted_payload[HITMAP_W+TOT_W+:STATION_W],
+          crossing: sorted_crossing,
+          hitmap: sorted_payload[TOT_W+:HITMAP_W],
+          tot: sorted_payload[TOT_W-1:0]
+      };
+      o_data.crossing_start <= sorted_start;
+      o_data.crossing_end <= sorted_end;
+      o_data.late <= 1'b0;
+    end
+  end
+
+  assign o_valid = state_r.out_valid;
+
+  // ---------------------------------------------------------------------------
+  // Next state
+  // ---------------------------------------------------------------------------
+
+  logic     drained;
+  logic     rebase;
+  oq_time_t now_open_first;
+
+  assign now_open_first = i_now - oq_time_t'(SORT_WINDOW - 1);
+  assign drained = state_r.started && !state_r.take_valid && release_idle
+                && !(state_r.out_valid && state_r.out_sorted);
+
+  // After a restart the old window is closed and released in full, and the
+  // last old value is shown for at least one cycle before the new base
+  assign rebase = state_r.drain && state_r.now_seen && i_now_valid && drained
+               && (state_r.release_next == state_r.open_first)
+               && (state_r.released == state_r.open_first - 14'd1);
+
+  always_comb begin
+    oq_time_t open_step;
+
+    state_nxt = state_r;
+    open_step = now_open_first - state_r.open_first;
+
+    // Time base
+    if (!state_r.started) begin
+      if (i_now_valid) begin
+        state_nxt.started      = 1'b1;
+        state_nxt.open_first   = now_open_first;
+        state_nxt.release_next = now_open_first;
+        state_nxt.released     = now_open_first - 14'd1;
+      end
+    end else if (i_restart) begin
+      state_nxt.drain    = 1'b1;
+      state_nxt.now_seen = 1'b0;
+      if (!state_r.drain) begin
+        state_nxt.open_first = i_now_valid ? i_now + 14'd1
+                             : state_r.open_first + oq_time_t'(SORT_WINDOW);
+      end
+    end else if (rebase) begin
+      state_nxt.drain        = 1'b0;
+      state_nxt.open_first   = now_open_first;
+      state_nxt.release_next = now_open_first;
+      state_nxt.released     = now_open_first - 14'd1;
+    end else begin
+      if (state_r.drain && i_now_valid) begin
+        state_nxt.now_seen = 1'b1;
+      end
+      if (!state_r.drain && i_now_valid && !open_step[TIME_W-1]) begin
+        state_nxt.open_first = now_open_first;
+      end
+      if (take) begin
+        state_nxt.release_next = state_r.release_next + 14'd1;
+      end
+      if (drained) begin
+        state_nxt.released = state_r.release_next - 14'd1;
+      end else if (o_valid && i_ready && state_r.out_sorted && o_data.crossing_end) begin
+        state_nxt.released = o_data.record.crossing;
+      end
+    end
+
+    // Pipeline
+    if (i_valid && o_ready) begin
+      state_nxt.in_valid = 1'b1;
+    end else if (in_advance) begin
+      state_nxt.in_valid = 1'b0;
+    end
+
+    if (in_advance && !in_bypass && !in_late) begin
+      state_nxt.insert_valid = 1'b1;
+    end else if (insert_advance) begin
+      state_nxt.insert_valid = 1'b0;
+    end
+
+    if (insert_advance) begin
+      state_nxt.write_valid   = 1'b1;
+      state_nxt.write_forward = write_advance && (write_slot == insert_slot);
+    end else if (write_advance) begin
+      state_nxt.write_valid = 1'b0;
+    end
+
+    if (write_advance) begin
+      state_nxt.bank_turn = write_bank + BANK_W'(1);
+    end
+
+    state_nxt.take_valid = take;
+
+    // Discard
+    if (fatal) begin
+      state_nxt.fatal_pending = 1'b1;
+    end
+    if (discard) begin
+      state_nxt.fatal_pending = 1'b0;
+      state_nxt.insert_valid  = 1'b0;
+      state_nxt.write_valid   = 1'b0;
+      state_nxt.take_valid    = 1'b0;
+    end
+
+    // Bypass queue
+    state_nxt.bypass_head  = state_r.bypass_head + 2'(bypass_pop);
+    state_nxt.bypass_count = state_r.bypass_count + 3'(bypass_push) - 3'(bypass_pop);
+
+    // Output register
+    if (take_bypass) begin
+      state_nxt.out_valid  = 1'b1;
+      state_nxt.out_sorted = 1'b0;
+    end else if (take_sorted) begin
+      state_nxt.out_valid   = 1'b1;
+      state_nxt.out_sorted  = 1'b1;
+      state_nxt.in_crossing = !sorted_end;
+    end else if (out_load) begin
+      state_nxt.out_valid = 1'b0;
+    end
+  end
+
+  assign o_released       = state_r.released;
+  assign o_released_valid = state_r.started;
+
+  always_ff @(posedge i_clk) begin
+    o_released_restart <= i_rst_n && rebase;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+
+`ifndef SYNTHESIS
+  function automatic logic after(oq_time_t later, oq_time_t earlier);
+    oq_time_t difference;
+    difference = later - earlier;
+    return (difference != '0) && !difference[TIME_W-1];
+  endfunction
+
+  initial begin
+    assert ((SORT_WINDOW & (SORT_WINDOW - 1)) == 0 && SORT_WINDOW >= 16 && SORT_WINDOW <= 1024)
+    else $fatal(1, "oq_sorter: SORT_WINDOW must be a power of two from 16 to 1024");
+    assert ((STORE_DEPTH & (STORE_DEPTH - 1)) == 0 && STORE_DEPTH >= 16)
+    else $fatal(1, "oq_sorter: STORE_DEPTH must be a power of two of at least 16");
+  end
+
+  a_output_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_valid && !i_ready |=> o_valid && $stable(
+      o_data
+  ))
+  else $error("oq_sorter: output changed under backpressure");
+
+  a_release_behind_open :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !state_r.started) !after(
+      state_r.release_next, state_r.open_first
+  ))
+  else $error("oq_sorter: release passed the first open crossing");
+
+  a_write_not_taken :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    write_advance && take |-> write_slot != take_slot)
+  else $error("oq_sorter: insert into a crossing being taken");
+
+  a_list_balance :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    write_advance |-> write_bank != read_bank || !read_valid)
+  else $error("oq_sorter: write and read in one bank");
+
+  a_write_bank_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    write_advance |-> pool_available[write_bank])
+  else $error("oq_sorter: write to a bank with no free entry");
+
+  a_sorted_inside_crossing :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) take_bypass |-> !state_r.in_crossing)
+  else $error("oq_sorter: bypass record inside a crossing");
+
+  a_released_monotonic :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !state_r.started) !rebase && !$past(
+      rebase
+  ) && $past(
+      state_r.started
+  ) |-> !after(
+      $past(o_released), o_released
+  ))
+  else $error("oq_sorter: released-through crossing moved back");
+
+  a_release_not_ahead :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid && state_r.out_sorted |-> after(
+      o_data.record.crossing, o_released
+  ))
+  else
+    $error(
+        "oq_sorter: record of crossing %0d after released-through %0d",
+        o_data.record.crossing,
+        o_released
+    );
+
+  // An entry is freed when its read is issued and counted out when it returns
+  a_held_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(held_packets_r) <= STORE_DEPTH + 2)
+  else $error("oq_sorter: %0d packets held in a store of %0d", held_packets_r, STORE_DEPTH);
+`endif
+
+endmodule

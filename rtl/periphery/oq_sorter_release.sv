@@ -1,0 +1,334 @@
+// =============================================================================
+// oq_sorter_release.sv : sorter list reader and sorted queue
+// =============================================================================
+
+module oq_sorter_release #(
+    parameter  int STORE_DEPTH = oq_pkg::STORE_DEPTH,
+    parameter  int PACKET_W    = 64,
+    localparam int ADDR_W      = $clog2(STORE_DEPTH),
+    localparam int COUNT_W     = ADDR_W + 1,
+    localparam int LINK_CODE_W = ADDR_W + ((ADDR_W <= 4) ? 3 : (ADDR_W <= 11) ? 4 : 5) + 1,
+    localparam int STORE_W     = LINK_CODE_W + PACKET_W
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // Closed crossings from the slot table
+    input  logic                           i_crossing_valid,
+    input  oq_pkg::oq_time_t               i_crossing,
+    input  logic             [ ADDR_W-1:0] i_head0,
+    input  logic             [ ADDR_W-1:0] i_head1,
+    input  logic             [COUNT_W-1:0] i_count,
+    output logic             [        1:0] o_queue_count,
+
+    // Discard
+    input logic i_hold,
+    input logic i_discard,
+
+    // Store reads
+    output logic               o_read_valid,
+    output logic [ ADDR_W-1:0] o_read_address,
+    input  logic [STORE_W-1:0] i_read_data   [oq_pkg::STORE_BANKS],
+
+    // Returned entries
+    output logic                      o_return_valid,
+    output logic [oq_pkg::HITS_W-1:0] o_return_hits,
+    output logic                      o_link_corrected,
+    output logic                      o_link_uncorrectable,
+
+    // Sorted stream
+    output logic                            o_valid,
+    output logic             [PACKET_W-1:0] o_payload,
+    output oq_pkg::oq_time_t                o_crossing,
+    output logic                            o_start,
+    output logic                            o_end,
+    input  logic                            i_ready,
+
+    output logic o_busy,
+    output logic o_idle,
+    output logic o_inflight,
+    output logic o_mismatch
+);
+
+  import oq_pkg::*;
+
+  localparam int QUEUE_DEPTH = 3;
+  localparam int FIFO_DEPTH = 8;
+  localparam int FIFO_PTR_W = $clog2(FIFO_DEPTH);
+  localparam int READ_DELAY = 2;
+  localparam int BANK_W = $clog2(STORE_BANKS);
+
+  typedef logic [ADDR_W-1:0] address_t;
+
+  typedef struct packed {
+    oq_time_t           crossing;
+    address_t           head0;
+    address_t           head1;
+    logic [COUNT_W-1:0] count;
+  } crossing_t;
+
+  typedef struct packed {
+    logic [BANK_W-1:0] bank;
+    logic              list;
+    logic              link_used;
+    logic              start;
+    logic              last;
+    oq_time_t          crossing;
+  } read_tag_t;
+
+  typedef struct packed {
+    logic [PACKET_W-1:0] payload;
+    oq_time_t            crossing;
+    logic                start;
+    logic                last;
+  } sorted_t;
+
+  // ---------------------------------------------------------------------------
+  // Control state, triplicated
+  // ---------------------------------------------------------------------------
+
+  typedef struct packed {
+    logic [1:0]            queue_head;
+    logic [1:0]            queue_count;
+    logic [COUNT_W-1:0]    issue_index;
+    logic [READ_DELAY-1:0] read_busy;
+    logic [FIFO_PTR_W-1:0] fifo_head;
+    logic [FIFO_PTR_W:0]   fifo_count;
+  } state_t;
+
+  state_t state_r;
+  state_t state_nxt;
+
+  oq_tmr_reg #(
+      .WIDTH       ($bits(state_t)),
+      .RESET_VALUE ('0),
+      .SELF_CORRECT(1'b1)
+  ) u_state (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_load    (1'b1),
+      .i_d       (state_nxt),
+      .o_q       (state_r),
+      .o_mismatch(o_mismatch)
+  );
+
+  crossing_t               queue_r      [QUEUE_DEPTH];
+  read_tag_t               tag_r        [ READ_DELAY];
+  sorted_t                 fifo_r       [ FIFO_DEPTH];
+  address_t                link_r       [          2];
+
+  // ---------------------------------------------------------------------------
+  // Returned entry
+  // ---------------------------------------------------------------------------
+
+  read_tag_t               return_tag;
+  logic                    return_valid;
+  logic      [STORE_W-1:0] return_word;
+  address_t                return_link;
+  logic                    link_single;
+  logic                    link_double;
+  logic                    link_fatal;
+
+  assign return_tag   = tag_r[READ_DELAY-1];
+  assign return_valid = state_r.read_busy[READ_DELAY-1];
+  assign return_word  = i_read_data[return_tag.bank];
+
+  oq_secded_dec #(
+      .DATA_W(ADDR_W)
+  ) u_link_decode (
+      .i_code  (return_word[STORE_W-1-:LINK_CODE_W]),
+      .o_data  (return_link),
+      .o_single(link_single),
+      .o_double(link_double)
+  );
+
+  assign link_fatal           = return_valid && return_tag.link_used && link_double;
+  assign o_link_corrected     = return_valid && link_single;
+  assign o_link_uncorrectable = link_fatal;
+  assign o_return_valid       = return_valid;
+  assign o_return_hits        = hit_count(return_word[TOT_W+:HITMAP_W]);
+
+  // ---------------------------------------------------------------------------
+  // Read issue
+  // ---------------------------------------------------------------------------
+
+  crossing_t current;
+  logic      current_valid;
+  logic      list;
+  logic      last;
+  logic      credit;
+  address_t  chased_link;
+  logic      issue;
+
+  assign current       = queue_r[state_r.queue_head];
+  assign current_valid = state_r.queue_count != 2'd0;
+  assign list          = state_r.issue_index[0];
+  assign last          = state_r.issue_index == current.count - COUNT_W'(1);
+
+  // Reads of one list are two cycles apart, so the link needed now is either
+  // arriving from the RAM in this cycle or was kept when it arrived
+  assign chased_link   = (return_valid && (return_tag.list == list)) ? return_link : link_r[list];
+
+  always_comb begin
+    if (state_r.issue_index == COUNT_W'(0)) begin
+      o_read_address = current.head0;
+    end else if (state_r.issue_index == COUNT_W'(1)) begin
+      o_read_address = current.head1;
+    end else begin
+      o_read_address = chased_link;
+    end
+  end
+
+  assign credit       = (int'(state_r.fifo_count) + $countones(state_r.read_busy)) < FIFO_DEPTH;
+  assign issue        = current_valid && credit && !i_hold && !link_fatal && !i_discard;
+  assign o_read_valid = issue;
+
+  always_ff @(posedge i_clk) begin
+    tag_r[0].bank      <= o_read_address[ADDR_W-1-:BANK_W];
+    tag_r[0].list      <= list;
+    tag_r[0].link_used <= (state_r.issue_index + COUNT_W'(2)) < current.count;
+    tag_r[0].start     <= state_r.issue_index == COUNT_W'(0);
+    tag_r[0].last      <= last;
+    tag_r[0].crossing  <= current.crossing;
+    for (int i = 1; i < READ_DELAY; i++) begin
+      tag_r[i] <= tag_r[i-1];
+    end
+    if (return_valid) begin
+      link_r[return_tag.list] <= return_link;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Crossing queue
+  // ---------------------------------------------------------------------------
+
+  logic [1:0] queue_tail;
+
+  always_comb begin
+    logic [2:0] position;
+    position = 3'(state_r.queue_head) + 3'(state_r.queue_count);
+    if (position >= 3'(QUEUE_DEPTH)) begin
+      position = position - 3'(QUEUE_DEPTH);
+    end
+    queue_tail = position[1:0];
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_crossing_valid) begin
+      queue_r[queue_tail] <= '{
+          crossing: i_crossing,
+          head0: i_head0,
+          head1: i_head1,
+          count: i_count
+      };
+    end
+  end
+
+  assign o_queue_count = state_r.queue_count;
+
+  // ---------------------------------------------------------------------------
+  // Sorted queue
+  // ---------------------------------------------------------------------------
+
+  logic    [FIFO_PTR_W-1:0] fifo_tail;
+  logic    [FIFO_PTR_W-1:0] fifo_newest;
+  logic                     pop;
+  logic                     truncate;
+  sorted_t                  fifo_head_entry;
+
+  assign fifo_tail = state_r.fifo_head + state_r.fifo_count[FIFO_PTR_W-1:0];
+  assign fifo_newest = fifo_tail - FIFO_PTR_W'(1);
+  assign fifo_head_entry = fifo_r[state_r.fifo_head];
+
+  // Hold the newest record of a crossing back until its successor or its end
+  // is known, so that a discard can still mark the crossing end
+  assign o_valid    = (state_r.fifo_count != '0)
+                   && (fifo_head_entry.last || (state_r.fifo_count >= (FIFO_PTR_W + 1)'(2)));
+  assign o_payload = fifo_head_entry.payload;
+  assign o_crossing = fifo_head_entry.crossing;
+  assign o_start = fifo_head_entry.start;
+  assign o_end = fifo_head_entry.last;
+  assign pop = o_valid && i_ready;
+
+  // A discard in the middle of a crossing ends it at the newest record queued
+  assign truncate = i_discard && current_valid && (state_r.issue_index != '0);
+
+  always_ff @(posedge i_clk) begin
+    if (return_valid) begin
+      fifo_r[fifo_tail] <= '{
+          payload: return_word[PACKET_W-1:0],
+          crossing: return_tag.crossing,
+          start: return_tag.start,
+          last: return_tag.last
+      };
+    end
+    if (truncate) begin
+      fifo_r[fifo_newest].last <= 1'b1;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Next state
+  // ---------------------------------------------------------------------------
+
+  always_comb begin
+    state_nxt = state_r;
+
+    state_nxt.read_busy = {state_r.read_busy[READ_DELAY-2:0], issue};
+
+    if (issue) begin
+      if (last) begin
+        state_nxt.issue_index = '0;
+        state_nxt.queue_head  = (state_r.queue_head == 2'(QUEUE_DEPTH - 1)) ? 2'd0
+                              : state_r.queue_head + 2'd1;
+      end else begin
+        state_nxt.issue_index = state_r.issue_index + COUNT_W'(1);
+      end
+    end
+    state_nxt.queue_count = state_r.queue_count + 2'(i_crossing_valid) - 2'(issue && last);
+
+    if (i_discard) begin
+      state_nxt.issue_index = '0;
+      state_nxt.queue_count = '0;
+    end
+
+    state_nxt.fifo_head = state_r.fifo_head + FIFO_PTR_W'(pop);
+    state_nxt.fifo_count = state_r.fifo_count + (FIFO_PTR_W + 1)'(return_valid)
+                         - (FIFO_PTR_W + 1)'(pop);
+  end
+
+  assign o_inflight = state_r.read_busy != '0;
+  assign o_busy     = current_valid;
+  assign o_idle     = !current_valid && !o_inflight && (state_r.fifo_count == '0);
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+
+`ifndef SYNTHESIS
+  a_queue_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_crossing_valid |-> (state_r.queue_count < 2'(QUEUE_DEPTH)) && (i_count != '0))
+  else $error("oq_sorter_release: crossing queue overflow or empty crossing queued");
+
+  a_fifo_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(state_r.fifo_count) + $countones(
+      state_r.read_busy
+  ) <= FIFO_DEPTH)
+  else $error("oq_sorter_release: sorted queue overflow");
+
+  a_discard_quiet :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_discard |-> !o_inflight)
+  else $error("oq_sorter_release: discard with reads in flight");
+
+  a_truncate_target :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    truncate |-> (state_r.fifo_count != '0) && !fifo_r[fifo_newest].last)
+  else $error("oq_sorter_release: no open record to end a truncated crossing");
+
+  a_output_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid && !i_ready |=> o_valid)
+  else $error("oq_sorter_release: sorted record withdrawn");
+`endif
+
+endmodule
