@@ -109,9 +109,11 @@ module oq_framer
   // ---------------------------------------------------------------------------
 
   oq_label_t  lookup_label;
+  oq_time_t   lookup_crossing;
   oq_epoch_t  lookup_epoch;
   logic       label_known;
   oq_label_t  release_label;
+  oq_time_t   release_crossing;
   oq_epoch_t  release_epoch;
   logic       label_mismatch;
 
@@ -122,23 +124,30 @@ module oq_framer
     .i_xing           (i_xing),
     .i_lookup_time    (s0_data_r.record.crossing),
     .o_lookup_label   (lookup_label),
+    .o_lookup_crossing(lookup_crossing),
     .o_lookup_epoch   (lookup_epoch),
     .o_known          (label_known),
     .i_release        (s0_move && s0_release_r),
     .i_release_time   (s0_release_time_r),
     .i_release_restart(s0_restart_r),
     .o_release_label  (release_label),
+    .o_release_crossing(release_crossing),
     .o_release_epoch  (release_epoch),
     .o_mismatch       (label_mismatch)
   );
 
+  // Stage 1 holds each boundary, and the label of the crossing itself is the
+  // boundary's label plus the crossing's distance from it, added in stage 2
   logic       s1_record_r;
   oq_sorted_t s1_data_r;
   oq_label_t  s1_label_r;
+  oq_time_t   s1_crossing_r;
   oq_epoch_t  s1_epoch_r;
   logic       s1_release_r;
+  oq_time_t   s1_release_time_r;
   logic       s1_known_r;
   oq_label_t  s1_release_label_r;
+  oq_time_t   s1_release_crossing_r;
   oq_epoch_t  s1_release_epoch_r;
   logic       s1_valid;
   logic       s2_free;
@@ -151,19 +160,25 @@ module oq_framer
       s1_record_r        <= 1'b0;
       s1_data_r          <= '0;
       s1_label_r         <= '0;
+      s1_crossing_r      <= '0;
       s1_epoch_r         <= '0;
       s1_release_r       <= 1'b0;
+      s1_release_time_r  <= '0;
       s1_known_r         <= 1'b0;
       s1_release_label_r <= '0;
+      s1_release_crossing_r <= '0;
       s1_release_epoch_r <= '0;
     end else if (s1_free) begin
       s1_record_r        <= s0_move && s0_record_r;
       s1_data_r          <= s0_data_r;
       s1_label_r         <= lookup_label;
+      s1_crossing_r      <= lookup_crossing;
       s1_epoch_r         <= lookup_epoch;
       s1_release_r       <= s0_move && s0_release_r;
+      s1_release_time_r  <= s0_release_time_r;
       s1_known_r         <= label_known;
       s1_release_label_r <= release_label;
+      s1_release_crossing_r <= release_crossing;
       s1_release_epoch_r <= release_epoch;
     end
   end
@@ -174,10 +189,16 @@ module oq_framer
 
   logic [ITEM_W-1:0]     nibbles;
   logic [ITEM_LEN_W-1:0] length;
+  oq_label_t             crossing_label;
+  oq_label_t             released_at;
+
+  assign crossing_label = oq_label_t'(s1_label_r + (s1_data_r.record.crossing - s1_crossing_r));
+  assign released_at    = oq_label_t'(s1_release_label_r
+                                    + (s1_release_time_r - s1_release_crossing_r));
 
   oq_framer_tokens u_tokens (
     .i_data   (s1_data_r),
-    .i_label  (s1_label_r),
+    .i_label  (crossing_label),
     .i_epoch  (s1_epoch_r),
     .o_nibbles(nibbles),
     .o_length (length)
@@ -217,7 +238,7 @@ module oq_framer
       s2_end_r           <= s1_data_r.crossing_end;
       s2_release_r       <= s1_valid && s1_release_r;
       s2_known_r         <= s1_known_r;
-      s2_release_label_r <= s1_release_label_r;
+      s2_release_label_r <= released_at;
       s2_release_epoch_r <= s1_release_epoch_r;
     end
   end

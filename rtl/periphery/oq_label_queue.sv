@@ -14,12 +14,14 @@ module oq_label_queue
   /* verilator lint_on UNUSEDSIGNAL */
   input  oq_time_t  i_lookup_time,
   output oq_label_t o_lookup_label,
+  output oq_time_t  o_lookup_crossing,
   output oq_epoch_t o_lookup_epoch,
   output logic      o_known,
   input  logic      i_release,
   input  oq_time_t  i_release_time,
   input  logic      i_release_restart,
   output oq_label_t o_release_label,
+  output oq_time_t  o_release_crossing,
   output oq_epoch_t o_release_epoch,
   output logic      o_mismatch
 );
@@ -176,8 +178,10 @@ module oq_label_queue
 
   assign clear_before = {usable[DEPTH-2:0], 1'b1};
 
+  // The chosen boundary leaves as it is, and the caller adds the crossing's
+  // distance from it in its next stage to keep the compare and the add apart.
   /* verilator lint_off UNUSEDSIGNAL */
-  // The restart mark of a chosen boundary is not needed for its label
+  // A record lookup has no use for the restart mark
   boundary_t        lookup_base;
   /* verilator lint_on UNUSEDSIGNAL */
   boundary_t        release_base;
@@ -207,12 +211,13 @@ module oq_label_queue
     end
   end
 
-  assign o_lookup_label  = oq_label_t'(lookup_base.label + (i_lookup_time - lookup_base.crossing));
-  assign o_lookup_epoch  = lookup_base.epoch;
-  assign o_known         = base_known_r;
-  assign o_release_label = oq_label_t'(release_base.label
-                                     + (i_release_time - release_base.crossing));
-  assign o_release_epoch = release_base.epoch;
+  assign o_lookup_label     = lookup_base.label;
+  assign o_lookup_crossing  = lookup_base.crossing;
+  assign o_lookup_epoch     = lookup_base.epoch;
+  assign o_release_label    = release_base.label;
+  assign o_release_crossing = release_base.crossing;
+  assign o_release_epoch    = release_base.epoch;
+  assign o_known            = base_known_r;
 
   assign read_ptr_nxt    = read_ptr + (i_release ? release_pops : '0);
 
