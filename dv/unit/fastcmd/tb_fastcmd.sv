@@ -116,6 +116,12 @@ module tb_fastcmd;
   int seen_ecr;
   int seen_cal;
 
+  // Injected upsets
+  int upset_window;
+  int upsets_injected;
+  int upsets_flagged;
+  bit upset_seen;
+
   // Nearest codeword by exhaustive search, independent of the syndrome logic
   task automatic model_decode(input logic [7:0] word, output int distance, output logic [3:0] data);
     distance = 9;
@@ -303,8 +309,13 @@ module tb_fastcmd;
       end else if (cal !== 1'b0) begin
         fail("o_cal without a record");
       end
-      if (upset !== 1'b0) begin
-        fail("o_upset with no injected upset");
+      if (upset === 1'b1) begin
+        if (upset_window > 0) begin
+          upsets_flagged += int'(!upset_seen);
+          upset_seen = 1'b1;
+        end else begin
+          fail("o_upset with no injected upset");
+        end
       end
 
       // Registers are read at the edge after the word, where the unit decides
@@ -315,6 +326,56 @@ module tb_fastcmd;
       edge_index++;
     end
   end
+
+  // ---------------------------------------------------------------------------
+  // Upset injection
+  // ---------------------------------------------------------------------------
+
+  // One copy of a triplicated register is flipped for one edge. The records
+  // must not change, and o_upset must be raised within the window.
+  localparam int UPSET_WINDOW = 4;
+
+  logic [13:0] upset_crossing;
+  logic [19:0] upset_align;
+  logic [31:0] upset_sequence;
+
+  always @(posedge clk) begin
+    if (upset_window > 0) begin
+      upset_window--;
+      if (upset_window == 0 && !upset_seen) begin
+        fail("injected upset not flagged on o_upset");
+      end
+    end
+  end
+
+  task automatic inject_upset();
+    int which;
+    which = $urandom_range(0, 2);
+    @(negedge clk);
+    upset_window = UPSET_WINDOW;
+    upset_seen   = 1'b0;
+    upsets_injected++;
+    upset_crossing = u_dut.u_crossing.copy1_r ^ (14'd1 << $urandom_range(0, 13));
+    upset_align    = u_dut.u_align.copy2_r ^ (20'd1 << $urandom_range(0, 19));
+    upset_sequence = u_dut.u_sequence.copy0_r ^ (32'd1 << $urandom_range(0, 31));
+    case (which)
+      0:       force u_dut.u_crossing.copy1_r = upset_crossing;
+      1:       force u_dut.u_align.copy2_r = upset_align;
+      default: force u_dut.u_sequence.copy0_r = upset_sequence;
+    endcase
+    @(posedge clk);
+    #1;
+    release u_dut.u_crossing.copy1_r;
+    release u_dut.u_align.copy2_r;
+    release u_dut.u_sequence.copy0_r;
+  endtask
+
+  task automatic inject_upsets(int count);
+    repeat (count) begin
+      repeat ($urandom_range(20, 300)) @(negedge clk);
+      inject_upset();
+    end
+  endtask
 
   // ---------------------------------------------------------------------------
   // Stream building
@@ -578,14 +639,17 @@ module tb_fastcmd;
 
     apply_reset($urandom_range(1, 6));
     fork
-      drive_stream(4);
       begin
         repeat ($urandom_range(1, 30)) begin
           repeat ($urandom_range(50, 400)) @(negedge clk);
           bcr_value = 14'($urandom());
         end
       end
-    join_any
+      if (run % 2 == 0) begin
+        inject_upsets(6);
+      end
+    join_none
+    drive_stream(4);
     disable fork;
 
     // A short reset in the middle of traffic
@@ -626,12 +690,13 @@ module tb_fastcmd;
 
     if (seen_lock == 0 || seen_unlock == 0 || seen_move == 0 || seen_corrected == 0 ||
         seen_dropped_locked == 0 || seen_dropped_unlocked == 0 || seen_trigger == 0 ||
-        seen_bcr == 0 || seen_ecr == 0 || seen_cal == 0) begin
+        seen_bcr == 0 || seen_ecr == 0 || seen_cal == 0 || upsets_injected == 0) begin
       fail("a scenario was not reached");
     end
     $display("locks %0d unlocks %0d moves %0d corrected %0d dropped %0d/%0d", seen_lock,
              seen_unlock, seen_move, seen_corrected, seen_dropped_locked, seen_dropped_unlocked);
     $display("triggers %0d BCR %0d ECR %0d CAL %0d", seen_trigger, seen_bcr, seen_ecr, seen_cal);
+    $display("upsets injected %0d, flagged %0d", upsets_injected, upsets_flagged);
 
     if (errors == 0) begin
       $display("TEST PASSED");
