@@ -108,6 +108,9 @@ module tb_slowctrl;
   bit  spiking;
   bit  in_reset_prev;
   int  acks_in_reset;
+  int  upset_window;
+  bit  upset_seen;
+  int  upsets_flagged;
 
   // The target drives SDA only while SCL is low, apart from the release at reset
   always @(sda_low) begin
@@ -122,10 +125,57 @@ module tb_slowctrl;
       fail("SDA pulled low while in reset");
     end
     in_reset_prev <= !rst_n;
-    if (rst_n === 1'b1 && upset !== 1'b0) begin
-      fail("o_upset with no injected upset");
+    if (rst_n === 1'b1 && upset === 1'b1) begin
+      if (upset_window > 0) begin
+        upsets_flagged += int'(!upset_seen);
+        upset_seen = 1'b1;
+      end else begin
+        fail("o_upset with no injected upset");
+      end
+    end
+    if (upset_window > 0) begin
+      upset_window--;
+      if (upset_window == 0 && !upset_seen) begin
+        fail("injected upset not flagged on o_upset");
+      end
     end
   end
+
+  // ---------------------------------------------------------------------------
+  // Upset injection
+  // ---------------------------------------------------------------------------
+
+  // One copy of a triplicated register is flipped for one edge, in the middle
+  // of transfers that must still complete unchanged
+  localparam int UPSET_WINDOW = 4;
+  localparam int TARGET_W     = 35;
+
+  logic [TARGET_W-1:0] upset_target;
+  logic [13:0]         upset_bcr;
+  logic [8:0]          upset_latency;
+  int                  upsets_injected;
+
+  task automatic inject_upset();
+    int which;
+    which = $urandom_range(0, 2);
+    @(negedge clk);
+    upset_window = UPSET_WINDOW;
+    upset_seen   = 1'b0;
+    upsets_injected++;
+    upset_target  = u_dut.u_target.u_state.copy2_r ^ (TARGET_W'(1) << $urandom_range(0, TARGET_W - 1));
+    upset_bcr     = u_dut.u_regfile.g_reg[2].u_reg.copy0_r ^ (14'd1 << $urandom_range(0, 13));
+    upset_latency = u_dut.u_regfile.g_reg[6].u_reg.copy1_r ^ (9'd1 << $urandom_range(0, 8));
+    case (which)
+      0:       force u_dut.u_target.u_state.copy2_r = upset_target;
+      1:       force u_dut.u_regfile.g_reg[2].u_reg.copy0_r = upset_bcr;
+      default: force u_dut.u_regfile.g_reg[6].u_reg.copy1_r = upset_latency;
+    endcase
+    @(posedge clk);
+    #1;
+    release u_dut.u_target.u_state.copy2_r;
+    release u_dut.u_regfile.g_reg[2].u_reg.copy0_r;
+    release u_dut.u_regfile.g_reg[6].u_reg.copy1_r;
+  endtask
 
   // ---------------------------------------------------------------------------
   // Register model
@@ -645,9 +695,25 @@ module tb_slowctrl;
     repeat (5) @(negedge clk);
     check_outputs("reset values");
 
+    if ($bits(u_dut.u_target.u_state.copy0_r) != TARGET_W) begin
+      $fatal(1, "target state width changed, update TARGET_W");
+    end
+
     foreach (rates[r]) begin
       basic_access(rates[r]);
     end
+
+    // The same accesses again with upsets injected meanwhile
+    fork
+      begin
+        forever begin
+          repeat ($urandom_range(100, 2000)) @(negedge clk);
+          inject_upset();
+        end
+      end
+    join_none
+    basic_access(400);
+    disable fork;
     foreach (rates[r]) begin
       for (int i = 0; i < 3; i++) begin
         reset_mid_transfer(rates[r]);
@@ -656,7 +722,8 @@ module tb_slowctrl;
 
     $display("acknowledges checked %0d, spikes %0d, atomic reads %0d", acks_checked,
              spikes_injected, atomic_reads);
-    if (spikes_injected == 0 || atomic_reads == 0) begin
+    $display("upsets injected %0d, flagged %0d", upsets_injected, upsets_flagged);
+    if (spikes_injected == 0 || atomic_reads == 0 || upsets_injected == 0) begin
       fail("a scenario was not reached");
     end
     if (errors == 0) begin
