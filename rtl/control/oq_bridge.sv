@@ -196,8 +196,11 @@ module oq_bridge
     end
   end
 
+  // The kind flag turns to end of image while the request is low, one bx cycle
+  // before the request that carries it, like the snapshot in XFER_LOAD
   assign bx_req         = (bx_q.xfer == XFER_DATA_REQ) || (bx_q.xfer == XFER_EOI_REQ);
-  assign bx_eoi         = (bx_q.xfer == XFER_EOI_REQ) || (bx_q.xfer == XFER_EOI_END);
+  assign bx_eoi         = (bx_q.xfer == XFER_DATA_END) || (bx_q.xfer == XFER_EOI_REQ)
+                        || (bx_q.xfer == XFER_EOI_END);
   assign bx_rst_req     = (bx_q.link == LINK_REQUEST);
   assign bx_peer_ack    = bx_q.peer_ack;
   assign o_bx_per_ready = bx_q.delivered && bx_per_valid_s;
@@ -335,6 +338,14 @@ module oq_bridge
   a_bx_snapshot_stable :
   assert property (p_bx_snapshot_stable)
   else $error("oq_bridge: snapshot changed during an image");
+
+  property p_bx_kind_stable;
+    @(posedge i_bx_clk) disable iff (!i_bx_rst_n)
+      bx_req && $past(bx_req) |-> $stable(bx_eoi);
+  endproperty
+  a_bx_kind_stable :
+  assert property (p_bx_kind_stable)
+  else $error("oq_bridge: transfer kind changed under a request");
 
   property p_per_ack_needs_request;
     @(posedge i_per_clk) disable iff (!i_per_rst_n)

@@ -283,8 +283,54 @@ module tb_bridge;
     check_converged("change after image");
   endtask
 
+  // One copy of a triplicated register flipped for one edge of its clock,
+  // which must leave every image and flag unchanged
+  logic [7:0]  upset_bx_state;
+  logic [5:0]  upset_per_state;
+  logic [26:0] upset_per_cfg;
+  int          upsets_injected;
+
+  task automatic inject_upset();
+    upsets_injected++;
+    case ($urandom_range(0, 2))
+      0: begin
+        @(negedge bx_clk);
+        upset_bx_state = u_dut.u_bx_state.copy1_r ^ (8'd1 << $urandom_range(0, 7));
+        force u_dut.u_bx_state.copy1_r = upset_bx_state;
+        @(posedge bx_clk);
+        #0.1;
+        release u_dut.u_bx_state.copy1_r;
+      end
+      1: begin
+        @(negedge per_clk);
+        upset_per_state = u_dut.u_per_state.copy0_r ^ (6'd1 << $urandom_range(0, 5));
+        force u_dut.u_per_state.copy0_r = upset_per_state;
+        @(posedge per_clk);
+        #0.1;
+        release u_dut.u_per_state.copy0_r;
+      end
+      default: begin
+        @(negedge per_clk);
+        upset_per_cfg = u_dut.u_per_cfg.copy2_r ^ (27'd1 << $urandom_range(0, 26));
+        force u_dut.u_per_cfg.copy2_r = upset_per_cfg;
+        @(posedge per_clk);
+        #0.1;
+        release u_dut.u_per_cfg.copy2_r;
+      end
+    endcase
+  endtask
+
   task automatic episode();
-    case ($urandom_range(0, 9))
+    case ($urandom_range(0, 10))
+      9: begin
+        fork
+          change_cfg($urandom_range(1, 5), $urandom_range(0, 8));
+          repeat ($urandom_range(1, 4)) begin
+            repeat ($urandom_range(0, 20)) @(negedge bx_clk);
+            inject_upset();
+          end
+        join
+      end
       0: change_cfg($urandom_range(1, 30), 0);
       1: change_cfg($urandom_range(1, 10), $urandom_range(1, 20));
       2: bx_reset(reset_length());
@@ -330,6 +376,10 @@ module tb_bridge;
     per_rst_n               = 1'b0;
     history.delete();
     offer(CFG_RESET);
+    if ($bits(u_dut.u_bx_state.copy0_r) != 8 || $bits(u_dut.u_per_state.copy0_r) != 6 ||
+        $bits(u_dut.u_per_cfg.copy0_r) != 27) begin
+      $fatal(1, "bridge register widths changed, update the upset injection");
+    end
 
     fork
       begin
@@ -348,9 +398,9 @@ module tb_bridge;
     end
     check_converged("end");
 
-    $display("images applied %0d, valid rises %0d, convergence checks %0d", images_applied,
-             valid_rises, convergence_checks);
-    if (images_applied < EPISODES / 4 || valid_rises < EPISODES / 10) begin
+    $display("images applied %0d, valid rises %0d, convergence checks %0d, upsets %0d",
+             images_applied, valid_rises, convergence_checks, upsets_injected);
+    if (images_applied < EPISODES / 4 || valid_rises < EPISODES / 10 || upsets_injected == 0) begin
       fail("too few images delivered");
     end
     if (errors == 0) begin
