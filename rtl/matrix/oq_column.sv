@@ -3,25 +3,25 @@
 // =============================================================================
 
 module oq_column #(
-  parameter int  N_STATIONS = oq_pkg::N_STATIONS,
-  localparam int SP_PIXELS  = oq_pkg::SP_PIXELS,
-  localparam int STATION_W  = oq_pkg::STATION_W,
-  localparam int POS_W      = $clog2(N_STATIONS),
-  localparam int LOST_W     = $clog2(N_STATIONS * SP_PIXELS + 1)
+    parameter  int N_STATIONS = oq_pkg::N_STATIONS,
+    localparam int SP_PIXELS  = oq_pkg::SP_PIXELS,
+    localparam int STATION_W  = oq_pkg::STATION_W,
+    localparam int POS_W      = $clog2(N_STATIONS),
+    localparam int LOST_W     = $clog2(N_STATIONS * SP_PIXELS + 1)
 ) (
-  input  logic                            i_clk,
-  input  logic                            i_rst_n,
-  input  oq_pkg::oq_time_t                i_crossing,
-  input  logic [N_STATIONS*SP_PIXELS-1:0] i_discriminator,
-  input  logic                            i_test_pulse,
-  input  logic                            i_cfg_we,
-  input  logic [STATION_W-1:0]            i_cfg_station,
-  input  logic [2*SP_PIXELS-1:0]          i_cfg_data,
-  output logic [2*SP_PIXELS-1:0]          o_cfg_rdata,
-  output logic                            o_bus_valid,
-  output oq_pkg::oq_bus_packet_t          o_bus_packet,
-  output logic [LOST_W-1:0]               o_lost_hits,
-  output logic                            o_upset
+    input  logic                                              i_clk,
+    input  logic                                              i_rst_n,
+    input  oq_pkg::oq_time_t                                  i_crossing,
+    input  logic                   [N_STATIONS*SP_PIXELS-1:0] i_discriminator,
+    input  logic                                              i_test_pulse,
+    input  logic                                              i_cfg_we,
+    input  logic                   [           STATION_W-1:0] i_cfg_station,
+    input  logic                   [         2*SP_PIXELS-1:0] i_cfg_data,
+    output logic                   [         2*SP_PIXELS-1:0] o_cfg_rdata,
+    output logic                                              o_bus_valid,
+    output oq_pkg::oq_bus_packet_t                            o_bus_packet,
+    output logic                   [              LOST_W-1:0] o_lost_hits,
+    output logic                                              o_upset
 );
 
   import oq_pkg::HITS_W;
@@ -33,30 +33,30 @@ module oq_column #(
   // Stations
   // ---------------------------------------------------------------------------
 
-  logic [N_STATIONS-1:0]                    request;
-  logic [N_STATIONS-1:0]                    grant;
-  logic [N_STATIONS-1:0]                    station_cfg_we;
-  logic [N_STATIONS-1:0][2*SP_PIXELS-1:0]   station_cfg_wdata;
-  logic [N_STATIONS-1:0][2*SP_PIXELS-1:0]   station_cfg_rdata;
-  logic [N_STATIONS-1:0]                    station_mismatch;
-  oq_bus_packet_t [N_STATIONS-1:0]          station_packet;
-  logic [N_STATIONS-1:0][HITS_W-1:0]        station_lost;
+  logic           [N_STATIONS-1:0]                  request;
+  logic           [N_STATIONS-1:0]                  grant;
+  logic           [N_STATIONS-1:0]                  station_cfg_we;
+  logic           [N_STATIONS-1:0][2*SP_PIXELS-1:0] station_cfg_wdata;
+  logic           [N_STATIONS-1:0][2*SP_PIXELS-1:0] station_cfg_rdata;
+  logic           [N_STATIONS-1:0]                  station_mismatch;
+  oq_bus_packet_t [N_STATIONS-1:0]                  station_packet;
+  logic           [N_STATIONS-1:0][     HITS_W-1:0] station_lost;
 
   for (genvar s = 0; s < N_STATIONS; s++) begin : g_station
     oq_superpixel u_superpixel (
-      .i_clk          (i_clk),
-      .i_rst_n        (i_rst_n),
-      .i_crossing     (i_crossing),
-      .i_discriminator(i_discriminator[s*SP_PIXELS+:SP_PIXELS]),
-      .i_test_pulse   (i_test_pulse),
-      .i_cfg_we       (station_cfg_we[s]),
-      .i_cfg_data     (station_cfg_wdata[s]),
-      .o_cfg_data     (station_cfg_rdata[s]),
-      .o_cfg_mismatch (station_mismatch[s]),
-      .o_request      (request[s]),
-      .i_grant        (grant[s]),
-      .o_packet       (station_packet[s]),
-      .o_lost_hits    (station_lost[s])
+        .i_clk          (i_clk),
+        .i_rst_n        (i_rst_n),
+        .i_crossing     (i_crossing),
+        .i_discriminator(i_discriminator[s*SP_PIXELS+:SP_PIXELS]),
+        .i_test_pulse   (i_test_pulse),
+        .i_cfg_we       (station_cfg_we[s]),
+        .i_cfg_data     (station_cfg_wdata[s]),
+        .o_cfg_data     (station_cfg_rdata[s]),
+        .o_cfg_mismatch (station_mismatch[s]),
+        .o_request      (request[s]),
+        .i_grant        (grant[s]),
+        .o_packet       (station_packet[s]),
+        .o_lost_hits    (station_lost[s])
     );
   end
 
@@ -69,15 +69,15 @@ module oq_column #(
   logic             token_mismatch;
 
   oq_token_ring #(
-    .N_STATIONS(N_STATIONS)
+      .N_STATIONS(N_STATIONS)
   ) u_token_ring (
-    .i_clk     (i_clk),
-    .i_rst_n   (i_rst_n),
-    .i_request (request),
-    .o_grant   (grant),
-    .o_valid   (bus_valid),
-    .o_station (bus_station),
-    .o_mismatch(token_mismatch)
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_request (request),
+      .o_grant   (grant),
+      .o_valid   (bus_valid),
+      .o_station (bus_station),
+      .o_mismatch(token_mismatch)
   );
 
   // ---------------------------------------------------------------------------
@@ -118,16 +118,16 @@ module oq_column #(
   logic             scrub_mismatch;
 
   oq_tmr_reg #(
-    .WIDTH       (POS_W),
-    .RESET_VALUE ('0),
-    .SELF_CORRECT(1'b1)
+      .WIDTH       (POS_W),
+      .RESET_VALUE ('0),
+      .SELF_CORRECT(1'b1)
   ) u_scrub (
-    .i_clk     (i_clk),
-    .i_rst_n   (i_rst_n),
-    .i_load    (1'b1),
-    .i_d       (scrub_nxt),
-    .o_q       (scrub),
-    .o_mismatch(scrub_mismatch)
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_load    (1'b1),
+      .i_d       (scrub_nxt),
+      .o_q       (scrub),
+      .o_mismatch(scrub_mismatch)
   );
 
   assign scrub_nxt = (scrub >= POS_W'(N_STATIONS - 1)) ? '0 : scrub + POS_W'(1);
@@ -183,7 +183,8 @@ module oq_column #(
   else $error("oq_column: %0d grants with requests %h", $countones(grant), request);
 
   a_no_idle_grant :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(|request) |-> (grant == '0) && !o_bus_valid)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !(|request) |-> (grant == '0) && !o_bus_valid)
   else $error("oq_column: grant without request");
 
   for (genvar s = 0; s < N_STATIONS; s++) begin : g_service

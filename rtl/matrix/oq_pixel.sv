@@ -5,21 +5,21 @@
 module oq_pixel
   import oq_pkg::*;
 (
-  input  logic                i_clk,
-  input  logic                i_rst_n,
-  input  logic                i_discriminator,
-  input  logic                i_test_pulse,
-  input  logic                i_cfg_we,
-  input  logic                i_cfg_mask,
-  input  logic                i_cfg_tp_enable,
-  output logic                o_cfg_mask,
-  output logic                o_cfg_tp_enable,
-  output logic                o_cfg_mismatch,
-  output logic                o_hit,
-  output logic                o_done,
-  output logic [TOT_BITS-1:0] o_tot,
-  input  logic                i_release,
-  output logic                o_lost
+    input  logic                i_clk,
+    input  logic                i_rst_n,
+    input  logic                i_discriminator,
+    input  logic                i_test_pulse,
+    input  logic                i_cfg_we,
+    input  logic                i_cfg_mask,
+    input  logic                i_cfg_tp_enable,
+    output logic                o_cfg_mask,
+    output logic                o_cfg_tp_enable,
+    output logic                o_cfg_mismatch,
+    output logic                o_hit,
+    output logic                o_done,
+    output logic [TOT_BITS-1:0] o_tot,
+    input  logic                i_release,
+    output logic                o_lost
 );
 
   typedef enum logic [1:0] {
@@ -37,16 +37,16 @@ module oq_pixel
   logic [1:0] config_q;
 
   oq_tmr_reg #(
-    .WIDTH       (2),
-    .RESET_VALUE (2'b00),
-    .SELF_CORRECT(1'b0)
+      .WIDTH       (2),
+      .RESET_VALUE (2'b00),
+      .SELF_CORRECT(1'b0)
   ) u_config (
-    .i_clk     (i_clk),
-    .i_rst_n   (i_rst_n),
-    .i_load    (i_cfg_we),
-    .i_d       ({i_cfg_tp_enable, i_cfg_mask}),
-    .o_q       (config_q),
-    .o_mismatch(o_cfg_mismatch)
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_load    (i_cfg_we),
+      .i_d       ({i_cfg_tp_enable, i_cfg_mask}),
+      .o_q       (config_q),
+      .o_mismatch(o_cfg_mismatch)
   );
 
   assign o_cfg_mask      = config_q[0];
@@ -80,27 +80,27 @@ module oq_pixel
   // State and time over threshold
   // ---------------------------------------------------------------------------
 
-  pixel_state_e        state;
-  pixel_state_e        state_nxt;
-  logic [1:0]          state_q;
-  logic [TOT_BITS-1:0] tot_r;
-  logic [TOT_BITS-1:0] tot_nxt;
+  pixel_state_e                state;
+  pixel_state_e                state_nxt;
+  logic         [         1:0] state_q;
+  logic         [TOT_BITS-1:0] tot_r;
+  logic         [TOT_BITS-1:0] tot_nxt;
 
   // The state copies correct themselves, and the pixel has no upset output
   /* verilator lint_off UNUSEDSIGNAL */
-  logic                state_mismatch;
+  logic                        state_mismatch;
   /* verilator lint_on UNUSEDSIGNAL */
   oq_tmr_reg #(
-    .WIDTH       (2),
-    .RESET_VALUE (PIX_IDLE),
-    .SELF_CORRECT(1'b1)
+      .WIDTH       (2),
+      .RESET_VALUE (PIX_IDLE),
+      .SELF_CORRECT(1'b1)
   ) u_state (
-    .i_clk     (i_clk),
-    .i_rst_n   (i_rst_n),
-    .i_load    (1'b1),
-    .i_d       (state_nxt),
-    .o_q       (state_q),
-    .o_mismatch(state_mismatch)
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_load    (1'b1),
+      .i_d       (state_nxt),
+      .o_q       (state_q),
+      .o_mismatch(state_mismatch)
   );
 
   assign state = pixel_state_e'(state_q);
@@ -172,7 +172,10 @@ module oq_pixel
   else $error("oq_pixel: hit and lost together");
 
   a_done_holds :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_done && !i_release |=> o_done && $stable(o_tot))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_done && !i_release |=> o_done && $stable(
+      o_tot
+  ))
   else $error("oq_pixel: done dropped or ToT changed before release");
 
   a_tot_nonzero :

@@ -5,19 +5,19 @@
 module oq_superpixel
   import oq_pkg::*;
 (
-  input  logic                   i_clk,
-  input  logic                   i_rst_n,
-  input  oq_time_t               i_crossing,
-  input  logic [SP_PIXELS-1:0]   i_discriminator,
-  input  logic                   i_test_pulse,
-  input  logic                   i_cfg_we,
-  input  logic [2*SP_PIXELS-1:0] i_cfg_data,
-  output logic [2*SP_PIXELS-1:0] o_cfg_data,
-  output logic                   o_cfg_mismatch,
-  output logic                   o_request,
-  input  logic                   i_grant,
-  output oq_bus_packet_t         o_packet,
-  output logic [HITS_W-1:0]      o_lost_hits
+    input  logic                             i_clk,
+    input  logic                             i_rst_n,
+    input  oq_time_t                         i_crossing,
+    input  logic           [  SP_PIXELS-1:0] i_discriminator,
+    input  logic                             i_test_pulse,
+    input  logic                             i_cfg_we,
+    input  logic           [2*SP_PIXELS-1:0] i_cfg_data,
+    output logic           [2*SP_PIXELS-1:0] o_cfg_data,
+    output logic                             o_cfg_mismatch,
+    output logic                             o_request,
+    input  logic                             i_grant,
+    output oq_bus_packet_t                   o_packet,
+    output logic           [     HITS_W-1:0] o_lost_hits
 );
 
   localparam int N_SLOTS = 2;
@@ -40,30 +40,30 @@ module oq_superpixel
   // Pixels
   // ---------------------------------------------------------------------------
 
-  logic [SP_PIXELS-1:0]                hit;
-  logic [SP_PIXELS-1:0]                done;
-  logic [SP_PIXELS-1:0]                lost;
-  logic [SP_PIXELS-1:0]                release_pixel;
-  logic [SP_PIXELS-1:0]                pixel_mismatch;
+  logic [SP_PIXELS-1:0]               hit;
+  logic [SP_PIXELS-1:0]               done;
+  logic [SP_PIXELS-1:0]               lost;
+  logic [SP_PIXELS-1:0]               release_pixel;
+  logic [SP_PIXELS-1:0]               pixel_mismatch;
   logic [SP_PIXELS-1:0][TOT_BITS-1:0] pixel_tot;
 
   for (genvar p = 0; p < SP_PIXELS; p++) begin : g_pixel
     oq_pixel u_pixel (
-      .i_clk          (i_clk),
-      .i_rst_n        (i_rst_n),
-      .i_discriminator(i_discriminator[p]),
-      .i_test_pulse   (i_test_pulse),
-      .i_cfg_we       (i_cfg_we),
-      .i_cfg_mask     (i_cfg_data[2*p]),
-      .i_cfg_tp_enable(i_cfg_data[2*p+1]),
-      .o_cfg_mask     (o_cfg_data[2*p]),
-      .o_cfg_tp_enable(o_cfg_data[2*p+1]),
-      .o_cfg_mismatch (pixel_mismatch[p]),
-      .o_hit          (hit[p]),
-      .o_done         (done[p]),
-      .o_tot          (pixel_tot[p]),
-      .i_release      (release_pixel[p]),
-      .o_lost         (lost[p])
+        .i_clk          (i_clk),
+        .i_rst_n        (i_rst_n),
+        .i_discriminator(i_discriminator[p]),
+        .i_test_pulse   (i_test_pulse),
+        .i_cfg_we       (i_cfg_we),
+        .i_cfg_mask     (i_cfg_data[2*p]),
+        .i_cfg_tp_enable(i_cfg_data[2*p+1]),
+        .o_cfg_mask     (o_cfg_data[2*p]),
+        .o_cfg_tp_enable(o_cfg_data[2*p+1]),
+        .o_cfg_mismatch (pixel_mismatch[p]),
+        .o_hit          (hit[p]),
+        .o_done         (done[p]),
+        .o_tot          (pixel_tot[p]),
+        .i_release      (release_pixel[p]),
+        .o_lost         (lost[p])
     );
   end
 
@@ -84,22 +84,22 @@ module oq_superpixel
   // Control state
   // ---------------------------------------------------------------------------
 
-  control_t               control;
-  control_t               control_nxt;
-  logic [CONTROL_W-1:0]   control_q;
-  logic                   control_mismatch;
+  control_t                 control;
+  control_t                 control_nxt;
+  logic     [CONTROL_W-1:0] control_q;
+  logic                     control_mismatch;
 
   oq_tmr_reg #(
-    .WIDTH       (CONTROL_W),
-    .RESET_VALUE ('0),
-    .SELF_CORRECT(1'b1)
+      .WIDTH       (CONTROL_W),
+      .RESET_VALUE ('0),
+      .SELF_CORRECT(1'b1)
   ) u_control (
-    .i_clk     (i_clk),
-    .i_rst_n   (i_rst_n),
-    .i_load    (1'b1),
-    .i_d       (control_nxt),
-    .o_q       (control_q),
-    .o_mismatch(control_mismatch)
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_load    (1'b1),
+      .i_d       (control_nxt),
+      .o_q       (control_q),
+      .o_mismatch(control_mismatch)
   );
 
   assign control = control_t'(control_q);
@@ -108,19 +108,19 @@ module oq_superpixel
   // Slot and waiting-group data
   // ---------------------------------------------------------------------------
 
-  oq_time_t      [N_SLOTS-1:0] slot_crossing_r;
-  logic          [N_SLOTS-1:0][HITMAP_W-1:0] slot_hitmap_r;
-  logic          [N_SLOTS-1:0][TOT_W-1:0] slot_tot_r;
-  oq_time_t                     waiting_crossing_r;
-  logic          [HITMAP_W-1:0] waiting_hitmap_r;
+  oq_time_t [ N_SLOTS-1:0]               slot_crossing_r;
+  logic     [ N_SLOTS-1:0][HITMAP_W-1:0] slot_hitmap_r;
+  logic     [ N_SLOTS-1:0][   TOT_W-1:0] slot_tot_r;
+  oq_time_t                              waiting_crossing_r;
+  logic     [HITMAP_W-1:0]               waiting_hitmap_r;
 
   // ---------------------------------------------------------------------------
   // Send
   // ---------------------------------------------------------------------------
 
-  logic [N_SLOTS-1:0] slot_free;
-  logic [N_SLOTS-1:0] slot_ready;
-  logic               send_slot;
+  logic     [ N_SLOTS-1:0]               slot_free;
+  logic     [ N_SLOTS-1:0]               slot_ready;
+  logic                                  send_slot;
 
   always_comb begin
     for (int i = 0; i < N_SLOTS; i++) begin
@@ -145,11 +145,11 @@ module oq_superpixel
 
   // One packer serves both slots. When both complete together the older one
   // goes first and the other follows a cycle later, as its pixels hold.
-  logic [N_SLOTS-1:0]  slot_complete;
+  logic [ N_SLOTS-1:0] slot_complete;
   logic                complete;
   logic                complete_slot;
   logic [HITMAP_W-1:0] complete_hitmap;
-  logic [TOT_W-1:0]    packed_tot;
+  logic [   TOT_W-1:0] packed_tot;
 
   always_comb begin
     for (int i = 0; i < N_SLOTS; i++) begin
@@ -163,7 +163,7 @@ module oq_superpixel
 
   always_comb begin
     logic [SP_PIXELS-1:0][HITS_W-1:0] position;
-    logic [HITS_W-1:0]                count;
+    logic [   HITS_W-1:0]             count;
 
     count = '0;
     for (int p = 0; p < SP_PIXELS; p++) begin
@@ -314,7 +314,9 @@ module oq_superpixel
   else $error("oq_superpixel: granted packet with empty hitmap");
 
   a_no_control_mismatch_after_reset :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(i_rst_n) == 1'b0 |-> !control_mismatch)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+      i_rst_n
+  ) == 1'b0 |-> !control_mismatch)
   else $error("oq_superpixel: control copies differ after reset");
 
   for (genvar i = 0; i < N_SLOTS; i++) begin : g_slot_assert
@@ -329,7 +331,8 @@ module oq_superpixel
 
     a_slot_waiting_disjoint :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (control.slot[i] == SLOT_FILLING) && control.waiting |-> ((slot_hitmap_r[i] & waiting_hitmap_r) == '0))
+      (control.slot[i] == SLOT_FILLING) && control.waiting |->
+        ((slot_hitmap_r[i] & waiting_hitmap_r) == '0))
     else $error("oq_superpixel: pixel in slot %0d and in the waiting group", i);
   end
 

@@ -3,20 +3,20 @@
 // =============================================================================
 
 module oq_token_ring #(
-  parameter int  N_STATIONS = oq_pkg::N_STATIONS,
-  localparam int GROUP_SIZE = oq_pkg::GROUP_SIZE,
-  localparam int N_GROUPS   = N_STATIONS / GROUP_SIZE,
-  localparam int POS_W      = $clog2(N_STATIONS),
-  localparam int OFFSET_W   = $clog2(GROUP_SIZE),
-  localparam int GROUP_W    = (N_GROUPS > 1) ? $clog2(N_GROUPS) : 1
+    parameter  int N_STATIONS = oq_pkg::N_STATIONS,
+    localparam int GROUP_SIZE = oq_pkg::GROUP_SIZE,
+    localparam int N_GROUPS   = N_STATIONS / GROUP_SIZE,
+    localparam int POS_W      = $clog2(N_STATIONS),
+    localparam int OFFSET_W   = $clog2(GROUP_SIZE),
+    localparam int GROUP_W    = (N_GROUPS > 1) ? $clog2(N_GROUPS) : 1
 ) (
-  input  logic                  i_clk,
-  input  logic                  i_rst_n,
-  input  logic [N_STATIONS-1:0] i_request,
-  output logic [N_STATIONS-1:0] o_grant,
-  output logic                  o_valid,
-  output logic [POS_W-1:0]      o_station,
-  output logic                  o_mismatch
+    input  logic                  i_clk,
+    input  logic                  i_rst_n,
+    input  logic [N_STATIONS-1:0] i_request,
+    output logic [N_STATIONS-1:0] o_grant,
+    output logic                  o_valid,
+    output logic [     POS_W-1:0] o_station,
+    output logic                  o_mismatch
 );
 
   // ---------------------------------------------------------------------------
@@ -31,16 +31,16 @@ module oq_token_ring #(
   logic [OFFSET_W-1:0] token_offset;
 
   oq_tmr_reg #(
-    .WIDTH       (POS_W),
-    .RESET_VALUE ('0),
-    .SELF_CORRECT(1'b1)
+      .WIDTH       (POS_W),
+      .RESET_VALUE ('0),
+      .SELF_CORRECT(1'b1)
   ) u_token (
-    .i_clk     (i_clk),
-    .i_rst_n   (i_rst_n),
-    .i_load    (1'b1),
-    .i_d       (token_nxt),
-    .o_q       (token),
-    .o_mismatch(o_mismatch)
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_load    (1'b1),
+      .i_d       (token_nxt),
+      .o_q       (token),
+      .o_mismatch(o_mismatch)
   );
 
   if (N_GROUPS > 1) begin : g_groups
@@ -54,12 +54,12 @@ module oq_token_ring #(
   // Station stage
   // ---------------------------------------------------------------------------
 
-  logic [N_GROUPS-1:0]                group_request;
-  logic [N_GROUPS-1:0][OFFSET_W-1:0]  group_first;
-  logic [GROUP_SIZE-1:0]              token_requests;
-  logic [GROUP_SIZE-1:0]              upper_requests;
-  logic [OFFSET_W-1:0]                upper_first;
-  logic                               stay;
+  logic [  N_GROUPS-1:0]               group_request;
+  logic [  N_GROUPS-1:0][OFFSET_W-1:0] group_first;
+  logic [GROUP_SIZE-1:0]               token_requests;
+  logic [GROUP_SIZE-1:0]               upper_requests;
+  logic [  OFFSET_W-1:0]               upper_first;
+  logic                                stay;
 
   always_comb begin
     for (int g = 0; g < N_GROUPS; g++) begin
@@ -100,8 +100,8 @@ module oq_token_ring #(
   // group are searched first, then the groups from zero, which ends with the
   // token's own group below its offset.
   logic [N_GROUPS-1:0] later_groups;
-  logic [GROUP_W-1:0]  next_group;
-  logic [GROUP_W-1:0]  grant_group;
+  logic [ GROUP_W-1:0] next_group;
+  logic [ GROUP_W-1:0] grant_group;
   logic [OFFSET_W-1:0] grant_offset;
 
   always_comb begin
