@@ -2,55 +2,58 @@
 // tb_column.sv : column testbench with real super-pixels
 // =============================================================================
 
+// One copy of the configuration of pixel 3 in the last station
+`define UPSET_COPY dut.g_station[N_STATIONS-1].u_superpixel.g_pixel[3].u_pixel.u_config.copy2_r
+
 module tb_column #(
-  parameter int N_STATIONS = 64
+    parameter int N_STATIONS = 64
 );
 
   import oq_pkg::*;
   import sp_model_pkg::*;
 
-  localparam int N_INPUTS         = N_STATIONS * SP_PIXELS;
-  localparam int LOST_W           = $clog2(N_INPUTS + 1);
-  localparam int WATCHDOG_CYCLES  = 60000;
+  localparam int N_INPUTS = N_STATIONS * SP_PIXELS;
+  localparam int LOST_W = $clog2(N_INPUTS + 1);
+  localparam int WATCHDOG_CYCLES = 60000;
   localparam int RANDOM_CROSSINGS = 4000;
 
   // ---------------------------------------------------------------------------
   // Clock, reset and DUT
   // ---------------------------------------------------------------------------
 
-  logic                   clk;
-  logic                   rst_n;
-  oq_time_t               crossing;
-  logic [N_INPUTS-1:0]    discriminator;
-  logic                   test_pulse;
-  logic                   cfg_we;
-  logic [STATION_W-1:0]   cfg_station;
-  logic [2*SP_PIXELS-1:0] cfg_data;
-  logic [2*SP_PIXELS-1:0] cfg_rdata;
-  logic                   bus_valid;
-  oq_bus_packet_t         bus_packet;
-  logic [LOST_W-1:0]      lost_hits;
-  logic                   upset;
+  logic                             clk;
+  logic                             rst_n;
+  oq_time_t                         crossing;
+  logic           [   N_INPUTS-1:0] discriminator;
+  logic                             test_pulse;
+  logic                             cfg_we;
+  logic           [  STATION_W-1:0] cfg_station;
+  logic           [2*SP_PIXELS-1:0] cfg_data;
+  logic           [2*SP_PIXELS-1:0] cfg_rdata;
+  logic                             bus_valid;
+  oq_bus_packet_t                   bus_packet;
+  logic           [     LOST_W-1:0] lost_hits;
+  logic                             upset;
 
   initial clk = 1'b0;
   always #5 clk = ~clk;
 
   oq_column #(
-    .N_STATIONS(N_STATIONS)
+      .N_STATIONS(N_STATIONS)
   ) dut (
-    .i_clk          (clk),
-    .i_rst_n        (rst_n),
-    .i_crossing     (crossing),
-    .i_discriminator(discriminator),
-    .i_test_pulse   (test_pulse),
-    .i_cfg_we       (cfg_we),
-    .i_cfg_station  (cfg_station),
-    .i_cfg_data     (cfg_data),
-    .o_cfg_rdata    (cfg_rdata),
-    .o_bus_valid    (bus_valid),
-    .o_bus_packet   (bus_packet),
-    .o_lost_hits    (lost_hits),
-    .o_upset        (upset)
+      .i_clk          (clk),
+      .i_rst_n        (rst_n),
+      .i_crossing     (crossing),
+      .i_discriminator(discriminator),
+      .i_test_pulse   (test_pulse),
+      .i_cfg_we       (cfg_we),
+      .i_cfg_station  (cfg_station),
+      .i_cfg_data     (cfg_data),
+      .o_cfg_rdata    (cfg_rdata),
+      .o_bus_valid    (bus_valid),
+      .o_bus_packet   (bus_packet),
+      .o_lost_hits    (lost_hits),
+      .o_upset        (upset)
   );
 
   // ---------------------------------------------------------------------------
@@ -71,31 +74,31 @@ module tb_column #(
   // Models and stimulus state
   // ---------------------------------------------------------------------------
 
-  sp_model                station_model[N_STATIONS];
-  int                     token;
-  int                     scrub;
-  bit                     upset_pending[N_STATIONS];
-  bit                     token_upset_now;
-  int                     errors;
+  sp_model                          station_model    [N_STATIONS];
+  int                               token;
+  int                               scrub;
+  bit                               upset_pending    [N_STATIONS];
+  bit                               token_upset_now;
+  int                               errors;
 
-  int                     high_left[N_INPUTS];
-  bit                     test_pulse_next;
-  bit                     cfg_we_next;
-  int                     cfg_station_next;
-  bit [2*SP_PIXELS-1:0]   cfg_data_next;
+  int                               high_left        [  N_INPUTS];
+  bit                               test_pulse_next;
+  bit                               cfg_we_next;
+  int                               cfg_station_next;
+  bit      [       2*SP_PIXELS-1:0] cfg_data_next;
 
-  int                     grants[$];
-  int                     wait_cycles[N_STATIONS];
-  int                     longest_wait;
-  int                     rises;
-  int                     delivered;
-  int                     lost_total;
-  bit                     shadow_sample[N_INPUTS];
-  bit                     shadow_previous[N_INPUTS];
-  bit                     shadow_mask[N_INPUTS];
-  bit                     shadow_tp_enable[N_INPUTS];
-  logic [$clog2(N_STATIONS)-1:0] token_corrupted;
-  logic [1:0]             config_corrupted;
+  int                               grants           [         $];
+  int                               wait_cycles      [N_STATIONS];
+  int                               longest_wait;
+  int                               rises;
+  int                               delivered;
+  int                               lost_total;
+  bit                               shadow_sample    [  N_INPUTS];
+  bit                               shadow_previous  [  N_INPUTS];
+  bit                               shadow_mask      [  N_INPUTS];
+  bit                               shadow_tp_enable [  N_INPUTS];
+  logic    [$clog2(N_STATIONS)-1:0] token_corrupted;
+  logic    [                   1:0] config_corrupted;
 
   // ---------------------------------------------------------------------------
   // Checks
@@ -139,14 +142,23 @@ module tb_column #(
       fail($sformatf("crossing %0d: lost hits %0d, model %0d", crossing, lost_hits, lost_sum));
     end
 
-    if (int'(cfg_station) < N_STATIONS && cfg_rdata !== station_model[int'(cfg_station)].config_word()) begin
-      fail($sformatf("station %0d: configuration %h, model %h", cfg_station, cfg_rdata,
-                     station_model[int'(cfg_station)].config_word()));
+    if (int'(cfg_station) < N_STATIONS
+        && cfg_rdata !== station_model[int'(cfg_station)].config_word()) begin
+      fail($sformatf(
+           "station %0d: configuration %h, model %h",
+           cfg_station,
+           cfg_rdata,
+           station_model[int'(cfg_station)].config_word()
+           ));
     end
 
     if (upset !== (upset_pending[scrub] || token_upset_now)) begin
-      fail($sformatf("crossing %0d: upset %b, expected %b", crossing, upset,
-                     upset_pending[scrub] || token_upset_now));
+      fail($sformatf(
+           "crossing %0d: upset %b, expected %b",
+           crossing,
+           upset,
+           upset_pending[scrub] || token_upset_now
+           ));
     end
   endfunction
 
@@ -159,7 +171,7 @@ module tb_column #(
     int                  granted;
 
     check_outputs();
-    granted     = expected_grant();
+    granted = expected_grant();
     lost_total += int'(lost_hits);
     if (bus_valid) begin
       grants.push_back(int'(bus_packet.station));
@@ -171,7 +183,8 @@ module tb_column #(
       if (station_model[s].request() && s != granted) begin
         wait_cycles[s]++;
         if (wait_cycles[s] > longest_wait) longest_wait = wait_cycles[s];
-        if (wait_cycles[s] >= N_STATIONS) fail($sformatf("station %0d waited %0d crossings", s, wait_cycles[s]));
+        if (wait_cycles[s] >= N_STATIONS)
+          fail($sformatf("station %0d waited %0d crossings", s, wait_cycles[s]));
       end else begin
         wait_cycles[s] = 0;
       end
@@ -192,8 +205,9 @@ module tb_column #(
 
     // Models
     for (int s = 0; s < N_STATIONS; s++) begin
-      station_model[s].advance(granted == s, next_discriminator[s*SP_PIXELS+:SP_PIXELS], test_pulse_next,
-                               int'(crossing), cfg_we_next && (cfg_station_next == s), cfg_data_next);
+      station_model[s].advance(granted == s, next_discriminator[s*SP_PIXELS+:SP_PIXELS],
+                               test_pulse_next, int'(crossing),
+                               cfg_we_next && (cfg_station_next == s), cfg_data_next);
     end
     if (granted >= 0) token = (granted + 1) % N_STATIONS;
     upset_pending[scrub] = 1'b0;
@@ -264,9 +278,9 @@ module tb_column #(
       wait_cycles[s]   = 0;
     end
     for (int i = 0; i < N_INPUTS; i++) begin
-      high_left[i]       = 0;
-      shadow_sample[i]   = 1'b1;
-      shadow_previous[i] = 1'b1;
+      high_left[i]        = 0;
+      shadow_sample[i]    = 1'b1;
+      shadow_previous[i]  = 1'b1;
       shadow_mask[i]      = 1'b0;
       shadow_tp_enable[i] = 1'b0;
     end
@@ -319,7 +333,8 @@ module tb_column #(
 
     expect_count(grants.size() - first, N_STATIONS, "all request: grants in N crossings");
     for (int k = 0; k < N_STATIONS && first + k < grants.size(); k++) begin
-      expect_count(grants[first+k], (start_token + k) % N_STATIONS, $sformatf("all request: grant %0d", k));
+      expect_count(grants[first+k], (start_token + k) % N_STATIONS, $sformatf(
+                   "all request: grant %0d", k));
     end
   endtask
 
@@ -343,7 +358,7 @@ module tb_column #(
 
     // Bus writes, one of them into the station being scrubbed
     for (int s = 0; s < N_STATIONS; s++) begin
-      words[s] = (2 * SP_PIXELS)'($urandom);
+      words[s]         = (2 * SP_PIXELS)'($urandom);
       cfg_we_next      = 1'b1;
       cfg_station_next = (s == N_STATIONS / 2) ? scrub : s;
       cfg_data_next    = words[s];
@@ -352,10 +367,10 @@ module tb_column #(
     ticks(N_STATIONS + 2);
 
     // Upset in one copy of a pixel configuration, found by the scrubber
-    config_corrupted = dut.g_station[N_STATIONS-1].u_superpixel.g_pixel[3].u_pixel.u_config.copy2_r ^ 2'b11;
-    force dut.g_station[N_STATIONS-1].u_superpixel.g_pixel[3].u_pixel.u_config.copy2_r = config_corrupted;
+    config_corrupted = `UPSET_COPY ^ 2'b11;
+    force `UPSET_COPY = config_corrupted;
     #1;
-    release dut.g_station[N_STATIONS-1].u_superpixel.g_pixel[3].u_pixel.u_config.copy2_r;
+    release `UPSET_COPY;
     upset_pending[N_STATIONS-1] = 1'b1;
     ticks(N_STATIONS + 2);
     expect_count(int'(dut.station_mismatch != '0), 0, "configuration: copies after scrubbing");
@@ -414,7 +429,7 @@ module tb_column #(
     drain();
 
     expect_count(delivered + lost_total, rises, "random: delivered plus lost against rising edges");
-    $display("tb_column: %0d stations, %0d rises, %0d delivered, %0d lost, %0d packets, longest wait %0d",
+    $display("tb_column: %0d stations, %0d rises, %0d delivered, %0d lost, %0d packets, wait %0d",
              N_STATIONS, rises, delivered, lost_total, grants.size(), longest_wait);
   endtask
 
@@ -453,3 +468,5 @@ module tb_column #(
   end
 
 endmodule
+
+`undef UPSET_COPY

@@ -4,8 +4,6 @@
 
 module tb_column8;
 
-  tb_column #(
-    .N_STATIONS(8)
-  ) u_tb ();
+  tb_column #(.N_STATIONS(8)) u_tb ();
 
 endmodule

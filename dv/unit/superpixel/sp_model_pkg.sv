@@ -23,41 +23,41 @@ package sp_model_pkg;
   class sp_model;
 
     // Configuration
-    bit                   mask[SP_PIXELS];
-    bit                   tp_enable[SP_PIXELS];
+    bit                     mask             [SP_PIXELS];
+    bit                     tp_enable        [SP_PIXELS];
 
     // Pixels
-    bit                   sample[SP_PIXELS];
-    bit                   previous[SP_PIXELS];
-    pixel_e               pixel[SP_PIXELS];
-    int                   tot[SP_PIXELS];
-    int                   sample_crossing;
+    bit                     sample           [SP_PIXELS];
+    bit                     previous         [SP_PIXELS];
+    pixel_e                 pixel            [SP_PIXELS];
+    int                     tot              [SP_PIXELS];
+    int                     sample_crossing;
 
     // Slots and waiting group
-    slot_e                slot[N_SLOTS];
-    longint               slot_age[N_SLOTS];
-    int                   slot_crossing[N_SLOTS];
-    bit [HITMAP_W-1:0]    slot_hitmap[N_SLOTS];
-    bit [TOT_W-1:0]       slot_tot[N_SLOTS];
-    bit                   waiting;
-    longint               waiting_age;
-    int                   waiting_crossing;
-    bit [HITMAP_W-1:0]    waiting_hitmap;
-    longint               next_age;
+    slot_e                  slot             [  N_SLOTS];
+    longint                 slot_age         [  N_SLOTS];
+    int                     slot_crossing    [  N_SLOTS];
+    bit     [ HITMAP_W-1:0] slot_hitmap      [  N_SLOTS];
+    bit     [    TOT_W-1:0] slot_tot         [  N_SLOTS];
+    bit                     waiting;
+    longint                 waiting_age;
+    int                     waiting_crossing;
+    bit     [ HITMAP_W-1:0] waiting_hitmap;
+    longint                 next_age;
 
     // Results of the current cycle
-    bit [SP_PIXELS-1:0]   hits;
-    bit [SP_PIXELS-1:0]   busy_rises;
-    bit                   group_lost;
+    bit     [SP_PIXELS-1:0] hits;
+    bit     [SP_PIXELS-1:0] busy_rises;
+    bit                     group_lost;
 
     // Event counts for the testbench
-    int                   count_hits;
-    int                   count_lost_busy;
-    int                   count_lost_group;
-    int                   count_waited;
-    int                   count_saturated;
-    int                   count_packets;
-    int                   count_both_ready;
+    int                     count_hits;
+    int                     count_lost_busy;
+    int                     count_lost_group;
+    int                     count_waited;
+    int                     count_saturated;
+    int                     count_packets;
+    int                     count_both_ready;
 
     function new();
       reset();
@@ -145,12 +145,12 @@ package sp_model_pkg;
     // Clock edge
     // -------------------------------------------------------------------------
 
-    function void advance(bit grant, bit [SP_PIXELS-1:0] discriminator, bit test_pulse, int crossing,
-                       bit cfg_we, bit [2*SP_PIXELS-1:0] cfg_data);
-      slot_e             slot_before[N_SLOTS];
-      bit                released[SP_PIXELS];
-      int                sealing;
-      int                ready_count;
+    function void advance(bit grant, bit [SP_PIXELS-1:0] discriminator, bit test_pulse,
+                          int crossing, bit cfg_we, bit [2*SP_PIXELS-1:0] cfg_data);
+      slot_e slot_before [  N_SLOTS];
+      bit    released    [SP_PIXELS];
+      int    sealing;
+      int    ready_count;
 
       for (int i = 0; i < N_SLOTS; i++) begin
         slot_before[i] = slot[i];
@@ -160,8 +160,8 @@ package sp_model_pkg;
       end
 
       // Statistics
-      count_hits       += $countones(hits);
-      count_lost_busy  += $countones(busy_rises);
+      count_hits += $countones(hits);
+      count_lost_busy += $countones(busy_rises);
       if (group_lost) count_lost_group++;
       ready_count = 0;
       for (int i = 0; i < N_SLOTS; i++) begin

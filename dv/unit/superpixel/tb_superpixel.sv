@@ -9,42 +9,44 @@ module tb_superpixel;
 
   localparam int WATCHDOG_CYCLES = 40000;
   localparam int RANDOM_CROSSINGS = 6000;
+  localparam int TP_FIRST = SP_PIXELS - 3;
+  localparam int TP_SECOND = SP_PIXELS - 2;
 
   // ---------------------------------------------------------------------------
   // Clock, reset and DUT
   // ---------------------------------------------------------------------------
 
-  logic                   clk;
-  logic                   rst_n;
-  oq_time_t               crossing;
-  logic [SP_PIXELS-1:0]   discriminator;
-  logic                   test_pulse;
-  logic                   cfg_we;
-  logic [2*SP_PIXELS-1:0] cfg_data;
-  logic [2*SP_PIXELS-1:0] cfg_rdata;
-  logic                   cfg_mismatch;
-  logic                   request;
-  logic                   grant;
-  oq_bus_packet_t         packet;
-  logic [HITS_W-1:0]      lost_hits;
+  logic                             clk;
+  logic                             rst_n;
+  oq_time_t                         crossing;
+  logic           [  SP_PIXELS-1:0] discriminator;
+  logic                             test_pulse;
+  logic                             cfg_we;
+  logic           [2*SP_PIXELS-1:0] cfg_data;
+  logic           [2*SP_PIXELS-1:0] cfg_rdata;
+  logic                             cfg_mismatch;
+  logic                             request;
+  logic                             grant;
+  oq_bus_packet_t                   packet;
+  logic           [     HITS_W-1:0] lost_hits;
 
   initial clk = 1'b0;
   always #5 clk = ~clk;
 
   oq_superpixel dut (
-    .i_clk          (clk),
-    .i_rst_n        (rst_n),
-    .i_crossing     (crossing),
-    .i_discriminator(discriminator),
-    .i_test_pulse   (test_pulse),
-    .i_cfg_we       (cfg_we),
-    .i_cfg_data     (cfg_data),
-    .o_cfg_data     (cfg_rdata),
-    .o_cfg_mismatch (cfg_mismatch),
-    .o_request      (request),
-    .i_grant        (grant),
-    .o_packet       (packet),
-    .o_lost_hits    (lost_hits)
+      .i_clk          (clk),
+      .i_rst_n        (rst_n),
+      .i_crossing     (crossing),
+      .i_discriminator(discriminator),
+      .i_test_pulse   (test_pulse),
+      .i_cfg_we       (cfg_we),
+      .i_cfg_data     (cfg_data),
+      .o_cfg_data     (cfg_rdata),
+      .o_cfg_mismatch (cfg_mismatch),
+      .o_request      (request),
+      .i_grant        (grant),
+      .o_packet       (packet),
+      .o_lost_hits    (lost_hits)
   );
 
   // ---------------------------------------------------------------------------
@@ -65,25 +67,25 @@ module tb_superpixel;
   // Stimulus state
   // ---------------------------------------------------------------------------
 
-  sp_model                model;
-  int                     errors;
-  int                     high_left[SP_PIXELS];
-  bit                     test_pulse_next;
-  int                     grant_percent;
-  bit                     cfg_we_next;
-  bit [2*SP_PIXELS-1:0]   cfg_data_next;
+  sp_model                          model;
+  int                               errors;
+  int                               high_left       [SP_PIXELS];
+  bit                               test_pulse_next;
+  int                               grant_percent;
+  bit                               cfg_we_next;
+  bit             [2*SP_PIXELS-1:0] cfg_data_next;
 
   // Independent accounting from the driven samples
-  bit                     shadow_sample[SP_PIXELS];
-  bit                     shadow_previous[SP_PIXELS];
-  bit                     shadow_mask[SP_PIXELS];
-  bit                     shadow_tp_enable[SP_PIXELS];
-  int                     rises;
-  int                     delivered;
-  int                     lost_total;
+  bit                               shadow_sample   [SP_PIXELS];
+  bit                               shadow_previous [SP_PIXELS];
+  bit                               shadow_mask     [SP_PIXELS];
+  bit                               shadow_tp_enable[SP_PIXELS];
+  int                               rises;
+  int                               delivered;
+  int                               lost_total;
 
   // Packets seen on grants
-  oq_bus_packet_t         received[$];
+  oq_bus_packet_t                   received        [        $];
 
   // ---------------------------------------------------------------------------
   // Checks
@@ -100,7 +102,8 @@ module tb_superpixel;
       fail($sformatf("crossing %0d: request %b, model %b", crossing, request, model.request()));
     end
     if (int'(lost_hits) != model.lost_hits()) begin
-      fail($sformatf("crossing %0d: lost hits %0d, model %0d", crossing, lost_hits, model.lost_hits()));
+      fail($sformatf(
+           "crossing %0d: lost hits %0d, model %0d", crossing, lost_hits, model.lost_hits()));
     end
     expected = model.packet();
     if (model.request() && packet !== expected) begin
@@ -140,7 +143,8 @@ module tb_superpixel;
     end
 
     @(posedge clk);
-    model.advance(grant, next_discriminator, test_pulse_next, int'(crossing), cfg_we_next, cfg_data_next);
+    model.advance(grant, next_discriminator, test_pulse_next, int'(crossing), cfg_we_next,
+                  cfg_data_next);
 
     // Shadow accounting
     for (int p = 0; p < SP_PIXELS; p++) begin
@@ -238,10 +242,22 @@ module tb_superpixel;
       return;
     end
     if (int'(received[index].crossing) != expected_crossing || received[index].hitmap != hitmap
-        || received[index].tot != pack(values)) begin
-      fail($sformatf("%s: packet %0d is %0d/%h/%h, expected %0d/%h/%h", label, index,
-                     received[index].crossing, received[index].hitmap, received[index].tot,
-                     expected_crossing, hitmap, pack(values)));
+        || received[index].tot != pack(
+            values
+        )) begin
+      fail($sformatf(
+           "%s: packet %0d is %0d/%h/%h, expected %0d/%h/%h",
+           label,
+           index,
+           received[index].crossing,
+           received[index].hitmap,
+           received[index].tot,
+           expected_crossing,
+           hitmap,
+           pack(
+               values
+           )
+           ));
     end
   endfunction
 
@@ -258,11 +274,11 @@ module tb_superpixel;
     apply_reset();
     ticks(3);
     start = int'(crossing);
-    high_left[5] = 3;
-    high_left[9] = 1;
+    high_left[2] = 3;
+    high_left[6] = 1;
     drain();
     expect_count(received.size(), 1, "single: packets");
-    expect_packet(0, start, HITMAP_W'((1 << 5) | (1 << 9)), {3, 1}, "single");
+    expect_packet(0, start, HITMAP_W'((1 << 2) | (1 << 6)), {3, 1}, "single");
   endtask
 
   task automatic case_saturation();
@@ -351,17 +367,17 @@ module tb_superpixel;
     int                   start;
     apply_reset();
     word = '0;
-    for (int p = 8; p < 12; p++) word[2*p] = 1'b1;
-    word[2*12+1] = 1'b1;
-    word[2*13+1] = 1'b1;
-    word[2*8+1]  = 1'b1;
+    for (int p = 0; p < 4; p++) word[2*p] = 1'b1;
+    word[2*TP_FIRST+1]  = 1'b1;
+    word[2*TP_SECOND+1] = 1'b1;
+    word[2*0+1]         = 1'b1;
     write_config(word);
     ticks(2);
 
     // Masked pixels give neither hits nor losses, even with the test pulse
-    for (int p = 8; p < 12; p++) high_left[p] = 3;
+    for (int p = 0; p < 4; p++) high_left[p] = 3;
     ticks(5);
-    for (int p = 8; p < 12; p++) high_left[p] = 2;
+    for (int p = 0; p < 4; p++) high_left[p] = 2;
     ticks(4);
 
     // Test pulse on the enabled pixels only
@@ -374,7 +390,7 @@ module tb_superpixel;
 
     expect_count(lost_total, 0, "mask: losses");
     expect_count(received.size(), 1, "test pulse: packets");
-    expect_packet(0, start, HITMAP_W'((1 << 12) | (1 << 13)), {2, 2}, "test pulse");
+    expect_packet(0, start, HITMAP_W'((1 << TP_FIRST) | (1 << TP_SECOND)), {2, 2}, "test pulse");
 
     write_config('0);
     ticks(2);
@@ -416,7 +432,8 @@ module tb_superpixel;
         end
       end
       for (int p = 0; p < SP_PIXELS; p++) begin
-        if (high_left[p] == 0 && gap[p] == 0 && ($urandom % 90) == 0) high_left[p] = 1 + ($urandom % 6);
+        if (high_left[p] == 0 && gap[p] == 0 && ($urandom % 90) == 0)
+          high_left[p] = 1 + ($urandom % 6);
         if (high_left[p] == 1) gap[p] = 1 + ($urandom % 3);
         else if (high_left[p] == 0 && gap[p] > 0) gap[p]--;
       end
@@ -427,12 +444,18 @@ module tb_superpixel;
     expect_count(delivered + lost_total, rises, "random: delivered plus lost against rising edges");
     if (model.count_waited == 0 || model.count_lost_group == 0 || model.count_lost_busy == 0
         || model.count_saturated == 0 || model.count_both_ready == 0) begin
-      fail($sformatf("random: a case was never reached (waited %0d, lost groups %0d, busy %0d, saturated %0d, both ready %0d)",
-                     model.count_waited, model.count_lost_group, model.count_lost_busy,
-                     model.count_saturated, model.count_both_ready));
+      fail($sformatf(
+           "random: a case was never reached (%0d %0d %0d %0d %0d)",
+           model.count_waited,
+           model.count_lost_group,
+           model.count_lost_busy,
+           model.count_saturated,
+           model.count_both_ready
+           ));
     end
-    $display("tb_superpixel: random run, %0d rises, %0d delivered, %0d lost, %0d packets, %0d waited, %0d lost groups",
-             rises, delivered, lost_total, received.size(), model.count_waited, model.count_lost_group);
+    $display("tb_superpixel: %0d rises, %0d delivered, %0d lost, %0d packets, %0d waits, %0d lost",
+             rises, delivered, lost_total, received.size(), model.count_waited,
+             model.count_lost_group);
   endtask
 
   // ---------------------------------------------------------------------------
