@@ -3,31 +3,31 @@
 // =============================================================================
 
 module fv_token_ring #(
-  parameter int N_STATIONS = 8
+    parameter int N_STATIONS = 8
 ) (
-  input logic                  i_clk,
-  input logic                  i_rst_n,
-  input logic [N_STATIONS-1:0] i_request
+    input logic                  i_clk,
+    input logic                  i_rst_n,
+    input logic [N_STATIONS-1:0] i_request
 );
 
-  localparam int POS_W  = $clog2(N_STATIONS);
+  localparam int POS_W = $clog2(N_STATIONS);
   localparam int WAIT_W = $clog2(N_STATIONS) + 1;
 
   logic [N_STATIONS-1:0] grant;
   logic                  valid;
-  logic [POS_W-1:0]      station;
+  logic [     POS_W-1:0] station;
   logic                  mismatch;
 
   oq_token_ring #(
-    .N_STATIONS(N_STATIONS)
+      .N_STATIONS(N_STATIONS)
   ) dut (
-    .i_clk     (i_clk),
-    .i_rst_n   (i_rst_n),
-    .i_request (i_request),
-    .o_grant   (grant),
-    .o_valid   (valid),
-    .o_station (station),
-    .o_mismatch(mismatch)
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_request (i_request),
+      .o_grant   (grant),
+      .o_valid   (valid),
+      .o_station (station),
+      .o_mismatch(mismatch)
   );
 
   // ---------------------------------------------------------------------------
