@@ -587,14 +587,19 @@ package oq_tb_env_pkg;
 
       if (rx.gap) begin
         gap_crossings++;
-        gap_packets[rx.gap_column] = gap_packets.exists(rx.gap_column) ?
-                                     gap_packets[rx.gap_column] + rx.gap_packets : rx.gap_packets;
-        gap_hits[rx.gap_column]    = gap_hits.exists(rx.gap_column) ?
-                                     gap_hits[rx.gap_column] + rx.gap_hits : rx.gap_hits;
+        if (!gap_packets.exists(rx.gap_column)) begin
+          gap_packets[rx.gap_column] = 0;
+          gap_hits[rx.gap_column]    = 0;
+        end
+        gap_packets[rx.gap_column] += longint'(rx.gap_packets);
+        gap_hits[rx.gap_column]    += longint'(rx.gap_hits);
         if (rx.gap_column >= cfg.n_sp_cols) begin
           fail($sformatf("lane %0d: gap for column %0d beyond the matrix", rx.lane, rx.gap_column));
         end
         if (rx.packets.size() != 0) fail($sformatf("lane %0d: packets in a gap crossing", rx.lane));
+        if (model.crossing_of(rx.epoch, rx.label, 1) == NO_CROSSING) begin
+          fail($sformatf("lane %0d: gap crossing label %0d names no past crossing", rx.lane, rx.label));
+        end
         return;
       end
 
@@ -616,7 +621,7 @@ package oq_tb_env_pkg;
 
       if (rx.late) begin
         late_crossings++;
-        late_packets += rx.packets.size();
+        late_packets += longint'(rx.packets.size());
       end else begin
         normal_crossings++;
         if (rx.packets.size() == 0) fail($sformatf("lane %0d: crossing %0d sent empty", rx.lane, crossing));

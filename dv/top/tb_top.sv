@@ -444,11 +444,15 @@ module tb_top;
     return 1;
   endfunction
 
-  // Newest crossing whose hits and gap records must all have arrived
+  // Newest crossing whose hits and gap records must all have arrived. Once
+  // a drain has run out, age alone decides.
+  bit drain_ran_out;
+
   function automatic int due_crossing();
     int due;
     int released;
     due = model.next_crossing - (TOT_MAX + 4 * N_STATIONS + 64);
+    if (drain_ran_out) return model.next_crossing - (2 * SORT_WINDOW + 4 * N_STATIONS + 64);
     for (int l = 0; l < enabled_lanes; l++) begin
       if (!rx[l].locked || rx[l].released_valid == 0) return NO_CROSSING;
       released = model.crossing_of(rx[l].released_epoch, rx[l].released_label, 0);
@@ -468,6 +472,11 @@ module tb_top;
     while ((matrix.pending() > 0 || due_crossing() < model.last_hit_crossing) && waited < limit) begin
       wait_bx(1);
       waited++;
+    end
+    if (waited >= limit) begin
+      drain_ran_out = 1;
+      $display("drain: released-through did not pass crossing %0d within %0d crossings",
+               model.last_hit_crossing, limit);
     end
   endtask
 
