@@ -105,6 +105,8 @@ module oq_label_queue
   boundary_t        entry_r[DEPTH];
   boundary_t        base_r;
   logic             base_known_r;
+  boundary_t        previous_r;
+  logic             previous_known_r;
   logic [PTR_W-1:0] used;
   logic             full;
   logic             step;
@@ -187,8 +189,16 @@ module oq_label_queue
   boundary_t        release_base;
   logic [PTR_W-1:0] release_pops;
 
+  // A late or gap record can be older than the base, and the boundary before
+  // it then still gives the right label
+  logic base_passed;
+  logic previous_passed;
+
+  assign base_passed     = int'(age_of(i_lookup_time, base_r.crossing)) < HALF;
+  assign previous_passed = int'(age_of(i_lookup_time, previous_r.crossing)) < HALF;
+
   always_comb begin
-    lookup_base  = base_r;
+    lookup_base  = (!base_passed && previous_known_r && previous_passed) ? previous_r : base_r;
     release_base = base_r;
     release_pops = '0;
     for (int k = 0; k < DEPTH; k++) begin
@@ -227,13 +237,17 @@ module oq_label_queue
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      base_r       <= '0;
-      base_known_r <= 1'b0;
+      base_r           <= '0;
+      base_known_r     <= 1'b0;
+      previous_r       <= '0;
+      previous_known_r <= 1'b0;
     end else if (i_xing_valid && !tail.known) begin
       base_r       <= '{crossing: i_xing.crossing, label: i_xing.label, epoch: '0, restart: 1'b0};
       base_known_r <= 1'b1;
-    end else if (i_release) begin
-      base_r <= release_base;
+    end else if (i_release && release_pops != '0) begin
+      base_r           <= release_base;
+      previous_r       <= base_r;
+      previous_known_r <= !release_base.restart;
     end
   end
 

@@ -163,6 +163,7 @@ module tb_framer;
   longint        sent_hits;
   longint        sent_packets;
   int            sent_units;
+  int            specials_across;
 
   function automatic oq_rx_packet random_packet(bit full);
     oq_rx_packet packet;
@@ -229,14 +230,16 @@ module tb_framer;
     sent_units++;
   endtask
 
-  // A late or gap record refers to a crossing after the newest boundary that
-  // the released crossing has passed, where the label queue can convert it
-  task automatic send_special(int released_index, int boundary_index);
+  // A late or gap record refers to a crossing after the second newest
+  // boundary that the released crossing has passed, where the label queue can
+  // still convert it
+  task automatic send_special(int released_index, int boundary_index, int newest_boundary);
     oq_rx_crossing crossing;
     int first;
     int index;
     first            = (released_index - 40 > boundary_index) ? released_index - 40 : boundary_index;
     index            = $urandom_range(first, released_index);
+    if (index < newest_boundary) specials_across++;
     crossing         = new();
     crossing.epoch   = xing_epoch[index];
     crossing.label   = xing_label[index];
@@ -261,9 +264,11 @@ module tb_framer;
 
   task automatic run_sorter();
     int boundary_index;
+    int previous_boundary;
     int count;
     oq_rx_crossing crossing;
-    boundary_index = 0;
+    boundary_index    = 0;
+    previous_boundary = 0;
     for (int n = 0; n < crossings; n++) begin
       // the old time base drains at once after a restart
       while (now_index < n + WINDOW && !(restart_at > n && now_index > restart_at)) begin
@@ -276,8 +281,9 @@ module tb_framer;
         @(negedge clk);
         released_restart <= 1'b0;
       end
-      if (late_percent + gap_percent > 0 && n > 0 && $urandom_range(0, 99) < late_percent + gap_percent) begin
-        send_special(n - 1, boundary_index);
+      if (late_percent + gap_percent > 0 && n > 0 && n != restart_at &&
+          $urandom_range(0, 99) < late_percent + gap_percent) begin
+        send_special(n - 1, previous_boundary, boundary_index);
       end
 
       // the lane count changes between crossings, with traffic on both sides
@@ -294,7 +300,10 @@ module tb_framer;
         send_crossing(crossing, xing_time[n]);
         expected.push_back(crossing);
       end
-      if (is_boundary(n)) boundary_index = n;
+      if (is_boundary(n)) begin
+        previous_boundary = xing_restart[n] ? n : boundary_index;
+        boundary_index    = n;
+      end
       released       <= oq_time_t'(xing_time[n]);
       released_valid <= 1'b1;
       @(negedge clk);
@@ -445,7 +454,8 @@ module tb_framer;
         bcr_at       = '{150, 320, 470};
         ecr_at       = '{240, 400};
         full_percent = 20;
-        late_percent = 3;
+        late_percent = 6;
+        gap_percent  = 2;
       end
       // four-lane load on whatever lanes the build has
       "bcr_overload": begin
@@ -492,6 +502,7 @@ module tb_framer;
     sent_hits        = 0;
     sent_packets     = 0;
     sent_units       = 0;
+    specials_across  = 0;
     received_hits    = 0;
     checked_normal   = 0;
     checked_special  = 0;
@@ -562,14 +573,15 @@ module tb_framer;
         for (int i = 0; i < N_LANES; i++) begin
           if (rx[i].crossings == 0) fail($sformatf("lane %0d carried no crossing", i));
         end
+        if (scenario == "bcr" && specials_across == 0) fail("no late record from before a boundary");
       end
       default: ;
     endcase
     if (received_hits != 0) begin
       utilization  = 100.0 * real'(busy_total) / real'(blocks_total);
       bits_per_hit = real'(busy_total * BLOCK_W) / real'(received_hits);
-      $display("load: %0d crossings, %0d packets, %0d hits, %0d late or gap", checked_normal,
-               sent_packets, received_hits, checked_special);
+      $display("load: %0d crossings, %0d packets, %0d hits, %0d late or gap (%0d across a boundary)",
+               checked_normal, sent_packets, received_hits, checked_special, specials_across);
       $display("lane utilization %0.1f %%, output bits per hit %0.2f", utilization, bits_per_hit);
     end
     if (errors == 0) $display("TEST PASSED");
