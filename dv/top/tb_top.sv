@@ -98,6 +98,7 @@ module tb_top;
   longint bx_cycles;
   longint per_cycles;
   longint watchdog_bx;
+  bit     watchdog_set;
   longint window_start_blocks;
   longint window_start_busy;
   longint window_blocks;
@@ -163,7 +164,7 @@ module tb_top;
     bx_cycles      = 0;
     per_cycles     = 0;
     watchdog_bx    = 200000;
-    if ($value$plusargs("WATCHDOG=%d", watchdog_bx)) $display("watchdog %0d bx cycles", watchdog_bx);
+    watchdog_set   = $value$plusargs("WATCHDOG=%d", watchdog_bx);
   end
 
   // Everything the design samples at the next rising edge is driven here, so
@@ -462,12 +463,16 @@ module tb_top;
     return due;
   endfunction
 
+  function automatic int drain_limit();
+    return 4 * SORT_WINDOW + 8 * N_STATIONS + 1000;
+  endfunction
+
   // Waits until every hit so far is due, or gives up after the limit
   task automatic drain();
     int waited;
     int limit;
     stop_tracks();
-    limit  = 4 * SORT_WINDOW + 8 * N_STATIONS + 1000;
+    limit  = drain_limit();
     waited = 0;
     while ((matrix.pending() > 0 || due_crossing() < model.last_hit_crossing) && waited < limit) begin
       wait_bx(1);
@@ -524,6 +529,12 @@ module tb_top;
 
   `include "oq_top_tests.svh"
 
+  // Own tests bound their run by the traffic, the drain limit and power-up
+  function automatic void set_watchdog(int crossings);
+    if (!watchdog_set) watchdog_bx = crossings + drain_limit() + LOCK_WAIT_BX + FASTCMD_WAIT + 1000;
+    $display("watchdog %0d bx cycles", watchdog_bx);
+  endfunction
+
   // Every hit must be due once the lanes have drained
   task automatic finish_own_test();
     int errors;
@@ -534,6 +545,7 @@ module tb_top;
 
   task automatic run_peak();
     int missed;
+    set_watchdog(10000);
     power_up();
     model.measuring = 1;
     start_random_tracks(0.22);
@@ -553,6 +565,7 @@ module tb_top;
     crossings = 400;
     if ($value$plusargs("RATE=%f", rate)) $display("smoke: %f hits per column per crossing", rate);
     if ($value$plusargs("CROSSINGS=%d", crossings)) $display("smoke: %0d crossings", crossings);
+    set_watchdog(crossings);
     power_up();
     tracks.pileup_fraction = 0.05;
     model.measuring = 1;
