@@ -1,0 +1,186 @@
+# =============================================================================
+# Makefile : lint, tests, elaboration, synthesis and CI of Oiapoque-ROC
+# =============================================================================
+
+SHELL := bash
+.SHELLFLAGS := -eo pipefail -c
+.DEFAULT_GOAL := ci
+
+JOBS ?= $(shell nproc)
+ifeq ($(filter -j%,$(MAKEFLAGS)),)
+MAKEFLAGS += -j$(JOBS)
+endif
+MAKEFLAGS += --output-sync=target --no-print-directory
+
+BUILD        ?= build
+KNOWN_ISSUES ?= doc/known_issues.rst
+TEST_TIMEOUT ?= 600
+PYTHON       ?= python3
+
+include tools/tools.mk
+
+# -----------------------------------------------------------------------------
+# Design
+# -----------------------------------------------------------------------------
+
+BUILDS     := $(sort $(basename $(notdir $(wildcard rtl/builds/*.f))))
+UNIT_LISTS := $(wildcard rtl/common/common.f rtl/eoc/eoc.f rtl/matrix/matrix.f \
+                rtl/periphery/sorter.f rtl/periphery/framer.f rtl/control/control.f)
+
+list_sources = $(shell sed -e 's@//.*@@' $(1) | grep -v '^ *[-+]' | grep . || true)
+
+# The whole design with oq_top, or else every unit list with
+# each of its modules as a top
+DESIGN_LIST ?= rtl/oq.f
+ifneq ($(wildcard $(DESIGN_LIST)),)
+DESIGN_LISTS := $(if $(shell grep -l 'pkg\.f' $(DESIGN_LIST)),,rtl/pkg/pkg.f) $(DESIGN_LIST)
+DESIGN_TOPS  := oq_top
+else
+DESIGN_LISTS := rtl/pkg/pkg.f $(UNIT_LISTS)
+DESIGN_TOPS  := $(shell sed -n 's/^ *module \([A-Za-z0-9_]*\).*/\1/p' \
+                  $(foreach list,$(UNIT_LISTS),$(call list_sources,$(list))))
+endif
+
+design_files = -f rtl/builds/$(1).f $(addprefix -f ,$(DESIGN_LISTS))
+
+.PHONY: ci lint test elab formal mutants synth-unit synth print-tools versions clean FORCE
+
+# -----------------------------------------------------------------------------
+# Lint
+# -----------------------------------------------------------------------------
+
+VERILATOR_LINT = verilator --lint-only -Wall lint/waivers.vlt \
+                 $(if $(filter oq_top,$(DESIGN_TOPS)),--top-module oq_top,-Wno-MULTITOP)
+SLANG_LINT     = slang -Werror --quiet $(addprefix --top ,$(DESIGN_TOPS))
+
+lint: $(addprefix lint-,$(BUILDS))
+
+lint-%: FORCE
+	@echo "lint $* ($(words $(DESIGN_TOPS)) tops)"
+	$(VERILATOR_LINT) $(call design_files,$*)
+	$(SLANG_LINT) $(call design_files,$*)
+
+# -----------------------------------------------------------------------------
+# Tests
+# -----------------------------------------------------------------------------
+
+TESTS :=
+include $(wildcard dv/unit/*/test.mk dv/top/test.mk)
+
+RUNS      := $(foreach test,$(TESTS),$(addprefix $(test):,$($(test)_SEEDS)))
+RUN_FILES := $(foreach run,$(RUNS),$(BUILD)/test/$(subst :,/,$(run))/result)
+
+run_test   = $(word 1,$(subst /, ,$(1)))
+run_seed   = $(word 2,$(subst /, ,$(1)))
+test_files = $(foreach file,$(1),$(if $(filter %.f,$(file)),-f $(file),$(file)))
+
+test: $(RUN_FILES)
+	@$(PYTHON) scripts/testrun.py report --build $(BUILD)/test --known "$(KNOWN_ISSUES)" $(RUNS)
+
+$(BUILD)/test/%/result: FORCE
+	@$(PYTHON) scripts/testrun.py run --dir $(@D) --test $(call run_test,$*) \
+	  --seed $(call run_seed,$*) --refused $(SIM_REFUSED) \
+	  --timeout $(or $(TIMEOUT),$($(call run_test,$*)_TIMEOUT),$(TEST_TIMEOUT)) -- \
+	  $(call sim_command,$(CURDIR)/$(@D)/status.txt,$(call run_seed,$*),$($(call run_test,$*)_DUT)) \
+	  -f rtl/builds/$(or $($(call run_test,$*)_BUILD),default).f \
+	  $(call test_files,$($(call run_test,$*)_FILES)) \
+	  --top $($(call run_test,$*)_TOP) $($(call run_test,$*)_ARGS)
+
+# -----------------------------------------------------------------------------
+# Elaboration
+# -----------------------------------------------------------------------------
+
+elab: $(addprefix elab-,$(BUILDS))
+
+elab-%: FORCE
+	@mkdir -p $(BUILD)/elab/$*
+	@echo "elab $* ($(words $(DESIGN_TOPS)) tops)"
+	@start=$$SECONDS; \
+	for top in $(DESIGN_TOPS); do \
+	  $(call synth_lint,$(BUILD)/elab/$*/$$top.json,$$top) $(call design_files,$*) \
+	    > $(BUILD)/elab/$*/$$top.log 2>&1 || { cat $(BUILD)/elab/$*/$$top.log; exit 1; }; \
+	done; \
+	echo "elab $* clean in $$((SECONDS - start)) s"
+
+# -----------------------------------------------------------------------------
+# Formal
+# -----------------------------------------------------------------------------
+
+FORMAL :=
+include $(wildcard dv/formal/*/formal.mk)
+
+formal: $(addprefix formal-,$(FORMAL))
+
+formal-%: FORCE
+	sby -f $($*_SBY) -d $(BUILD)/formal/$*
+
+# -----------------------------------------------------------------------------
+# Mutants
+# -----------------------------------------------------------------------------
+
+mutants:
+	$(PYTHON) scripts/mutants.py --work $(BUILD)/mutants run --joined
+
+# -----------------------------------------------------------------------------
+# Synthesis
+# -----------------------------------------------------------------------------
+
+UNIT     ?=
+UNIT_SDC ?= syn/periphery.sdc
+unit_list = $(firstword $(foreach list,$(UNIT_LISTS), \
+              $(if $(shell grep -lw "module $(1)" $(call list_sources,$(list))),$(list))))
+
+# Report the slack, fail on a negative one, and check that every triplicated
+# register kept its three copies
+define synth_check
+	@cat $(1)/slack.txt
+	@copies="$$($(call synth_copies,$(1)/netlist.v,0)) $$($(call synth_copies,$(1)/netlist.v,1))"; \
+	copies="$$copies $$($(call synth_copies,$(1)/netlist.v,2))"; \
+	echo "triplicated copy flip-flops (copy 0, 1, 2): $$copies"; \
+	set -- $$copies; test "$$1" = "$$2" -a "$$1" = "$$3" || { echo "a triplicated copy was merged away"; exit 1; }
+	@slack=$$(awk '/^worst_setup_slack_ps/ {print $$2}' $(1)/slack.txt); \
+	awk -v slack="$$slack" 'BEGIN { exit !(slack != "" && slack + 0 >= 0) }' \
+	  || { cat $(1)/failing_ends.rpt; echo "negative setup slack, paths in $(1)/failing_paths.rpt"; exit 1; }
+endef
+
+synth-unit:
+	@test -n "$(UNIT)" || { echo "synth-unit needs UNIT=<module>"; exit 1; }
+	@test -n "$(call unit_list,$(UNIT))" || { echo "no unit list defines $(UNIT)"; exit 1; }
+	@mkdir -p $(BUILD)/synth/$(UNIT)
+	$(call synth_run,$(BUILD)/synth/$(UNIT)/run.json,$(UNIT),$(BUILD)/synth/$(UNIT),$(UNIT_SDC), \
+	  rtl/builds/default.f rtl/pkg/pkg.f rtl/common/common.f $(filter-out rtl/common/common.f,$(call unit_list,$(UNIT))),$(PARAMS)) \
+	  > $(BUILD)/synth/$(UNIT)/synth.log 2>&1 || { tail -20 $(BUILD)/synth/$(UNIT)/synth.log; exit 1; }
+	$(call synth_check,$(BUILD)/synth/$(UNIT))
+
+synth:
+	@mkdir -p $(BUILD)/synth/oq_top
+	$(call synth_run,$(BUILD)/synth/oq_top/run.json,oq_top,$(BUILD)/synth/oq_top,syn/top.sdc, \
+	  rtl/builds/default.f $(DESIGN_LISTS)) \
+	  > $(BUILD)/synth/oq_top/synth.log 2>&1 || { tail -20 $(BUILD)/synth/oq_top/synth.log; exit 1; }
+	$(call synth_check,$(BUILD)/synth/oq_top)
+
+# -----------------------------------------------------------------------------
+# CI
+# -----------------------------------------------------------------------------
+
+ci:
+	@failed=""; \
+	for target in lint test elab mutants; do \
+	  $(MAKE) $$target || failed="$$failed $$target"; \
+	done; \
+	test -z "$$failed" || { echo "make ci failed:$$failed"; exit 1; }; \
+	echo "make ci passed"
+
+print-tools:
+	@echo $(TOOL_COMMANDS)
+
+versions:
+	@$(SIM_VERSION)
+	@$(SYNTH_VERSION)
+	@verilator --version
+	@slang --version
+
+clean:
+	rm -rf $(BUILD)
+
+FORCE:

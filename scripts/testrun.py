@@ -1,0 +1,166 @@
+#!/usr/bin/env python3
+# =============================================================================
+# testrun.py : run one simulation and report a test suite
+# =============================================================================
+
+import argparse
+import os
+import re
+import signal
+import subprocess
+import sys
+import time
+from pathlib import Path
+
+LINKED = ("rtl", "dv", "tests", "lint")
+KNOWN_ENTRY = re.compile(r"^\s*[-*+]\s+``([A-Za-z0-9_]+)(?::([0-9]+))?``")
+
+
+# -----------------------------------------------------------------------------
+# One run
+# -----------------------------------------------------------------------------
+
+def verdict(log_text, returncode, status_words, refused_word, timed_out):
+    if timed_out:
+        return "timeout", "wall-clock limit reached"
+    if status_words[:1] == [refused_word]:
+        return "build error", "the sources did not compile"
+    failed = re.search(r"^.*TEST FAILED.*$", log_text, re.MULTILINE)
+    if failed:
+        return "failed", failed.group(0).strip()
+    if returncode != 0:
+        return "failed", f"simulator exit code {returncode}"
+    if not re.search(r"^\s*TEST PASSED\s*$", log_text, re.MULTILINE):
+        return "failed", "no TEST PASSED line"
+    return "passed", ""
+
+
+def run(args):
+    root = Path.cwd()
+    run_dir = Path(args.dir).resolve()
+    run_dir.mkdir(parents=True, exist_ok=True)
+    for name in ("result", "sim.log", "status.txt"):
+        (run_dir / name).unlink(missing_ok=True)
+
+    # The run folder sees the tree through links, so that file lists resolve
+    # and files the testbench writes stay in the folder
+    for name in LINKED:
+        link = run_dir / name
+        if (root / name).exists() and not link.is_symlink():
+            link.symlink_to(root / name)
+
+    command = args.command[1:] if args.command[:1] == ["--"] else args.command
+    start = time.monotonic()
+    timed_out = False
+    with open(run_dir / "sim.log", "w") as log:
+        process = subprocess.Popen(command, cwd=run_dir, stdout=log,
+                                   stderr=subprocess.STDOUT,
+                                   start_new_session=True)
+        try:
+            returncode = process.wait(timeout=args.timeout)
+        except subprocess.TimeoutExpired:
+            os.killpg(process.pid, signal.SIGKILL)
+            returncode = process.wait()
+            timed_out = True
+    seconds = time.monotonic() - start
+
+    log_text = (run_dir / "sim.log").read_text(errors="replace")
+    status_file = run_dir / "status.txt"
+    status_words = status_file.read_text().split() if status_file.exists() else []
+    result, reason = verdict(log_text, returncode, status_words,
+                             args.refused, timed_out)
+
+    (run_dir / "result").write_text(f"{result}\t{seconds:.1f}\t{reason}\n")
+    print(f"{args.test:<24} {args.seed:>6}  {result:<12} {seconds:7.1f} s  {reason}")
+
+
+# -----------------------------------------------------------------------------
+# Suite report
+# -----------------------------------------------------------------------------
+
+def known_issues(path):
+    entries = {}
+    if not path or not Path(path).is_file():
+        return entries
+    for line in Path(path).read_text().splitlines():
+        match = KNOWN_ENTRY.match(line)
+        if match:
+            entries[(match.group(1), match.group(2))] = line.strip()
+    return entries
+
+
+def report(args):
+    known = known_issues(args.known)
+    if args.known and not Path(args.known).is_file():
+        print(f"note: {args.known} not found, so no failure is a known issue")
+
+    if not args.runs:
+        print("no test runs selected")
+    rows = []
+    for entry in args.runs:
+        test, seed = entry.split(":")
+        result_file = Path(args.build) / test / seed / "result"
+        if result_file.is_file():
+            fields = result_file.read_text().rstrip("\n").split("\t")
+            result, seconds, reason = (fields + ["", ""])[:3]
+        else:
+            result, seconds, reason = "failed", "", "no result recorded"
+        listed = (test, None) in known or (test, seed) in known
+        rows.append((test, seed, result, seconds, reason, listed))
+
+    print()
+    print(f"{'test':<24} {'seed':>6}  {'result':<28} {'time':>9}")
+    print("-" * 72)
+    for test, seed, result, seconds, reason, listed in rows:
+        shown = result
+        if result != "passed" and listed:
+            shown = f"{result} (known issue)"
+        time_text = f"{seconds} s" if seconds else "-"
+        print(f"{test:<24} {seed:>6}  {shown:<28} {time_text:>9}")
+    print("-" * 72)
+
+    passed = sum(1 for row in rows if row[2] == "passed")
+    failed = len(rows) - passed
+    unexpected = [row for row in rows if row[2] != "passed" and not row[5]]
+    expected = failed - len(unexpected)
+
+    for (test, seed), line in sorted(known.items(), key=lambda item: str(item[0])):
+        covered = [row for row in rows
+                   if row[0] == test and (seed is None or row[1] == seed)]
+        if covered and all(row[2] == "passed" for row in covered):
+            name = test if seed is None else f"{test}:{seed}"
+            print(f"listed as a known issue but passing now: {name}")
+    for test, seed, result, _, reason, _ in unexpected:
+        print(f"unexpected: {test} seed {seed} {result}: {reason}")
+    if expected:
+        print(f"{expected} of the failures are listed known issues")
+    print(f"{passed} passed, {failed} failed")
+    return 1 if unexpected or not rows else 0
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    commands = parser.add_subparsers(dest="action", required=True)
+
+    run_parser = commands.add_parser("run")
+    run_parser.add_argument("--dir", required=True)
+    run_parser.add_argument("--test", required=True)
+    run_parser.add_argument("--seed", required=True)
+    run_parser.add_argument("--timeout", type=float, required=True)
+    run_parser.add_argument("--refused", required=True)
+    run_parser.add_argument("command", nargs=argparse.REMAINDER)
+
+    report_parser = commands.add_parser("report")
+    report_parser.add_argument("--build", required=True)
+    report_parser.add_argument("--known", default="")
+    report_parser.add_argument("runs", nargs="*")
+
+    args = parser.parse_args()
+    if args.action == "run":
+        run(args)
+        return 0
+    return report(args)
+
+
+if __name__ == "__main__":
+    sys.exit(main())
