@@ -71,11 +71,31 @@ module oq_merge
   // Leaves and root
   // ---------------------------------------------------------------------------
 
+  // ---------------------------------------------------------------------------
+  // Time
+  // ---------------------------------------------------------------------------
+
+  // A record is aged once its crossing is at or before now - AGE_LIMIT. The
+  // bound is registered, since now and the limit change at most once per
+  // crossing, and each compare is one subtract whose sign is taken, which
+  // treats records more than 8,192 crossings past the bound as young.
+  oq_time_t                  aged_bound_r;
+
+  function automatic logic reached(oq_time_t bound, oq_time_t crossing);
+    oq_time_t difference;
+    difference = bound - crossing;
+    return !difference[TIME_W-1];
+  endfunction
+
+  always_ff @(posedge i_clk) begin
+    aged_bound_r <= i_now - oq_time_t'(i_age_limit);
+  end
+
   for (genvar i = 0; i < N_INPUTS; i++) begin : g_input
     assign channel_valid[i] = i_valid[i];
-    assign channel_aged[i] = (i_record[i].kind == REC_GAP) || (age_of(
-        i_now, i_record[i].crossing
-    ) >= oq_time_t'(i_age_limit));
+    assign channel_aged[i] = (i_record[i].kind == REC_GAP) || reached(
+        aged_bound_r, i_record[i].crossing
+    );
     assign channel_record[i] = i_record[i];
     assign o_ready[i] = channel_ready[i];
   end
@@ -99,18 +119,17 @@ module oq_merge
       oq_merge_node #(
           .N_INPUTS(FAN_IN)
       ) u_node (
-          .i_clk      (i_clk),
-          .i_rst_n    (i_rst_n),
-          .i_now      (i_now),
-          .i_age_limit(i_age_limit),
-          .i_valid    (channel_valid[FIRST+:FAN_IN]),
-          .i_aged     (channel_aged[FIRST+:FAN_IN]),
-          .i_record   (channel_record[FIRST+:FAN_IN]),
-          .o_ready    (channel_ready[FIRST+:FAN_IN]),
-          .o_valid    (channel_valid[OUTPUT]),
-          .o_aged     (channel_aged[OUTPUT]),
-          .o_record   (channel_record[OUTPUT]),
-          .i_ready    (channel_ready[OUTPUT])
+          .i_clk       (i_clk),
+          .i_rst_n     (i_rst_n),
+          .i_aged_bound(aged_bound_r),
+          .i_valid     (channel_valid[FIRST+:FAN_IN]),
+          .i_aged      (channel_aged[FIRST+:FAN_IN]),
+          .i_record    (channel_record[FIRST+:FAN_IN]),
+          .o_ready     (channel_ready[FIRST+:FAN_IN]),
+          .o_valid     (channel_valid[OUTPUT]),
+          .o_aged      (channel_aged[OUTPUT]),
+          .o_record    (channel_record[OUTPUT]),
+          .i_ready     (channel_ready[OUTPUT])
       );
     end
   end

@@ -8,18 +8,17 @@ module oq_merge_node
     parameter  int N_INPUTS = 4,
     localparam int SEL_W    = (N_INPUTS > 1) ? $clog2(N_INPUTS) : 1
 ) (
-    input  logic                         i_clk,
-    input  logic                         i_rst_n,
-    input  oq_time_t                     i_now,
-    input  logic       [AGE_LIMIT_W-1:0] i_age_limit,
-    input  logic       [   N_INPUTS-1:0] i_valid,
-    input  logic       [   N_INPUTS-1:0] i_aged,
-    input  oq_record_t [   N_INPUTS-1:0] i_record,
-    output logic       [   N_INPUTS-1:0] o_ready,
-    output logic                         o_valid,
-    output logic                         o_aged,
-    output oq_record_t                   o_record,
-    input  logic                         i_ready
+    input  logic                      i_clk,
+    input  logic                      i_rst_n,
+    input  oq_time_t                  i_aged_bound,
+    input  logic       [N_INPUTS-1:0] i_valid,
+    input  logic       [N_INPUTS-1:0] i_aged,
+    input  oq_record_t [N_INPUTS-1:0] i_record,
+    output logic       [N_INPUTS-1:0] o_ready,
+    output logic                      o_valid,
+    output logic                      o_aged,
+    output oq_record_t                o_record,
+    input  logic                      i_ready
 );
 
   // ---------------------------------------------------------------------------
@@ -125,10 +124,15 @@ module oq_merge_node
   // Aged entries
   logic [1:0] entry_aged;
 
+  function automatic logic reached(oq_time_t bound, oq_time_t crossing);
+    oq_time_t difference;
+    difference = bound - crossing;
+    return !difference[TIME_W-1];
+  endfunction
+
   always_comb begin
     for (int i = 0; i < 2; i++) begin
-      entry_aged[i] = (entry_r[i].kind == REC_GAP) ||
-          (age_of(i_now, entry_r[i].crossing) >= oq_time_t'(i_age_limit));
+      entry_aged[i] = (entry_r[i].kind == REC_GAP) || reached(i_aged_bound, entry_r[i].crossing);
     end
   end
 
