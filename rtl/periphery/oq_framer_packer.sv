@@ -104,25 +104,14 @@ module oq_framer_packer
 
   logic [ACC_W-1:0]        acc_r;
   logic [ACC_W-1:0]        acc_nxt;
-  logic [ACC_W-1:0]        acc_shifted;
-  logic [FILL_W-1:0]       fill_shifted;
-  tag_t [SLOTS-1:0]        tags_shifted;
+  logic [ACC_W-1:0]        acc_joined;
+  logic [FILL_W-1:0]       fill_joined;
+  tag_t [SLOTS-1:0]        tags_joined;
   logic                    head_full;
   logic                    emit;
 
   assign head_full = i_lane_full[packer.tags[0].lane];
   assign emit      = (packer.fill >= FILL_W'(SLOT_NIB)) && !head_full;
-
-  always_comb begin
-    acc_shifted  = acc_r;
-    fill_shifted = packer.fill;
-    tags_shifted = packer.tags;
-    if (emit) begin
-      acc_shifted  = acc_r >> (4 * SLOT_NIB);
-      fill_shifted = packer.fill - FILL_W'(SLOT_NIB);
-      tags_shifted = {tag_t'('0), packer.tags[SLOTS-1:1]};
-    end
-  end
 
   always_comb begin
     for (int i = 0; i < N_LANES; i++) begin
@@ -138,14 +127,15 @@ module oq_framer_packer
   // Item append
   // ---------------------------------------------------------------------------
 
-  // Room is judged on the fill before this cycle's emission, which keeps the
-  // ready path short at the cost of one slot of headroom.
+  // The item lands at the fill before this cycle's emission and the emitted
+  // block is shifted out last, so that the wide shifter never waits for the
+  // lane queues. Room is judged the same way.
   logic                    room;
   logic                    lane_ready;
   logic                    accept;
   logic [LANE_INDEX_W-1:0] item_lane;
   logic [FILL_W:0]         fill_sum;
-  logic [FILL_W:0]         fill_end;
+  logic [FILL_W-1:0]       fill_end;
 
   assign room       = (FILL_W + 1)'(packer.fill) + (FILL_W + 1)'(i_item_length)
                    <= (FILL_W + 1)'(ACC_NIBBLES);
@@ -153,32 +143,40 @@ module oq_framer_packer
   assign accept     = i_item_valid && room && lane_ready;
   assign o_ready    = !i_item_valid || (room && lane_ready);
   assign item_lane  = i_item_start ? best_lane : packer.lane;
-  assign fill_sum   = (FILL_W + 1)'(fill_shifted) + (FILL_W + 1)'(i_item_length);
-  assign fill_end   = i_item_end ? ((fill_sum + (FILL_W + 1)'(SLOT_NIB - 1))
-                                    & ~(FILL_W + 1)'(SLOT_NIB - 1))
-                                 : fill_sum;
+  assign fill_sum   = (FILL_W + 1)'(packer.fill) + (FILL_W + 1)'(i_item_length);
+  assign fill_end   = FILL_W'(i_item_end ? ((fill_sum + (FILL_W + 1)'(SLOT_NIB - 1))
+                                           & ~(FILL_W + 1)'(SLOT_NIB - 1))
+                                        : fill_sum);
 
   always_comb begin
-    acc_nxt    = acc_shifted;
-    packer_nxt = packer;
-    packer_nxt.fill = fill_shifted;
-    packer_nxt.tags = tags_shifted;
+    acc_joined  = acc_r;
+    fill_joined = packer.fill;
+    tags_joined = packer.tags;
+    packer_nxt  = packer;
     if (accept) begin
-      acc_nxt         = acc_shifted | (ACC_W'(i_item_nibbles) << (4 * fill_shifted));
-      packer_nxt.fill = FILL_W'(fill_end);
+      acc_joined      = acc_r | (ACC_W'(i_item_nibbles) << (4 * packer.fill));
+      fill_joined     = fill_end;
       packer_nxt.open = !i_item_end;
       packer_nxt.lane = item_lane;
       for (int s = 0; s < SLOTS; s++) begin
         if ((FILL_W + 1)'(SLOT_NIB * s) < fill_sum &&
-            (FILL_W + 1)'(SLOT_NIB * (s + 1)) > (FILL_W + 1)'(fill_shifted)) begin
-          packer_nxt.tags[s].lane    = item_lane;
+            (FILL_W + 1)'(SLOT_NIB * (s + 1)) > (FILL_W + 1)'(packer.fill)) begin
+          tags_joined[s].lane    = item_lane;
           // a slot begun by an earlier item of the crossing keeps its flag
-          packer_nxt.tags[s].control = ((FILL_W + 1)'(SLOT_NIB * s) == (FILL_W + 1)'(fill_shifted))
-                                    ? i_item_start : tags_shifted[s].control;
-          packer_nxt.tags[s].last    = i_item_end
-                                    && ((FILL_W + 1)'(SLOT_NIB * (s + 1)) >= fill_sum);
+          tags_joined[s].control = ((FILL_W + 1)'(SLOT_NIB * s) == (FILL_W + 1)'(packer.fill))
+                                 ? i_item_start : packer.tags[s].control;
+          tags_joined[s].last    = i_item_end && ((FILL_W + 1)'(SLOT_NIB * (s + 1)) >= fill_sum);
         end
       end
+    end
+
+    acc_nxt         = acc_joined;
+    packer_nxt.fill = fill_joined;
+    packer_nxt.tags = tags_joined;
+    if (emit) begin
+      acc_nxt         = acc_joined >> (4 * SLOT_NIB);
+      packer_nxt.fill = fill_joined - FILL_W'(SLOT_NIB);
+      packer_nxt.tags = {tag_t'('0), tags_joined[SLOTS-1:1]};
     end
   end
 
@@ -224,8 +222,7 @@ module oq_framer_packer
   logic [SLOT_W-1:0]   blocks_left;
 
   assign take_release = i_release_valid && o_ready;
-  assign blocks_new   = SLOT_W'((i_item_valid ? fill_end : (FILL_W + 1)'(fill_shifted))
-                                >> $clog2(SLOT_NIB));
+  assign blocks_new   = SLOT_W'(packer_nxt.fill >> $clog2(SLOT_NIB));
   assign blocks_left  = blocks_ahead_r - SLOT_W'(emit);
 
   always_ff @(posedge i_clk) begin
