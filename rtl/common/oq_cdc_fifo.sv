@@ -26,30 +26,40 @@ module oq_cdc_fifo #(
   output logic             o_rd_mismatch
 );
 
-  localparam int PTR_W = ((DEPTH > 1) ? $clog2(DEPTH) : 1) + 1;
+  localparam int ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1;
+  localparam int PTR_W  = ADDR_W + 1;
 
-  logic [PTR_W-1:0] wr_flushed;
+  logic [PTR_W-1:0]  wr_flushed;
+
+  // The plain FIFO does not look back at flushed entries
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [ADDR_W-1:0] wr_flush_addr;
+  logic [WIDTH-1:0]  wr_peek_data;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   oq_cdc_fifo_core #(
     .WIDTH(WIDTH),
     .DEPTH(DEPTH)
   ) u_core (
-    .i_wr_clk     (i_wr_clk),
-    .i_wr_rst_n   (i_wr_rst_n),
-    .i_wr_valid   (i_wr_valid),
-    .i_wr_data    (i_wr_data),
-    .o_wr_ready   (o_wr_ready),
-    .o_wr_open    (o_wr_open),
-    .o_wr_restart (o_wr_restart),
-    .o_wr_flushed (wr_flushed),
-    .o_wr_mismatch(o_wr_mismatch),
-    .i_rd_clk     (i_rd_clk),
-    .i_rd_rst_n   (i_rd_rst_n),
-    .o_rd_valid   (o_rd_valid),
-    .o_rd_data    (o_rd_data),
-    .i_rd_ready   (i_rd_ready),
-    .o_rd_open    (o_rd_open),
-    .o_rd_mismatch(o_rd_mismatch)
+    .i_wr_clk       (i_wr_clk),
+    .i_wr_rst_n     (i_wr_rst_n),
+    .i_wr_valid     (i_wr_valid),
+    .i_wr_data      (i_wr_data),
+    .o_wr_ready     (o_wr_ready),
+    .o_wr_open      (o_wr_open),
+    .o_wr_restart   (o_wr_restart),
+    .o_wr_flushed   (wr_flushed),
+    .o_wr_flush_addr(wr_flush_addr),
+    .i_wr_peek_addr ('0),
+    .o_wr_peek_data (wr_peek_data),
+    .o_wr_mismatch  (o_wr_mismatch),
+    .i_rd_clk       (i_rd_clk),
+    .i_rd_rst_n     (i_rd_rst_n),
+    .o_rd_valid     (o_rd_valid),
+    .o_rd_data      (o_rd_data),
+    .i_rd_ready     (i_rd_ready),
+    .o_rd_open      (o_rd_open),
+    .o_rd_mismatch  (o_rd_mismatch)
   );
 
   // ---------------------------------------------------------------------------

@@ -9,24 +9,27 @@ module oq_cdc_fifo_core #(
   localparam int PTR_W  = ADDR_W + 1
 ) (
   // Write side
-  input  logic             i_wr_clk,
-  input  logic             i_wr_rst_n,
-  input  logic             i_wr_valid,
-  input  logic [WIDTH-1:0] i_wr_data,
-  output logic             o_wr_ready,
-  output logic             o_wr_open,
-  output logic             o_wr_restart,
-  output logic [PTR_W-1:0] o_wr_flushed,
-  output logic             o_wr_mismatch,
+  input  logic              i_wr_clk,
+  input  logic              i_wr_rst_n,
+  input  logic              i_wr_valid,
+  input  logic [WIDTH-1:0]  i_wr_data,
+  output logic              o_wr_ready,
+  output logic              o_wr_open,
+  output logic              o_wr_restart,
+  output logic [PTR_W-1:0]  o_wr_flushed,
+  output logic [ADDR_W-1:0] o_wr_flush_addr,
+  input  logic [ADDR_W-1:0] i_wr_peek_addr,
+  output logic [WIDTH-1:0]  o_wr_peek_data,
+  output logic              o_wr_mismatch,
 
   // Read side
-  input  logic             i_rd_clk,
-  input  logic             i_rd_rst_n,
-  output logic             o_rd_valid,
-  output logic [WIDTH-1:0] o_rd_data,
-  input  logic             i_rd_ready,
-  output logic             o_rd_open,
-  output logic             o_rd_mismatch
+  input  logic              i_rd_clk,
+  input  logic              i_rd_rst_n,
+  output logic              o_rd_valid,
+  output logic [WIDTH-1:0]  o_rd_data,
+  input  logic              i_rd_ready,
+  output logic              o_rd_open,
+  output logic              o_rd_mismatch
 );
 
   // ---------------------------------------------------------------------------
@@ -57,18 +60,19 @@ module oq_cdc_fifo_core #(
   // Write side
   // ---------------------------------------------------------------------------
 
-  logic [PTR_W-1:0] wr_bin;
-  logic [PTR_W-1:0] wr_rd_bin;
-  logic [PTR_W-1:0] wr_level;
-  logic             wr_full;
-  logic             wr_port_open;
-  logic             wr_restart;
-  logic             wr_session;
-  logic             wr_en;
-  logic             wr_restart_r;
-  logic [PTR_W-1:0] wr_flushed_r;
+  logic [PTR_W-1:0]  wr_bin;
+  logic [PTR_W-1:0]  wr_rd_bin;
+  logic [PTR_W-1:0]  wr_level;
+  logic              wr_full;
+  logic              wr_port_open;
+  logic              wr_restart;
+  logic              wr_session;
+  logic              wr_en;
+  logic              wr_restart_r;
+  logic [PTR_W-1:0]  wr_flushed_r;
+  logic [ADDR_W-1:0] wr_flush_addr_r;
 
-  logic [WIDTH-1:0] mem[DEPTH];
+  logic [WIDTH-1:0]  mem[DEPTH];
 
   oq_cdc_side #(
     .PTR_W(PTR_W)
@@ -116,20 +120,25 @@ module oq_cdc_fifo_core #(
 
   // Entries not yet read when the restart is taken. The level is only
   // meaningful once this side has opened since its pointer was last cleared.
+  // The flushed entries stay in the array until the next write.
   always_ff @(posedge i_wr_clk) begin
     if (!i_wr_rst_n) begin
-      wr_restart_r <= 1'b0;
-      wr_flushed_r <= '0;
+      wr_restart_r    <= 1'b0;
+      wr_flushed_r    <= '0;
+      wr_flush_addr_r <= '0;
     end else begin
       wr_restart_r <= wr_restart;
       if (wr_restart) begin
-        wr_flushed_r <= wr_session ? wr_level : '0;
+        wr_flushed_r    <= wr_session ? wr_level : '0;
+        wr_flush_addr_r <= wr_rd_bin[ADDR_W-1:0];
       end
     end
   end
 
-  assign o_wr_restart = wr_restart_r;
-  assign o_wr_flushed = wr_flushed_r;
+  assign o_wr_restart    = wr_restart_r;
+  assign o_wr_flushed    = wr_flushed_r;
+  assign o_wr_flush_addr = wr_flush_addr_r;
+  assign o_wr_peek_data  = mem[i_wr_peek_addr];
 
   // ---------------------------------------------------------------------------
   // Read side

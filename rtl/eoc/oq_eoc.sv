@@ -79,6 +79,13 @@ module oq_eoc
   logic               fifo_wr_open;
   logic               fifo_restart;
   logic [LEVEL_W-1:0] fifo_flushed;
+  logic [SLOT_W-1:0]  fifo_flush_addr;
+  logic [SLOT_W-1:0]  walk_slot_r;
+
+  // Station, column and the upper ToT bits are not needed to count a flush
+  /* verilator lint_off UNUSEDSIGNAL */
+  oq_record_t         walk_record;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic               rd_open;
 
   // The EOC has no periphery-side upset port, so read pointer upsets are
@@ -91,35 +98,26 @@ module oq_eoc
     .WIDTH(RECORD_W),
     .DEPTH(EOC_DEPTH)
   ) u_fifo (
-    .i_wr_clk     (i_bx_clk),
-    .i_wr_rst_n   (i_bx_rst_n),
-    .i_wr_valid   (fifo_wr_valid),
-    .i_wr_data    (fifo_wr_data),
-    .o_wr_ready   (fifo_wr_ready),
-    .o_wr_open    (fifo_wr_open),
-    .o_wr_restart (fifo_restart),
-    .o_wr_flushed (fifo_flushed),
-    .o_wr_mismatch(o_upset),
-    .i_rd_clk     (i_per_clk),
-    .i_rd_rst_n   (i_per_rst_n),
-    .o_rd_valid   (o_valid),
-    .o_rd_data    (o_record),
-    .i_rd_ready   (i_ready),
-    .o_rd_open    (rd_open),
-    .o_rd_mismatch(rd_mismatch)
+    .i_wr_clk       (i_bx_clk),
+    .i_wr_rst_n     (i_bx_rst_n),
+    .i_wr_valid     (fifo_wr_valid),
+    .i_wr_data      (fifo_wr_data),
+    .o_wr_ready     (fifo_wr_ready),
+    .o_wr_open      (fifo_wr_open),
+    .o_wr_restart   (fifo_restart),
+    .o_wr_flushed   (fifo_flushed),
+    .o_wr_flush_addr(fifo_flush_addr),
+    .i_wr_peek_addr (walk_slot_r),
+    .o_wr_peek_data (walk_record),
+    .o_wr_mismatch  (o_upset),
+    .i_rd_clk       (i_per_clk),
+    .i_rd_rst_n     (i_per_rst_n),
+    .o_rd_valid     (o_valid),
+    .o_rd_data      (o_record),
+    .i_rd_ready     (i_ready),
+    .o_rd_open      (rd_open),
+    .o_rd_mismatch  (rd_mismatch)
   );
-
-  // ---------------------------------------------------------------------------
-  // Held entries
-  // ---------------------------------------------------------------------------
-
-  // One slot per FIFO entry, in write order, so that a restart can return
-  // the entries it flushed to the pending gap.
-  logic              slot_is_gap[EOC_DEPTH];
-  oq_time_t          slot_crossing[EOC_DEPTH];
-  count_t            slot_packets[EOC_DEPTH];
-  count_t            slot_hits[EOC_DEPTH];
-  logic [SLOT_W-1:0] write_slot_r;
 
   // ---------------------------------------------------------------------------
   // Pending gap and flush walk
@@ -129,7 +127,6 @@ module oq_eoc
   count_t             gap_hits_r;
   oq_time_t           gap_first_r;
   logic               gap_priority_r;
-  logic [SLOT_W-1:0]  walk_slot_r;
   logic [LEVEL_W-1:0] walk_left_r;
 
   count_t             gap_packets_nxt;
@@ -151,6 +148,9 @@ module oq_eoc
   count_t             drop_packets;
   count_t             drop_hits;
   oq_time_t           drop_first;
+  logic               walk_is_gap;
+  count_t             walk_packets;
+  count_t             walk_hits;
 
   assign gap_pending = (gap_packets_r != '0);
   assign walking     = (walk_left_r != '0);
@@ -162,6 +162,13 @@ module oq_eoc
   assign write_packet = fifo_wr_ready && bus_valid_r && !walking && !(gap_priority_r && gap_pending);
   assign drop_packet  = bus_valid_r && !write_packet;
   assign walk_step    = walking && !bus_valid_r;
+
+  // The flushed entries are still in the buffer array, where the bx side
+  // reads them back one per cycle before any new write
+  assign walk_is_gap  = (walk_record.kind == REC_GAP);
+  assign walk_packets = walk_is_gap ? walk_record.tot[GAP_PACKETS_LSB+:GAP_COUNT_W] : count_t'(1);
+  assign walk_hits    = walk_is_gap ? walk_record.tot[GAP_HITS_LSB+:GAP_COUNT_W]
+                                    : count_t'(hit_count(walk_record.hitmap));
 
   // Gap including a packet dropped this cycle
   always_comb begin
@@ -196,10 +203,10 @@ module oq_eoc
 
     // Flushed entries rejoin the gap one per cycle
     if (walk_step) begin
-      gap_packets_nxt = add_saturate(gap_packets_r, slot_packets[walk_slot_r]);
-      gap_hits_nxt    = add_saturate(gap_hits_r, slot_hits[walk_slot_r]);
-      if (!gap_pending || is_older(slot_crossing[walk_slot_r], gap_first_r)) begin
-        gap_first_nxt = slot_crossing[walk_slot_r];
+      gap_packets_nxt = add_saturate(gap_packets_r, walk_packets);
+      gap_hits_nxt    = add_saturate(gap_hits_r, walk_hits);
+      if (!gap_pending || is_older(walk_record.crossing, gap_first_r)) begin
+        gap_first_nxt = walk_record.crossing;
       end
       walk_slot_nxt = walk_slot_r + SLOT_W'(1);
       walk_left_nxt = walk_left_r - LEVEL_W'(1);
@@ -212,7 +219,7 @@ module oq_eoc
     if (fifo_restart) begin
       gap_priority_nxt = 1'b1;
       if (fifo_flushed != '0) begin
-        walk_slot_nxt = write_slot_r - fifo_flushed[SLOT_W-1:0];
+        walk_slot_nxt = fifo_flush_addr;
         walk_left_nxt = fifo_flushed;
       end
     end
@@ -254,23 +261,6 @@ module oq_eoc
   assign fifo_wr_valid = write_gap || write_packet;
   assign fifo_wr_data  = write_gap ? gap_record : packet_record;
 
-  always_ff @(posedge i_bx_clk) begin
-    if (fifo_wr_valid) begin
-      slot_is_gap[write_slot_r]   <= write_gap;
-      slot_crossing[write_slot_r] <= write_gap ? drop_first : bus_packet_r.crossing;
-      slot_packets[write_slot_r]  <= write_gap ? drop_packets : count_t'(1);
-      slot_hits[write_slot_r]     <= write_gap ? drop_hits : count_t'(bus_hits);
-    end
-  end
-
-  always_ff @(posedge i_bx_clk) begin
-    if (!i_bx_rst_n) begin
-      write_slot_r <= '0;
-    end else if (fifo_wr_valid) begin
-      write_slot_r <= write_slot_r + SLOT_W'(1);
-    end
-  end
-
   // ---------------------------------------------------------------------------
   // Counter increments
   // ---------------------------------------------------------------------------
@@ -278,11 +268,11 @@ module oq_eoc
   // A flushed gap record was counted when its packets were dropped
   logic walk_packet;
 
-  assign walk_packet            = walk_step && !slot_is_gap[walk_slot_r];
+  assign walk_packet            = walk_step && !walk_is_gap;
   assign o_hits_inc             = write_packet ? bus_hits : '0;
   assign o_overflow_packets_inc = drop_packet || walk_packet;
   assign o_overflow_hits_inc    = drop_packet ? bus_hits
-                                : walk_packet ? slot_hits[walk_slot_r][HITS_W-1:0]
+                                : walk_packet ? walk_hits[HITS_W-1:0]
                                 : '0;
 
   // ---------------------------------------------------------------------------
