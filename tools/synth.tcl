@@ -2,29 +2,33 @@
 # synth.tcl : gatesyn synthesis and timing of one top
 # =============================================================================
 
-set top     ""
-set out     ""
-set sdc     ""
-set effort  medium
-set libs    {}
-set lists   {}
-set defines {}
-set params  {}
+set top         ""
+set out         ""
+set sdc         ""
+set effort      medium
+set memory_bits ""
+set libs        {}
+set lists       {}
+set defines     {}
+set params      {}
+set boxes       {}
 
 foreach word $argv {
-  if {![regexp {^([a-z]+)=(.*)$} $word -> key value]} {
+  if {![regexp {^([a-z_]+)=(.*)$} $word -> key value]} {
     error "synth.tcl: unexpected word '$word'"
   }
   switch -- $key {
-    top     { set top $value }
-    out     { set out $value }
-    sdc     { set sdc $value }
-    effort  { set effort $value }
-    lib     { lappend libs $value }
-    list    { lappend lists $value }
-    define  { lappend defines $value }
-    param   { lappend params $value }
-    default { error "synth.tcl: unknown key '$key'" }
+    top         { set top $value }
+    out         { set out $value }
+    sdc         { set sdc $value }
+    effort      { set effort $value }
+    memory_bits { set memory_bits $value }
+    lib         { lappend libs $value }
+    list        { lappend lists $value }
+    define      { lappend defines $value }
+    param       { lappend params $value }
+    blackbox    { lappend boxes $value }
+    default     { error "synth.tcl: unknown key '$key'" }
   }
 }
 
@@ -99,6 +103,12 @@ foreach define $defines {
 }
 foreach param $params {
   lappend read_options -parameter $param
+}
+foreach box $boxes {
+  lappend read_options -blackbox $box
+}
+if {$memory_bits ne ""} {
+  set_memory_limit $memory_bits
 }
 # Keep the polarity of every register so that equivalence checks pair them
 set_design_rules -same_polarity

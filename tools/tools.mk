@@ -35,9 +35,9 @@ ASAP7_SLOW_LIB = $(addprefix $(ASAP7_LIB_DIR)/asap7sc7p5t_, \
 # driven nets in the design read from the file lists that follow
 synth_lint = gatesyn --run-record $(1) lint --top $(2) --rules chip --no-latches
 
-# $(call synth_run,RECORD,TOP,OUT_DIR,SDC,LISTS,PARAMETERS)
+# $(call synth_run,RECORD,TOP,OUT_DIR,SDC,LISTS,SCRIPT_WORDS)
 synth_run = gatesyn --run-record $(1) tools/synth.tcl top=$(2) out=$(3) sdc=$(4) \
-            $(addprefix lib=,$(ASAP7_SLOW_LIB)) $(addprefix list=,$(5)) $(addprefix param=,$(6))
+            $(addprefix lib=,$(ASAP7_SLOW_LIB)) $(addprefix list=,$(5)) $(6)
 
 # $(call synth_copies,NETLIST,N): flip-flops of copy N of the triplicated
 # registers, as named in the netlist
