@@ -127,6 +127,11 @@ mutants:
 
 UNIT     ?=
 UNIT_SDC ?= syn/periphery.sdc
+
+# Parameters of the top, modules kept as black boxes, and a larger limit for
+# arrays that are meant to stay flops
+synth_words = $(addprefix param=,$(PARAMS)) $(addprefix blackbox=,$(BLACKBOX)) \
+              $(if $(MEMORY_BITS),memory_bits=$(MEMORY_BITS))
 unit_list = $(firstword $(foreach list,$(UNIT_LISTS), \
               $(if $(shell grep -lw "module $(1)" $(call list_sources,$(list))),$(list))))
 
@@ -148,14 +153,14 @@ synth-unit:
 	@test -n "$(call unit_list,$(UNIT))" || { echo "no unit list defines $(UNIT)"; exit 1; }
 	@mkdir -p $(BUILD)/synth/$(UNIT)
 	$(call synth_run,$(BUILD)/synth/$(UNIT)/run.json,$(UNIT),$(BUILD)/synth/$(UNIT),$(UNIT_SDC), \
-	  rtl/builds/default.f rtl/pkg/pkg.f rtl/common/common.f $(filter-out rtl/common/common.f,$(call unit_list,$(UNIT))),$(PARAMS)) \
+	  rtl/builds/default.f rtl/pkg/pkg.f rtl/common/common.f $(filter-out rtl/common/common.f,$(call unit_list,$(UNIT))),$(synth_words)) \
 	  > $(BUILD)/synth/$(UNIT)/synth.log 2>&1 || { tail -20 $(BUILD)/synth/$(UNIT)/synth.log; exit 1; }
 	$(call synth_check,$(BUILD)/synth/$(UNIT))
 
 synth:
 	@mkdir -p $(BUILD)/synth/oq_top
 	$(call synth_run,$(BUILD)/synth/oq_top/run.json,oq_top,$(BUILD)/synth/oq_top,syn/top.sdc, \
-	  rtl/builds/default.f $(DESIGN_LISTS)) \
+	  rtl/builds/default.f $(DESIGN_LISTS),$(synth_words)) \
 	  > $(BUILD)/synth/oq_top/synth.log 2>&1 || { tail -20 $(BUILD)/synth/oq_top/synth.log; exit 1; }
 	$(call synth_check,$(BUILD)/synth/oq_top)
 
