@@ -77,6 +77,11 @@ package oq_lane_pkg;
     int          gap_packets;
     int          gap_hits;
     longint      index;
+    // released label of the last idle block, when one came after the
+    // previous crossing of the lane
+    bit          after_idle;
+    int          prior_epoch;
+    int          prior_label;
 
     function int hits();
       int total;
@@ -118,6 +123,7 @@ package oq_lane_pkg;
     int released_epoch;
     int released_label;
     int released_valid;
+    bit released_fresh;
 
     // Crossing being parsed
     bit            open;
@@ -281,6 +287,7 @@ package oq_lane_pkg;
         end
         if (nibble[1][3:2] != 2'b00) format_error("idle label above 14 bits");
         released_valid = int'(nibble[0][3]);
+        released_fresh = (released_valid != 0);
         released_epoch = int'(nibble[0][1:0]);
         released_label = (nibble[1] << 12) | (nibble[2] << 8) | (nibble[3] << 4) | nibble[4];
         return;
@@ -400,7 +407,13 @@ package oq_lane_pkg;
         format_error("late crossing without exactly one packet");
       end
       if (!current.gap && current.packets.size() == 0) format_error("crossing without packets");
-      if (!current.late && !current.gap && released_valid != 0 &&
+      // Epochs wrap after four steps, so only an idle block seen since the
+      // previous crossing is compared
+      current.after_idle  = released_fresh;
+      current.prior_epoch = released_epoch;
+      current.prior_label = released_label;
+      if (!current.late && !current.gap) released_fresh = 1'b0;
+      if (current.after_idle && !current.late && !current.gap &&
           !key_before(released_epoch, released_label, current.epoch, current.label)) begin
         behind_released++;
         if (strict) begin
@@ -472,6 +485,11 @@ package oq_lane_pkg;
           passed_through++;
           merged.push_back(crossing);
           continue;
+        end
+        if (crossing.after_idle) begin
+          lane.last_valid = 1'b1;
+          lane.last_epoch = crossing.prior_epoch;
+          lane.last_label = crossing.prior_label;
         end
         if (lane.last_valid &&
             !key_before(lane.last_epoch, lane.last_label, crossing.epoch, crossing.label)) begin

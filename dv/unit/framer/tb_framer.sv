@@ -379,8 +379,29 @@ module tb_framer;
     end
   end
 
-  // Off lanes and lanes in reset send zero
+  // The lane turns active as its last training block enters the gearbox, so
+  // at least all the others have gone out by then
+  localparam int TRAINING_CYCLES = (TRAINING_BLOCKS - 1) * BLOCK_W / LANE_W;
+
   oq_lane_state_e state_before[N_LANES];
+  int             training_start[N_LANES];
+  int             trainings[N_LANES];
+
+  always @(negedge clk) begin
+    for (int i = 0; i < N_LANES; i++) begin
+      if (lane_state[i] == LANE_TRAINING && state_before[i] == LANE_OFF) begin
+        training_start[i] = cycles;
+        trainings[i]++;
+      end
+      if (lane_state[i] == LANE_ACTIVE && state_before[i] == LANE_TRAINING &&
+          cycles - training_start[i] < TRAINING_CYCLES) begin
+        fail($sformatf("lane %0d active after %0d cycles of training", i,
+                       cycles - training_start[i]));
+      end
+    end
+  end
+
+  // Off lanes and lanes in reset send zero
 
   always @(negedge clk) begin
     for (int i = 0; i < N_LANES; i++) begin
@@ -506,6 +527,7 @@ module tb_framer;
     received_hits    = 0;
     checked_normal   = 0;
     checked_special  = 0;
+    for (int i = 0; i < N_LANES; i++) trainings[i] = 0;
     set_scenario();
     build_timeline();
     $display("scenario %s: %0d crossings, %0d lanes", scenario, crossings, lanes_start);
@@ -562,6 +584,7 @@ module tb_framer;
     case (scenario)
       "lanes12": begin
         if (lane_state[1] != LANE_ACTIVE && N_LANES > 1) fail("lane 1 not active after 1 to 2");
+        if (N_LANES > 1 && trainings[1] != 1) fail("lane 1 not trained once");
         if (N_LANES > 1 && rx[1].crossings == 0) fail("lane 1 carried no crossing after 1 to 2");
       end
       "lanes41": begin
