@@ -28,38 +28,49 @@ module oq_pixel
     PIX_DONE  = 2'd2
   } pixel_state_e;
 
+  typedef struct packed {
+    logic tp_enable;
+    logic mask;
+  } pixel_config_t;
+
+  localparam int STATE_W = $bits(pixel_state_e);
+  localparam int CONFIG_W = $bits(pixel_config_t);
   localparam logic [TOT_BITS-1:0] TOT_LAST = TOT_BITS'(TOT_MAX - 1);
 
   // ---------------------------------------------------------------------------
   // Configuration
   // ---------------------------------------------------------------------------
 
-  logic [1:0] config_q;
+  pixel_config_t config_d;
+  pixel_config_t config_q;
+
+  assign config_d.mask      = i_cfg_mask;
+  assign config_d.tp_enable = i_cfg_tp_enable;
 
   oq_tmr_reg #(
-      .WIDTH       (2),
-      .RESET_VALUE (2'b00),
+      .WIDTH       (CONFIG_W),
+      .RESET_VALUE ('0),
       .SELF_CORRECT(1'b0)
   ) u_config (
       .i_clk     (i_clk),
       .i_rst_n   (i_rst_n),
       .i_load    (i_cfg_we),
-      .i_d       ({i_cfg_tp_enable, i_cfg_mask}),
+      .i_d       (config_d),
       .o_q       (config_q),
       .o_mismatch(o_cfg_mismatch)
   );
 
-  assign o_cfg_mask      = config_q[0];
-  assign o_cfg_tp_enable = config_q[1];
+  assign o_cfg_mask      = config_q.mask;
+  assign o_cfg_tp_enable = config_q.tp_enable;
 
   // ---------------------------------------------------------------------------
   // Sampling
   // ---------------------------------------------------------------------------
 
-  // The discriminator drives exactly one flop, and edges are found from the
-  // registered samples, so that an input changing near the clock edge can never
-  // be seen differently by two flops. Both samples reset high, so a pixel is not
-  // armed until it has seen its discriminator low.
+  // The discriminator feeds a single flop and edges are found from the
+  // registered samples, so that an input changing near the clock edge cannot be
+  // seen two ways. Both samples reset high, which keeps a pixel unarmed until it
+  // has seen its discriminator low.
   logic sample_r;
   logic previous_r;
   logic rise;
@@ -82,16 +93,16 @@ module oq_pixel
 
   pixel_state_e                state;
   pixel_state_e                state_nxt;
-  logic         [         1:0] state_q;
+  logic         [ STATE_W-1:0] state_q;
   logic         [TOT_BITS-1:0] tot_r;
   logic         [TOT_BITS-1:0] tot_nxt;
 
-  // The state copies correct themselves, and the pixel has no upset output
-  /* verilator lint_off UNUSEDSIGNAL */
+  /* verilator lint_off UNUSEDSIGNAL */  // copies correct themselves, no upset port
   logic                        state_mismatch;
   /* verilator lint_on UNUSEDSIGNAL */
+
   oq_tmr_reg #(
-      .WIDTH       (2),
+      .WIDTH       (STATE_W),
       .RESET_VALUE (PIX_IDLE),
       .SELF_CORRECT(1'b1)
   ) u_state (
@@ -183,7 +194,8 @@ module oq_pixel
   else $error("oq_pixel: done with zero ToT");
 
   a_state_legal :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) state_q != 2'd3)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    state inside {PIX_IDLE, PIX_COUNT, PIX_DONE})
   else $error("oq_pixel: illegal state");
 `endif
 

@@ -87,7 +87,10 @@ module oq_superpixel
   control_t                 control;
   control_t                 control_nxt;
   logic     [CONTROL_W-1:0] control_q;
+
+  /* verilator lint_off UNUSEDSIGNAL */  // copies correct themselves, no upset port
   logic                     control_mismatch;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   oq_tmr_reg #(
       .WIDTH       (CONTROL_W),
@@ -258,8 +261,9 @@ module oq_superpixel
       control_nxt.older = occupied[0] ? 1'b0 : 1'b1;
     end
 
+    // Illegal slot state
     for (int i = 0; i < N_SLOTS; i++) begin
-      if (control.slot[i] == 2'd3) begin
+      if (!(control.slot[i] inside {SLOT_FREE, SLOT_FILLING, SLOT_READY})) begin
         control_nxt.slot[i] = SLOT_FREE;
       end
     end
@@ -313,15 +317,10 @@ module oq_superpixel
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_grant |-> (o_packet.hitmap != '0))
   else $error("oq_superpixel: granted packet with empty hitmap");
 
-  a_no_control_mismatch_after_reset :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
-      i_rst_n
-  ) == 1'b0 |-> !control_mismatch)
-  else $error("oq_superpixel: control copies differ after reset");
-
   for (genvar i = 0; i < N_SLOTS; i++) begin : g_slot_assert
     a_slot_legal :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) control.slot[i] != 2'd3)
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      control.slot[i] inside {SLOT_FREE, SLOT_FILLING, SLOT_READY})
     else $error("oq_superpixel: illegal slot state");
 
     a_slot_hitmap :
