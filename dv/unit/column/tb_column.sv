@@ -82,6 +82,7 @@ module tb_column #(
   int                               errors;
 
   int                               high_left        [  N_INPUTS];
+  int                               gap              [  N_INPUTS];
   bit                               test_pulse_next;
   bit                               cfg_we_next;
   int                               cfg_station_next;
@@ -279,6 +280,7 @@ module tb_column #(
     end
     for (int i = 0; i < N_INPUTS; i++) begin
       high_left[i]        = 0;
+      gap[i]              = 0;
       shadow_sample[i]    = 1'b1;
       shadow_previous[i]  = 1'b1;
       shadow_mask[i]      = 1'b0;
@@ -385,14 +387,11 @@ module tb_column #(
   endtask
 
   // Random pulses with pile-up over the column, in light and heavy phases
-  task automatic case_random();
-    int gap[N_INPUTS];
+  // Random pulses with pile-up over the column, in light and heavy phases
+  task automatic traffic(int count);
     int cluster_percent;
-    apply_reset();
-    for (int i = 0; i < N_INPUTS; i++) gap[i] = 0;
     cluster_percent = 20;
-
-    for (int t = 0; t < RANDOM_CROSSINGS; t++) begin
+    for (int t = 0; t < count; t++) begin
       if (t % 400 == 0) cluster_percent = (($urandom % 3) == 0) ? 150 : 10 + ($urandom % 40);
       if (t % 1000 == 500) begin
         bit [2*SP_PIXELS-1:0] word;
@@ -426,11 +425,41 @@ module tb_column #(
       end
       tick();
     end
+  endtask
+
+  task automatic case_random();
+    apply_reset();
+    traffic(RANDOM_CROSSINGS);
     drain();
 
     expect_count(delivered + lost_total, rises, "random: delivered plus lost against rising edges");
     $display("tb_column: %0d stations, %0d rises, %0d delivered, %0d lost, %0d packets, wait %0d",
              N_STATIONS, rises, delivered, lost_total, grants.size(), longest_wait);
+  endtask
+
+  // Reset with pulses in flight, then a write and hits as early as they can be
+  task automatic case_reset_in_traffic();
+    apply_reset();
+    traffic(300);
+    apply_reset();
+
+    cfg_we_next      = 1'b1;
+    cfg_station_next = 3;
+    cfg_data_next    = (2 * SP_PIXELS)'(1);
+    tick();
+    high_left[3*SP_PIXELS]   = 2;
+    high_left[3*SP_PIXELS+1] = 2;
+    high_left[5*SP_PIXELS+2] = 2;
+    tick();
+    drain();
+
+    expect_count(grants.size(), 2, "reset in traffic: packets");
+    if (grants.size() == 2) begin
+      expect_count(grants[0], 3, "reset in traffic: first station");
+      expect_count(grants[1], 5, "reset in traffic: second station");
+    end
+    expect_count(delivered, rises, "reset in traffic: delivered against rising edges");
+    expect_count(lost_total, 0, "reset in traffic: losses");
   endtask
 
   // ---------------------------------------------------------------------------
@@ -458,6 +487,7 @@ module tb_column #(
     case_all_request();
     case_configuration();
     case_random();
+    case_reset_in_traffic();
 
     if (errors == 0) begin
       $display("TEST PASSED");

@@ -70,6 +70,7 @@ module tb_superpixel;
   sp_model                          model;
   int                               errors;
   int                               high_left       [SP_PIXELS];
+  int                               gap             [SP_PIXELS];
   bit                               test_pulse_next;
   int                               grant_percent;
   bit                               cfg_we_next;
@@ -217,6 +218,7 @@ module tb_superpixel;
       shadow_mask[p]      = 1'b0;
       shadow_tp_enable[p] = 1'b0;
       high_left[p]        = 0;
+      gap[p]              = 0;
     end
     received.delete();
     rises      = 0;
@@ -397,13 +399,9 @@ module tb_superpixel;
   endtask
 
   // Random pulses with pile-up, clusters and slow service
-  task automatic case_random();
-    int gap[SP_PIXELS];
-    apply_reset();
-    for (int p = 0; p < SP_PIXELS; p++) gap[p] = 0;
-
-    for (int t = 0; t < RANDOM_CROSSINGS; t++) begin
-      // Service and configuration change by phase
+  // Random pulses with pile-up, clusters and service that changes by phase
+  task automatic traffic(int count);
+    for (int t = 0; t < count; t++) begin
       if (t % 500 == 0) begin
         grant_percent = 10 + ($urandom % 91);
       end
@@ -439,23 +437,65 @@ module tb_superpixel;
       end
       tick();
     end
+  endtask
+
+  task automatic case_random();
+    int waited;
+    int groups_lost;
+    int busy_lost;
+    int saturated;
+    int both_ready;
+
+    apply_reset();
+    waited      = model.count_waited;
+    groups_lost = model.count_lost_group;
+    busy_lost   = model.count_lost_busy;
+    saturated   = model.count_saturated;
+    both_ready  = model.count_both_ready;
+    traffic(RANDOM_CROSSINGS);
     drain();
 
     expect_count(delivered + lost_total, rises, "random: delivered plus lost against rising edges");
-    if (model.count_waited == 0 || model.count_lost_group == 0 || model.count_lost_busy == 0
-        || model.count_saturated == 0 || model.count_both_ready == 0) begin
+    waited      = model.count_waited - waited;
+    groups_lost = model.count_lost_group - groups_lost;
+    busy_lost   = model.count_lost_busy - busy_lost;
+    saturated   = model.count_saturated - saturated;
+    both_ready  = model.count_both_ready - both_ready;
+    if (waited == 0 || groups_lost == 0 || busy_lost == 0
+        || saturated == 0 || both_ready == 0) begin
       fail($sformatf(
            "random: a case was never reached (%0d %0d %0d %0d %0d)",
-           model.count_waited,
-           model.count_lost_group,
-           model.count_lost_busy,
-           model.count_saturated,
-           model.count_both_ready
+           waited,
+           groups_lost,
+           busy_lost,
+           saturated,
+           both_ready
            ));
     end
     $display("tb_superpixel: %0d rises, %0d delivered, %0d lost, %0d packets, %0d waits, %0d lost",
-             rises, delivered, lost_total, received.size(), model.count_waited,
-             model.count_lost_group);
+             rises, delivered, lost_total, received.size(), waited, groups_lost);
+  endtask
+
+  // Reset with pulses in flight, then a write and a hit as early as they can be
+  task automatic case_reset_in_traffic();
+    bit [2*SP_PIXELS-1:0] word;
+    apply_reset();
+    traffic(300);
+    apply_reset();
+    grant_percent = 100;
+
+    word          = '0;
+    word[2*0]     = 1'b1;
+    write_config(word);
+    high_left[0] = 2;
+    high_left[1] = 2;
+    tick();
+    drain();
+
+    expect_count(received.size(), 1, "reset in traffic: packets");
+    expect_packet(0, 1, HITMAP_W'(2), {2}, "reset in traffic: first hit");
+    expect_count(lost_total, 0, "reset in traffic: losses");
+    expect_count(delivered, rises, "reset in traffic: delivered against rising edges");
   endtask
 
   // ---------------------------------------------------------------------------
@@ -484,6 +524,7 @@ module tb_superpixel;
     case_full_buffer();
     case_mask_and_test_pulse();
     case_random();
+    case_reset_in_traffic();
 
     if (errors == 0) begin
       $display("TEST PASSED");
