@@ -32,7 +32,16 @@ static const unsigned constants[] = {
   OQ_STATUS_PER_READY_MASK
 };
 
+// Some simulators build this file as C++
+#ifdef __cplusplus
+extern "C" {
+#endif
+
 int oq_header_rw_address(int index) { return (int)rw_address[index]; }
 int oq_header_rw_mask(int index) { return (int)rw_mask[index]; }
 int oq_header_rw_reset(int index) { return (int)rw_reset[index]; }
 int oq_header_constant(int index) { return (int)constants[index]; }
+
+#ifdef __cplusplus
+}
+#endif
