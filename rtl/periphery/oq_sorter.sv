@@ -47,7 +47,6 @@ module oq_sorter #(
   localparam int INDEX_W = ADDR_W - BANK_W;
   localparam int COUNT_W = ADDR_W + 1;
   localparam int HELD_HITS_W = ADDR_W + HITS_W;
-  localparam int QUEUE_DEPTH = 3;
   localparam int BYPASS_DEPTH = 4;
 
   typedef logic [ADDR_W-1:0] address_t;
@@ -321,7 +320,7 @@ module oq_sorter #(
   // ---------------------------------------------------------------------------
 
   logic               take;
-  logic  [       1:0] queue_count;
+  logic               queue_ready;
   logic  [SLOT_W-1:0] take_slot;
   slot_t              take_slot_read;
   logic               take_single;
@@ -335,7 +334,7 @@ module oq_sorter #(
              && (state_r.release_next != state_r.open_first)
              && !(state_r.insert_valid && (insert_crossing_r == state_r.release_next))
              && !(state_r.write_valid && (write_crossing_r == state_r.release_next))
-             && ((int'(queue_count) + int'(state_r.take_valid)) < QUEUE_DEPTH);
+             && queue_ready;
 
   always_ff @(posedge i_clk) begin
     if (take) begin
@@ -453,7 +452,8 @@ module oq_sorter #(
       .i_head0             (take_slot_read.head0),
       .i_head1             (take_slot_read.head1),
       .i_count             (take_slot_read.count),
-      .o_queue_count       (queue_count),
+      .i_queue_reserved    (state_r.take_valid),
+      .o_queue_ready       (queue_ready),
       .i_hold              (state_r.fatal_pending),
       .i_discard           (discard),
       .o_read_valid        (read_valid),

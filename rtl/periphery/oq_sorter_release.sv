@@ -19,7 +19,8 @@ module oq_sorter_release #(
     input  logic             [ ADDR_W-1:0] i_head0,
     input  logic             [ ADDR_W-1:0] i_head1,
     input  logic             [COUNT_W-1:0] i_count,
-    output logic             [        1:0] o_queue_count,
+    input  logic                           i_queue_reserved,
+    output logic                           o_queue_ready,
 
     // Discard
     input logic i_hold,
@@ -52,7 +53,7 @@ module oq_sorter_release #(
 
   import oq_pkg::*;
 
-  localparam int QUEUE_DEPTH = 3;
+  localparam int QUEUE_DEPTH = 4;
   localparam int FIFO_DEPTH = 8;
   localparam int FIFO_PTR_W = $clog2(FIFO_DEPTH);
   localparam int READ_DELAY = 2;
@@ -89,7 +90,7 @@ module oq_sorter_release #(
 
   typedef struct packed {
     logic [1:0]            queue_head;
-    logic [1:0]            queue_count;
+    logic [2:0]            queue_count;
     logic [COUNT_W-1:0]    issue_index;
     logic [READ_DELAY-1:0] read_busy;
     logic [FIFO_PTR_W-1:0] fifo_head;
@@ -161,7 +162,7 @@ module oq_sorter_release #(
   logic      issue;
 
   assign current       = queue_r[state_r.queue_head];
-  assign current_valid = state_r.queue_count != 2'd0;
+  assign current_valid = state_r.queue_count != 3'd0;
   assign list          = state_r.issue_index[0];
   assign last          = state_r.issue_index == current.count - COUNT_W'(1);
 
@@ -204,14 +205,7 @@ module oq_sorter_release #(
 
   logic [1:0] queue_tail;
 
-  always_comb begin
-    logic [2:0] position;
-    position = 3'(state_r.queue_head) + 3'(state_r.queue_count);
-    if (position >= 3'(QUEUE_DEPTH)) begin
-      position = position - 3'(QUEUE_DEPTH);
-    end
-    queue_tail = position[1:0];
-  end
+  assign queue_tail = state_r.queue_head + state_r.queue_count[1:0];
 
   always_ff @(posedge i_clk) begin
     if (i_crossing_valid) begin
@@ -224,7 +218,9 @@ module oq_sorter_release #(
     end
   end
 
-  assign o_queue_count = state_r.queue_count;
+  // A crossing taken from the slot table in the cycle before arrives one
+  // cycle later and has its place reserved
+  assign o_queue_ready = (int'(state_r.queue_count) + int'(i_queue_reserved)) < QUEUE_DEPTH;
 
   // ---------------------------------------------------------------------------
   // Sorted queue
@@ -279,13 +275,12 @@ module oq_sorter_release #(
     if (issue) begin
       if (last) begin
         state_nxt.issue_index = '0;
-        state_nxt.queue_head  = (state_r.queue_head == 2'(QUEUE_DEPTH - 1)) ? 2'd0
-                              : state_r.queue_head + 2'd1;
+        state_nxt.queue_head  = state_r.queue_head + 2'd1;
       end else begin
         state_nxt.issue_index = state_r.issue_index + COUNT_W'(1);
       end
     end
-    state_nxt.queue_count = state_r.queue_count + 2'(i_crossing_valid) - 2'(issue && last);
+    state_nxt.queue_count = state_r.queue_count + 3'(i_crossing_valid) - 3'(issue && last);
 
     if (i_discard) begin
       state_nxt.issue_index = '0;
@@ -308,7 +303,7 @@ module oq_sorter_release #(
 `ifndef SYNTHESIS
   a_queue_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_crossing_valid |-> (state_r.queue_count < 2'(QUEUE_DEPTH)) && (i_count != '0))
+    i_crossing_valid |-> (state_r.queue_count < 3'(QUEUE_DEPTH)) && (i_count != '0))
   else $error("oq_sorter_release: crossing queue overflow or empty crossing queued");
 
   a_fifo_room :
