@@ -5,14 +5,14 @@
 module oq_bridge
   import oq_pkg::*;
 (
-  input  logic        i_bx_clk,
-  input  logic        i_bx_rst_n,
-  input  oq_per_cfg_t i_cfg,
-  output logic        o_bx_per_ready,
-  input  logic        i_per_clk,
-  input  logic        i_per_rst_n,
-  output oq_per_cfg_t o_per_cfg,
-  output logic        o_per_cfg_valid
+    input  logic        i_bx_clk,
+    input  logic        i_bx_rst_n,
+    input  oq_per_cfg_t i_cfg,
+    output logic        o_bx_per_ready,
+    input  logic        i_per_clk,
+    input  logic        i_per_rst_n,
+    output oq_per_cfg_t o_per_cfg,
+    output logic        o_per_cfg_valid
 );
 
   // ---------------------------------------------------------------------------
@@ -22,11 +22,11 @@ module oq_bridge
   localparam int CFG_W = $bits(oq_per_cfg_t);
 
   localparam oq_per_cfg_t CFG_RESET = '{
-    trigger_mode:    1'b0,
-    lanes:           LANES_RESET,
-    age_limit:       AGE_LIMIT_RESET,
-    trigger_latency: LATENCY_RESET,
-    trigger_window:  WINDOW_RESET
+      trigger_mode: 1'b0,
+      lanes: LANES_RESET,
+      age_limit: AGE_LIMIT_RESET,
+      trigger_latency: LATENCY_RESET,
+      trigger_window: WINDOW_RESET
   };
 
   // Reset handshake of one side: request until acknowledged, then wait for
@@ -63,19 +63,19 @@ module oq_bridge
   } per_state_t;
 
   localparam bx_state_t BX_RESET = '{
-    link:      LINK_REQUEST,
-    peer_ack:  1'b0,
-    xfer:      XFER_IDLE,
-    pending:   1'b1,
-    delivered: 1'b0
+      link: LINK_REQUEST,
+      peer_ack: 1'b0,
+      xfer: XFER_IDLE,
+      pending: 1'b1,
+      delivered: 1'b0
   };
 
   localparam per_state_t PER_RESET = '{
-    link:        LINK_REQUEST,
-    peer_ack:    1'b0,
-    ack:         1'b0,
-    shadow_full: 1'b0,
-    valid:       1'b0
+      link: LINK_REQUEST,
+      peer_ack: 1'b0,
+      ack: 1'b0,
+      shadow_full: 1'b0,
+      valid: 1'b0
   };
 
   // ---------------------------------------------------------------------------
@@ -114,39 +114,39 @@ module oq_bridge
   logic        bx_open;
 
   oq_sync #(
-    .WIDTH (4),
-    .STAGES(2)
+      .WIDTH (4),
+      .STAGES(2)
   ) u_bx_sync (
-    .i_clk  (i_bx_clk),
-    .i_rst_n(i_bx_rst_n),
-    .i_d    ({per_ack, per_rst_req, per_peer_ack, per_valid}),
-    .o_q    ({bx_ack_s, bx_per_rst_req_s, bx_per_peer_ack_s, bx_per_valid_s})
+      .i_clk  (i_bx_clk),
+      .i_rst_n(i_bx_rst_n),
+      .i_d    ({per_ack, per_rst_req, per_peer_ack, per_valid}),
+      .o_q    ({bx_ack_s, bx_per_rst_req_s, bx_per_peer_ack_s, bx_per_valid_s})
   );
 
   oq_tmr_reg #(
-    .WIDTH       ($bits(bx_state_t)),
-    .RESET_VALUE (BX_RESET),
-    .SELF_CORRECT(1'b1)
+      .WIDTH       ($bits(bx_state_t)),
+      .RESET_VALUE (BX_RESET),
+      .SELF_CORRECT(1'b1)
   ) u_bx_state (
-    .i_clk     (i_bx_clk),
-    .i_rst_n   (i_bx_rst_n),
-    .i_load    (1'b1),
-    .i_d       (bx_nxt),
-    .o_q       (bx_q),
-    .o_mismatch(bx_state_mismatch)
+      .i_clk     (i_bx_clk),
+      .i_rst_n   (i_bx_rst_n),
+      .i_load    (1'b1),
+      .i_d       (bx_nxt),
+      .o_q       (bx_q),
+      .o_mismatch(bx_state_mismatch)
   );
 
   oq_tmr_reg #(
-    .WIDTH       (CFG_W),
-    .RESET_VALUE (CFG_RESET),
-    .SELF_CORRECT(1'b1)
+      .WIDTH       (CFG_W),
+      .RESET_VALUE (CFG_RESET),
+      .SELF_CORRECT(1'b1)
   ) u_bx_snapshot (
-    .i_clk     (i_bx_clk),
-    .i_rst_n   (i_bx_rst_n),
-    .i_load    (bx_load),
-    .i_d       (i_cfg),
-    .o_q       (bx_snapshot),
-    .o_mismatch(bx_snapshot_mismatch)
+      .i_clk     (i_bx_clk),
+      .i_rst_n   (i_bx_rst_n),
+      .i_load    (bx_load),
+      .i_d       (i_cfg),
+      .o_q       (bx_snapshot),
+      .o_mismatch(bx_snapshot_mismatch)
   );
 
   assign bx_open = (bx_q.link == LINK_OPEN) && !bx_q.peer_ack && !bx_per_rst_req_s;
@@ -191,18 +191,18 @@ module oq_bridge
             bx_nxt.delivered = 1'b1;
           end
         end
-        default: bx_nxt.xfer = XFER_IDLE;
+        default:       bx_nxt.xfer = XFER_IDLE;
       endcase
     end
   end
 
   // The kind flag turns to end of image while the request is low, one bx cycle
   // before the request that carries it, like the snapshot in XFER_LOAD
-  assign bx_req         = (bx_q.xfer == XFER_DATA_REQ) || (bx_q.xfer == XFER_EOI_REQ);
+  assign bx_req = (bx_q.xfer == XFER_DATA_REQ) || (bx_q.xfer == XFER_EOI_REQ);
   assign bx_eoi         = (bx_q.xfer == XFER_DATA_END) || (bx_q.xfer == XFER_EOI_REQ)
                         || (bx_q.xfer == XFER_EOI_END);
-  assign bx_rst_req     = (bx_q.link == LINK_REQUEST);
-  assign bx_peer_ack    = bx_q.peer_ack;
+  assign bx_rst_req = (bx_q.link == LINK_REQUEST);
+  assign bx_peer_ack = bx_q.peer_ack;
   assign o_bx_per_ready = bx_q.delivered && bx_per_valid_s;
 
   // ---------------------------------------------------------------------------
@@ -226,54 +226,54 @@ module oq_bridge
   /* verilator lint_on UNUSEDSIGNAL */
 
   oq_sync #(
-    .WIDTH (3),
-    .STAGES(2)
+      .WIDTH (3),
+      .STAGES(2)
   ) u_per_sync (
-    .i_clk  (i_per_clk),
-    .i_rst_n(i_per_rst_n),
-    .i_d    ({bx_req, bx_rst_req, bx_peer_ack}),
-    .o_q    ({per_req_s, per_bx_rst_req_s, per_bx_peer_ack_s})
+      .i_clk  (i_per_clk),
+      .i_rst_n(i_per_rst_n),
+      .i_d    ({bx_req, bx_rst_req, bx_peer_ack}),
+      .o_q    ({per_req_s, per_bx_rst_req_s, per_bx_peer_ack_s})
   );
 
   oq_tmr_reg #(
-    .WIDTH       ($bits(per_state_t)),
-    .RESET_VALUE (PER_RESET),
-    .SELF_CORRECT(1'b1)
+      .WIDTH       ($bits(per_state_t)),
+      .RESET_VALUE (PER_RESET),
+      .SELF_CORRECT(1'b1)
   ) u_per_state (
-    .i_clk     (i_per_clk),
-    .i_rst_n   (i_per_rst_n),
-    .i_load    (1'b1),
-    .i_d       (per_nxt),
-    .o_q       (per_q),
-    .o_mismatch(per_state_mismatch)
+      .i_clk     (i_per_clk),
+      .i_rst_n   (i_per_rst_n),
+      .i_load    (1'b1),
+      .i_d       (per_nxt),
+      .o_q       (per_q),
+      .o_mismatch(per_state_mismatch)
   );
 
   // The snapshot and its kind are held by the bx side from before the request
   // rises until the acknowledge is seen, so they are sampled here unsynchronized
   oq_tmr_reg #(
-    .WIDTH       (CFG_W),
-    .RESET_VALUE (CFG_RESET),
-    .SELF_CORRECT(1'b1)
+      .WIDTH       (CFG_W),
+      .RESET_VALUE (CFG_RESET),
+      .SELF_CORRECT(1'b1)
   ) u_per_shadow (
-    .i_clk     (i_per_clk),
-    .i_rst_n   (i_per_rst_n),
-    .i_load    (per_capture && !bx_eoi),
-    .i_d       (bx_snapshot),
-    .o_q       (per_shadow),
-    .o_mismatch(per_shadow_mismatch)
+      .i_clk     (i_per_clk),
+      .i_rst_n   (i_per_rst_n),
+      .i_load    (per_capture && !bx_eoi),
+      .i_d       (bx_snapshot),
+      .o_q       (per_shadow),
+      .o_mismatch(per_shadow_mismatch)
   );
 
   oq_tmr_reg #(
-    .WIDTH       (CFG_W),
-    .RESET_VALUE (CFG_RESET),
-    .SELF_CORRECT(1'b1)
+      .WIDTH       (CFG_W),
+      .RESET_VALUE (CFG_RESET),
+      .SELF_CORRECT(1'b1)
   ) u_per_cfg (
-    .i_clk     (i_per_clk),
-    .i_rst_n   (i_per_rst_n),
-    .i_load    (per_apply),
-    .i_d       (per_shadow),
-    .o_q       (o_per_cfg),
-    .o_mismatch(per_cfg_mismatch)
+      .i_clk     (i_per_clk),
+      .i_rst_n   (i_per_rst_n),
+      .i_load    (per_apply),
+      .i_d       (per_shadow),
+      .o_q       (o_per_cfg),
+      .o_mismatch(per_cfg_mismatch)
   );
 
   assign per_open    = (per_q.link == LINK_OPEN) && !per_q.peer_ack && !per_bx_rst_req_s;
@@ -324,8 +324,9 @@ module oq_bridge
 `ifndef SYNTHESIS
   // Four-phase: the request rises only after the last acknowledge has dropped
   property p_bx_request_after_ack_low;
-    @(posedge i_bx_clk) disable iff (!i_bx_rst_n)
-      $rose(bx_req) |-> !bx_ack_s;
+    @(posedge i_bx_clk) disable iff (!i_bx_rst_n) $rose(
+        bx_req
+    ) |-> !bx_ack_s;
   endproperty
   a_bx_request_after_ack_low :
   assert property (p_bx_request_after_ack_low)
@@ -333,31 +334,44 @@ module oq_bridge
 
   property p_bx_snapshot_stable;
     @(posedge i_bx_clk) disable iff (!i_bx_rst_n)
-      (bx_q.xfer != XFER_IDLE) && (bx_q.xfer != XFER_LOAD) |-> $stable(bx_snapshot);
+      (bx_q.xfer != XFER_IDLE) && (bx_q.xfer != XFER_LOAD) |-> $stable(
+        bx_snapshot
+    );
   endproperty
   a_bx_snapshot_stable :
   assert property (p_bx_snapshot_stable)
   else $error("oq_bridge: snapshot changed during an image");
 
   property p_bx_kind_stable;
-    @(posedge i_bx_clk) disable iff (!i_bx_rst_n)
-      bx_req && $past(bx_req) |-> $stable(bx_eoi);
+    @(posedge i_bx_clk) disable iff (!i_bx_rst_n) bx_req && $past(
+        bx_req
+    ) |-> $stable(
+        bx_eoi
+    );
   endproperty
   a_bx_kind_stable :
   assert property (p_bx_kind_stable)
   else $error("oq_bridge: transfer kind changed under a request");
 
   property p_per_ack_needs_request;
-    @(posedge i_per_clk) disable iff (!i_per_rst_n)
-      $rose(per_q.ack) |-> $past(per_req_s);
+    @(posedge i_per_clk) disable iff (!i_per_rst_n) $rose(
+        per_q.ack
+    ) |-> $past(
+        per_req_s
+    );
   endproperty
   a_per_ack_needs_request :
   assert property (p_per_ack_needs_request)
   else $error("oq_bridge: acknowledge without a request");
 
   property p_per_cfg_only_at_eoi;
-    @(posedge i_per_clk) disable iff (!i_per_rst_n)
-      !$stable(o_per_cfg) |-> $past(per_apply) || $past(!i_per_rst_n);
+    @(posedge i_per_clk) disable iff (!i_per_rst_n) !$stable(
+        o_per_cfg
+    ) |-> $past(
+        per_apply
+    ) || $past(
+        !i_per_rst_n
+    );
   endproperty
   a_per_cfg_only_at_eoi :
   assert property (p_per_cfg_only_at_eoi)

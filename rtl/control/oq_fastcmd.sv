@@ -5,31 +5,31 @@
 module oq_fastcmd
   import oq_pkg::*;
 (
-  input  logic               i_clk,
-  input  logic               i_rst_n,
-  input  logic [7:0]         i_fastcmd,
-  input  logic [7:0]         i_lock_count,
-  input  logic [7:0]         i_unlock_count,
-  input  logic [LABEL_W-1:0] i_bcr_value,
-  output oq_time_t           o_crossing,
-  output logic               o_xing_valid,
-  output oq_xing_t           o_xing,
-  output logic               o_locked,
-  output logic               o_cal,
-  output logic [31:0]        o_corrected_count,
-  output logic [31:0]        o_dropped_count,
-  output logic               o_upset
+    input  logic                   i_clk,
+    input  logic                   i_rst_n,
+    input  logic     [        7:0] i_fastcmd,
+    input  logic     [        7:0] i_lock_count,
+    input  logic     [        7:0] i_unlock_count,
+    input  logic     [LABEL_W-1:0] i_bcr_value,
+    output oq_time_t               o_crossing,
+    output logic                   o_xing_valid,
+    output oq_xing_t               o_xing,
+    output logic                   o_locked,
+    output logic                   o_cal,
+    output logic     [       31:0] o_corrected_count,
+    output logic     [       31:0] o_dropped_count,
+    output logic                   o_upset
 );
 
   // ---------------------------------------------------------------------------
   // Constants and types
   // ---------------------------------------------------------------------------
 
-  localparam int SYMBOL_W  = 8;
-  localparam int OFFSETS   = 8;
-  localparam int OFFSET_W  = 3;
-  localparam int SPAN_W  = SYMBOL_W + OFFSETS - 1;
-  localparam int RUN_W     = 8;
+  localparam int SYMBOL_W = 8;
+  localparam int OFFSETS = 8;
+  localparam int OFFSET_W = 3;
+  localparam int SPAN_W = SYMBOL_W + OFFSETS - 1;
+  localparam int RUN_W = 8;
   localparam int COUNTER_W = 32;
 
   localparam logic [SYMBOL_W-1:0] SYNC_WORD = cmd_encode(CMD_SYNC);
@@ -48,7 +48,7 @@ module oq_fastcmd
     logic [EVENT_W-1:0] event_number;
   } sequence_t;
 
-  localparam align_t    ALIGN_RESET    = '0;
+  localparam align_t ALIGN_RESET = '0;
   localparam sequence_t SEQUENCE_RESET = '{started: 1'b0, restart: 1'b1, default: '0};
 
   // Extended Hamming (8,4) check: syndrome over positions 1..7 plus overall parity
@@ -59,14 +59,14 @@ module oq_fastcmd
   } decoded_t;
 
   function automatic decoded_t secded_decode(logic [SYMBOL_W-1:0] word);
-    decoded_t   result;
-    logic [2:0] syndrome;
-    logic       parity;
+    decoded_t       result;
+    logic     [2:0] syndrome;
+    logic           parity;
 
-    syndrome[0] = word[1] ^ word[3] ^ word[5] ^ word[7];
-    syndrome[1] = word[2] ^ word[3] ^ word[6] ^ word[7];
-    syndrome[2] = word[4] ^ word[5] ^ word[6] ^ word[7];
-    parity      = ^word;
+    syndrome[0]          = word[1] ^ word[3] ^ word[5] ^ word[7];
+    syndrome[1]          = word[2] ^ word[3] ^ word[6] ^ word[7];
+    syndrome[2]          = word[4] ^ word[5] ^ word[6] ^ word[7];
+    parity               = ^word;
 
     // A single error flips the bit the syndrome points at, or the parity bit
     result.corrected     = parity;
@@ -93,42 +93,42 @@ module oq_fastcmd
   logic      sequence_mismatch;
 
   oq_tmr_reg #(
-    .WIDTH       (TIME_W),
-    .RESET_VALUE ('0),
-    .SELF_CORRECT(1'b1)
+      .WIDTH       (TIME_W),
+      .RESET_VALUE ('0),
+      .SELF_CORRECT(1'b1)
   ) u_crossing (
-    .i_clk     (i_clk),
-    .i_rst_n   (i_rst_n),
-    .i_load    (1'b1),
-    .i_d       (crossing_nxt),
-    .o_q       (crossing_q),
-    .o_mismatch(crossing_mismatch)
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_load    (1'b1),
+      .i_d       (crossing_nxt),
+      .o_q       (crossing_q),
+      .o_mismatch(crossing_mismatch)
   );
 
   oq_tmr_reg #(
-    .WIDTH       ($bits(align_t)),
-    .RESET_VALUE (ALIGN_RESET),
-    .SELF_CORRECT(1'b1)
+      .WIDTH       ($bits(align_t)),
+      .RESET_VALUE (ALIGN_RESET),
+      .SELF_CORRECT(1'b1)
   ) u_align (
-    .i_clk     (i_clk),
-    .i_rst_n   (i_rst_n),
-    .i_load    (1'b1),
-    .i_d       (align_nxt),
-    .o_q       (align_q),
-    .o_mismatch(align_mismatch)
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_load    (1'b1),
+      .i_d       (align_nxt),
+      .o_q       (align_q),
+      .o_mismatch(align_mismatch)
   );
 
   oq_tmr_reg #(
-    .WIDTH       ($bits(sequence_t)),
-    .RESET_VALUE (SEQUENCE_RESET),
-    .SELF_CORRECT(1'b1)
+      .WIDTH       ($bits(sequence_t)),
+      .RESET_VALUE (SEQUENCE_RESET),
+      .SELF_CORRECT(1'b1)
   ) u_sequence (
-    .i_clk     (i_clk),
-    .i_rst_n   (i_rst_n),
-    .i_load    (1'b1),
-    .i_d       (sequence_nxt),
-    .o_q       (sequence_q),
-    .o_mismatch(sequence_mismatch)
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_load    (1'b1),
+      .i_d       (sequence_nxt),
+      .o_q       (sequence_q),
+      .o_mismatch(sequence_mismatch)
   );
 
   assign crossing_nxt = crossing_q + oq_time_t'(1);
@@ -139,7 +139,7 @@ module oq_fastcmd
 
   logic [SYMBOL_W-1:0] word_r;
   logic [SYMBOL_W-1:0] word_prev_r;
-  logic [SPAN_W-1:0] window;
+  logic [  SPAN_W-1:0] window;
 
   // Words sampled in reset read as IDLE, which is the all-zero codeword
   always_ff @(posedge i_clk) begin
@@ -158,7 +158,7 @@ module oq_fastcmd
   // SYNC search over all offsets
   // ---------------------------------------------------------------------------
 
-  logic [OFFSETS-1:0]  sync_hit;
+  logic [ OFFSETS-1:0] sync_hit;
   logic                sync_any;
   logic [OFFSET_W-1:0] sync_lowest;
 
@@ -180,9 +180,9 @@ module oq_fastcmd
   // Decode at the candidate offset
   // ---------------------------------------------------------------------------
 
-  logic [SYMBOL_W-1:0] symbol;
-  decoded_t            decoded;
-  logic                is_command;
+  logic     [SYMBOL_W-1:0] symbol;
+  decoded_t                decoded;
+  logic                    is_command;
 
   assign symbol  = window[{1'b0, align_q.candidate}+:SYMBOL_W];
   assign decoded = secded_decode(symbol);
@@ -259,9 +259,9 @@ module oq_fastcmd
   oq_time_t window_crossing;
 
   assign act_trigger = align_q.locked && is_command && (decoded.data == CMD_TRIGGER);
-  assign act_bcr     = align_q.locked && is_command && (decoded.data == CMD_BCR);
-  assign act_ecr     = align_q.locked && is_command && (decoded.data == CMD_ECR);
-  assign act_cal     = align_q.locked && is_command && (decoded.data == CMD_CAL);
+  assign act_bcr = align_q.locked && is_command && (decoded.data == CMD_BCR);
+  assign act_ecr = align_q.locked && is_command && (decoded.data == CMD_ECR);
+  assign act_cal = align_q.locked && is_command && (decoded.data == CMD_CAL);
 
   assign count_corrected = sequence_q.started && align_q.locked && decoded.corrected;
   assign count_dropped   = sequence_q.started
@@ -274,15 +274,15 @@ module oq_fastcmd
   // Label and event number
   // ---------------------------------------------------------------------------
 
-  oq_label_t          label;
-  logic [EVENT_W-1:0] event_number;
+  oq_label_t               label;
+  logic      [EVENT_W-1:0] event_number;
 
   always_comb begin
     sequence_nxt         = sequence_q;
     sequence_nxt.started = 1'b1;
 
-    label        = act_bcr ? i_bcr_value : sequence_q.label;
-    event_number = act_ecr ? '0 : sequence_q.event_number;
+    label                = act_bcr ? i_bcr_value : sequence_q.label;
+    event_number         = act_ecr ? '0 : sequence_q.event_number;
 
     if (sequence_q.started) begin
       sequence_nxt.restart      = 1'b0;
@@ -334,8 +334,9 @@ module oq_fastcmd
 
 `ifndef SYNTHESIS
   property p_one_command;
-    @(posedge i_clk) disable iff (!i_rst_n)
-      $onehot0({o_xing.trigger, o_xing.bcr, o_xing.ecr, o_cal});
+    @(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+        {o_xing.trigger, o_xing.bcr, o_xing.ecr, o_cal}
+    );
   endproperty
   a_one_command :
   assert property (p_one_command)
@@ -343,7 +344,9 @@ module oq_fastcmd
 
   property p_record_every_crossing;
     @(posedge i_clk) disable iff (!i_rst_n)
-      o_xing_valid |=> o_xing_valid && (o_xing.crossing == $past(o_xing.crossing) + oq_time_t'(1));
+      o_xing_valid |=> o_xing_valid && (o_xing.crossing == $past(
+        o_xing.crossing
+    ) + oq_time_t'(1));
   endproperty
   a_record_every_crossing :
   assert property (p_record_every_crossing)
@@ -360,15 +363,16 @@ module oq_fastcmd
   property p_label_step;
     @(posedge i_clk) disable iff (!i_rst_n)
       o_xing_valid && !o_xing.bcr |=> o_xing.bcr
-                                      || (o_xing.label == $past(o_xing.label) + oq_label_t'(1));
+                                      || (o_xing.label == $past(
+        o_xing.label
+    ) + oq_label_t'(1));
   endproperty
   a_label_step :
   assert property (p_label_step)
   else $error("oq_fastcmd: label did not step by one");
 
   property p_restart_once;
-    @(posedge i_clk) disable iff (!i_rst_n)
-      o_xing_valid |=> !o_xing.restart;
+    @(posedge i_clk) disable iff (!i_rst_n) o_xing_valid |=> !o_xing.restart;
   endproperty
   a_restart_once :
   assert property (p_restart_once)

@@ -5,18 +5,18 @@
 module oq_i2c_target
   import oq_pkg::*;
 (
-  input  logic         i_clk,
-  input  logic         i_rst_n,
-  input  logic         i_scl,
-  input  logic         i_sda,
-  output logic         o_sda_low,
-  input  logic [3:0]   i_chip_id,
-  output logic         o_wr_en,
-  output logic         o_rd_en,
-  output oq_reg_addr_t o_addr,
-  output oq_reg_data_t o_wdata,
-  input  oq_reg_data_t i_rdata,
-  output logic         o_mismatch
+    input  logic               i_clk,
+    input  logic               i_rst_n,
+    input  logic               i_scl,
+    input  logic               i_sda,
+    output logic               o_sda_low,
+    input  logic         [3:0] i_chip_id,
+    output logic               o_wr_en,
+    output logic               o_rd_en,
+    output oq_reg_addr_t       o_addr,
+    output oq_reg_data_t       o_wdata,
+    input  oq_reg_data_t       i_rdata,
+    output logic               o_mismatch
 );
 
   // ---------------------------------------------------------------------------
@@ -27,14 +27,14 @@ module oq_i2c_target
   // 50 ns spikes allowed at fast and fast-mode plus rates. SDA waits one cycle
   // longer, so an SDA change that comes with an SCL fall (zero hold time) is
   // seen after the fall and never as a START or STOP.
-  localparam int SCL_FILTER   = 3;
-  localparam int SDA_FILTER   = 4;
-  localparam int FILTER_W     = 2;
-  localparam int BIT_COUNT_W  = 4;
-  localparam int BYTE_W       = 8;
-  localparam int SYNC_STAGES  = 2;
+  localparam int SCL_FILTER = 3;
+  localparam int SDA_FILTER = 4;
+  localparam int FILTER_W = 2;
+  localparam int BIT_COUNT_W = 4;
+  localparam int BYTE_W = 8;
+  localparam int SYNC_STAGES = 2;
   localparam int PRIME_CYCLES = SYNC_STAGES + 1;
-  localparam int PRIME_W      = 2;
+  localparam int PRIME_W = 2;
 
   typedef enum logic [2:0] {
     ST_IDLE        = 3'd0,
@@ -69,11 +69,11 @@ module oq_i2c_target
   } target_t;
 
   localparam target_t TARGET_RESET = '{
-    state:     ST_IDLE,
-    phase:     PH_ADDR_HI,
-    scl:       1'b1,
-    sda:       1'b1,
-    default:   '0
+      state: ST_IDLE,
+      phase: PH_ADDR_HI,
+      scl: 1'b1,
+      sda: 1'b1,
+      default: '0
   };
 
   // ---------------------------------------------------------------------------
@@ -84,14 +84,14 @@ module oq_i2c_target
   logic sda_sync;
 
   oq_sync #(
-    .WIDTH      (2),
-    .STAGES     (SYNC_STAGES),
-    .RESET_VALUE(2'b11)
+      .WIDTH      (2),
+      .STAGES     (SYNC_STAGES),
+      .RESET_VALUE(2'b11)
   ) u_sync (
-    .i_clk  (i_clk),
-    .i_rst_n(i_rst_n),
-    .i_d    ({i_scl, i_sda}),
-    .o_q    ({scl_sync, sda_sync})
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_d    ({i_scl, i_sda}),
+      .o_q    ({scl_sync, sda_sync})
   );
 
   // ---------------------------------------------------------------------------
@@ -102,30 +102,30 @@ module oq_i2c_target
   target_t target_nxt;
 
   oq_tmr_reg #(
-    .WIDTH       ($bits(target_t)),
-    .RESET_VALUE (TARGET_RESET),
-    .SELF_CORRECT(1'b1)
+      .WIDTH       ($bits(target_t)),
+      .RESET_VALUE (TARGET_RESET),
+      .SELF_CORRECT(1'b1)
   ) u_state (
-    .i_clk     (i_clk),
-    .i_rst_n   (i_rst_n),
-    .i_load    (1'b1),
-    .i_d       (target_nxt),
-    .o_q       (target_q),
-    .o_mismatch(o_mismatch)
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_load    (1'b1),
+      .i_d       (target_nxt),
+      .o_q       (target_q),
+      .o_mismatch(o_mismatch)
   );
 
   // ---------------------------------------------------------------------------
   // Data registers
   // ---------------------------------------------------------------------------
 
-  logic [BYTE_W-1:0] shift_r;
-  logic [BYTE_W-1:0] shift_nxt;
-  logic [BYTE_W-1:0] high_r;
-  logic [BYTE_W-1:0] high_nxt;
-  oq_reg_data_t      tx_word_r;
-  oq_reg_data_t      tx_word_nxt;
-  logic              acked_r;
-  logic              acked_nxt;
+  logic         [BYTE_W-1:0] shift_r;
+  logic         [BYTE_W-1:0] shift_nxt;
+  logic         [BYTE_W-1:0] high_r;
+  logic         [BYTE_W-1:0] high_nxt;
+  oq_reg_data_t              tx_word_r;
+  oq_reg_data_t              tx_word_nxt;
+  logic                      acked_r;
+  logic                      acked_nxt;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -194,10 +194,10 @@ module oq_i2c_target
   // Protocol
   // ---------------------------------------------------------------------------
 
-  logic [6:0]        own_address;
-  logic [BYTE_W-1:0] tx_byte;
-  logic [2:0]        tx_bit;
-  oq_reg_addr_t      addr_plus_one;
+  logic         [       6:0] own_address;
+  logic         [BYTE_W-1:0] tx_byte;
+  logic         [       2:0] tx_bit;
+  oq_reg_addr_t              addr_plus_one;
 
   assign own_address   = {I2C_ADDR_HIGH, i_chip_id};
   assign tx_byte       = (target_q.phase == PH_DATA_HI) ? tx_word_r[15:8] : tx_word_r[7:0];
@@ -259,11 +259,11 @@ module oq_i2c_target
         ST_ADDRESS_ACK: begin
           target_nxt.bit_count = '0;
           if (target_q.read) begin
-            o_rd_en              = 1'b1;
-            tx_word_nxt          = i_rdata;
-            target_nxt.state     = ST_READ;
-            target_nxt.phase     = PH_DATA_HI;
-            target_nxt.sda_low   = !i_rdata[15];
+            o_rd_en            = 1'b1;
+            tx_word_nxt        = i_rdata;
+            target_nxt.state   = ST_READ;
+            target_nxt.phase   = PH_DATA_HI;
+            target_nxt.sda_low = !i_rdata[15];
           end else begin
             target_nxt.state   = ST_WRITE;
             target_nxt.phase   = PH_ADDR_HI;
@@ -348,32 +348,28 @@ module oq_i2c_target
 
 `ifndef SYNTHESIS
   property p_sda_changes_with_scl_low;
-    @(posedge i_clk) disable iff (!i_rst_n)
-      (target_nxt.sda_low != target_q.sda_low) |-> scl_fall;
+    @(posedge i_clk) disable iff (!i_rst_n) (target_nxt.sda_low != target_q.sda_low) |-> scl_fall;
   endproperty
   a_sda_changes_with_scl_low :
   assert property (p_sda_changes_with_scl_low)
   else $error("oq_i2c_target: SDA driver changed away from an SCL fall");
 
   property p_one_access;
-    @(posedge i_clk) disable iff (!i_rst_n)
-      !(o_wr_en && o_rd_en);
+    @(posedge i_clk) disable iff (!i_rst_n) !(o_wr_en && o_rd_en);
   endproperty
   a_one_access :
   assert property (p_one_access)
   else $error("oq_i2c_target: read and write in one cycle");
 
   property p_bit_count_range;
-    @(posedge i_clk) disable iff (!i_rst_n)
-      target_q.bit_count <= BIT_COUNT_W'(BYTE_W);
+    @(posedge i_clk) disable iff (!i_rst_n) target_q.bit_count <= BIT_COUNT_W'(BYTE_W);
   endproperty
   a_bit_count_range :
   assert property (p_bit_count_range)
   else $error("oq_i2c_target: bit count beyond a byte");
 
   property p_idle_released;
-    @(posedge i_clk) disable iff (!i_rst_n)
-      (target_q.state == ST_IDLE) |-> !target_q.sda_low;
+    @(posedge i_clk) disable iff (!i_rst_n) (target_q.state == ST_IDLE) |-> !target_q.sda_low;
   endproperty
   a_idle_released :
   assert property (p_idle_released)

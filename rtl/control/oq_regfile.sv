@@ -5,26 +5,26 @@
 module oq_regfile
   import oq_pkg::*;
 (
-  input  logic               i_clk,
-  input  logic               i_rst_n,
-  input  logic               i_wr_en,
-  input  logic               i_rd_en,
-  input  oq_reg_addr_t       i_addr,
-  /* verilator lint_off UNUSEDSIGNAL */
-  // No register is wider than 14 bits, so the top data bits are never stored
-  input  oq_reg_data_t       i_wdata,
-  /* verilator lint_on UNUSEDSIGNAL */
-  output oq_reg_data_t       o_rdata,
-  input  logic [3:0]         i_chip_id,
-  input  logic               i_locked,
-  input  logic               i_per_ready,
-  input  logic [31:0]        i_corrected_count,
-  input  logic [31:0]        i_dropped_count,
-  output logic [7:0]         o_lock_count,
-  output logic [7:0]         o_unlock_count,
-  output logic [LABEL_W-1:0] o_bcr_value,
-  output oq_per_cfg_t        o_per_cfg,
-  output logic               o_mismatch
+    input  logic                       i_clk,
+    input  logic                       i_rst_n,
+    input  logic                       i_wr_en,
+    input  logic                       i_rd_en,
+    input  oq_reg_addr_t               i_addr,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // No register is wider than 14 bits, so the top data bits are never stored
+    input  oq_reg_data_t               i_wdata,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output oq_reg_data_t               o_rdata,
+    input  logic         [        3:0] i_chip_id,
+    input  logic                       i_locked,
+    input  logic                       i_per_ready,
+    input  logic         [       31:0] i_corrected_count,
+    input  logic         [       31:0] i_dropped_count,
+    output logic         [        7:0] o_lock_count,
+    output logic         [        7:0] o_unlock_count,
+    output logic         [LABEL_W-1:0] o_bcr_value,
+    output oq_per_cfg_t                o_per_cfg,
+    output logic                       o_mismatch
 );
 
   // ---------------------------------------------------------------------------
@@ -32,7 +32,7 @@ module oq_regfile
   // ---------------------------------------------------------------------------
 
   localparam int COUNT_W = 8;
-  localparam int N_REGS  = 8;
+  localparam int N_REGS = 8;
 
   typedef enum int {
     R_MODE            = 0,
@@ -46,44 +46,44 @@ module oq_regfile
   } reg_index_e;
 
   localparam oq_reg_addr_t REG_ADDRESS[N_REGS] = '{
-    REG_MODE,
-    REG_LANES,
-    REG_BCR_VALUE,
-    REG_AGE_LIMIT,
-    REG_LOCK_COUNT,
-    REG_UNLOCK_COUNT,
-    REG_TRIGGER_LATENCY,
-    REG_TRIGGER_WINDOW
+      REG_MODE,
+      REG_LANES,
+      REG_BCR_VALUE,
+      REG_AGE_LIMIT,
+      REG_LOCK_COUNT,
+      REG_UNLOCK_COUNT,
+      REG_TRIGGER_LATENCY,
+      REG_TRIGGER_WINDOW
   };
 
   localparam int REG_WIDTH[N_REGS] = '{
-    1,
-    LANES_W,
-    LABEL_W,
-    AGE_LIMIT_W,
-    COUNT_W,
-    COUNT_W,
-    LATENCY_W,
-    WINDOW_W
+      1,
+      LANES_W,
+      LABEL_W,
+      AGE_LIMIT_W,
+      COUNT_W,
+      COUNT_W,
+      LATENCY_W,
+      WINDOW_W
   };
 
   localparam oq_reg_data_t REG_RESET[N_REGS] = '{
-    '0,
-    REG_DATA_W'(LANES_RESET),
-    '0,
-    REG_DATA_W'(AGE_LIMIT_RESET),
-    REG_DATA_W'(LOCK_COUNT_RESET),
-    REG_DATA_W'(UNLOCK_COUNT_RESET),
-    REG_DATA_W'(LATENCY_RESET),
-    REG_DATA_W'(WINDOW_RESET)
+      '0,
+      REG_DATA_W'(LANES_RESET),
+      '0,
+      REG_DATA_W'(AGE_LIMIT_RESET),
+      REG_DATA_W'(LOCK_COUNT_RESET),
+      REG_DATA_W'(UNLOCK_COUNT_RESET),
+      REG_DATA_W'(LATENCY_RESET),
+      REG_DATA_W'(WINDOW_RESET)
   };
 
   // ---------------------------------------------------------------------------
   // Triplicated registers
   // ---------------------------------------------------------------------------
 
-  oq_reg_data_t      value[N_REGS];
-  logic [N_REGS-1:0] mismatch;
+  oq_reg_data_t              value    [N_REGS];
+  logic         [N_REGS-1:0] mismatch;
 
   for (genvar r = 0; r < N_REGS; r++) begin : g_reg
     localparam int WIDTH = REG_WIDTH[r];
@@ -91,16 +91,16 @@ module oq_regfile
     logic [WIDTH-1:0] q;
 
     oq_tmr_reg #(
-      .WIDTH       (WIDTH),
-      .RESET_VALUE (REG_RESET[r][WIDTH-1:0]),
-      .SELF_CORRECT(1'b1)
+        .WIDTH       (WIDTH),
+        .RESET_VALUE (REG_RESET[r][WIDTH-1:0]),
+        .SELF_CORRECT(1'b1)
     ) u_reg (
-      .i_clk     (i_clk),
-      .i_rst_n   (i_rst_n),
-      .i_load    (i_wr_en && (i_addr == REG_ADDRESS[r])),
-      .i_d       (i_wdata[WIDTH-1:0]),
-      .o_q       (q),
-      .o_mismatch(mismatch[r])
+        .i_clk     (i_clk),
+        .i_rst_n   (i_rst_n),
+        .i_load    (i_wr_en && (i_addr == REG_ADDRESS[r])),
+        .i_d       (i_wdata[WIDTH-1:0]),
+        .o_q       (q),
+        .o_mismatch(mismatch[r])
     );
 
     assign value[r] = REG_DATA_W'(q);
@@ -162,9 +162,9 @@ module oq_regfile
   // Outputs
   // ---------------------------------------------------------------------------
 
-  assign o_lock_count   = value[R_LOCK_COUNT][COUNT_W-1:0];
-  assign o_unlock_count = value[R_UNLOCK_COUNT][COUNT_W-1:0];
-  assign o_bcr_value    = value[R_BCR_VALUE][LABEL_W-1:0];
+  assign o_lock_count              = value[R_LOCK_COUNT][COUNT_W-1:0];
+  assign o_unlock_count            = value[R_UNLOCK_COUNT][COUNT_W-1:0];
+  assign o_bcr_value               = value[R_BCR_VALUE][LABEL_W-1:0];
 
   assign o_per_cfg.trigger_mode    = value[R_MODE][0];
   assign o_per_cfg.lanes           = value[R_LANES][LANES_W-1:0];
@@ -178,8 +178,7 @@ module oq_regfile
 
 `ifndef SYNTHESIS
   property p_one_access;
-    @(posedge i_clk) disable iff (!i_rst_n)
-      !(i_wr_en && i_rd_en);
+    @(posedge i_clk) disable iff (!i_rst_n) !(i_wr_en && i_rd_en);
   endproperty
   a_one_access :
   assert property (p_one_access)
@@ -187,7 +186,9 @@ module oq_regfile
 
   property p_write_lands;
     @(posedge i_clk) disable iff (!i_rst_n)
-      i_wr_en && (i_addr == REG_BCR_VALUE) |=> o_bcr_value == $past(i_wdata[LABEL_W-1:0]);
+      i_wr_en && (i_addr == REG_BCR_VALUE) |=> o_bcr_value == $past(
+        i_wdata[LABEL_W-1:0]
+    );
   endproperty
   a_write_lands :
   assert property (p_write_lands)
@@ -196,7 +197,9 @@ module oq_regfile
   property p_high_latched;
     @(posedge i_clk) disable iff (!i_rst_n)
       i_rd_en && (i_addr == REG_CORRECTED_LO)
-      |=> corrected_high_r == $past(i_corrected_count[31:16]);
+      |=> corrected_high_r == $past(
+        i_corrected_count[31:16]
+    );
   endproperty
   a_high_latched :
   assert property (p_high_latched)

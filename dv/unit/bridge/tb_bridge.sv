@@ -11,19 +11,19 @@ module tb_bridge;
   // Settings
   // ---------------------------------------------------------------------------
 
-  localparam real BX_PERIOD      = 25.0;
-  localparam real PER_PERIOD     = 2.604;
-  localparam int  DELIVERY_BOUND = 60;
-  localparam int  DROP_BOUND     = 8;
-  localparam int  EPISODES       = 400;
-  localparam int  WATCHDOG       = 400000;
+  localparam real BX_PERIOD = 25.0;
+  localparam real PER_PERIOD = 2.604;
+  localparam int DELIVERY_BOUND = 60;
+  localparam int DROP_BOUND = 8;
+  localparam int EPISODES = 400;
+  localparam int WATCHDOG = 400000;
 
   localparam oq_per_cfg_t CFG_RESET = '{
-    trigger_mode:    1'b0,
-    lanes:           LANES_RESET,
-    age_limit:       AGE_LIMIT_RESET,
-    trigger_latency: LATENCY_RESET,
-    trigger_window:  WINDOW_RESET
+      trigger_mode: 1'b0,
+      lanes: LANES_RESET,
+      age_limit: AGE_LIMIT_RESET,
+      trigger_latency: LATENCY_RESET,
+      trigger_window: WINDOW_RESET
   };
 
   // ---------------------------------------------------------------------------
@@ -54,14 +54,14 @@ module tb_bridge;
   end
 
   oq_bridge u_dut (
-    .i_bx_clk       (bx_clk),
-    .i_bx_rst_n     (bx_rst_n),
-    .i_cfg          (cfg),
-    .o_bx_per_ready (bx_per_ready),
-    .i_per_clk      (per_clk),
-    .i_per_rst_n    (per_rst_n),
-    .o_per_cfg      (per_cfg),
-    .o_per_cfg_valid(per_cfg_valid)
+      .i_bx_clk       (bx_clk),
+      .i_bx_rst_n     (bx_rst_n),
+      .i_cfg          (cfg),
+      .o_bx_per_ready (bx_per_ready),
+      .i_per_clk      (per_clk),
+      .i_per_rst_n    (per_rst_n),
+      .o_per_cfg      (per_cfg),
+      .o_per_cfg_valid(per_cfg_valid)
   );
 
   // ---------------------------------------------------------------------------
@@ -89,7 +89,7 @@ module tb_bridge;
   // ---------------------------------------------------------------------------
 
   // Every value the register file offers gets a generation number in order
-  oq_per_cfg_t history[$];
+  oq_per_cfg_t history      [$];
   int          applied_gen;
   int          bx_reset_gen;
 
@@ -120,7 +120,7 @@ module tb_bridge;
   int          valid_rises;
 
   // Outputs are random until the first reset edge
-  bit per_started;
+  bit          per_started;
 
   always @(posedge per_clk) begin
     per_started = per_started || per_in_reset_prev;
@@ -153,13 +153,13 @@ module tb_bridge;
         end
         gen = find_image(per_cfg, from);
         if (gen < 0) begin
-          fail($sformatf("periphery image %h was never offered from generation %0d on",
-                         per_cfg, from));
+          fail($sformatf(
+               "periphery image %h was never offered from generation %0d on", per_cfg, from));
         end else begin
           applied_gen = gen;
         end
         images_applied += int'(per_cfg !== per_cfg_prev);
-        valid_rises    += int'(per_cfg_valid && !per_valid_prev);
+        valid_rises += int'(per_cfg_valid && !per_valid_prev);
       end
     end
     if (per_cfg_valid === 1'b1) begin
@@ -232,7 +232,9 @@ module tb_bridge;
   endtask
 
   function automatic int reset_length();
-    case ($urandom_range(0, 3))
+    case ($urandom_range(
+        0, 3
+    ))
       0, 1:    return 1;
       2:       return $urandom_range(2, 5);
       default: return $urandom_range(6, 60);
@@ -266,8 +268,9 @@ module tb_bridge;
     repeat (DELIVERY_BOUND) @(negedge bx_clk);
     convergence_checks++;
     if (per_cfg_valid !== 1'b1 || per_cfg !== cfg) begin
-      fail($sformatf("%s: periphery holds %h valid %0b, register file %h", where, per_cfg,
-                     per_cfg_valid, cfg));
+      fail($sformatf(
+           "%s: periphery holds %h valid %0b, register file %h", where, per_cfg, per_cfg_valid, cfg
+           ));
     end
     if (bx_per_ready !== 1'b1) begin
       fail($sformatf("%s: o_bx_per_ready low after delivery", where));
@@ -285,14 +288,16 @@ module tb_bridge;
 
   // One copy of a triplicated register flipped for one edge of its clock,
   // which must leave every image and flag unchanged
-  logic [7:0]  upset_bx_state;
-  logic [5:0]  upset_per_state;
+  logic [ 7:0] upset_bx_state;
+  logic [ 5:0] upset_per_state;
   logic [26:0] upset_per_cfg;
   int          upsets_injected;
 
   task automatic inject_upset();
     upsets_injected++;
-    case ($urandom_range(0, 2))
+    case ($urandom_range(
+        0, 2
+    ))
       0: begin
         @(negedge bx_clk);
         upset_bx_state = u_dut.u_bx_state.copy1_r ^ (8'd1 << $urandom_range(0, 7));
@@ -321,11 +326,15 @@ module tb_bridge;
   endtask
 
   task automatic episode();
-    case ($urandom_range(0, 10))
+    case ($urandom_range(
+        0, 10
+    ))
       9: begin
         fork
           change_cfg($urandom_range(1, 5), $urandom_range(0, 8));
-          repeat ($urandom_range(1, 4)) begin
+          repeat ($urandom_range(
+              1, 4
+          )) begin
             repeat ($urandom_range(0, 20)) @(negedge bx_clk);
             inject_upset();
           end
@@ -376,8 +385,13 @@ module tb_bridge;
     per_rst_n               = 1'b0;
     history.delete();
     offer(CFG_RESET);
-    if ($bits(u_dut.u_bx_state.copy0_r) != 8 || $bits(u_dut.u_per_state.copy0_r) != 6 ||
-        $bits(u_dut.u_per_cfg.copy0_r) != 27) begin
+    if ($bits(
+            u_dut.u_bx_state.copy0_r
+        ) != 8 || $bits(
+            u_dut.u_per_state.copy0_r
+        ) != 6 || $bits(
+            u_dut.u_per_cfg.copy0_r
+        ) != 27) begin
       $fatal(1, "bridge register widths changed, update the upset injection");
     end
 

@@ -11,52 +11,52 @@ module tb_fastcmd;
   // Settings
   // ---------------------------------------------------------------------------
 
-  localparam real CLK_PERIOD    = 25.0;
-  localparam int  RECORD_DELAY  = 2;
-  localparam int  LOCK_DELAY    = 2;
-  localparam int  LOCK_BOUND    = 4;
-  localparam int  WATCHDOG      = 200000;
-  localparam int  RANDOM_RUNS   = 12;
-  localparam int  RANDOM_LENGTH = 2500;
-  localparam int  MAX_CROSSINGS = 4096;
+  localparam real CLK_PERIOD = 25.0;
+  localparam int RECORD_DELAY = 2;
+  localparam int LOCK_DELAY = 2;
+  localparam int LOCK_BOUND = 4;
+  localparam int WATCHDOG = 200000;
+  localparam int RANDOM_RUNS = 12;
+  localparam int RANDOM_LENGTH = 2500;
+  localparam int MAX_CROSSINGS = 4096;
 
   // ---------------------------------------------------------------------------
   // Clock, reset and DUT
   // ---------------------------------------------------------------------------
 
-  logic               clk;
-  logic               rst_n;
-  logic [7:0]         fastcmd;
-  logic [7:0]         lock_count;
-  logic [7:0]         unlock_count;
-  logic [LABEL_W-1:0] bcr_value;
-  oq_time_t           crossing;
-  logic               xing_valid;
-  oq_xing_t           xing;
-  logic               locked;
-  logic               cal;
-  logic [31:0]        corrected_count;
-  logic [31:0]        dropped_count;
-  logic               upset;
+  logic                   clk;
+  logic                   rst_n;
+  logic     [        7:0] fastcmd;
+  logic     [        7:0] lock_count;
+  logic     [        7:0] unlock_count;
+  logic     [LABEL_W-1:0] bcr_value;
+  oq_time_t               crossing;
+  logic                   xing_valid;
+  oq_xing_t               xing;
+  logic                   locked;
+  logic                   cal;
+  logic     [       31:0] corrected_count;
+  logic     [       31:0] dropped_count;
+  logic                   upset;
 
   initial clk = 1'b0;
   always #(CLK_PERIOD / 2) clk = ~clk;
 
   oq_fastcmd u_dut (
-    .i_clk            (clk),
-    .i_rst_n          (rst_n),
-    .i_fastcmd        (fastcmd),
-    .i_lock_count     (lock_count),
-    .i_unlock_count   (unlock_count),
-    .i_bcr_value      (bcr_value),
-    .o_crossing       (crossing),
-    .o_xing_valid     (xing_valid),
-    .o_xing           (xing),
-    .o_locked         (locked),
-    .o_cal            (cal),
-    .o_corrected_count(corrected_count),
-    .o_dropped_count  (dropped_count),
-    .o_upset          (upset)
+      .i_clk            (clk),
+      .i_rst_n          (rst_n),
+      .i_fastcmd        (fastcmd),
+      .i_lock_count     (lock_count),
+      .i_unlock_count   (unlock_count),
+      .i_bcr_value      (bcr_value),
+      .o_crossing       (crossing),
+      .o_xing_valid     (xing_valid),
+      .o_xing           (xing),
+      .o_locked         (locked),
+      .o_cal            (cal),
+      .o_corrected_count(corrected_count),
+      .o_dropped_count  (dropped_count),
+      .o_upset          (upset)
   );
 
   // ---------------------------------------------------------------------------
@@ -91,36 +91,36 @@ module tb_fastcmd;
   } expect_t;
 
   // Model state after the last crossing it processed
-  bit          m_locked;
-  int          m_candidate;
-  int          m_lock_run;
-  int          m_unlock_run;
-  int          m_index;
-  logic [7:0]  m_prev_word;
-  oq_label_t   m_label_next;
-  int          m_event_next;
-  logic [31:0] m_corrected;
-  logic [31:0] m_dropped;
-  bit          m_locked_hist[$];
-  expect_t     expect_q[$];
+  bit               m_locked;
+  int               m_candidate;
+  int               m_lock_run;
+  int               m_unlock_run;
+  int               m_index;
+  logic      [ 7:0] m_prev_word;
+  oq_label_t        m_label_next;
+  int               m_event_next;
+  logic      [31:0] m_corrected;
+  logic      [31:0] m_dropped;
+  bit               m_locked_hist         [$];
+  expect_t          expect_q              [$];
 
   // Coverage of the model's events
-  int seen_lock;
-  int seen_unlock;
-  int seen_move;
-  int seen_corrected;
-  int seen_dropped_locked;
-  int seen_dropped_unlocked;
-  int seen_trigger;
-  int seen_bcr;
-  int seen_ecr;
-  int seen_cal;
+  int               seen_lock;
+  int               seen_unlock;
+  int               seen_move;
+  int               seen_corrected;
+  int               seen_dropped_locked;
+  int               seen_dropped_unlocked;
+  int               seen_trigger;
+  int               seen_bcr;
+  int               seen_ecr;
+  int               seen_cal;
 
   // Injected upsets
-  int upset_window;
-  int upsets_injected;
-  int upsets_flagged;
-  bit upset_seen;
+  int               upset_window;
+  int               upsets_injected;
+  int               upsets_flagged;
+  bit               upset_seen;
 
   // Nearest codeword by exhaustive search, independent of the syndrome logic
   task automatic model_decode(input logic [7:0] word, output int distance, output logic [3:0] data);
@@ -152,16 +152,16 @@ module tb_fastcmd;
   endtask
 
   task automatic model_step(input logic [7:0] word);
-    logic [14:0] window;
-    logic [7:0]  symbol;
-    int          distance;
-    logic [3:0]  data;
-    int          lock_target;
-    int          unlock_target;
-    int          lowest;
-    bit          was_locked;
-    bit          command;
-    expect_t     entry;
+    logic    [14:0] window;
+    logic    [ 7:0] symbol;
+    int             distance;
+    logic    [ 3:0] data;
+    int             lock_target;
+    int             unlock_target;
+    int             lowest;
+    bit             was_locked;
+    bit             command;
+    expect_t        entry;
 
     window        = {word[6:0], m_prev_word};
     m_prev_word   = word;
@@ -172,9 +172,9 @@ module tb_fastcmd;
     model_decode(symbol, distance, data);
     command = (distance <= 1) && (data inside {CMD_TRIGGER, CMD_BCR, CMD_ECR, CMD_CAL});
 
-    entry                     = '{default: '0};
-    entry.record.crossing     = oq_time_t'(m_index);
-    entry.record.restart      = (m_index == 0);
+    entry = '{default: '0};
+    entry.record.crossing = oq_time_t'(m_index);
+    entry.record.restart = (m_index == 0);
 
     // Commands and counters use the state before this symbol
     if (was_locked) begin
@@ -210,9 +210,9 @@ module tb_fastcmd;
     entry.dropped   = m_dropped;
 
     seen_trigger += int'(entry.record.trigger);
-    seen_bcr     += int'(entry.record.bcr);
-    seen_ecr     += int'(entry.record.ecr);
-    seen_cal     += int'(entry.cal);
+    seen_bcr += int'(entry.record.bcr);
+    seen_ecr += int'(entry.record.ecr);
+    seen_cal += int'(entry.cal);
 
     // Alignment
     if (!was_locked) begin
@@ -259,10 +259,10 @@ module tb_fastcmd;
   // ---------------------------------------------------------------------------
 
   // Records of the current run by crossing, for the directed checks
-  oq_xing_t   got_record[MAX_CROSSINGS];
-  int         got_count;
-  int         edge_index;
-  logic [7:0] pending_word;
+  oq_xing_t       got_record   [MAX_CROSSINGS];
+  int             got_count;
+  int             edge_index;
+  logic     [7:0] pending_word;
 
   always @(posedge clk) begin
     if (rst_n) begin
@@ -274,8 +274,12 @@ module tb_fastcmd;
       end
       if (edge_index >= LOCK_DELAY) begin
         if (locked !== m_locked_hist[edge_index-LOCK_DELAY]) begin
-          fail($sformatf("o_locked %0b, model %0b at edge %0d", locked,
-                         m_locked_hist[edge_index-LOCK_DELAY], edge_index));
+          fail($sformatf(
+               "o_locked %0b, model %0b at edge %0d",
+               locked,
+               m_locked_hist[edge_index-LOCK_DELAY],
+               edge_index
+               ));
         end
       end else if (locked !== 1'b0) begin
         fail("o_locked set right after reset");
@@ -293,13 +297,18 @@ module tb_fastcmd;
             fail($sformatf("record %p, expected %p", xing, entry.record));
           end
           if (cal !== entry.cal) begin
-            fail($sformatf("o_cal %0b, expected %0b at crossing %0d", cal, entry.cal,
-                           entry.record.crossing));
+            fail($sformatf(
+                 "o_cal %0b, expected %0b at crossing %0d", cal, entry.cal, entry.record.crossing));
           end
           if (corrected_count !== entry.corrected || dropped_count !== entry.dropped) begin
-            fail($sformatf("counters %0d/%0d, expected %0d/%0d at crossing %0d",
-                           corrected_count, dropped_count, entry.corrected, entry.dropped,
-                           entry.record.crossing));
+            fail($sformatf(
+                 "counters %0d/%0d, expected %0d/%0d at crossing %0d",
+                 corrected_count,
+                 dropped_count,
+                 entry.corrected,
+                 entry.dropped,
+                 entry.record.crossing
+                 ));
           end
           if (got_count < MAX_CROSSINGS) begin
             got_record[got_count] = xing;
@@ -381,9 +390,9 @@ module tb_fastcmd;
   // Stream building
   // ---------------------------------------------------------------------------
 
-  bit          stream[$];
-  int          symbol_start[$];
-  logic [3:0]  symbol_data[$];
+  bit         stream      [$];
+  int         symbol_start[$];
+  logic [3:0] symbol_data [$];
 
   task automatic stream_clear(int offset);
     stream.delete();
@@ -419,7 +428,9 @@ module tb_fastcmd;
   function automatic logic [7:0] random_flips(int count);
     logic [7:0] flips;
     flips = '0;
-    while ($countones(flips) < count) begin
+    while ($countones(
+        flips
+    ) < count) begin
       flips[$urandom_range(0, 7)] = 1'b1;
     end
     return flips;
@@ -462,7 +473,7 @@ module tb_fastcmd;
   int       reference_count;
 
   task automatic isolated_commands();
-    logic [3:0] commands[4] = '{CMD_TRIGGER, CMD_BCR, CMD_ECR, CMD_CAL};
+    logic [3:0] commands    [4] = '{CMD_TRIGGER, CMD_BCR, CMD_ECR, CMD_CAL};
     int         lock_symbol;
     int         cal_seen;
 
@@ -518,8 +529,15 @@ module tb_fastcmd;
         if (record.trigger !== (active && symbol_data[m] == CMD_TRIGGER) ||
             record.bcr !== (active && symbol_data[m] == CMD_BCR) ||
             record.ecr !== (active && symbol_data[m] == CMD_ECR)) begin
-          fail($sformatf("offset %0d: crossing %0d carries %0b%0b%0b for symbol %0h", offset,
-                         m + 1, record.trigger, record.bcr, record.ecr, symbol_data[m]));
+          fail($sformatf(
+               "offset %0d: crossing %0d carries %0b%0b%0b for symbol %0h",
+               offset,
+               m + 1,
+               record.trigger,
+               record.bcr,
+               record.ecr,
+               symbol_data[m]
+               ));
         end
       end
       if (cal_seen != 2) begin
@@ -580,8 +598,8 @@ module tb_fastcmd;
       expected_label = (t < bcr_crossing) ? oq_label_t'(t)
                                           : oq_label_t'(int'(bcr_label) + t - bcr_crossing);
       if (got_record[t].label !== expected_label) begin
-        fail($sformatf("label %0d at crossing %0d, expected %0d", got_record[t].label, t,
-                       expected_label));
+        fail($sformatf(
+             "label %0d at crossing %0d, expected %0d", got_record[t].label, t, expected_label));
       end
       if (got_record[t].restart !== (t == 0)) begin
         fail($sformatf("restart %0b at crossing %0d", got_record[t].restart, t));
@@ -640,7 +658,9 @@ module tb_fastcmd;
     apply_reset($urandom_range(1, 6));
     fork
       begin
-        repeat ($urandom_range(1, 30)) begin
+        repeat ($urandom_range(
+            1, 30
+        )) begin
           repeat ($urandom_range(50, 400)) @(negedge clk);
           bcr_value = 14'($urandom());
         end

@@ -11,35 +11,35 @@ module tb_slowctrl;
   // Settings
   // ---------------------------------------------------------------------------
 
-  localparam real         CLK_PERIOD      = 25.0;
-  localparam logic [3:0]  CHIP_ID         = 4'hA;
-  localparam int          CORRECTED_STEP  = 97;
-  localparam int          DROPPED_STEP    = 131;
-  localparam int          WATCHDOG        = 4000000;
-  localparam int          N_RW            = 8;
+  localparam real CLK_PERIOD = 25.0;
+  localparam logic [3:0] CHIP_ID = 4'hA;
+  localparam int CORRECTED_STEP = 97;
+  localparam int DROPPED_STEP = 131;
+  localparam int WATCHDOG = 4000000;
+  localparam int N_RW = 8;
 
   // ---------------------------------------------------------------------------
   // Clock, reset, bus and DUT
   // ---------------------------------------------------------------------------
 
-  logic               clk;
-  logic               rst_n;
-  logic               scl_drive;
-  logic               sda_drive;
-  logic               scl_spike;
-  logic               sda_spike;
-  logic               scl_bus;
-  logic               sda_bus;
-  logic               sda_low;
-  logic [7:0]         lock_count;
-  logic [7:0]         unlock_count;
-  logic [LABEL_W-1:0] bcr_value;
-  oq_per_cfg_t        per_cfg;
-  logic               locked;
-  logic               per_ready;
-  logic [31:0]        corrected_count;
-  logic [31:0]        dropped_count;
-  logic               upset;
+  logic                      clk;
+  logic                      rst_n;
+  logic                      scl_drive;
+  logic                      sda_drive;
+  logic                      scl_spike;
+  logic                      sda_spike;
+  logic                      scl_bus;
+  logic                      sda_bus;
+  logic                      sda_low;
+  logic        [        7:0] lock_count;
+  logic        [        7:0] unlock_count;
+  logic        [LABEL_W-1:0] bcr_value;
+  oq_per_cfg_t               per_cfg;
+  logic                      locked;
+  logic                      per_ready;
+  logic        [       31:0] corrected_count;
+  logic        [       31:0] dropped_count;
+  logic                      upset;
 
   initial clk = 1'b0;
   always #(CLK_PERIOD / 2) clk = ~clk;
@@ -49,21 +49,21 @@ module tb_slowctrl;
   assign sda_bus = (sda_drive && !sda_low) ^ sda_spike;
 
   oq_slowctrl u_dut (
-    .i_clk            (clk),
-    .i_rst_n          (rst_n),
-    .i_scl            (scl_bus),
-    .i_sda            (sda_bus),
-    .o_sda_low        (sda_low),
-    .i_chip_id        (CHIP_ID),
-    .o_lock_count     (lock_count),
-    .o_unlock_count   (unlock_count),
-    .o_bcr_value      (bcr_value),
-    .o_per_cfg        (per_cfg),
-    .i_locked         (locked),
-    .i_per_ready      (per_ready),
-    .i_corrected_count(corrected_count),
-    .i_dropped_count  (dropped_count),
-    .o_upset          (upset)
+      .i_clk            (clk),
+      .i_rst_n          (rst_n),
+      .i_scl            (scl_bus),
+      .i_sda            (sda_bus),
+      .o_sda_low        (sda_low),
+      .i_chip_id        (CHIP_ID),
+      .o_lock_count     (lock_count),
+      .o_unlock_count   (unlock_count),
+      .o_bcr_value      (bcr_value),
+      .o_per_cfg        (per_cfg),
+      .i_locked         (locked),
+      .i_per_ready      (per_ready),
+      .i_corrected_count(corrected_count),
+      .i_dropped_count  (dropped_count),
+      .o_upset          (upset)
   );
 
   // ---------------------------------------------------------------------------
@@ -105,12 +105,12 @@ module tb_slowctrl;
   // Bus checks
   // ---------------------------------------------------------------------------
 
-  bit  spiking;
-  bit  in_reset_prev;
-  int  acks_in_reset;
-  int  upset_window;
-  bit  upset_seen;
-  int  upsets_flagged;
+  bit spiking;
+  bit in_reset_prev;
+  int acks_in_reset;
+  int upset_window;
+  bit upset_seen;
+  int upsets_flagged;
 
   // The target drives SDA only while SCL is low, apart from the release at reset
   always @(sda_low) begin
@@ -148,11 +148,11 @@ module tb_slowctrl;
   // One copy of a triplicated register is flipped for one edge, in the middle
   // of transfers that must still complete unchanged
   localparam int UPSET_WINDOW = 4;
-  localparam int TARGET_W     = 35;
+  localparam int TARGET_W = 35;
 
   logic [TARGET_W-1:0] upset_target;
-  logic [13:0]         upset_bcr;
-  logic [8:0]          upset_latency;
+  logic [        13:0] upset_bcr;
+  logic [         8:0] upset_latency;
   int                  upsets_injected;
 
   task automatic inject_upset();
@@ -162,8 +162,9 @@ module tb_slowctrl;
     upset_window = UPSET_WINDOW;
     upset_seen   = 1'b0;
     upsets_injected++;
-    upset_target  = u_dut.u_target.u_state.copy2_r ^ (TARGET_W'(1) << $urandom_range(0, TARGET_W - 1));
-    upset_bcr     = u_dut.u_regfile.g_reg[2].u_reg.copy0_r ^ (14'd1 << $urandom_range(0, 13));
+    upset_target = u_dut.u_target.u_state.copy2_r ^
+        (TARGET_W'(1) << $urandom_range(0, TARGET_W - 1));
+    upset_bcr = u_dut.u_regfile.g_reg[2].u_reg.copy0_r ^ (14'd1 << $urandom_range(0, 13));
     upset_latency = u_dut.u_regfile.g_reg[6].u_reg.copy1_r ^ (9'd1 << $urandom_range(0, 8));
     case (which)
       0:       force u_dut.u_target.u_state.copy2_r = upset_target;
@@ -182,14 +183,34 @@ module tb_slowctrl;
   // ---------------------------------------------------------------------------
 
   oq_reg_addr_t rw_address[N_RW] = '{
-    REG_MODE, REG_LANES, REG_BCR_VALUE, REG_AGE_LIMIT,
-    REG_LOCK_COUNT, REG_UNLOCK_COUNT, REG_TRIGGER_LATENCY, REG_TRIGGER_WINDOW
+      REG_MODE,
+      REG_LANES,
+      REG_BCR_VALUE,
+      REG_AGE_LIMIT,
+      REG_LOCK_COUNT,
+      REG_UNLOCK_COUNT,
+      REG_TRIGGER_LATENCY,
+      REG_TRIGGER_WINDOW
   };
   oq_reg_data_t rw_mask[N_RW] = '{
-    16'h0001, 16'h0007, 16'h3FFF, 16'h03FF, 16'h00FF, 16'h00FF, 16'h01FF, 16'h000F
+      16'h0001,
+      16'h0007,
+      16'h3FFF,
+      16'h03FF,
+      16'h00FF,
+      16'h00FF,
+      16'h01FF,
+      16'h000F
   };
   oq_reg_data_t rw_reset[N_RW] = '{
-    16'd0, 16'(N_LANES), 16'd0, 16'd128, 16'd4, 16'd4, 16'd400, 16'd3
+      16'd0,
+      16'(N_LANES),
+      16'd0,
+      16'd128,
+      16'd4,
+      16'd4,
+      16'd400,
+      16'd3
   };
   oq_reg_data_t model_rw[N_RW];
   oq_reg_addr_t model_pointer;
@@ -263,16 +284,31 @@ module tb_slowctrl;
   task automatic set_rate(int khz);
     case (khz)
       100: begin
-        t_low = 4700; t_high = 4000; t_su_dat = 250; t_hd_sta = 4000; t_su_sta = 4700;
-        t_su_sto = 4000; t_buf = 4700;
+        t_low = 4700;
+        t_high = 4000;
+        t_su_dat = 250;
+        t_hd_sta = 4000;
+        t_su_sta = 4700;
+        t_su_sto = 4000;
+        t_buf = 4700;
       end
       400: begin
-        t_low = 1300; t_high = 600; t_su_dat = 100; t_hd_sta = 600; t_su_sta = 600;
-        t_su_sto = 600; t_buf = 1300;
+        t_low = 1300;
+        t_high = 600;
+        t_su_dat = 100;
+        t_hd_sta = 600;
+        t_su_sta = 600;
+        t_su_sto = 600;
+        t_buf = 1300;
       end
       default: begin
-        t_low = 500; t_high = 260; t_su_dat = 50; t_hd_sta = 260; t_su_sta = 260;
-        t_su_sto = 260; t_buf = 500;
+        t_low = 500;
+        t_high = 260;
+        t_su_dat = 50;
+        t_hd_sta = 260;
+        t_su_sta = 260;
+        t_su_sto = 260;
+        t_buf = 500;
       end
     endcase
     inject_spikes = (khz != 100);
@@ -462,8 +498,8 @@ module tb_slowctrl;
       oq_reg_addr_t at;
       at = address + oq_reg_addr_t'(i);
       if (!is_counter(at) && data[i] !== model_read(at)) begin
-        fail($sformatf("%s: 0x%04h read 0x%04h, expected 0x%04h", what, at, data[i],
-                       model_read(at)));
+        fail($sformatf("%s: 0x%04h read 0x%04h, expected 0x%04h", what, at, data[i], model_read(at)
+             ));
       end
     end
   endtask
@@ -473,7 +509,7 @@ module tb_slowctrl;
   // ---------------------------------------------------------------------------
 
   task automatic basic_access(int khz);
-    oq_reg_data_t data[$];
+    oq_reg_data_t data [$];
     oq_reg_data_t words[$];
 
     set_rate(khz);
@@ -531,8 +567,8 @@ module tb_slowctrl;
     logic [31:0] offset;
     offset = value - first;
     if (offset > last - first || offset % step != 0) begin
-      fail($sformatf("%s read 0x%08h, not a value between 0x%08h and 0x%08h", name, value,
-                     first, last));
+      fail($sformatf(
+           "%s read 0x%08h, not a value between 0x%08h and 0x%08h", name, value, first, last));
     end
   endtask
 
@@ -540,8 +576,8 @@ module tb_slowctrl;
 
   task automatic atomic_read();
     oq_reg_data_t data[$];
-    logic [31:0]  corrected_first;
-    logic [31:0]  dropped_first;
+    logic [31:0] corrected_first;
+    logic [31:0] dropped_first;
     for (int i = 0; i < 3; i++) begin
       corrected_first = corrected_count;
       dropped_first   = dropped_count;
@@ -555,8 +591,8 @@ module tb_slowctrl;
 
   // A bx reset at a random point of a write, then an access in the first cycle
   task automatic reset_mid_transfer(int khz);
-    oq_reg_data_t data[$];
-    oq_reg_data_t words[$];
+    oq_reg_data_t data          [$];
+    oq_reg_data_t words         [$];
     int           length;
     bit           acked;
     real          transfer_time;
@@ -649,20 +685,38 @@ module tb_slowctrl;
   task automatic check_header();
     int expected[10];
     expected = '{
-      REG_CHIP_INFO, REG_STATUS, REG_CORRECTED_LO, REG_CORRECTED_HI, REG_DROPPED_LO,
-      REG_DROPPED_HI, {I2C_ADDR_HIGH, CHIP_ID}, 16'h0100, 16'h0001, 16'h0002
+        REG_CHIP_INFO,
+        REG_STATUS,
+        REG_CORRECTED_LO,
+        REG_CORRECTED_HI,
+        REG_DROPPED_LO,
+        REG_DROPPED_HI,
+        {I2C_ADDR_HIGH, CHIP_ID},
+        16'h0100,
+        16'h0001,
+        16'h0002
     };
     for (int i = 0; i < N_RW; i++) begin
-      if (oq_header_rw_address(i) != int'(rw_address[i]) ||
-          oq_header_rw_mask(i) != int'(rw_mask[i]) ||
-          oq_header_rw_reset(i) != int'(rw_reset[i])) begin
+      if (oq_header_rw_address(
+              i
+          ) != int'(rw_address[i]) || oq_header_rw_mask(
+              i
+          ) != int'(rw_mask[i]) || oq_header_rw_reset(
+              i
+          ) != int'(rw_reset[i])) begin
         fail($sformatf("register header differs for register 0x%04h", rw_address[i]));
       end
     end
     foreach (expected[i]) begin
       if (oq_header_constant(i) != expected[i]) begin
-        fail($sformatf("register header constant %0d is 0x%0h, expected 0x%0h", i,
-                       oq_header_constant(i), expected[i]));
+        fail($sformatf(
+             "register header constant %0d is 0x%0h, expected 0x%0h",
+             i,
+             oq_header_constant(
+                 i
+             ),
+             expected[i]
+             ));
       end
     end
   endtask
@@ -674,18 +728,18 @@ module tb_slowctrl;
   int rates[3] = '{100, 400, 1000};
 
   initial begin
-    errors          = 0;
-    cycles          = 0;
-    rst_n           = 1'b0;
-    scl_drive       = 1'b1;
-    sda_drive       = 1'b1;
-    scl_spike       = 1'b0;
-    sda_spike       = 1'b0;
-    spiking         = 1'b0;
-    locked          = 1'b0;
-    per_ready       = 1'b0;
-    corrected_base  = $urandom();
-    dropped_base    = $urandom();
+    errors         = 0;
+    cycles         = 0;
+    rst_n          = 1'b0;
+    scl_drive      = 1'b1;
+    sda_drive      = 1'b1;
+    scl_spike      = 1'b0;
+    sda_spike      = 1'b0;
+    spiking        = 1'b0;
+    locked         = 1'b0;
+    per_ready      = 1'b0;
+    corrected_base = $urandom();
+    dropped_base   = $urandom();
     set_rate(100);
     model_reset();
     check_header();
