@@ -29,8 +29,7 @@ module oq_bridge
       trigger_window: WINDOW_RESET
   };
 
-  // Reset handshake of one side: request until acknowledged, then wait for
-  // the acknowledge to drop before the ports open
+  // Reset handshake states
   typedef enum logic [1:0] {
     LINK_REQUEST = 2'd0,
     LINK_RELEASE = 2'd1,
@@ -322,7 +321,7 @@ module oq_bridge
   // ---------------------------------------------------------------------------
 
 `ifndef SYNTHESIS
-  // Four-phase: the request rises only after the last acknowledge has dropped
+  // Request rises only after the last acknowledge has dropped
   property p_bx_request_after_ack_low;
     @(posedge i_bx_clk) disable iff (!i_bx_rst_n) $rose(
         bx_req

@@ -51,7 +51,7 @@ module oq_fastcmd
   localparam align_t ALIGN_RESET = '0;
   localparam sequence_t SEQUENCE_RESET = '{started: 1'b0, restart: 1'b1, default: '0};
 
-  // Extended Hamming (8,4) check: syndrome over positions 1..7 plus overall parity
+  // Symbol decode
   typedef struct packed {
     logic       corrected;
     logic       uncorrectable;

@@ -112,7 +112,7 @@ module oq_regfile
   // Counter high halves
   // ---------------------------------------------------------------------------
 
-  // Reading a low half latches its high half, so the pair reads atomically
+  // High halves latched by low-half reads
   logic [15:0] corrected_high_r;
   logic [15:0] dropped_high_r;
 
