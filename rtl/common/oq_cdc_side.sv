@@ -256,10 +256,12 @@ module oq_cdc_side #(
 
   // verilog_format: off
 `ifndef SYNTHESIS
+  // Sampled rather than in disable iff, so an unknown pointer before the
+  // first restart is never compared
   property p_gray_step;
-    @(posedge i_clk) disable iff (!state.armed)
-    !$past(clear) |-> (ptr_gray == $past(ptr_gray))
-                   || (ptr_gray == bin_to_gray(gray_to_bin($past(ptr_gray)) + PTR_W'(1)));
+    @(posedge i_clk) disable iff (!i_rst_n)
+    state.armed && !$past(clear) |-> (ptr_gray == $past(ptr_gray))
+                                  || (ptr_gray == bin_to_gray(gray_to_bin($past(ptr_gray)) + PTR_W'(1)));
   endproperty
   a_gray_step :
   assert property (p_gray_step)

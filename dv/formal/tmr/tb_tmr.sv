@@ -188,9 +188,101 @@ module tb_tmr;
     .o_q    (ptr_upset_far)
   );
 
+  // One clock drives both sides of the FIFO twins, as in the proof
+  localparam int FIFO_WIDTH  = 2;
+  localparam int FIFO_DEPTH  = 4;
+  localparam int FIFO_ADDR_W = 2;
+  localparam int FIFO_PTR_W  = 3;
+
+  typedef struct packed {
+    logic                   wr_ready;
+    logic                   wr_open;
+    logic                   wr_restart;
+    logic [FIFO_PTR_W-1:0]  wr_flushed;
+    logic [FIFO_ADDR_W-1:0] wr_flush_addr;
+    logic [FIFO_WIDTH-1:0]  wr_peek_data;
+    logic                   rd_valid;
+    logic [FIFO_WIDTH-1:0]  rd_data;
+    logic                   rd_open;
+  } fifo_ports_t;
+
+  logic                   wr_rst_n;
+  logic                   rd_rst_n;
+  logic                   wr_valid;
+  logic [FIFO_WIDTH-1:0]  wr_data;
+  logic                   rd_ready;
+  logic [FIFO_ADDR_W-1:0] peek_addr;
+  fifo_ports_t            fifo_golden;
+  fifo_ports_t            fifo_upset;
+  logic                   fifo_golden_wr_mismatch;
+  logic                   fifo_golden_rd_mismatch;
+  logic                   fifo_upset_wr_mismatch;
+  logic                   fifo_upset_rd_mismatch;
+
+  oq_cdc_fifo_core #(
+    .WIDTH(FIFO_WIDTH),
+    .DEPTH(FIFO_DEPTH)
+  ) u_fifo_golden (
+    .i_wr_clk       (clk),
+    .i_wr_rst_n     (wr_rst_n),
+    .i_wr_valid     (wr_valid),
+    .i_wr_data      (wr_data),
+    .o_wr_ready     (fifo_golden.wr_ready),
+    .o_wr_open      (fifo_golden.wr_open),
+    .o_wr_restart   (fifo_golden.wr_restart),
+    .o_wr_flushed   (fifo_golden.wr_flushed),
+    .o_wr_flush_addr(fifo_golden.wr_flush_addr),
+    .i_wr_peek_addr (peek_addr),
+    .o_wr_peek_data (fifo_golden.wr_peek_data),
+    .o_wr_mismatch  (fifo_golden_wr_mismatch),
+    .i_rd_clk       (clk),
+    .i_rd_rst_n     (rd_rst_n),
+    .o_rd_valid     (fifo_golden.rd_valid),
+    .o_rd_data      (fifo_golden.rd_data),
+    .i_rd_ready     (rd_ready),
+    .o_rd_open      (fifo_golden.rd_open),
+    .o_rd_mismatch  (fifo_golden_rd_mismatch)
+  );
+
+  oq_cdc_fifo_core #(
+    .WIDTH(FIFO_WIDTH),
+    .DEPTH(FIFO_DEPTH)
+  ) u_fifo_upset (
+    .i_wr_clk       (clk),
+    .i_wr_rst_n     (wr_rst_n),
+    .i_wr_valid     (wr_valid),
+    .i_wr_data      (wr_data),
+    .o_wr_ready     (fifo_upset.wr_ready),
+    .o_wr_open      (fifo_upset.wr_open),
+    .o_wr_restart   (fifo_upset.wr_restart),
+    .o_wr_flushed   (fifo_upset.wr_flushed),
+    .o_wr_flush_addr(fifo_upset.wr_flush_addr),
+    .i_wr_peek_addr (peek_addr),
+    .o_wr_peek_data (fifo_upset.wr_peek_data),
+    .o_wr_mismatch  (fifo_upset_wr_mismatch),
+    .i_rd_clk       (clk),
+    .i_rd_rst_n     (rd_rst_n),
+    .o_rd_valid     (fifo_upset.rd_valid),
+    .o_rd_data      (fifo_upset.rd_data),
+    .i_rd_ready     (rd_ready),
+    .o_rd_open      (fifo_upset.rd_open),
+    .o_rd_mismatch  (fifo_upset_rd_mismatch)
+  );
+
   // ---------------------------------------------------------------------------
   // No output change
   // ---------------------------------------------------------------------------
+
+  // The FIFO pointers hold no value before their first restart
+  bit fifo_checking = 1'b0;
+
+  always @(posedge clk) begin
+    if (checking && fifo_golden.wr_open && fifo_golden.rd_open) fifo_checking <= 1'b1;
+  end
+
+  a_fifo :
+  assert property (@(posedge clk) disable iff (!fifo_checking) fifo_upset === fifo_golden)
+  else $error("FIFO port changed by an upset");
 
   a_state :
   assert property (@(posedge clk) disable iff (!checking) state_upset == state_golden)
@@ -233,11 +325,13 @@ module tb_tmr;
   logic [WIDTH-1:0] upset_value;
   logic [5:0]       upset_fsm_value;
   logic [PTR_W-1:0] upset_ptr_value;
+  logic [FIFO_PTR_W-1:0] upset_fifo_value;
+  logic [5:0]       upset_state_value;
 
   task automatic inject();
     int target;
     int copy;
-    target = int'($urandom_range(3));
+    target = int'($urandom_range(5));
     copy   = int'($urandom_range(2));
     @(posedge clk);
     #1;
@@ -270,6 +364,23 @@ module tb_tmr;
           default: force u_fsm_upset.u_state.copy2_r = upset_fsm_value;
         endcase
       end
+      4: begin
+        upset_fifo_value = u_fifo_upset.u_write.u_ptr.copy0_r
+                         ^ FIFO_PTR_W'($urandom_range((1 << FIFO_PTR_W) - 1, 1));
+        case (copy)
+          0: force u_fifo_upset.u_write.u_ptr.copy0_r = upset_fifo_value;
+          1: force u_fifo_upset.u_write.u_ptr.copy1_r = upset_fifo_value;
+          default: force u_fifo_upset.u_write.u_ptr.copy2_r = upset_fifo_value;
+        endcase
+      end
+      5: begin
+        upset_state_value = u_fifo_upset.u_read.u_state.copy0_r ^ 6'($urandom_range(63, 1));
+        case (copy)
+          0: force u_fifo_upset.u_read.u_state.copy0_r = upset_state_value;
+          1: force u_fifo_upset.u_read.u_state.copy1_r = upset_state_value;
+          default: force u_fifo_upset.u_read.u_state.copy2_r = upset_state_value;
+        endcase
+      end
       default: begin
         upset_ptr_value = u_ptr_upset.copy0_r ^ PTR_W'($urandom_range((1 << PTR_W) - 1, 1));
         case (copy)
@@ -279,7 +390,7 @@ module tb_tmr;
         endcase
       end
     endcase
-    if (target != 1) injected++;
+    if (target < 4 && target != 1) injected++;
     @(negedge clk);
     release u_state_upset.copy0_r;
     release u_state_upset.copy1_r;
@@ -293,6 +404,12 @@ module tb_tmr;
     release u_ptr_upset.copy0_r;
     release u_ptr_upset.copy1_r;
     release u_ptr_upset.copy2_r;
+    release u_fifo_upset.u_write.u_ptr.copy0_r;
+    release u_fifo_upset.u_write.u_ptr.copy1_r;
+    release u_fifo_upset.u_write.u_ptr.copy2_r;
+    release u_fifo_upset.u_read.u_state.copy0_r;
+    release u_fifo_upset.u_read.u_state.copy1_r;
+    release u_fifo_upset.u_read.u_state.copy2_r;
     repeat (2) @(posedge clk);
   endtask
 
@@ -302,6 +419,16 @@ module tb_tmr;
     start   <= ($urandom_range(3) != 0);
     stop    <= ($urandom_range(7) == 0);
     advance <= ($urandom_range(1) == 0);
+    wr_valid  <= ($urandom_range(2) != 0);
+    wr_data   <= FIFO_WIDTH'($urandom);
+    rd_ready  <= ($urandom_range(2) == 0);
+    peek_addr <= FIFO_ADDR_W'($urandom);
+  end
+
+  // Occasional resets of either FIFO side
+  always @(negedge clk) begin
+    wr_rst_n <= !(rst_n == 1'b0 || $urandom_range(150) == 0);
+    rd_rst_n <= !(rst_n == 1'b0 || $urandom_range(150) == 0);
   end
 
   int cycle = 0;
