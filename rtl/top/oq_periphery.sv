@@ -19,7 +19,10 @@ module oq_periphery
   output logic                   o_xing_ready,
 
   // Register image
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The trigger latency and window wait for the trigger matcher
   input  oq_per_cfg_t            i_cfg,
+  /* verilator lint_on UNUSEDSIGNAL */
   input  logic                   i_cfg_valid,
 
   output logic [LANE_W-1:0]      o_lane_data[N_LANES]
@@ -81,6 +84,13 @@ module oq_periphery
   logic       merge_valid;
   oq_record_t merge_record;
   logic       merge_ready;
+  logic       column_valid[N_SP_COLS];
+  logic       column_ready[N_SP_COLS];
+
+  for (genvar column = 0; column < N_SP_COLS; column++) begin : g_column
+    assign column_valid[column] = i_eoc_valid[column] && run_rst_n_r;
+    assign o_eoc_ready[column]  = column_ready[column] && run_rst_n_r;
+  end
 
   oq_merge #(
     .N_INPUTS(N_SP_COLS)
@@ -89,9 +99,9 @@ module oq_periphery
     .i_rst_n    (run_rst_n_r),
     .i_now      (now_r),
     .i_age_limit(i_cfg.age_limit),
-    .i_valid    (i_eoc_valid & {N_SP_COLS{run_rst_n_r}}),
+    .i_valid    (column_valid),
     .i_record   (i_eoc_record),
-    .o_ready    (o_eoc_ready),
+    .o_ready    (column_ready),
     .o_valid    (merge_valid),
     .o_record   (merge_record),
     .i_ready    (merge_ready)
