@@ -261,24 +261,68 @@ module tb_cdc_fifo;
   endtask
 
   logic [PTR_W-1:0] upset_value;
+  logic             upset_flag;
+  logic [5:0]       upset_state;
 
+  // One copy of the pointer, the request, the echo or the handshake state,
+  // held for part of one cycle and then released
   task automatic upset(bit write_side);
     int count_start;
+    int target;
     count_start = mismatches;
+    target      = int'($urandom_range(5));
     if (write_side) begin
       @(posedge wr_clk);
       #1;
-      upset_value = u_dut.u_core.u_write.u_ptr.copy1_r ^ PTR_W'(1 << $urandom_range(PTR_W - 1));
-      force u_dut.u_core.u_write.u_ptr.copy1_r = upset_value;
+      case (target)
+        0: begin
+          upset_flag = !u_dut.u_core.u_write.u_req.copy0_r;
+          force u_dut.u_core.u_write.u_req.copy0_r = upset_flag;
+        end
+        1: begin
+          upset_flag = !u_dut.u_core.u_write.u_ack.copy2_r;
+          force u_dut.u_core.u_write.u_ack.copy2_r = upset_flag;
+        end
+        2: begin
+          upset_state = u_dut.u_core.u_write.u_state.copy1_r ^ 6'(1 << $urandom_range(5));
+          force u_dut.u_core.u_write.u_state.copy1_r = upset_state;
+        end
+        default: begin
+          upset_value = u_dut.u_core.u_write.u_ptr.copy1_r ^ PTR_W'(1 << $urandom_range(PTR_W - 1));
+          force u_dut.u_core.u_write.u_ptr.copy1_r = upset_value;
+        end
+      endcase
       @(negedge wr_clk);
+      release u_dut.u_core.u_write.u_req.copy0_r;
+      release u_dut.u_core.u_write.u_ack.copy2_r;
+      release u_dut.u_core.u_write.u_state.copy1_r;
       release u_dut.u_core.u_write.u_ptr.copy1_r;
       repeat (3) @(posedge wr_clk);
     end else begin
       @(posedge rd_clk);
       #1;
-      upset_value = u_dut.u_core.u_read.u_ptr.copy2_r ^ PTR_W'(1 << $urandom_range(PTR_W - 1));
-      force u_dut.u_core.u_read.u_ptr.copy2_r = upset_value;
+      case (target)
+        0: begin
+          upset_flag = !u_dut.u_core.u_read.u_req.copy1_r;
+          force u_dut.u_core.u_read.u_req.copy1_r = upset_flag;
+        end
+        1: begin
+          upset_flag = !u_dut.u_core.u_read.u_ack.copy0_r;
+          force u_dut.u_core.u_read.u_ack.copy0_r = upset_flag;
+        end
+        2: begin
+          upset_state = u_dut.u_core.u_read.u_state.copy0_r ^ 6'(1 << $urandom_range(5));
+          force u_dut.u_core.u_read.u_state.copy0_r = upset_state;
+        end
+        default: begin
+          upset_value = u_dut.u_core.u_read.u_ptr.copy2_r ^ PTR_W'(1 << $urandom_range(PTR_W - 1));
+          force u_dut.u_core.u_read.u_ptr.copy2_r = upset_value;
+        end
+      endcase
       @(negedge rd_clk);
+      release u_dut.u_core.u_read.u_req.copy1_r;
+      release u_dut.u_core.u_read.u_ack.copy0_r;
+      release u_dut.u_core.u_read.u_state.copy0_r;
       release u_dut.u_core.u_read.u_ptr.copy2_r;
       repeat (3) @(posedge rd_clk);
     end
@@ -385,13 +429,13 @@ module tb_cdc_fifo;
       wr_load = 100;
       rd_load = 10;
       traffic(50);
-      repeat (4) upset(1'b1);
-      repeat (4) upset(1'b0);
+      repeat (12) upset(1'b1);
+      repeat (12) upset(1'b0);
       wr_load = 10;
       rd_load = 100;
       traffic(50);
-      repeat (4) upset(1'b1);
-      repeat (4) upset(1'b0);
+      repeat (12) upset(1'b1);
+      repeat (12) upset(1'b0);
       upsets_armed = 1'b0;
     end
 
