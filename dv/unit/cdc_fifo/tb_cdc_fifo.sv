@@ -423,7 +423,24 @@ module tb_cdc_fifo;
       check_flush = 1'b1;
     end
 
-    // Upsets in one pointer copy under full and empty conditions
+    // Resets of either side at random, without waiting for the ports
+    check_flush = 1'b0;
+    fork
+      repeat (10) begin
+        repeat ($urandom_range(0, 30)) @(posedge rd_clk);
+        rd_reset(int'($urandom_range(1, 3)));
+      end
+      repeat (10) begin
+        repeat ($urandom_range(0, 8)) @(posedge wr_clk);
+        wr_reset(int'($urandom_range(1, 3)));
+      end
+      traffic(100);
+    join
+    wait_open();
+    traffic(8);
+    check_flush = 1'b1;
+
+    // Upsets in one copy under full and empty conditions
     if (with_upsets) begin
       upsets_armed = 1'b1;
       wr_load = 100;
