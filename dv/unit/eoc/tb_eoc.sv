@@ -11,7 +11,7 @@ module tb_eoc;
   localparam int COLUMN        = 5;
   localparam int PTR_W         = $clog2(EOC_DEPTH) + 1;
   localparam int CLOSE_LATENCY = 4;
-  localparam int WATCHDOG      = 200_000;
+  localparam int WATCHDOG      = 300_000;
 
   // ---------------------------------------------------------------------------
   // Clocks
@@ -102,6 +102,9 @@ module tb_eoc;
   int    total_delivered  = 0;
   int    total_gap_packets = 0;
   int    total_gaps       = 0;
+  int    saturated_gaps   = 0;
+
+  localparam int GAP_MAX = (1 << GAP_COUNT_W) - 1;
 
   task automatic fail(string message);
     errors++;
@@ -214,9 +217,16 @@ module tb_eoc;
         int packets;
         int hits;
         int covered_hits;
+        covered_hits = 0;
         packets = int'(record.tot[GAP_PACKETS_LSB+:GAP_COUNT_W]);
         hits    = int'(record.tot[GAP_HITS_LSB+:GAP_COUNT_W]);
         total_gaps++;
+        // A saturated packet count covers every outstanding packet, because
+        // the saturation run drains as soon as it stops dropping
+        if (packets == GAP_MAX && sent.size() >= GAP_MAX) begin
+          packets = sent.size();
+          saturated_gaps++;
+        end
         if (packets == 0 || packets > sent.size()) begin
           fail($sformatf("gap of %0d packets with %0d outstanding", packets, sent.size()));
         end else begin
@@ -229,14 +239,16 @@ module tb_eoc;
             covered_hits += sent[0].hits;
             void'(sent.pop_front());
           end
-          if (covered_hits != hits) begin
+          // Both counts saturate at the top of their 16 bits
+          if (hits != ((covered_hits > GAP_MAX) ? GAP_MAX : covered_hits)) begin
             fail($sformatf("gap of %0d packets counts %0d hits, expected %0d", packets, hits,
                            covered_hits));
           end
+          if (covered_hits > GAP_MAX) saturated_gaps++;
         end
         seg_gap_packets   += packets;
         after_restart      = 1'b0;
-        seg_gap_hits      += hits;
+        seg_gap_hits      += covered_hits;
         total_gap_packets += packets;
       end
     end
@@ -468,6 +480,18 @@ module tb_eoc;
       run(20);
     end
     drain("bx resets");
+
+    // Counts of one gap beyond 16 bits
+    bus_load   = 100;
+    ready_load = 0;
+    run(9000);
+    drain("hit count saturation");
+    if (saturated_gaps != 1) fail("no gap record reached the hit count limit");
+    bus_load   = 100;
+    ready_load = 0;
+    run(GAP_MAX + 500);
+    drain("packet count saturation");
+    if (saturated_gaps != 3) fail("no gap record reached the packet count limit");
 
     // Changing clock phase
     jitter = 200;
