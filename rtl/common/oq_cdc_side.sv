@@ -2,14 +2,10 @@
 // oq_cdc_side.sv : dual-clock FIFO pointer and reset handshake
 // =============================================================================
 
-// A reset of either side raises a request that is held until the far side
-// echoes it, so both sides restart whatever the length of the reset. The
-// requester clears its pointer when it sees the echo and drops the request.
-// The acknowledger freezes its pointer while the request is high and clears
-// it when the request falls, in the same edge as its echo falls. A pointer
-// therefore jumps only while the far side is closed, and each side reopens
-// one cycle after the last handshake edge, when every bit of the far pointer
-// has crossed.
+// A restart moves a pointer by several Gray bits at once, so a pointer is
+// cleared only while the far side is closed, in the same edge as the
+// handshake signal that the far side waits for. Each side reopens a cycle
+// after that signal, when every bit of the far pointer has crossed.
 module oq_cdc_side #(
   parameter int PTR_W = 5
 ) (
