@@ -260,6 +260,7 @@ module tb_fastcmd;
 
   // Records of the current run by crossing, for the directed checks
   oq_xing_t       got_record   [MAX_CROSSINGS];
+  logic           got_locked   [MAX_CROSSINGS];
   int             got_count;
   int             edge_index;
   logic     [7:0] pending_word;
@@ -311,7 +312,9 @@ module tb_fastcmd;
                  ));
           end
           if (got_count < MAX_CROSSINGS) begin
+            // o_locked here belongs to the same crossing as the record
             got_record[got_count] = xing;
+            got_locked[got_count] = locked;
             got_count++;
           end
         end
@@ -617,6 +620,86 @@ module tb_fastcmd;
   endtask
 
   // ---------------------------------------------------------------------------
+  // Directed: loss of lock and relock at a new offset
+  // ---------------------------------------------------------------------------
+
+  // Crossing at which a symbol acts, from the stream bit where it starts
+  function automatic int act_crossing(int index);
+    return symbol_start[index] / 8 + 1;
+  endfunction
+
+  task automatic expect_lock_change(int crossing, bit value, string what);
+    if (crossing < 1 || crossing >= got_count) begin
+      fail($sformatf("%s: crossing %0d not recorded", what, crossing));
+    end else if (got_locked[crossing-1] !== !value || got_locked[crossing] !== value) begin
+      fail($sformatf(
+           "%s: o_locked %0b then %0b at crossing %0d",
+           what,
+           got_locked[crossing-1],
+           got_locked[crossing],
+           crossing
+           ));
+    end
+  endtask
+
+  task automatic expect_trigger(int index, bit value, string what);
+    int crossing;
+    crossing = act_crossing(index);
+    if (crossing >= got_count || got_record[crossing].trigger !== value) begin
+      fail($sformatf("%s: trigger at crossing %0d is not %0b", what, crossing, value));
+    end
+  endtask
+
+  task automatic unlock_and_relock();
+    int lock_symbol;
+    int unlock_symbol;
+    int relock_symbol;
+    int first_trigger;
+    int lost_trigger;
+    int last_trigger;
+
+    lock_count   = 8'd3;
+    unlock_count = 8'd2;
+    stream_clear(3);
+    push_idles(4);
+    repeat (3) push_symbol(CMD_SYNC);
+    lock_symbol = symbol_data.size() - 1;
+    push_idles(2);
+    push_symbol(CMD_TRIGGER);
+    first_trigger = symbol_data.size() - 1;
+    push_idles(2);
+    push_symbol(CMD_IDLE, 8'h81);
+    push_symbol(CMD_IDLE, 8'h01);
+    push_symbol(CMD_IDLE, 8'h18);
+    push_symbol(CMD_IDLE, 8'h42);
+    unlock_symbol = symbol_data.size() - 1;
+    push_idles(2);
+    push_symbol(CMD_TRIGGER);
+    lost_trigger = symbol_data.size() - 1;
+    push_slip(5);
+    push_idles(2);
+    repeat (3) push_symbol(CMD_SYNC);
+    relock_symbol = symbol_data.size() - 1;
+    push_idles(2);
+    push_symbol(CMD_TRIGGER);
+    last_trigger = symbol_data.size() - 1;
+    push_idles(6);
+
+    apply_reset(2);
+    drive_stream(4);
+
+    expect_lock_change(act_crossing(lock_symbol), 1'b1, "lock");
+    expect_lock_change(act_crossing(unlock_symbol), 1'b0, "unlock");
+    expect_lock_change(act_crossing(relock_symbol), 1'b1, "relock");
+    expect_trigger(first_trigger, 1'b1, "locked trigger");
+    expect_trigger(lost_trigger, 1'b0, "trigger while unlocked");
+    expect_trigger(last_trigger, 1'b1, "trigger after relock");
+    if (u_dut.align_q.candidate !== 3'(3 + 5)) begin
+      fail($sformatf("relocked at offset %0d, expected %0d", u_dut.align_q.candidate, 3'(3 + 5)));
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Random: errors, slips, unlock and relock, resets
   // ---------------------------------------------------------------------------
 
@@ -700,6 +783,7 @@ module tb_fastcmd;
 
     isolated_commands();
     labels_and_events();
+    unlock_and_relock();
     for (int run = 0; run < RANDOM_RUNS; run++) begin
       random_stream(run);
     end
