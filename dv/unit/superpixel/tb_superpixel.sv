@@ -12,6 +12,10 @@ module tb_superpixel;
   localparam int TP_FIRST = SP_PIXELS - 3;
   localparam int TP_SECOND = SP_PIXELS - 2;
 
+  // Two-bit state of each slot, the older-slot bit and the waiting flag
+  localparam int CONTROL_W = 6;
+  localparam int PIXEL_STATE_W = 2;
+
   // ---------------------------------------------------------------------------
   // Clock, reset and DUT
   // ---------------------------------------------------------------------------
@@ -399,6 +403,44 @@ module tb_superpixel;
   endtask
 
   // Random pulses with pile-up, clusters and slow service
+  // One copy of a self-correcting register flipped for one cycle, which must
+  // leave every output as the model predicts
+  logic [    CONTROL_W-1:0] control_upset;
+  logic [PIXEL_STATE_W-1:0] state_upset;
+  int                       upsets;
+
+  task automatic inject_upset(int which);
+    control_upset = CONTROL_W'(1 + ($urandom % ((1 << CONTROL_W) - 1)));
+    state_upset   = PIXEL_STATE_W'(1 + ($urandom % 3));
+    case (which)
+      0: begin
+        control_upset = control_upset ^ dut.u_control.copy0_r;
+        force dut.u_control.copy0_r = control_upset;
+        #1;
+        release dut.u_control.copy0_r;
+      end
+      1: begin
+        control_upset = control_upset ^ dut.u_control.copy2_r;
+        force dut.u_control.copy2_r = control_upset;
+        #1;
+        release dut.u_control.copy2_r;
+      end
+      2: begin
+        state_upset = state_upset ^ dut.g_pixel[0].u_pixel.u_state.copy1_r;
+        force dut.g_pixel[0].u_pixel.u_state.copy1_r = state_upset;
+        #1;
+        release dut.g_pixel[0].u_pixel.u_state.copy1_r;
+      end
+      default: begin
+        state_upset = state_upset ^ dut.g_pixel[SP_PIXELS-1].u_pixel.u_state.copy0_r;
+        force dut.g_pixel[SP_PIXELS-1].u_pixel.u_state.copy0_r = state_upset;
+        #1;
+        release dut.g_pixel[SP_PIXELS-1].u_pixel.u_state.copy0_r;
+      end
+    endcase
+    upsets++;
+  endtask
+
   // Random pulses with pile-up, clusters and service that changes by phase
   task automatic traffic(int count);
     for (int t = 0; t < count; t++) begin
@@ -435,6 +477,7 @@ module tb_superpixel;
         if (high_left[p] == 1) gap[p] = 1 + ($urandom % 3);
         else if (high_left[p] == 0 && gap[p] > 0) gap[p]--;
       end
+      if (($urandom % 40) == 0) inject_upset($urandom % 4);
       tick();
     end
   endtask
@@ -456,6 +499,7 @@ module tb_superpixel;
     drain();
 
     expect_count(delivered + lost_total, rises, "random: delivered plus lost against rising edges");
+    if (upsets == 0) fail("random: no upset was injected");
     waited      = model.count_waited - waited;
     groups_lost = model.count_lost_group - groups_lost;
     busy_lost   = model.count_lost_busy - busy_lost;
