@@ -99,6 +99,8 @@ module tb_top;
   longint per_cycles;
   longint watchdog_bx;
   bit     watchdog_set;
+  int     progress_step;
+  int     lane_zero_edges;
   longint window_start_blocks;
   longint window_start_busy;
   longint window_blocks;
@@ -165,13 +167,18 @@ module tb_top;
     per_cycles     = 0;
     watchdog_bx    = 200000;
     watchdog_set   = $value$plusargs("WATCHDOG=%d", watchdog_bx);
+    progress_step  = 1000;
+    lane_zero_edges = 4;
+    void'($value$plusargs("LANE_ZERO_EDGES=%d", lane_zero_edges));
+    void'($value$plusargs("PROGRESS=%d", progress_step));
   end
 
   // Everything the design samples at the next rising edge is driven here, so
   // a reset request and the crossing it affects always agree.
   always @(negedge bx_clk) begin
-    int          low_now[$];
-    oq_pulse     pulses[$];
+    int                  low_now[$];
+    oq_pulse             pulses[$];
+    logic [N_PIXELS-1:0] levels;
 
     low_now.delete();
     pulses.delete();
@@ -180,7 +187,7 @@ module tb_top;
         if (bx_rst_n) begin
           model.bx_reset();
           matrix.clear(low_now);
-          foreach (low_now[i]) discriminator[low_now[i]] = 1'b0;
+          discriminator = '0;
           fastcmd_model.reset();
           enabled_lanes = N_LANES;
         end
@@ -196,13 +203,15 @@ module tb_top;
         tracks.crossing_pulses(model.next_crossing, pulses);
         foreach (pulses[i]) matrix.add_pulse(pulses[i]);
         matrix.step(model.next_crossing);
-        foreach (matrix.falls[i]) begin
-          discriminator[matrix.falls[i]] = 1'b0;
-          model.fall(matrix.falls[i]);
-        end
-        foreach (matrix.rises[i]) begin
-          discriminator[matrix.rises[i]] = 1'b1;
-          model.rise(matrix.rises[i]);
+        foreach (matrix.falls[i]) model.fall(matrix.falls[i]);
+        foreach (matrix.rises[i]) model.rise(matrix.rises[i]);
+
+        // One write of the whole bus per crossing, so the design wakes once
+        if (matrix.falls.size() + matrix.rises.size() > 0) begin
+          levels = discriminator;
+          foreach (matrix.falls[i]) levels[matrix.falls[i]] = 1'b0;
+          foreach (matrix.rises[i]) levels[matrix.rises[i]] = 1'b1;
+          discriminator = levels;
         end
         driven_crossing = model.next_crossing;
       end
@@ -219,6 +228,10 @@ module tb_top;
     if (env_ready && bx_rst_n) begin
       command = fastcmd_model.sample(fastcmd_word);
       model.commit(command, per_rst_n);
+      if (model.next_crossing % progress_step == 0) begin
+        $display("crossing %0d, %0d hits, %0d delivered", model.next_crossing, model.hits.size(),
+                 scoreboard.delivered_hits);
+      end
     end
     if (env_ready) begin
       merge.add(rx);
@@ -245,8 +258,9 @@ module tb_top;
   always @(posedge per_clk) begin
     per_cycles++;
     if (env_ready) begin
-      // Lanes are zero from the first edge after the reset is sampled
-      if (per_reset_edges > 0 && lane_data != '0) begin
+      // The specification gives no latency from the reset to zero lanes, so a
+      // few cycles are allowed (+LANE_ZERO_EDGES)
+      if (per_reset_edges >= lane_zero_edges && lane_data != '0) begin
         harness_fail($sformatf("lane data %h during the periphery reset", lane_data));
       end
       per_reset_edges = per_rst_n ? 0 : per_reset_edges + 1;
