@@ -68,9 +68,17 @@ module oq_cdc_fifo_core #(
   logic              wr_restart;
   logic              wr_session;
   logic              wr_en;
-  logic              wr_restart_r;
-  logic [PTR_W-1:0]  wr_flushed_r;
-  logic [ADDR_W-1:0] wr_flush_addr_r;
+  logic              side_mismatch;
+  logic              flush_mismatch;
+
+  typedef struct packed {
+    logic              restart;
+    logic [PTR_W-1:0]  flushed;
+    logic [ADDR_W-1:0] address;
+  } flush_t;
+
+  flush_t            flush;
+  flush_t            flush_nxt;
 
   logic [WIDTH-1:0]  mem[DEPTH];
 
@@ -103,7 +111,7 @@ module oq_cdc_fifo_core #(
     .o_open         (wr_port_open),
     .o_restart      (wr_restart),
     .o_session      (wr_session),
-    .o_mismatch     (o_wr_mismatch)
+    .o_mismatch     (side_mismatch)
   );
 
   assign wr_level   = wr_bin - wr_rd_bin;
@@ -121,23 +129,32 @@ module oq_cdc_fifo_core #(
   // Entries not yet read when the restart is taken. The level is only
   // meaningful once this side has opened since its pointer was last cleared.
   // The flushed entries stay in the array until the next write.
-  always_ff @(posedge i_wr_clk) begin
-    if (!i_wr_rst_n) begin
-      wr_restart_r    <= 1'b0;
-      wr_flushed_r    <= '0;
-      wr_flush_addr_r <= '0;
-    end else begin
-      wr_restart_r <= wr_restart;
-      if (wr_restart) begin
-        wr_flushed_r    <= wr_session ? wr_level : '0;
-        wr_flush_addr_r <= wr_rd_bin[ADDR_W-1:0];
-      end
+  always_comb begin
+    flush_nxt         = flush;
+    flush_nxt.restart = wr_restart;
+    if (wr_restart) begin
+      flush_nxt.flushed = wr_session ? wr_level : '0;
+      flush_nxt.address = wr_rd_bin[ADDR_W-1:0];
     end
   end
 
-  assign o_wr_restart    = wr_restart_r;
-  assign o_wr_flushed    = wr_flushed_r;
-  assign o_wr_flush_addr = wr_flush_addr_r;
+  oq_tmr_reg #(
+    .WIDTH       ($bits(flush_t)),
+    .RESET_VALUE ('0),
+    .SELF_CORRECT(1'b1)
+  ) u_flush (
+    .i_clk     (i_wr_clk),
+    .i_rst_n   (i_wr_rst_n),
+    .i_load    (1'b1),
+    .i_d       (flush_nxt),
+    .o_q       (flush),
+    .o_mismatch(flush_mismatch)
+  );
+
+  assign o_wr_restart    = flush.restart;
+  assign o_wr_flushed    = flush.flushed;
+  assign o_wr_flush_addr = flush.address;
+  assign o_wr_mismatch   = side_mismatch || flush_mismatch;
   assign o_wr_peek_data  = mem[i_wr_peek_addr];
 
   // ---------------------------------------------------------------------------

@@ -80,7 +80,9 @@ module oq_eoc
   logic               fifo_restart;
   logic [LEVEL_W-1:0] fifo_flushed;
   logic [SLOT_W-1:0]  fifo_flush_addr;
-  logic [SLOT_W-1:0]  walk_slot_r;
+  logic [SLOT_W-1:0]  walk_slot;
+  logic               fifo_mismatch;
+  logic               control_mismatch;
 
   // Station, column and the upper ToT bits are not needed to count a flush
   /* verilator lint_off UNUSEDSIGNAL */
@@ -107,9 +109,9 @@ module oq_eoc
     .o_wr_restart   (fifo_restart),
     .o_wr_flushed   (fifo_flushed),
     .o_wr_flush_addr(fifo_flush_addr),
-    .i_wr_peek_addr (walk_slot_r),
+    .i_wr_peek_addr (walk_slot),
     .o_wr_peek_data (walk_record),
-    .o_wr_mismatch  (o_upset),
+    .o_wr_mismatch  (fifo_mismatch),
     .i_rd_clk       (i_per_clk),
     .i_rd_rst_n     (i_per_rst_n),
     .o_rd_valid     (o_valid),
@@ -126,8 +128,17 @@ module oq_eoc
   count_t             gap_packets_r;
   count_t             gap_hits_r;
   oq_time_t           gap_first_r;
-  logic               gap_priority_r;
-  logic [LEVEL_W-1:0] walk_left_r;
+  logic               gap_priority;
+  logic [LEVEL_W-1:0] walk_left;
+
+  typedef struct packed {
+    logic               gap_ahead;
+    logic [SLOT_W-1:0]  slot;
+    logic [LEVEL_W-1:0] left;
+  } control_t;
+
+  control_t           control;
+  control_t           control_nxt;
 
   count_t             gap_packets_nxt;
   count_t             gap_hits_nxt;
@@ -153,13 +164,13 @@ module oq_eoc
   count_t             walk_hits;
 
   assign gap_pending = (gap_packets_r != '0);
-  assign walking     = (walk_left_r != '0);
+  assign walking     = (walk_left != '0);
   assign bus_hits    = hit_count(bus_packet_r.hitmap);
 
   // After a restart the gap goes first, so a packet due then joins it.
   // Otherwise a due packet wins and the gap waits for a free cycle.
-  assign write_gap    = fifo_wr_ready && gap_pending && !walking && (gap_priority_r || !bus_valid_r);
-  assign write_packet = fifo_wr_ready && bus_valid_r && !walking && !(gap_priority_r && gap_pending);
+  assign write_gap    = fifo_wr_ready && gap_pending && !walking && (gap_priority || !bus_valid_r);
+  assign write_packet = fifo_wr_ready && bus_valid_r && !walking && !(gap_priority && gap_pending);
   assign drop_packet  = bus_valid_r && !write_packet;
   assign walk_step    = walking && !bus_valid_r;
 
@@ -188,9 +199,9 @@ module oq_eoc
     gap_packets_nxt  = drop_packets;
     gap_hits_nxt     = drop_hits;
     gap_first_nxt    = drop_first;
-    gap_priority_nxt = gap_priority_r;
-    walk_slot_nxt    = walk_slot_r;
-    walk_left_nxt    = walk_left_r;
+    gap_priority_nxt = gap_priority;
+    walk_slot_nxt    = walk_slot;
+    walk_left_nxt    = walk_left;
 
     if (write_gap || write_packet) begin
       gap_priority_nxt = 1'b0;
@@ -208,8 +219,8 @@ module oq_eoc
       if (!gap_pending || is_older(walk_record.crossing, gap_first_r)) begin
         gap_first_nxt = walk_record.crossing;
       end
-      walk_slot_nxt = walk_slot_r + SLOT_W'(1);
-      walk_left_nxt = walk_left_r - LEVEL_W'(1);
+      walk_slot_nxt = walk_slot + SLOT_W'(1);
+      walk_left_nxt = walk_left - LEVEL_W'(1);
     end
 
     if (drop_packet && !fifo_wr_open) begin
@@ -227,21 +238,34 @@ module oq_eoc
 
   always_ff @(posedge i_bx_clk) begin
     if (!i_bx_rst_n) begin
-      gap_packets_r  <= '0;
-      gap_hits_r     <= '0;
-      gap_first_r    <= '0;
-      gap_priority_r <= 1'b0;
-      walk_slot_r    <= '0;
-      walk_left_r    <= '0;
+      gap_packets_r <= '0;
+      gap_hits_r    <= '0;
+      gap_first_r   <= '0;
     end else begin
-      gap_packets_r  <= gap_packets_nxt;
-      gap_hits_r     <= gap_hits_nxt;
-      gap_first_r    <= gap_first_nxt;
-      gap_priority_r <= gap_priority_nxt;
-      walk_slot_r    <= walk_slot_nxt;
-      walk_left_r    <= walk_left_nxt;
+      gap_packets_r <= gap_packets_nxt;
+      gap_hits_r    <= gap_hits_nxt;
+      gap_first_r   <= gap_first_nxt;
     end
   end
+
+  // The gap counts are statistics, the walk and the priority are control
+  oq_tmr_reg #(
+    .WIDTH       ($bits(control_t)),
+    .RESET_VALUE ('0),
+    .SELF_CORRECT(1'b1)
+  ) u_control (
+    .i_clk     (i_bx_clk),
+    .i_rst_n   (i_bx_rst_n),
+    .i_load    (1'b1),
+    .i_d       (control_nxt),
+    .o_q       (control),
+    .o_mismatch(control_mismatch)
+  );
+
+  assign control_nxt = '{gap_ahead: gap_priority_nxt, slot: walk_slot_nxt, left: walk_left_nxt};
+  assign gap_priority = control.gap_ahead;
+  assign walk_slot    = control.slot;
+  assign walk_left    = control.left;
 
   // ---------------------------------------------------------------------------
   // Records
@@ -264,6 +288,8 @@ module oq_eoc
   // ---------------------------------------------------------------------------
   // Counter increments
   // ---------------------------------------------------------------------------
+
+  assign o_upset = fifo_mismatch || control_mismatch;
 
   // A flushed gap record was counted when its packets were dropped
   logic walk_packet;
@@ -290,7 +316,7 @@ module oq_eoc
 
   property p_gap_waits_for_packet;
     @(posedge i_bx_clk) disable iff (!i_bx_rst_n)
-    write_gap && bus_valid_r |-> gap_priority_r;
+    write_gap && bus_valid_r |-> gap_priority;
   endproperty
   a_gap_waits_for_packet :
   assert property (p_gap_waits_for_packet)
@@ -312,7 +338,7 @@ module oq_eoc
   else $error("oq_eoc: restart flushed entries while a flush was being counted");
 
   property p_walk_bound;
-    @(posedge i_bx_clk) disable iff (!i_bx_rst_n) walk_left_r <= LEVEL_W'(EOC_DEPTH);
+    @(posedge i_bx_clk) disable iff (!i_bx_rst_n) walk_left <= LEVEL_W'(EOC_DEPTH);
   endproperty
   a_walk_bound :
   assert property (p_walk_bound)

@@ -18,10 +18,12 @@ module fv_tmr_fifo #(
   input logic [WIDTH-1:0]  i_wr_data,
   input logic              i_rd_ready,
   input logic [ADDR_W-1:0] i_peek_addr,
-  input logic [2:0]        i_upset_register,
+  input logic [3:0]        i_upset_register,
   input logic [1:0]        i_upset_copy,
   input logic [5:0]        i_upset_bits
 );
+
+  localparam int FLUSH_W = 1 + PTR_W + ADDR_W;
 
   // ---------------------------------------------------------------------------
   // Twins
@@ -131,6 +133,7 @@ module fv_tmr_fifo #(
   always_comb begin
     if (first_r) begin
       assume (i_upset_copy != 2'd3);
+      assume (i_upset_register <= 4'd8);
 
       `FV_AGREE(u_write.u_ptr)
       `FV_AGREE(u_write.u_req)
@@ -140,15 +143,17 @@ module fv_tmr_fifo #(
       `FV_AGREE(u_read.u_req)
       `FV_AGREE(u_read.u_ack)
       `FV_AGREE(u_read.u_state)
+      `FV_AGREE(u_flush)
 
-      `FV_HIT(u_write.u_ptr, 3'd0, PTR_W)
-      `FV_HIT(u_write.u_req, 3'd1, 1)
-      `FV_HIT(u_write.u_ack, 3'd2, 1)
-      `FV_HIT(u_write.u_state, 3'd3, 6)
-      `FV_HIT(u_read.u_ptr, 3'd4, PTR_W)
-      `FV_HIT(u_read.u_req, 3'd5, 1)
-      `FV_HIT(u_read.u_ack, 3'd6, 1)
-      `FV_HIT(u_read.u_state, 3'd7, 6)
+      `FV_HIT(u_write.u_ptr, 4'd0, PTR_W)
+      `FV_HIT(u_write.u_req, 4'd1, 1)
+      `FV_HIT(u_write.u_ack, 4'd2, 1)
+      `FV_HIT(u_write.u_state, 4'd3, 6)
+      `FV_HIT(u_read.u_ptr, 4'd4, PTR_W)
+      `FV_HIT(u_read.u_req, 4'd5, 1)
+      `FV_HIT(u_read.u_ack, 4'd6, 1)
+      `FV_HIT(u_read.u_state, 4'd7, 6)
+      `FV_HIT(u_flush, 4'd8, FLUSH_W)
 
       `FV_CHAIN(u_write.u_far_ptr)
       `FV_CHAIN(u_write.u_far_req)
@@ -157,9 +162,6 @@ module fv_tmr_fifo #(
       `FV_CHAIN(u_read.u_far_req)
       `FV_CHAIN(u_read.u_far_ack)
 
-      assume (u_upset.wr_restart_r == u_golden.wr_restart_r);
-      assume (u_upset.wr_flushed_r == u_golden.wr_flushed_r);
-      assume (u_upset.wr_flush_addr_r == u_golden.wr_flush_addr_r);
       for (int i = 0; i < DEPTH; i++) begin
         assume (u_upset.mem[i] == u_golden.mem[i]);
       end

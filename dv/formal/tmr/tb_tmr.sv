@@ -426,10 +426,16 @@ module tb_tmr;
   end
 
   // Occasional resets of either FIFO side
+  logic wr_pulse_n;
+  logic rd_pulse_n;
+
   always @(negedge clk) begin
-    wr_rst_n <= !(rst_n == 1'b0 || $urandom_range(150) == 0);
-    rd_rst_n <= !(rst_n == 1'b0 || $urandom_range(150) == 0);
+    wr_pulse_n <= ($urandom_range(150) != 0);
+    rd_pulse_n <= ($urandom_range(150) != 0);
   end
+
+  assign wr_rst_n = rst_n && wr_pulse_n;
+  assign rd_rst_n = rst_n && rd_pulse_n;
 
   int cycle = 0;
 

@@ -362,7 +362,10 @@ module tb_eoc;
     repeat (cycles) @(posedge bx_clk);
   endtask
 
-  logic [PTR_W-1:0] upset_value;
+  localparam int CONTROL_W = 1 + $clog2(EOC_DEPTH) + $clog2(EOC_DEPTH) + 1;
+
+  logic [PTR_W-1:0]     upset_value;
+  logic [CONTROL_W-1:0] upset_control;
 
   task automatic inject(bit write_side);
     int count_start;
@@ -370,10 +373,16 @@ module tb_eoc;
     if (write_side) begin
       @(posedge bx_clk);
       #1;
-      upset_value = u_dut.u_fifo.u_write.u_ptr.copy1_r ^ PTR_W'(1 << $urandom_range(PTR_W - 1));
-      force u_dut.u_fifo.u_write.u_ptr.copy1_r = upset_value;
+      if ($urandom_range(1) == 0) begin
+        upset_value = u_dut.u_fifo.u_write.u_ptr.copy1_r ^ PTR_W'(1 << $urandom_range(PTR_W - 1));
+        force u_dut.u_fifo.u_write.u_ptr.copy1_r = upset_value;
+      end else begin
+        upset_control = u_dut.u_control.copy2_r ^ CONTROL_W'(1 << $urandom_range(CONTROL_W - 1));
+        force u_dut.u_control.copy2_r = upset_control;
+      end
       @(negedge bx_clk);
       release u_dut.u_fifo.u_write.u_ptr.copy1_r;
+      release u_dut.u_control.copy2_r;
       repeat (3) @(posedge bx_clk);
       if (upsets - count_start != 1) begin
         fail($sformatf("upset reported in %0d cycles, expected one", upsets - count_start));
@@ -441,11 +450,11 @@ module tb_eoc;
     bus_load   = 90;
     ready_load = 0;
     run(40);
-    repeat (3) inject(1'b1);
+    repeat (8) inject(1'b1);
     repeat (3) inject(1'b0);
     ready_load = 3;
     run(60);
-    repeat (3) inject(1'b1);
+    repeat (8) inject(1'b1);
     repeat (3) inject(1'b0);
     drain("upsets");
 
