@@ -107,7 +107,6 @@ module tb_slowctrl;
 
   bit spiking;
   bit in_reset_prev;
-  int acks_in_reset;
   int upset_window;
   bit upset_seen;
   int upsets_flagged;
@@ -121,7 +120,6 @@ module tb_slowctrl;
 
   always @(posedge clk) begin
     if (in_reset_prev && sda_low !== 1'b0) begin
-      acks_in_reset++;
       fail("SDA pulled low while in reset");
     end
     in_reset_prev <= !rst_n;
