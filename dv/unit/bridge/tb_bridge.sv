@@ -222,6 +222,13 @@ module tb_bridge;
     bx_reset_gen = history.size() - 1;
     repeat (length) @(negedge bx_clk);
     bx_rst_n = 1'b1;
+
+    // Sometimes a register change in the first cycle after the reset
+    if ($urandom_range(0, 1) == 1) begin
+      @(posedge bx_clk);
+      #1;
+      offer(random_cfg());
+    end
   endtask
 
   task automatic per_reset(int length);
