@@ -33,14 +33,16 @@ module oq_periphery
   // ---------------------------------------------------------------------------
 
   // The periphery stays in reset until a complete register image has arrived,
-  // so that no record meets the reset defaults of mode or lane count.
+  // so that no record meets the reset defaults of mode or lane count. The
+  // bridge also drops its valid flag for a bx reset alone, which must not
+  // flush the periphery, so only the periphery reset closes it again.
   logic run_rst_n_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       run_rst_n_r <= 1'b0;
-    end else begin
-      run_rst_n_r <= i_cfg_valid;
+    end else if (i_cfg_valid) begin
+      run_rst_n_r <= 1'b1;
     end
   end
 
