@@ -231,6 +231,7 @@ module tb_top;
       if (model.next_crossing % progress_step == 0) begin
         $display("crossing %0d, %0d hits, %0d delivered", model.next_crossing, model.hits.size(),
                  scoreboard.delivered_hits);
+        $fflush();
       end
     end
     if (env_ready) begin
@@ -600,6 +601,7 @@ module tb_top;
     wait (env_ready);
     $display("tb_top: test %s, %0d x %0d pixels, %0d-column super-pixels, %0d lanes, window %0d",
              name, N_ROWS, N_COLS, SP_COLS, N_LANES, SORT_WINDOW);
+    $fflush();
 
     own = 1;
     if (name == "peak") begin
