@@ -49,16 +49,28 @@ design_files = -f rtl/builds/$(1).f $(addprefix -f ,$(DESIGN_LISTS))
 # Lint
 # -----------------------------------------------------------------------------
 
-VERILATOR_LINT = verilator --lint-only -Wall lint/waivers.vlt \
-                 $(if $(filter oq_top,$(DESIGN_TOPS)),--top-module oq_top,-Wno-MULTITOP)
-SLANG_LINT     = slang -Werror --quiet $(addprefix --top ,$(DESIGN_TOPS))
+# Verilator takes the whole design through its full conversion, which grows
+# with the pixel count, so it lints oq_top whole on the small builds only. On
+# the others it lints each module that oq_top instantiates as a top of its own,
+# and slang reads the whole design.
+VERILATOR_WHOLE ?= m32
+TOP_CHILDREN    := $(if $(filter oq_top,$(DESIGN_TOPS)), \
+                     $(shell sed -nE 's/^ *(oq_[A-Za-z0-9_]+) *(\#|u_).*/\1/p' rtl/top/oq_top.sv | sort -u))
+verilator_tops   = $(if $(filter oq_top,$(DESIGN_TOPS)), \
+                     $(if $(filter $(1),$(VERILATOR_WHOLE)),oq_top,$(TOP_CHILDREN)),$(DESIGN_TOPS))
+
+# The 512 x 512 build runs one generate loop per pixel, past slang's default
+# step limit
+SLANG_LIMITS := --max-generate-steps 4194304
 
 lint: $(addprefix lint-,$(BUILDS))
 
 lint-%: FORCE
-	@echo "lint $* ($(words $(DESIGN_TOPS)) tops)"
-	$(VERILATOR_LINT) $(call design_files,$*)
-	$(SLANG_LINT) $(call design_files,$*)
+	@echo "lint $*: Verilator on $(words $(call verilator_tops,$*)) tops, slang on $(words $(DESIGN_TOPS))"
+	@for top in $(call verilator_tops,$*); do \
+	  verilator --lint-only -Wall lint/waivers.vlt --top-module $$top $(call design_files,$*); \
+	done
+	slang -Werror --quiet $(SLANG_LIMITS) $(addprefix --top ,$(DESIGN_TOPS)) $(call design_files,$*)
 
 # -----------------------------------------------------------------------------
 # Tests
@@ -90,7 +102,13 @@ $(BUILD)/test/%/result: FORCE
 # Elaboration
 # -----------------------------------------------------------------------------
 
-elab: $(addprefix elab-,$(BUILDS))
+# The 512 x 512 build needs about 8 GB and the others about 2 GB each, so
+# the largest starts first and at most four run at once
+ELAB_FIRST ?= m512
+ELAB_JOBS  ?= 4
+
+elab:
+	@$(MAKE) -j$(ELAB_JOBS) $(addprefix elab-,$(filter $(ELAB_FIRST),$(BUILDS)) $(filter-out $(ELAB_FIRST),$(BUILDS)))
 
 elab-%: FORCE
 	@mkdir -p $(BUILD)/elab/$*
