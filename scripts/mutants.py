@@ -220,10 +220,11 @@ def run_test(tree, test, timeout):
         command.append(f"TIMEOUT={timeout}")
     subprocess.run(command, env=environment, capture_output=True)
     results = sorted((tree / "build" / "test" / test).glob("*/result"))
-    return [path.read_text().split("\t")[0] for path in results]
+    return [path.read_text().split("\t")[:2] for path in results]
 
 
-def outcome(results):
+def outcome(runs):
+    results = [result for result, _ in runs]
     if not results:
         return "not run"
     if "failed" in results:
@@ -251,6 +252,11 @@ def run_row(row, timeout):
     return outcome(run_test(tree, row["test"], timeout))
 
 
+def run_test_on_copy(tree, test):
+    copy_tree(tree)
+    return run_test(tree, test, 0)
+
+
 def run(args):
     rows = read_table()
     if args.joined:
@@ -262,18 +268,24 @@ def run(args):
         print("no mutant rows selected (no unit has joined CI)")
         return 0
 
-    # Each named test must pass on the unchanged tree, or a failure says nothing
+    # Each named test must pass on the unchanged tree, or a failure says
+    # nothing. A mutant gets ten times the slowest clean run, so that a hang
+    # ends early and is reported as a time-out.
     baseline = {}
+    limits = {}
     for test in sorted({row["test"] for row in rows}):
-        results = run_test_on_copy(WORK / f"baseline_{test}", test)
-        baseline[test] = outcome(results) == "survived"
+        runs = run_test_on_copy(WORK / f"baseline_{test}", test)
+        baseline[test] = bool(runs) and all(result == "passed" for result, _ in runs)
+        if baseline[test]:
+            limits[test] = max(60, int(10 * max(float(seconds) for _, seconds in runs)))
 
     jobs = args.jobs or os.cpu_count()
     with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
         futures = {}
         for row in rows:
             if baseline[row["test"]]:
-                futures[row["id"]] = pool.submit(run_row, row, args.timeout)
+                timeout = args.timeout or limits[row["test"]]
+                futures[row["id"]] = pool.submit(run_row, row, timeout)
         results = {key: future.result() for key, future in futures.items()}
 
     failures = 0
@@ -292,11 +304,6 @@ def run(args):
     killed = sum(1 for value in results.values() if value == "killed")
     print(f"{killed} killed, {len(rows) - killed} not killed, {failures} unwaived")
     return 1 if failures else 0
-
-
-def run_test_on_copy(tree, test):
-    copy_tree(tree)
-    return run_test(tree, test, None)
 
 
 def main():
