@@ -1,1 +1,2 @@
+dv/formal/sorter/sorter_order_sva.sv
 dv/unit/sorter/tb_sorter.sv

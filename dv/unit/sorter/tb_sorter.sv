@@ -79,6 +79,17 @@ module tb_sorter;
       .o_stall           (stall)
   );
 
+  sorter_order_sva u_order (
+      .i_clk             (clk),
+      .i_rst_n           (rst_n),
+      .i_valid           (out_valid),
+      .i_data            (out_data),
+      .i_ready           (out_ready),
+      .i_released        (released),
+      .i_released_valid  (released_valid),
+      .i_released_restart(released_restart)
+  );
+
   initial begin
     clk = 1'b0;
     forever #1 clk = ~clk;
