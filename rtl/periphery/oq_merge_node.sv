@@ -62,18 +62,23 @@ module oq_merge_node
 
   assign request = ((i_valid & i_aged) != '0) ? (i_valid & i_aged) : i_valid;
 
-  // Round robin from the input after the last winner
+  // Round robin from the input after the last winner. The request vector is
+  // padded to a power of two so that no index can pass its end.
+  logic [(1 << SEL_W)-1:0] request_padded;
+
+  assign request_padded = (1 << SEL_W)'(request);
+
   always_comb begin
-    int candidate;
+    logic [SEL_W:0] candidate;
     grant_index = '0;
     grant_valid = 1'b0;
     for (int offset = N_INPUTS - 1; offset >= 0; offset--) begin
-      candidate = int'(state_r.next_turn) + offset;
-      if (candidate >= N_INPUTS) begin
-        candidate = candidate - N_INPUTS;
+      candidate = {1'b0, state_r.next_turn} + (SEL_W + 1)'(offset);
+      if (candidate >= (SEL_W + 1)'(N_INPUTS)) begin
+        candidate = candidate - (SEL_W + 1)'(N_INPUTS);
       end
-      if (request[candidate]) begin
-        grant_index = SEL_W'(candidate);
+      if (request_padded[candidate[SEL_W-1:0]]) begin
+        grant_index = candidate[SEL_W-1:0];
         grant_valid = 1'b1;
       end
     end
