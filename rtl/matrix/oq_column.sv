@@ -132,8 +132,8 @@ module oq_column #(
 
   assign scrub_nxt = (scrub >= POS_W'(N_STATIONS - 1)) ? '0 : scrub + POS_W'(1);
 
-  // A bus write of a station rewrites all of its copies, so the scrubber simply
-  // gives way to it and moves on
+  // A bus write of a station rewrites all of its copies, so the scrubber gives
+  // way to it and moves on
   always_comb begin
     for (int s = 0; s < N_STATIONS; s++) begin
       if (i_cfg_we && (i_cfg_station == STATION_W'(s))) begin
