@@ -387,7 +387,6 @@ module tb_column #(
   endtask
 
   // Random pulses with pile-up over the column, in light and heavy phases
-  // Random pulses with pile-up over the column, in light and heavy phases
   task automatic traffic(int count);
     int cluster_percent;
     cluster_percent = 20;

@@ -402,7 +402,6 @@ module tb_superpixel;
     ticks(2);
   endtask
 
-  // Random pulses with pile-up, clusters and slow service
   // One copy of a self-correcting register flipped for one cycle, which must
   // leave every output as the model predicts
   logic [    CONTROL_W-1:0] control_upset;
