@@ -115,7 +115,7 @@ module oq_sorter #(
   );
 
   // ---------------------------------------------------------------------------
-  // Declarations shared by the stages
+  // Shared stage registers
   // ---------------------------------------------------------------------------
 
   slot_code_t                   slot_r               [ SORT_WINDOW];
@@ -479,6 +479,8 @@ module oq_sorter #(
   // Upsets and discard
   // ---------------------------------------------------------------------------
 
+  // Corrections are summed per cycle and saturate at three, and a mismatch in
+  // any triplicated register counts once
   logic [3:0] corrections;
 
   assign fatal = (state_r.write_valid && !state_r.write_forward && write_slot_double)
@@ -758,7 +760,7 @@ module oq_sorter #(
     write_advance && take |-> write_slot != take_slot)
   else $error("oq_sorter: insert into a crossing being taken");
 
-  a_list_balance :
+  a_banks_apart :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     write_advance |-> write_bank != read_bank || !read_valid)
   else $error("oq_sorter: write and read in one bank");

@@ -19,7 +19,7 @@ module tb_sorter;
   localparam int ID_W = 24;
   localparam int TB_GAP_BIT = 40;
 
-  // Store layout, as given in the interface description
+  // Layout of the sorter store and slot table, for the forced bit flips
   localparam int ADDR_W = $clog2(DEPTH);
   localparam int COUNT_W = ADDR_W + 1;
   localparam int SLOT_DATA_W = 2 * ADDR_W + COUNT_W;
