@@ -25,6 +25,8 @@ module oq_merge
 
   // Level 0 is the inputs. Each node takes up to four channels of the level
   // below, and the last node of a level takes what is left.
+  localparam int WEIGHT_W = 8;
+
   function automatic int channels_at(int level);
     int count;
     count = N_INPUTS;
@@ -53,6 +55,53 @@ module oq_merge
       first = first + channels_at(i);
     end
     return first;
+  endfunction
+
+  // Inputs of the tree below one channel of a level
+  function automatic int leaves_under(int level, int index);
+    int span;
+    int rest;
+    span = 1;
+    for (int i = 0; i < level; i++) begin
+      span = span * 4;
+    end
+    rest = N_INPUTS - index * span;
+    return (rest < span) ? rest : span;
+  endfunction
+
+  function automatic int common_divisor(int a, int b);
+    int x;
+    int y;
+    int t;
+    x = a;
+    y = b;
+    while (y != 0) begin
+      t = x % y;
+      x = y;
+      y = t;
+    end
+    return x;
+  endfunction
+
+  // Each node input is granted in proportion to the inputs below it, so that
+  // a tree whose last branches are short still shares the root evenly
+  function automatic logic [4*WEIGHT_W-1:0] node_weights(int level, int node);
+    logic [4*WEIGHT_W-1:0] weights;
+    int                    divisor;
+    int                    first;
+    int                    fan_in;
+    first   = 4 * node;
+    fan_in  = channels_at(level - 1) - first;
+    fan_in  = (fan_in > 4) ? 4 : fan_in;
+    divisor = 0;
+    for (int i = 0; i < fan_in; i++) begin
+      divisor = common_divisor(leaves_under(level - 1, first + i), divisor);
+    end
+    weights = '0;
+    for (int i = 0; i < fan_in; i++) begin
+      weights[i*WEIGHT_W+:WEIGHT_W] = WEIGHT_W'(leaves_under(level - 1, first + i) / divisor);
+    end
+    return weights;
   endfunction
 
   localparam int LEVELS = level_count();
@@ -117,7 +166,9 @@ module oq_merge
       localparam int OUTPUT = first_channel(level) + node;
 
       oq_merge_node #(
-          .N_INPUTS(FAN_IN)
+          .N_INPUTS(FAN_IN),
+          .WEIGHT_W(WEIGHT_W),
+          .WEIGHTS (node_weights(level, node))
       ) u_node (
           .i_clk       (i_clk),
           .i_rst_n     (i_rst_n),

@@ -5,8 +5,10 @@
 module oq_merge_node
   import oq_pkg::*;
 #(
-    parameter  int N_INPUTS = 4,
-    localparam int SEL_W    = (N_INPUTS > 1) ? $clog2(N_INPUTS) : 1
+    parameter  int                    N_INPUTS = 4,
+    parameter  int                    WEIGHT_W = 8,
+    parameter  logic [4*WEIGHT_W-1:0] WEIGHTS  = {4{WEIGHT_W'(1)}},
+    localparam int                    SEL_W    = (N_INPUTS > 1) ? $clog2(N_INPUTS) : 1
 ) (
     input  logic                      i_clk,
     input  logic                      i_rst_n,
@@ -26,9 +28,10 @@ module oq_merge_node
   // ---------------------------------------------------------------------------
 
   typedef struct packed {
-    logic [SEL_W-1:0] next_turn;
-    logic             head;
-    logic [1:0]       count;
+    logic [SEL_W-1:0]    next_turn;
+    logic [WEIGHT_W-1:0] burst;
+    logic                head;
+    logic [1:0]          count;
   } state_t;
 
   state_t state_r;
@@ -112,10 +115,21 @@ module oq_merge_node
     end
   end
 
+  // The input in turn keeps it for as many grants as its weight
+  logic [WEIGHT_W-1:0] burst;
+
+  assign burst = ((grant_index == state_r.next_turn) ? state_r.burst : '0) + WEIGHT_W'(1);
+
   always_comb begin
     state_nxt = state_r;
     if (push) begin
-      state_nxt.next_turn = (int'(grant_index) == N_INPUTS - 1) ? '0 : grant_index + SEL_W'(1);
+      if (burst >= WEIGHTS[WEIGHT_W*grant_index+:WEIGHT_W]) begin
+        state_nxt.next_turn = (int'(grant_index) == N_INPUTS - 1) ? '0 : grant_index + SEL_W'(1);
+        state_nxt.burst     = '0;
+      end else begin
+        state_nxt.next_turn = grant_index;
+        state_nxt.burst     = burst;
+      end
     end
     if (pop) begin
       state_nxt.head = ~state_r.head;

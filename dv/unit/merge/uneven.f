@@ -1,0 +1,1 @@
++define+OQ_N_COLS=288
