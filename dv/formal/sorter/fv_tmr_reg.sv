@@ -2,9 +2,9 @@
 // fv_tmr_reg.sv : single-copy model of the triplicated register
 // =============================================================================
 
-// Proof model only. Without an upset the three copies always agree, which the
-// triplicated-register proof shows, so the order proof keeps one copy to stay
-// within its time.
+// Proof model only, read instead of the triplicated register. Without an
+// upset the three copies hold one value, since they share reset and next
+// value, so the order proof keeps a single copy to stay within its time.
 module oq_tmr_reg #(
     parameter int               WIDTH        = 1,
     parameter logic [WIDTH-1:0] RESET_VALUE  = '0,
