@@ -68,7 +68,7 @@ lint: $(addprefix lint-,$(BUILDS))
 lint-%: FORCE
 	@echo "lint $*: Verilator on $(words $(call verilator_tops,$*)) tops, slang on $(words $(DESIGN_TOPS))"
 	@for top in $(call verilator_tops,$*); do \
-	  verilator --lint-only -Wall lint/waivers.vlt --top-module $$top $(call design_files,$*); \
+	  verilator --lint-only --quiet -Wall lint/waivers.vlt --top-module $$top $(call design_files,$*); \
 	done
 	slang -Werror --quiet $(SLANG_LIMITS) $(addprefix --top ,$(DESIGN_TOPS)) $(call design_files,$*)
 
@@ -89,8 +89,9 @@ test_files = $(foreach file,$(1),$(if $(filter %.f,$(file)),-f $(file),$(file)))
 test: $(RUN_FILES)
 	@$(PYTHON) scripts/testrun.py report --build $(BUILD)/test --known "$(KNOWN_ISSUES)" $(RUNS)
 
+# A run that cannot record its result is reported as such, so make goes on
 $(BUILD)/test/%/result: FORCE
-	@$(PYTHON) scripts/testrun.py run --dir $(@D) --test $(call run_test,$*) \
+	-@$(PYTHON) scripts/testrun.py run --dir $(@D) --test $(call run_test,$*) \
 	  --seed $(call run_seed,$*) --refused $(SIM_REFUSED) \
 	  --timeout $(or $(TIMEOUT),$($(call run_test,$*)_TIMEOUT),$(TEST_TIMEOUT)) -- \
 	  $(call sim_command,$(CURDIR)/$(@D)/status.txt,$(call run_seed,$*),$($(call run_test,$*)_DUT)) \
@@ -175,12 +176,15 @@ synth-unit:
 	  > $(BUILD)/synth/$(UNIT)/synth.log 2>&1 || { tail -20 $(BUILD)/synth/$(UNIT)/synth.log; exit 1; }
 	$(call synth_check,$(BUILD)/synth/$(UNIT))
 
+SYNTH_BUILD ?= default
+SYNTH_DIR    = $(BUILD)/synth/oq_top_$(SYNTH_BUILD)
+
 synth:
-	@mkdir -p $(BUILD)/synth/oq_top
-	$(call synth_run,$(BUILD)/synth/oq_top/run.json,oq_top,$(BUILD)/synth/oq_top,syn/top.sdc, \
-	  rtl/builds/default.f $(DESIGN_LISTS),$(synth_words)) \
-	  > $(BUILD)/synth/oq_top/synth.log 2>&1 || { tail -20 $(BUILD)/synth/oq_top/synth.log; exit 1; }
-	$(call synth_check,$(BUILD)/synth/oq_top)
+	@mkdir -p $(SYNTH_DIR)
+	$(call synth_run,$(SYNTH_DIR)/run.json,oq_top,$(SYNTH_DIR),syn/top.sdc, \
+	  rtl/builds/$(SYNTH_BUILD).f $(DESIGN_LISTS),$(synth_words)) \
+	  > $(SYNTH_DIR)/synth.log 2>&1 || { tail -20 $(SYNTH_DIR)/synth.log; exit 1; }
+	$(call synth_check,$(SYNTH_DIR))
 
 # -----------------------------------------------------------------------------
 # CI

@@ -233,6 +233,8 @@ def outcome(runs):
         return "build error"
     if "timeout" in results:
         return "timeout"
+    if "crashed" in results:
+        return "crashed"
     return "survived"
 
 

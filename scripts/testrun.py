@@ -25,6 +25,8 @@ def verdict(log_text, returncode, status_words, refused_word, timed_out):
         return "timeout", "wall-clock limit reached"
     if status_words[:1] == [refused_word]:
         return "build error", "the sources did not compile"
+    if returncode < 0:
+        return "crashed", f"simulator ended by signal {-returncode}"
     failed = re.search(r"^.*TEST FAILED.*$", log_text, re.MULTILINE)
     if failed:
         return "failed", failed.group(0).strip()
@@ -56,6 +58,15 @@ def run(args):
         process = subprocess.Popen(command, cwd=run_dir, stdout=log,
                                    stderr=subprocess.STDOUT,
                                    start_new_session=True)
+
+        # The simulator has its own session, so it must be ended here when
+        # make is interrupted
+        def stop(number, frame):
+            os.killpg(process.pid, signal.SIGKILL)
+            sys.exit(128 + number)
+        signal.signal(signal.SIGTERM, stop)
+        signal.signal(signal.SIGINT, stop)
+
         try:
             returncode = process.wait(timeout=args.timeout)
         except subprocess.TimeoutExpired:
