@@ -43,4 +43,8 @@ synth_run = gatesyn --run-record $(1) tools/synth.tcl top=$(2) out=$(3) sdc=$(4)
 # registers, as named in the netlist
 synth_copies = grep -cE '^ *DFF[A-Za-z0-9_]* +[^ ]*copy$(2)_r\[' $(1) || true
 
+# $(call synth_estimate,LOG): the closing note on the clock, timed with
+# estimated wires, clock tree and port buffers; a missed clock reads "missed"
+synth_estimate = grep -o 'FLOW-040.*' $(1) | head -1
+
 SYNTH_VERSION := gatesyn --version
