@@ -154,10 +154,13 @@ synth_words = $(addprefix param=,$(PARAMS)) $(addprefix blackbox=,$(BLACKBOX)) \
 unit_list = $(firstword $(foreach list,$(UNIT_LISTS), \
               $(if $(shell grep -lw "module $(1)" $(call list_sources,$(list))),$(list))))
 
-# Report the slack, fail on a negative one, and check that every triplicated
-# register kept its three copies
+# Report the slack, fail on a negative one or a missed clock in the layout
+# estimate, and check that every triplicated register kept its three copies
 define synth_check
 	@cat $(1)/slack.txt
+	@estimate="$$($(call synth_estimate,$(1)/synth.log))"; echo "$$estimate"; \
+	test -n "$$estimate" || { echo "no clock estimate in $(1)/synth.log"; exit 1; }; \
+	case "$$estimate" in *missed*) echo "the layout estimate misses the clock"; exit 1;; esac
 	@copies="$$($(call synth_copies,$(1)/netlist.v,0)) $$($(call synth_copies,$(1)/netlist.v,1))"; \
 	copies="$$copies $$($(call synth_copies,$(1)/netlist.v,2))"; \
 	echo "triplicated copy flip-flops (copy 0, 1, 2): $$copies"; \
