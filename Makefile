@@ -137,8 +137,10 @@ formal-%: FORCE
 # Mutants
 # -----------------------------------------------------------------------------
 
+MUTANT_TABLE ?= mutants/mutants.tsv
+
 mutants:
-	$(PYTHON) scripts/mutants.py --work $(BUILD)/mutants run --joined
+	$(PYTHON) scripts/mutants.py --table $(MUTANT_TABLE) --work $(BUILD)/mutants run --joined
 
 # -----------------------------------------------------------------------------
 # Synthesis

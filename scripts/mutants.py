@@ -19,7 +19,7 @@ UNITS = Path("mutants/units.tsv")
 RANDOM_SOURCE = Path("mutants/random_source")
 WORK = Path("build/mutants")
 COLUMNS = ["id", "unit", "file", "line", "old", "new", "operator", "test", "status"]
-TREE = ["Makefile", "rtl", "dv", "tests", "lint", "scripts", "tools"]
+SKIPPED = {".git", "build"}
 SEED_PHRASE = "Oiapoque-ROC mutant draw"
 CONTROL = re.compile(r"\b(if|case|casez|unique|priority)\b|\?|state|valid|ready|"
                      r"req|ack|grant|token|full|empty|busy|lock")
@@ -204,11 +204,13 @@ def copy_tree(target):
     if target.exists():
         shutil.rmtree(target)
     target.mkdir(parents=True)
-    for name in TREE:
-        if Path(name).is_dir():
-            shutil.copytree(name, target / name, symlinks=True)
-        elif Path(name).is_file():
-            shutil.copy2(name, target / name)
+    for entry in sorted(Path(".").iterdir()):
+        if entry.name in SKIPPED:
+            continue
+        if entry.is_dir():
+            shutil.copytree(entry, target / entry.name, symlinks=True)
+        else:
+            shutil.copy2(entry, target / entry.name)
 
 
 def run_test(tree, test, timeout):

@@ -12,7 +12,7 @@ import sys
 import time
 from pathlib import Path
 
-LINKED = ("rtl", "dv", "tests", "lint")
+SKIPPED = {".git", "build"}
 KNOWN_ENTRY = re.compile(r"^\s*[-*+]\s+``([A-Za-z0-9_]+)(?::([0-9]+))?``")
 
 
@@ -46,10 +46,10 @@ def run(args):
 
     # The run folder sees the tree through links, so that file lists resolve
     # and files the testbench writes stay in the folder
-    for name in LINKED:
-        link = run_dir / name
-        if (root / name).exists() and not link.is_symlink():
-            link.symlink_to(root / name)
+    for entry in root.iterdir():
+        link = run_dir / entry.name
+        if entry.name not in SKIPPED and not link.is_symlink():
+            link.symlink_to(entry)
 
     command = args.command[1:] if args.command[:1] == ["--"] else args.command
     start = time.monotonic()
