@@ -277,10 +277,11 @@ module oq_sorter #(
     end
   end
 
-  // The write avoids the bank that the release reads in this cycle. With one
-  // bank left it waits while the release may read, which keeps the read
-  // address out of the input handshake.
-  assign write_bank = (read_valid && (read_bank == bank_first)) ? bank_second : bank_first;
+  // The write avoids the bank that the release addresses in this cycle, read
+  // or not, so that the bank address select does not wait for the link check.
+  // With one bank left it waits while the release is busy, which keeps the
+  // read address out of the input handshake.
+  assign write_bank = (release_busy && (read_bank == bank_first)) ? bank_second : bank_first;
   assign write_advance = state_r.write_valid && !state_r.fatal_pending
                       && ((banks_available >= 3'd2)
                           || ((banks_available == 3'd1) && !release_busy));
@@ -388,9 +389,10 @@ module oq_sorter #(
     logic               bank_write;
     logic [INDEX_W-1:0] bank_index;
 
-    assign bank_read  = read_valid && (read_bank == BANK_W'(bank));
+    assign bank_read = read_valid && (read_bank == BANK_W'(bank));
     assign bank_write = write_advance && (write_bank == BANK_W'(bank));
-    assign bank_index = bank_read ? read_address[INDEX_W-1:0] : pool_index[bank];
+    assign bank_index = (release_busy && (read_bank == BANK_W'(bank))) ? read_address[INDEX_W-1:0]
+                      : pool_index[bank];
 
     oq_ram_sp #(
         .WIDTH       (STORE_W),
