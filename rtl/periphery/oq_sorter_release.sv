@@ -167,22 +167,28 @@ module oq_sorter_release #(
   assign last          = state_r.issue_index == current.count - COUNT_W'(1);
 
   // Reads of one list are two cycles apart, so the link needed now is either
-  // arriving from the RAM in this cycle or was kept when it arrived
-  assign chased_link   = (return_valid && (return_tag.list == list)) ? return_link : link_r[list];
+  // arriving from the RAM in this cycle or was kept when it arrived. The
+  // arriving link passes one select only, since it is the latest signal.
+  logic use_return;
+
+  assign use_return = (state_r.issue_index > COUNT_W'(1)) && return_valid
+                   && (return_tag.list == list);
 
   always_comb begin
     if (state_r.issue_index == COUNT_W'(0)) begin
-      o_read_address = current.head0;
+      chased_link = current.head0;
     end else if (state_r.issue_index == COUNT_W'(1)) begin
-      o_read_address = current.head1;
+      chased_link = current.head1;
     end else begin
-      o_read_address = chased_link;
+      chased_link = link_r[list];
     end
   end
 
-  assign credit       = (int'(state_r.fifo_count) + $countones(state_r.read_busy)) < FIFO_DEPTH;
-  assign issue        = current_valid && credit && !i_hold && !link_fatal && !i_discard;
-  assign o_read_valid = issue;
+  assign o_read_address = use_return ? return_link : chased_link;
+
+  assign credit         = (int'(state_r.fifo_count) + $countones(state_r.read_busy)) < FIFO_DEPTH;
+  assign issue          = current_valid && credit && !i_hold && !link_fatal && !i_discard;
+  assign o_read_valid   = issue;
 
   always_ff @(posedge i_clk) begin
     tag_r[0].bank      <= o_read_address[ADDR_W-1-:BANK_W];
