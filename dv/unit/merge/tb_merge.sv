@@ -12,8 +12,8 @@ module tb_merge;
   localparam int AGE_LIMIT = 128;
   localparam int LEVELS = (N <= 4) ? 1 : (N <= 16) ? 2 : (N <= 64) ? 3 : (N <= 256) ? 4 : 5;
 
-  // An aged record waits behind at most two skid entries per level, and each
-  // of those wins within one round of a four-input node.
+  // An aged record waits behind at most two skid entries at each level, and
+  // they leave with it because a skid holding an aged record counts as aged
   localparam int AGED_BOUND = 10 * LEVELS;
 
   localparam int FAIR_START = 200;
