@@ -77,7 +77,7 @@ lint-%: FORCE
 # -----------------------------------------------------------------------------
 
 TESTS :=
-include $(wildcard dv/unit/*/test.mk dv/top/test.mk)
+include $(wildcard dv/unit/*/test.mk dv/top/*.mk)
 
 RUNS      := $(foreach test,$(TESTS),$(addprefix $(test):,$($(test)_SEEDS)))
 RUN_FILES := $(foreach run,$(RUNS),$(BUILD)/test/$(subst :,/,$(run))/result)
@@ -86,6 +86,11 @@ run_test   = $(word 1,$(subst /, ,$(1)))
 run_seed   = $(word 2,$(subst /, ,$(1)))
 test_files = $(foreach file,$(1),$(if $(filter %.f,$(file)),-f $(file),$(file)))
 
+# Top-level runs of the larger builds take several GB each, so they share
+# HEAVY_SLOTS slots and the 512 x 512 build takes all of them
+HEAVY_SLOTS ?= 2
+test_slots   = $(or $($(1)_SLOTS),$(if $(filter oq_top,$($(1)_DUT)),$(if $(filter m32,$($(1)_BUILD)),0,$(if $(filter m512,$($(1)_BUILD)),$(HEAVY_SLOTS),1)),0))
+
 test: $(RUN_FILES)
 	@$(PYTHON) scripts/testrun.py report --build $(BUILD)/test --known "$(KNOWN_ISSUES)" $(RUNS)
 
@@ -93,6 +98,8 @@ test: $(RUN_FILES)
 $(BUILD)/test/%/result: FORCE
 	-@$(PYTHON) scripts/testrun.py run --dir $(@D) --test $(call run_test,$*) \
 	  --seed $(call run_seed,$*) --refused $(SIM_REFUSED) \
+	  --slots $(call test_slots,$(call run_test,$*)) --slot-count $(HEAVY_SLOTS) \
+	  --slot-dir $(BUILD)/test/.slots \
 	  --timeout $(or $(TIMEOUT),$($(call run_test,$*)_TIMEOUT),$(TEST_TIMEOUT)) -- \
 	  $(call sim_command,$(CURDIR)/$(@D)/status.txt,$(call run_seed,$*),$($(call run_test,$*)_DUT)) \
 	  -f rtl/builds/$(or $($(call run_test,$*)_BUILD),default).f \

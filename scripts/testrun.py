@@ -4,6 +4,7 @@
 # =============================================================================
 
 import argparse
+import fcntl
 import os
 import re
 import signal
@@ -37,8 +38,35 @@ def verdict(log_text, returncode, status_words, refused_word, timed_out):
     return "passed", ""
 
 
+def take_slots(slot_dir, wanted, count):
+    """Hold `wanted` of `count` lock files, so that large simulations share
+    the machine's memory; locks are taken in order, so no two runs deadlock"""
+    slot_dir.mkdir(parents=True, exist_ok=True)
+    held = []
+    while len(held) < wanted:
+        for index in range(count):
+            if len(held) == wanted:
+                break
+            if index in [number for number, _ in held]:
+                continue
+            handle = open(slot_dir / f"slot{index}", "w")
+            blocking = wanted > 1
+            try:
+                fcntl.flock(handle, fcntl.LOCK_EX | (0 if blocking else fcntl.LOCK_NB))
+                held.append((index, handle))
+            except BlockingIOError:
+                handle.close()
+        if len(held) < wanted:
+            time.sleep(1)
+    return held
+
+
 def run(args):
     root = Path.cwd()
+    slots = []
+    if args.slots > 0:
+        slots = take_slots(Path(args.slot_dir), min(args.slots, args.slot_count),
+                           args.slot_count)
     run_dir = Path(args.dir).resolve()
     run_dir.mkdir(parents=True, exist_ok=True)
     for name in ("result", "sim.log", "status.txt"):
@@ -159,6 +187,9 @@ def main():
     run_parser.add_argument("--seed", required=True)
     run_parser.add_argument("--timeout", type=float, required=True)
     run_parser.add_argument("--refused", required=True)
+    run_parser.add_argument("--slots", type=int, default=0)
+    run_parser.add_argument("--slot-count", type=int, default=2)
+    run_parser.add_argument("--slot-dir", default="build/test/.slots")
     run_parser.add_argument("command", nargs=argparse.REMAINDER)
 
     report_parser = commands.add_parser("report")
