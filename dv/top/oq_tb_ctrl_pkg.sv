@@ -285,8 +285,10 @@ package oq_tb_ctrl_pkg;
         end
       end
 
+      // No wrap at 2^14, because the lock marks are compared with the
+      // harness crossing count, which keeps counting
       previous_word = word;
-      crossing      = (crossing + 1) % 16384;
+      crossing      = crossing + 1;
       return acted;
     endfunction
 
