@@ -33,8 +33,6 @@ module oq_i2c_target
   localparam int BIT_COUNT_W = 4;
   localparam int BYTE_W = 8;
   localparam int SYNC_STAGES = 2;
-  localparam int PRIME_CYCLES = SYNC_STAGES + 1;
-  localparam int PRIME_W = 2;
 
   typedef enum logic [2:0] {
     ST_IDLE        = 3'd0,
@@ -64,7 +62,6 @@ module oq_i2c_target
     logic                   sda;
     logic [FILTER_W-1:0]    scl_count;
     logic [FILTER_W-1:0]    sda_count;
-    logic [PRIME_W-1:0]     prime_count;
     logic                   sda_low;
   } target_t;
 
@@ -149,22 +146,19 @@ module oq_i2c_target
   logic                sda_next;
   logic [FILTER_W-1:0] scl_count_next;
   logic [FILTER_W-1:0] sda_count_next;
-  logic                primed;
   logic                scl_rise;
   logic                scl_fall;
   logic                start_seen;
   logic                stop_seen;
 
-  // After reset the filters load the first real bus samples before any event
-  // is taken, so a release in the middle of a transfer cannot fake a START
-  assign primed = (target_q.prime_count == PRIME_W'(PRIME_CYCLES));
-
+  // The synchronizer and the filters leave reset at the idle bus level, so an
+  // SDA fall sampled by the releasing edge is taken as a START. A release in
+  // the middle of a transfer can also look like a START, but the state machine
+  // then counts eight whole bits before it can acknowledge anything.
   always_comb begin
     scl_next       = target_q.scl;
     scl_count_next = '0;
-    if (!primed) begin
-      scl_next = scl_sync;
-    end else if (scl_sync != target_q.scl) begin
+    if (scl_sync != target_q.scl) begin
       if (target_q.scl_count == FILTER_W'(SCL_FILTER - 1)) begin
         scl_next = scl_sync;
       end else begin
@@ -174,9 +168,7 @@ module oq_i2c_target
 
     sda_next       = target_q.sda;
     sda_count_next = '0;
-    if (!primed) begin
-      sda_next = sda_sync;
-    end else if (sda_sync != target_q.sda) begin
+    if (sda_sync != target_q.sda) begin
       if (target_q.sda_count == FILTER_W'(SDA_FILTER - 1)) begin
         sda_next = sda_sync;
       end else begin
@@ -185,10 +177,10 @@ module oq_i2c_target
     end
   end
 
-  assign scl_rise   = primed && !target_q.scl && scl_next;
-  assign scl_fall   = primed && target_q.scl && !scl_next;
-  assign start_seen = primed && target_q.scl && scl_next && target_q.sda && !sda_next;
-  assign stop_seen  = primed && target_q.scl && scl_next && !target_q.sda && sda_next;
+  assign scl_rise   = !target_q.scl && scl_next;
+  assign scl_fall   = target_q.scl && !scl_next;
+  assign start_seen = target_q.scl && scl_next && target_q.sda && !sda_next;
+  assign stop_seen  = target_q.scl && scl_next && !target_q.sda && sda_next;
 
   // ---------------------------------------------------------------------------
   // Protocol
@@ -210,9 +202,6 @@ module oq_i2c_target
     target_nxt.sda       = sda_next;
     target_nxt.scl_count = scl_count_next;
     target_nxt.sda_count = sda_count_next;
-    if (!primed) begin
-      target_nxt.prime_count = target_q.prime_count + PRIME_W'(1);
-    end
 
     shift_nxt   = shift_r;
     high_nxt    = high_r;

@@ -146,7 +146,7 @@ module tb_slowctrl;
   // One copy of a triplicated register is flipped for one edge, in the middle
   // of transfers that must still complete unchanged
   localparam int UPSET_WINDOW = 4;
-  localparam int TARGET_W = 35;
+  localparam int TARGET_W = 33;
 
   logic [TARGET_W-1:0] upset_target;
   logic [        13:0] upset_bcr;
@@ -643,10 +643,6 @@ module tb_slowctrl;
       end
     join
 
-    // A START whose SDA fall is sampled by the releasing edge fell during reset
-    @(posedge clk);
-    #1;
-
     // Words acknowledged before the reset are lost, and later ones cannot be
     // acknowledged because the target waits for a new START
     check_outputs("after reset");
@@ -668,6 +664,19 @@ module tb_slowctrl;
     check_outputs("first-cycle access");
     reg_read(REG_AGE_LIMIT, 1, data);
     check_read(REG_AGE_LIMIT, data, "first-cycle access");
+
+    // START driven with the release, so the releasing edge samples the SDA fall
+    @(negedge clk);
+    rst_n = 1'b0;
+    repeat (length) @(negedge clk);
+    model_reset();
+    rst_n = 1'b1;
+    words.delete();
+    words.push_back(16'($urandom()));
+    reg_write({I2C_ADDR_HIGH, CHIP_ID}, REG_BCR_VALUE, words);
+    check_outputs("access from the releasing edge");
+    reg_read(REG_BCR_VALUE, 1, data);
+    check_read(REG_BCR_VALUE, data, "access from the releasing edge");
   endtask
 
   // ---------------------------------------------------------------------------
