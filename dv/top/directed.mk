@@ -2,12 +2,14 @@
 # directed.mk : directed top-level tests
 # =============================================================================
 
-# Test name, build and watchdog in bx cycles
+# Test name, build and watchdog in bx cycles. The register test at 100 kHz
+# holds about 1,330 I2C bit times (533,000 bx cycles), so its watchdog is
+# raised above the common 200,000.
 DIRECTED_TESTS := \
   fastcmd_align:m32:200000 \
   fastcmd_lock:m32:200000 \
   counter_atomic:m32:300000 \
-  registers_100k:m32:400000 \
+  registers_100k:m32:700000 \
   registers_400k:m32:200000 \
   registers_1m:m32:200000 \
   bcr_in_flight:m32:200000 \
