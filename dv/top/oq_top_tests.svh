@@ -155,10 +155,16 @@ endtask
 // Hit a number of crossings ahead in the present time base
 task automatic test_hit(int row, int col, int ahead, int tot, bit must = 1);
   test_hit_t hit;
+  bit        reset_pending;
+
+  // Called at the edge that samples a one-cycle reset, the monitor above may
+  // not have run yet. The harness has already moved to the new time base, so
+  // the hit is named in it too.
+  reset_pending  = (dut.i_bx_rst_n !== 1'b1) && test_bx_running;
   hit.row        = row;
   hit.col        = col;
-  hit.generation = test_generation;
-  hit.crossing   = test_crossing + ahead;
+  hit.generation = reset_pending ? test_generation + 1 : test_generation;
+  hit.crossing   = (reset_pending ? -1 : test_crossing) + ahead;
   hit.tot        = tot;
   hit.must       = must;
   hit.seen       = 0;
