@@ -61,6 +61,9 @@ module oq_periphery
   assign o_xing_ready = 1'b1;
   assign xing_take    = i_xing_valid && run_rst_n_r;
 
+  // The sorter closes the old window from the now it sees with the restart
+  // flag, so now moves to a record's crossing one cycle after the record and
+  // still holds the last crossing of the old time base beside the flag.
   always_ff @(posedge i_clk) begin
     if (!run_rst_n_r) begin
       now_r        <= '0;
@@ -72,9 +75,11 @@ module oq_periphery
       restart_r    <= xing_take && now_valid_r && i_xing.restart;
       xing_valid_r <= xing_take;
       if (xing_take) begin
-        now_r       <= i_xing.crossing;
+        xing_r <= i_xing;
+      end
+      if (xing_valid_r) begin
+        now_r       <= xing_r.crossing;
         now_valid_r <= 1'b1;
-        xing_r      <= i_xing;
       end
     end
   end
@@ -186,8 +191,13 @@ module oq_periphery
 
   a_now_steps :
   assert property (@(posedge i_clk) disable iff (!run_rst_n_r)
-    xing_take && now_valid_r && !i_xing.restart |-> i_xing.crossing == oq_time_t'(now_r + 1'b1))
+    xing_valid_r && now_valid_r && !xing_r.restart |-> xing_r.crossing == oq_time_t'(now_r + 1'b1))
   else $error("oq_periphery: crossing records out of sequence");
+
+  a_restart_old_now :
+  assert property (@(posedge i_clk) disable iff (!run_rst_n_r)
+    restart_r |-> xing_valid_r && now_valid_r && xing_r.restart)
+  else $error("oq_periphery: restart flag apart from its record");
 `endif
 
 endmodule
