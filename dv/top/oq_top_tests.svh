@@ -767,11 +767,13 @@ task automatic test_bx_reset_alone();
   if (data !== 16'h0000) test_fail($sformatf("BCR_VALUE %h after a write during the bx reset", data));
   test_lock(0);
 
-  // Probe hits after the last recovery, with traffic paused
+  // Probe hits after the last recovery, with traffic paused. Two probes per
+  // super-pixel at most, because a third group in consecutive crossings can
+  // find both packet slots held and wait, and a fourth is then lost.
   wait_bx(100);
   stop_tracks();
   wait_bx(40);
-  for (int i = 0; i < 20; i++) test_hit(4 + i, 20 - i / 2, 4 + i, 2);
+  for (int i = 0; i < 20; i++) test_hit(4 + i, (2 * i) % TEST_COLS, 4 + i, 2);
   wait_bx(30);
   start_random_tracks(0.05);
   wait_bx(200);
