@@ -323,8 +323,9 @@ package oq_tb_env_pkg;
     int              periphery_generation;
     bit              periphery_timed;
     oq_crossing_info info[int];
-    int              crossing_of_key[int];
-    int              crossing_of_label[int];
+    int              crossings_of_key[int][$];
+    int              crossings_of_label[int][$];
+    int              bx_reset_crossing;
 
     // Hits
     oq_hit   hits[$];
@@ -351,6 +352,7 @@ package oq_tb_env_pkg;
       periphery_timed      = 0;
       last_hit_crossing    = NO_CROSSING;
       measuring            = 0;
+      bx_reset_crossing    = NO_CROSSING;
     endfunction
 
     function longint group_key(int sp, int crossing);
@@ -469,8 +471,8 @@ package oq_tb_env_pkg;
       entry.epoch                = epoch;
       entry.periphery_generation = periphery_generation;
       info[next_crossing]        = entry;
-      crossing_of_key[epoch * LABEL_MOD + label] = next_crossing;
-      crossing_of_label[label]   = next_crossing;
+      crossings_of_key[epoch * LABEL_MOD + label].push_back(next_crossing);
+      crossings_of_label[label].push_back(next_crossing);
       if (periphery_running) periphery_timed = 1;
 
       next_crossing++;
@@ -491,6 +493,7 @@ package oq_tb_env_pkg;
       high_since.delete();
       sp_groups.delete();
       if (periphery_timed) epoch = (epoch + 1) % EPOCH_MOD;
+      bx_reset_crossing = next_crossing;
       next_internal = 0;
       label_valid   = 0;
       bcr_value     = 0;
@@ -516,9 +519,23 @@ package oq_tb_env_pkg;
     function int crossing_of(int epoch_seen, int label_seen, bit label_only);
       int key;
       key = epoch_seen * LABEL_MOD + label_seen;
-      if (crossing_of_key.exists(key)) return crossing_of_key[key];
-      if (label_only && crossing_of_label.exists(label_seen)) return crossing_of_label[label_seen];
+      if (crossings_of_key.exists(key)) return released_candidate(crossings_of_key[key]);
+      if (label_only && crossings_of_label.exists(label_seen)) begin
+        return released_candidate(crossings_of_label[label_seen]);
+      end
       return NO_CROSSING;
+    endfunction
+
+    // Four epoch steps inside one sort window give a key twice. The sorter
+    // holds a crossing for the whole window unless a bx reset drains it, so
+    // the newest candidate that can have left is taken, else the newest.
+    function int released_candidate(int candidates[$]);
+      for (int i = candidates.size() - 1; i >= 0; i--) begin
+        if (candidates[i] + cfg.sort_window <= next_crossing || candidates[i] < bx_reset_crossing) begin
+          return candidates[i];
+        end
+      end
+      return candidates[candidates.size() - 1];
     endfunction
 
     function oq_hit find_hit(int pixel, int crossing);
