@@ -164,6 +164,16 @@ package oq_lane_pkg;
       end
     endfunction
 
+    // A periphery reset zeroes the lane at once, which cuts the block on the
+    // line and the crossing in it. Both are dropped and the lane is hunted
+    // again, as after power-up.
+    function void lane_reset();
+      open      = 1'b0;
+      after_end = 1'b0;
+      token.delete();
+      unlock();
+    endfunction
+
     function void unlock();
       if (locked) lock_losses++;
       locked = 1'b0;

@@ -264,15 +264,15 @@ module tb_top;
       if (per_reset_edges >= lane_zero_edges && lane_data != '0) begin
         harness_fail($sformatf("lane data %h during the periphery reset", lane_data));
       end
-      per_reset_edges = per_rst_n ? 0 : per_reset_edges + 1;
-
       for (int l = 0; l < N_LANES; l++) begin
         rx[l].push_word(lane_data[16*l+:16]);
+        if (!per_rst_n && per_reset_edges == 0) rx[l].lane_reset();
         while (rx_taken[l] < rx[l].done.size()) begin
           scoreboard.take(rx[l].done[rx_taken[l]]);
           rx_taken[l]++;
         end
       end
+      per_reset_edges = per_rst_n ? 0 : per_reset_edges + 1;
     end
   end
 
