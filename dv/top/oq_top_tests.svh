@@ -802,6 +802,10 @@ task automatic test_per_reset_alone(bit after_bcr);
     for (int k = 0; k < 8; k++) test_hit(4 * i + k % 4, 3 * k + i, 4 + 2 * k, 2);
     wait_bx(30);
     start_random_tracks(0.05);
+
+    // The next reset drops what the periphery holds, so the probes must
+    // have left the sorter first
+    wait_bx(TEST_DRAIN);
   end
   wait_bx(200);
   test_finish(after_bcr ? "per_reset_after_bcr" : "per_reset_alone");
