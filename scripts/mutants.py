@@ -174,7 +174,7 @@ def draw(args):
     count = args.add or args.count
     picked = shuf(control, (count + 1) // 2, "control.pool") + shuf(data, count // 2, "data.pool")
 
-    next_id = len(rows) + 1
+    next_id = max((int(row["id"][1:]) for row in rows), default=0) + 1
     for key in picked:
         file, number = key.rsplit(":", 1)
         raw, operators = lines[key]
