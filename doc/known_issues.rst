@@ -1,0 +1,87 @@
+============
+Known issues
+============
+
+.. sectnum::
+
+Failing tests
+=============
+
+The tests below fail and stay in the suite. ``make test`` reports them as
+known issues and does not fail on them.
+
+- ``framer_bcr_overload_lane1`` The one-lane build is loaded with four lanes'
+  traffic and BCRs. The release then falls more than four BCR or ECR
+  boundaries behind the crossing records, the label queue drops a boundary,
+  and later crossings carry a wrong label and epoch.
+- ``top_smoke_m512`` The 512 x 512 build needs more memory in the simulator
+  than the 24 GB machine has, so the run is ended before it starts simulating.
+
+Missed targets
+==============
+
+- ``make ci`` takes far longer than its ten-minute aim. The simulator loads a
+  256 x 256 build in about five minutes, and ``top_peak`` runs 10,000
+  crossings at about 7 to 10 crossings per second.
+
+Features not built yet
+======================
+
+- The trigger-matched mode (``oq_trigger``), the event start block and the
+  crossing-offset token. The MODE, TRIGGER_LATENCY and TRIGGER_WINDOW
+  registers are stored and copied into the periphery but act on nothing, and
+  the trigger-mode target of the requirements is not measured.
+- The test-pulse sequencer. CAL is decoded and counted, and the test-pulse
+  input of the matrix is tied low.
+- Matrix configuration loading and readback over I2C. The configuration bus
+  of the columns is tied off, so every pixel runs with its reset configuration
+  (unmasked, no test pulse).
+- The counter bank (per-column hit, loss, overflow, late and upset counters,
+  periphery loss and upset counters) and its registers. Losses are therefore
+  reported only by gap crossings on the lanes, and the requirement that every
+  missing hit appears in a loss counter cannot be checked yet.
+- The RAM wrapper has no mapping to the ASAP7 macros in synthesis, so
+  ``make synth-unit UNIT=oq_sorter`` only runs with the RAM as a black box
+  (``BLACKBOX=oq_ram_sp``) or a small store.
+- ``make pnr``, the equivalence check of routed netlists, ``make coverage``, the
+  netlist test with single-copy upsets, and a run of ``make synth`` on the
+  default build.
+- The formal proofs of nothing lost or duplicated from super-pixel to merge
+  output and of exact trigger matching.
+
+Weaknesses found by reasoning
+=============================
+
+- A crossing larger than a lane queue starts on its lane once the queue is
+  full. If its records then arrive slower than about one block every four
+  cycles, the lane runs dry inside the crossing, because the lane format has
+  no filler block. The framer's underrun assertion fires in that case.
+- A late or gap record older than the BCR boundary before the current one is
+  labelled by extrapolation, which is wrong if a BCR or ECR lies in between. A
+  late record of the old time base that arrives after a bx reset is labelled
+  in the new one.
+- The lane choice counts the blocks in the lane queues but not the up to four
+  blocks still being packed.
+- The lane receivers of the testbench compare epochs modulo 4, so they cannot
+  order a crossing held back across more than two epoch steps.
+- State upsets in pixels and super-pixels, and in the read-side pointer copies
+  of the end-of-column FIFO, are corrected but not reported, because those
+  units have no port for them. Slot and waiting-group hitmaps are unprotected
+  packet data, and an upset there can hold a slot or leave a pixel busy until
+  reset.
+- The register image crosses into the periphery held stable by the bridge
+  handshake, and the constraints do not yet give that path a data-path-only
+  maximum delay.
+- At full size, with the RAM wrapper as a black box, the synthesis estimate of
+  the sorter misses the 384 MHz clock by 7 ps on the path from store read data
+  through the link correction to the store address.
+- The sorter counts at most three corrections per cycle and saturates its loss
+  counts at 16 bits, and the merge treats a record more than 8,192 crossings
+  past the age limit as young. The sorter's store-full stall can start while
+  free entries remain in one bank only.
+- The sorted-order proof is bounded at depth 18 and leaves out the restart
+  after a bx reset. The FIFO upset proof uses one clock for both sides, so
+  clock ratios are covered by simulation only.
+- Verilator lints ``oq_top`` whole on the 32 x 32 build only, because the
+  larger builds exceed the machine's memory. On the others it lints every
+  module that ``oq_top`` instantiates, and slang reads the whole design.
