@@ -95,7 +95,8 @@ consecutive crossings the sample stays high from T on, saturating at 15. A
 discriminator that is high at T to T+k-1 and low at T+k gives ToT k. After
 the hit the pixel is busy until its super-pixel has taken the ToT into a
 packet, and it can give a new hit only after its discriminator has been seen
-low. A rising edge on a busy pixel is a lost hit. After a bx reset a pixel is
+low. A rising edge on a busy pixel is a lost hit, and so is a rising edge in
+the crossing in which the pixel is released. After a bx reset a pixel is
 not armed until it has seen its discriminator low, so a discriminator that is
 high at crossing 0 gives no hit.
 
@@ -172,7 +173,9 @@ where SYNC is found when it is not found at the candidate (the lowest offset if
 there are several). ``LOCK_COUNT`` consecutive crossings with SYNC at the
 candidate offset lock the decoder at that offset. ``o_fastcmd_locked`` rises
 at most three bx cycles after the edge that samples the word completing the
-last of them. While locked, ``UNLOCK_COUNT`` consecutive uncorrectable symbols
+last of them. The SYNC that moves the candidate offset counts as the first of
+the ``LOCK_COUNT`` crossings. While locked, ``UNLOCK_COUNT`` consecutive
+uncorrectable symbols
 unlock it, and any good or corrected symbol clears that run. A count register
 of 0 acts as 1.
 
@@ -205,6 +208,12 @@ address increments after every data word. A read that is not preceded by an
 address write continues from the current register address. A transfer to
 another address is ignored until the next START or STOP. The target does not
 acknowledge anything while the bx domain is in reset.
+
+The target takes the bus as idle at the first edge at which ``i_bx_rst_n`` is
+sampled high, so an SDA fall sampled at that edge while SCL is high is a
+START. A reset released while SCL is high and SDA is low is also taken as a
+START. The target then receives eight whole bits before it can acknowledge
+a byte.
 
 Register map
 ------------
@@ -309,7 +318,11 @@ Crossings on the lanes
 
 Every packet of a crossing travels in one crossing on one lane. The periphery
 sends crossings in ascending internal time, and crossings that hold no packet
-are not sent. Each crossing goes to the active lane with the fewest queued
+are not sent. A crossing is released no earlier than ``SORT_WINDOW`` crossings
+after it, except when a bx reset drains the periphery. The epoch of the
+crossing at which a BCR or ECR acts is already the stepped one. Fewer than
+four epoch steps must fall within one sort window, so that a receiver can tell
+crossings apart by epoch and label. Each crossing goes to the active lane with the fewest queued
 blocks, so every lane carries its crossings in ascending (epoch, label) order.
 Packets inside a crossing are in no fixed order.
 
@@ -386,7 +399,12 @@ and counts the packets that arrive meanwhile, and sends the gap first when the
 periphery returns. After its reset the periphery waits until the register
 image has been copied again and then takes its time from the next crossing.
 The labels of the crossings it then sends are correct, and the epoch restarts
-at 0. Lanes retrain as after power-up.
+at 0. Lanes retrain as after power-up. The block being sent when the
+periphery reset is asserted is cut short, and the lanes output zero within four
+periphery cycles. A receiver treats this as a loss of block lock and discards
+the cut block. A packet that reaches an end of column in the first bx cycle
+after its buffer reopens joins the pending gap, so that the gap record is
+written first.
 
 Bx reset alone
 --------------
@@ -394,7 +412,12 @@ Bx reset alone
 The matrix, the registers and the internal time are cleared. The periphery
 first sends every crossing it still holds in ascending order, then steps the
 epoch, and continues with the crossings of the new time base. Labels restart
-at the new internal time until the next BCR.
+at the new internal time until the next BCR. While the periphery sends the
+crossings it still holds, it takes no packet from the ends of column. This
+lasts up to ``SORT_WINDOW`` periphery cycles plus one cycle per held packet,
+and packets that a full end of column cannot take meanwhile are counted in its
+gap. The periphery keeps running, and it applies the register image that the
+bx domain sends again after its reset.
 
 Losses
 ======
