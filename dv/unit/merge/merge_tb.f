@@ -1,1 +1,2 @@
+dv/unit/merge/tb_merge_tree.sv
 dv/unit/merge/tb_merge.sv

@@ -5,169 +5,46 @@
 module tb_merge;
   import oq_pkg::*;
 
-  localparam int N = N_SP_COLS;
-  localparam int SEQ_W = 12;
-  localparam int MAX_SEQ = 1 << SEQ_W;
   localparam int WATCHDOG = 100000;
-  localparam int AGE_LIMIT = 128;
-  localparam int LEVELS = (N <= 4) ? 1 : (N <= 16) ? 2 : (N <= 64) ? 3 : (N <= 256) ? 4 : 5;
 
-  // An aged record waits behind at most two skid entries at each level, and
-  // they leave with it because a skid holding an aged record counts as aged
-  localparam int AGED_BOUND = 10 * LEVELS;
+  // A tree of 22 columns has short branches in every build. Its root weighs
+  // its branches 8 to 3, so a node must keep its turn for more than two grants.
+  localparam int UNEVEN_INPUTS = 22;
 
-  localparam int FAIR_START = 200;
-  localparam int FAIR_END = FAIR_START + 40 * N;
-  localparam int AGING_END = FAIR_END + 80 * N;
-  localparam int BUSY_END = AGING_END + 60 * N;
-
-  logic                         clk;
-  logic                         rst_n;
-  oq_time_t                     now;
-  logic       [AGE_LIMIT_W-1:0] age_limit;
-  logic                         in_valid   [N];
-  oq_record_t                   in_record  [N];
-  logic                         in_ready   [N];
-  logic                         out_valid;
-  oq_record_t                   out_record;
-  logic                         out_ready;
-
-  oq_merge #(
-      .N_INPUTS(N)
-  ) dut (
-      .i_clk      (clk),
-      .i_rst_n    (rst_n),
-      .i_now      (now),
-      .i_age_limit(age_limit),
-      .i_valid    (in_valid),
-      .i_record   (in_record),
-      .o_ready    (in_ready),
-      .o_valid    (out_valid),
-      .o_record   (out_record),
-      .i_ready    (out_ready)
-  );
-
-  // ---------------------------------------------------------------------------
-  // Testbench state
-  // ---------------------------------------------------------------------------
-
-  int sent             [N];
-  int received         [N];
-  int fair_count       [N];
-  int presented        [N];
-  bit seen             [N] [MAX_SEQ];
-  int cycle;
-  int errors;
-  int aged_sent;
-  int aged_received;
-  int aged_latency_max;
+  logic clk;
+  logic build_done;
+  logic uneven_done;
+  int   build_errors;
+  int   uneven_errors;
+  int   cycle;
 
   initial begin
     clk = 1'b0;
     forever #1 clk = ~clk;
   end
 
-  function automatic oq_record_t make_record(int source, int seq, bit aged, bit gap);
-    oq_record_t rec;
-    rec                = '0;
-    rec.kind           = gap ? REC_GAP : REC_PACKET;
-    rec.column         = COL_W'(source);
-    rec.station        = STATION_W'(seq);
-    rec.crossing       = aged ? oq_time_t'(now - oq_time_t'(AGE_LIMIT) - 14'd3) : now;
-    rec.tot[SEQ_W-1:0] = SEQ_W'(seq);
-    rec.tot[SEQ_W+:8]  = 8'(source);
-    rec.tot[SEQ_W+8]   = aged && !gap;
-    rec.tot[SEQ_W+9]   = aged;
-    return rec;
-  endfunction
-
   // ---------------------------------------------------------------------------
-  // Scoreboard
+  // Trees
   // ---------------------------------------------------------------------------
 
-  always @(posedge clk) begin
-    if (rst_n && out_valid && out_ready) begin
-      int source;
-      int seq;
-      source = int'(out_record.tot[SEQ_W+:8]);
-      seq    = int'(out_record.tot[SEQ_W-1:0]);
-      if (source >= N) begin
-        $error("tb_merge: record from unknown input %0d", source);
-        errors++;
-      end else if (seen[source][seq]) begin
-        $error("tb_merge: record %0d of input %0d delivered twice", seq, source);
-        errors++;
-      end else begin
-        seen[source][seq] = 1'b1;
-        if (seq != received[source]) begin
-          $error("tb_merge: input %0d gave record %0d, expected %0d", source, seq,
-                 received[source]);
-          errors++;
-        end
-        received[source]++;
-        if (cycle >= FAIR_START && cycle < FAIR_END) begin
-          fair_count[source]++;
-        end
-        if (out_record.tot[SEQ_W+9]) begin
-          aged_received++;
-          if (cycle - presented[source] > aged_latency_max) begin
-            aged_latency_max = cycle - presented[source];
-          end
-          if (cycle - presented[source] > AGED_BOUND) begin
-            $error("tb_merge: aged record of input %0d took %0d cycles", source,
-                   cycle - presented[source]);
-            errors++;
-          end
-        end
-      end
-    end
-  end
+  tb_merge_tree #(
+      .N(N_SP_COLS)
+  ) u_build (
+      .i_clk   (clk),
+      .o_done  (build_done),
+      .o_errors(build_errors)
+  );
+
+  tb_merge_tree #(
+      .N(UNEVEN_INPUTS)
+  ) u_uneven (
+      .i_clk   (clk),
+      .o_done  (uneven_done),
+      .o_errors(uneven_errors)
+  );
 
   // ---------------------------------------------------------------------------
-  // Drivers
-  // ---------------------------------------------------------------------------
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      for (int i = 0; i < N; i++) begin
-        in_valid[i] <= 1'b0;
-      end
-      out_ready <= 1'b0;
-    end else begin
-      if ((cycle % 10) == 9) begin
-        now <= now + 14'd1;
-      end
-      out_ready <= (cycle >= AGING_END) ? ($urandom_range(0, 99) < 55) : 1'b1;
-
-      for (int i = 0; i < N; i++) begin
-        bit advance;
-        advance = in_valid[i] && in_ready[i];
-        if (advance) begin
-          sent[i]++;
-        end
-        if (advance || !in_valid[i]) begin
-          bit start;
-          bit aged;
-          start = (cycle < BUSY_END) && (sent[i] < MAX_SEQ)
-               && ((cycle < AGING_END) || ($urandom_range(0, 3) != 0));
-          aged = (cycle >= FAIR_END) && (cycle < AGING_END) && ($urandom_range(0, N - 1) == 0);
-          if (start) begin
-            in_valid[i]  <= 1'b1;
-            in_record[i] <= make_record(i, sent[i], aged, aged && ($urandom_range(0, 1) == 0));
-            presented[i] <= cycle + 1;
-            if (aged) begin
-              aged_sent++;
-            end
-          end else begin
-            in_valid[i] <= 1'b0;
-          end
-        end
-      end
-    end
-  end
-
-  // ---------------------------------------------------------------------------
-  // Sequence and checks
+  // Watchdog and result
   // ---------------------------------------------------------------------------
 
   always @(posedge clk) begin
@@ -179,71 +56,12 @@ module tb_merge;
   end
 
   initial begin
-    int fair_min;
-    int fair_max;
-    int total_sent;
-    int total_received;
-
-    cycle            = 0;
-    errors           = 0;
-    aged_sent        = 0;
-    aged_received    = 0;
-    aged_latency_max = 0;
-    now              = 14'd16300;
-    age_limit        = AGE_LIMIT_W'(AGE_LIMIT);
-    for (int i = 0; i < N; i++) begin
-      sent[i]       = 0;
-      received[i]   = 0;
-      fair_count[i] = 0;
-      in_record[i]  = '0;
-    end
-    rst_n = 1'b0;
-    repeat (5) @(posedge clk);
-    rst_n <= 1'b1;
-
-    wait (cycle == BUSY_END + 10 * N + 200);
-    @(posedge clk);
-
-    // Fairness with every input busy
-    fair_min = fair_count[0];
-    fair_max = fair_count[0];
-    for (int i = 1; i < N; i++) begin
-      fair_min = (fair_count[i] < fair_min) ? fair_count[i] : fair_min;
-      fair_max = (fair_count[i] > fair_max) ? fair_count[i] : fair_max;
-    end
-    if (fair_max - fair_min > 2) begin
-      $error("tb_merge: unfair share, %0d to %0d records per input", fair_min, fair_max);
-      errors++;
-    end
-    if (fair_min * N < (FAIR_END - FAIR_START) * 95 / 100) begin
-      $error("tb_merge: root below one record per cycle (%0d per input)", fair_min);
-      errors++;
-    end
-
-    // Aging
-    if (aged_sent < 20 || aged_received != aged_sent) begin
-      $error("tb_merge: %0d aged records sent, %0d received", aged_sent, aged_received);
-      errors++;
-    end
-
-    // Every record once
-    total_sent     = 0;
-    total_received = 0;
-    for (int i = 0; i < N; i++) begin
-      total_sent += sent[i];
-      total_received += received[i];
-      if (sent[i] != received[i] || in_valid[i]) begin
-        $error("tb_merge: input %0d sent %0d, received %0d", i, sent[i], received[i]);
-        errors++;
-      end
-    end
-
-    $display("tb_merge: %0d records, share %0d..%0d, %0d aged with latency up to %0d of %0d",
-             total_received, fair_min, fair_max, aged_received, aged_latency_max, AGED_BOUND);
-    if (errors == 0 && total_sent > 0) begin
+    cycle = 0;
+    wait (build_done === 1'b1 && uneven_done === 1'b1);
+    if (build_errors == 0 && uneven_errors == 0) begin
       $display("TEST PASSED");
     end else begin
-      $display("TEST FAILED: %0d errors", errors);
+      $display("TEST FAILED: %0d errors", build_errors + uneven_errors);
       $fatal(1, "tb_merge: failed");
     end
     $finish;
