@@ -93,3 +93,11 @@ sorter_restart_TOP   := tb_sorter
 sorter_restart_SEEDS := 1 2 3
 sorter_restart_DUT   := oq_sorter
 sorter_restart_ARGS  := +mode=restart
+
+# Pool alone, with pushes and pops in one cycle. The sorter never reads and
+# writes one bank in the same cycle, so it cannot reach this case.
+TESTS += sorter_pool
+sorter_pool_FILES := rtl/pkg/pkg.f rtl/common/common.f rtl/periphery/sorter.f dv/unit/sorter/sorter_pool_tb.f
+sorter_pool_TOP   := tb_sorter_pool
+sorter_pool_SEEDS := 1 2 3
+sorter_pool_DUT   := oq_sorter_pool
