@@ -15,6 +15,7 @@ module tb_bridge;
   localparam real PER_PERIOD = 2.604;
   localparam int DELIVERY_BOUND = 60;
   localparam int DROP_BOUND = 8;
+  localparam int SYNC_STAGES = 2;
   localparam int EPISODES = 400;
   localparam int WATCHDOG = 400000;
 
@@ -115,7 +116,6 @@ module tb_bridge;
   bit          invalid_since_per_reset;
   oq_per_cfg_t per_cfg_prev;
   bit          per_valid_prev;
-  realtime     per_valid_seen;
   int          images_applied;
   int          valid_rises;
 
@@ -162,9 +162,6 @@ module tb_bridge;
         valid_rises += int'(per_cfg_valid && !per_valid_prev);
       end
     end
-    if (per_cfg_valid === 1'b1) begin
-      per_valid_seen = $realtime;
-    end
     per_cfg_prev      = per_cfg;
     per_valid_prev    = per_cfg_valid;
     per_in_reset_prev = !per_rst_n;
@@ -180,13 +177,39 @@ module tb_bridge;
 
   bit bx_started;
 
+  // Periphery image flag as sampled at the last bx edges, newest first
+  bit per_valid_at_bx[SYNC_STAGES];
+
+  // After a bx reset the flag must be seen low, then high for the new image
+  bit old_image_gone;
+  bit new_image_seen;
+
   always @(posedge bx_clk) begin
     bx_started = bx_started || bx_in_reset_prev;
     if (bx_in_reset_prev && bx_per_ready !== 1'b0) begin
       fail("o_bx_per_ready set right after a bx reset");
     end
-    if (bx_started && bx_per_ready === 1'b1 && $realtime - per_valid_seen > 4 * BX_PERIOD) begin
-      fail("o_bx_per_ready set while the periphery holds no image");
+
+    // The flag is the periphery's own, delayed by the synchronizer alone
+    if (bx_started && bx_per_ready === 1'b1 && !per_valid_at_bx[SYNC_STAGES-1]) begin
+      fail($sformatf(
+           "o_bx_per_ready set with no periphery image %0d bx edges before", SYNC_STAGES));
+    end
+    if (bx_started && bx_per_ready === 1'b1 && !new_image_seen) begin
+      fail("o_bx_per_ready set before the first image after a bx reset");
+    end
+
+    for (int i = SYNC_STAGES - 1; i > 0; i--) begin
+      per_valid_at_bx[i] = per_valid_at_bx[i-1];
+    end
+    per_valid_at_bx[0] = (per_cfg_valid === 1'b1);
+    if (!bx_rst_n) begin
+      old_image_gone = 1'b0;
+      new_image_seen = 1'b0;
+    end else if (!per_valid_at_bx[0]) begin
+      old_image_gone = 1'b1;
+    end else if (old_image_gone) begin
+      new_image_seen = 1'b1;
     end
 
     // The periphery must drop its valid flag soon after every bx reset
@@ -387,7 +410,6 @@ module tb_bridge;
     invalid_since_per_reset = 1'b1;
     per_cfg_prev            = CFG_RESET;
     per_valid_prev          = 1'b0;
-    per_valid_seen          = -1000.0;
     bx_rst_n                = 1'b0;
     per_rst_n               = 1'b0;
     history.delete();
