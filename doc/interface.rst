@@ -242,6 +242,10 @@ Address Name                Access Reset        Fields
 0x0023  DROPPED_HI          RO     0            [15:0] dropped symbols, high half
 ======= =================== ====== ============ =============================================
 
+Periphery ready (STATUS bit 1) is cleared by a reset of either domain and set
+again once the periphery has applied the first complete register image after
+that reset.
+
 Reading the low half of a 32-bit counter latches its high half, so the pair
 is read atomically when the low half is read first. The address ranges 0x0100
 to 0x01FF (trigger), 0x0200 to 0x02FF (test pulses), 0x1000 to 0x1FFF (matrix

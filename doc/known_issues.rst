@@ -14,6 +14,11 @@ known issues and does not fail on them.
   traffic and BCRs. The release then falls more than four BCR or ECR
   boundaries behind the crossing records, the label queue drops a boundary,
   and later crossings carry a wrong label and epoch.
+- ``merge_uneven:2`` An aged record from a column of the short branch of the
+  72-column tree waits up to 75 cycles, and the testbench allows 40 (ten per
+  tree level). The specification gives no bound on that wait, and 16 of 40
+  seeds fail the same way, so the bound of the test or a bound in the
+  specification is still to be settled.
 - ``top_smoke_m512`` The 512 x 512 build needs more memory in the simulator
   than the 24 GB machine has, so the run is ended before it starts simulating.
 
