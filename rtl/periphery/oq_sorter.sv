@@ -48,8 +48,10 @@ module oq_sorter #(
   localparam int COUNT_W = ADDR_W + 1;
   localparam int HELD_HITS_W = ADDR_W + HITS_W;
   localparam int BYPASS_DEPTH = 4;
+  localparam int PENDING_W = $clog2(BCR_QUEUE_DEPTH + 1);
 
   typedef logic [ADDR_W-1:0] address_t;
+  typedef logic [PENDING_W-1:0] pending_t;
 
   typedef struct packed {
     address_t           head0;
@@ -80,6 +82,8 @@ module oq_sorter #(
     logic              started;
     logic              drain;
     logic              now_seen;
+    pending_t          restarts_pending;
+    oq_time_t          pending_last;
     oq_time_t          open_first;
     oq_time_t          release_next;
     oq_time_t          released;
@@ -642,7 +646,19 @@ module oq_sorter #(
       if (!state_r.drain) begin
         state_nxt.open_first = i_now_valid ? i_now + 14'd1
                              : state_r.open_first + oq_time_t'(SORT_WINDOW);
+      end else begin
+        state_nxt.restarts_pending = state_r.restarts_pending + PENDING_W'(1);
+        state_nxt.pending_last     = i_now;
       end
+    end else if (rebase && (state_r.restarts_pending != '0)) begin
+      // A restart met during a drain closes its own time base, which holds no
+      // packet because the input stays closed, so that the framer gets one
+      // restart release for every restart record
+      state_nxt.now_seen         = 1'b0;
+      state_nxt.restarts_pending = state_r.restarts_pending - PENDING_W'(1);
+      state_nxt.open_first       = state_r.pending_last + 14'd1;
+      state_nxt.release_next     = state_r.pending_last + 14'd1;
+      state_nxt.released         = state_r.pending_last;
     end else if (rebase) begin
       state_nxt.drain        = 1'b0;
       state_nxt.open_first   = now_open_first;
@@ -756,6 +772,11 @@ module oq_sorter #(
       state_r.release_next, state_r.open_first
   ))
   else $error("oq_sorter: release passed the first open crossing");
+
+  a_restarts_counted :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_restart && state_r.drain |-> state_r.restarts_pending != PENDING_W'(BCR_QUEUE_DEPTH))
+  else $error("oq_sorter: more restarts during a drain than the label queue holds");
 
   a_write_not_taken :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -158,9 +158,8 @@ module tb_sorter;
   oq_time_t released_max;
   bit       released_seen;
   int       restart_flags;
-  oq_time_t restart_old_now;
+  oq_time_t restart_old_now[$];
   oq_time_t restart_value;
-  bit       restart_check;
 
   function automatic bit after(oq_time_t later, oq_time_t earlier);
     oq_time_t difference;
@@ -289,19 +288,28 @@ module tb_sorter;
       if (released_valid) begin
         if (released_restart) begin
           restart_flags++;
-          if (!restart_check) begin
+          if (restart_old_now.size() == 0) begin
             fail("restart flag without a restart");
-          end else if (!(released == oq_time_t'(now - oq_time_t'(WINDOW))
-                         || released == oq_time_t'(now - oq_time_t'(WINDOW + 1)))) begin
-            fail($sformatf("first released value %0d after restart, now %0d", released, now));
+          end else begin
+            if (released_max != restart_old_now[0]) begin
+              fail($sformatf("released %0d before the restart flag, expected %0d", released_max,
+                             restart_old_now[0]));
+            end
+            void'(restart_old_now.pop_front());
+
+            // A time base that began and ended during the drain is released
+            // through its last crossing
+            if (restart_old_now.size() != 0) begin
+              if (released != restart_old_now[0]) begin
+                fail($sformatf("released %0d after a restart, expected %0d", released,
+                               restart_old_now[0]));
+              end
+            end else if (!(released == oq_time_t'(now - oq_time_t'(WINDOW))
+                           || released == oq_time_t'(now - oq_time_t'(WINDOW + 1)))) begin
+              fail($sformatf("first released value %0d after restart, now %0d", released, now));
+            end
           end
-          if (released_max != restart_old_now) begin
-            fail($sformatf(
-                 "released %0d before the restart flag, expected %0d", released_max, restart_old_now
-                 ));
-          end
-          restart_check = 1'b0;
-          released_max  = released;
+          released_max = released;
           epoch++;
           have_sorted = 1'b0;
         end else if (released_seen && after(released_max, released)) begin
@@ -557,7 +565,7 @@ module tb_sorter;
         fault_bits   = 2;
         late_percent = 0;
       end
-      "restart": begin
+      "restart", "restart_twice": begin
       end
       default: begin
         $fatal(1, "tb_sorter: unknown mode %s", mode);
@@ -595,7 +603,7 @@ module tb_sorter;
     have_sorted = 1'b0;
     released_seen = 1'b0;
     restart_flags = 0;
-    restart_check = 1'b0;
+    restart_old_now.delete();
     generating = 1'b0;
     draining = 1'b0;
     now = oq_time_t'(start_now);
@@ -627,18 +635,29 @@ module tb_sorter;
       end
     end
 
-    if (mode == "restart") begin
+    if (mode == "restart" || mode == "restart_twice") begin
       generating <= 1'b0;
       repeat (20) @(posedge clk);
       wait (!in_valid);
       @(posedge clk);
-      restart_old_now = now;
-      restart_check   = 1'b1;
+      restart_old_now.push_back(now);
       restart <= 1'b1;
       @(posedge clk);
       restart <= 1'b0;
       now     <= oq_time_t'($urandom_range(0, 16383));
       time_base++;
+
+      // Second restart while the first window drains, off a time step
+      if (mode == "restart_twice") begin
+        repeat (3 * CROSSING_CYCLES) @(posedge clk);
+        while (cycle % CROSSING_CYCLES == 0) @(posedge clk);
+        restart_old_now.push_back(now);
+        restart <= 1'b1;
+        @(posedge clk);
+        restart <= 1'b0;
+        now     <= oq_time_t'($urandom_range(0, 16383));
+        time_base++;
+      end
       repeat (5) @(posedge clk);
       generating <= 1'b1;
     end
@@ -736,9 +755,9 @@ module tb_sorter;
                ));
         end
       end
-      "restart": begin
-        if (restart_flags != 1) begin
-          fail($sformatf("%0d restart flags", restart_flags));
+      "restart", "restart_twice": begin
+        if (restart_flags != time_base) begin
+          fail($sformatf("%0d restart flags after %0d restarts", restart_flags, time_base));
         end
       end
       default: begin

@@ -94,6 +94,14 @@ sorter_restart_SEEDS := 1 2 3
 sorter_restart_DUT   := oq_sorter
 sorter_restart_ARGS  := +mode=restart
 
+# Second restart while the first window drains
+TESTS += sorter_restart_twice
+sorter_restart_twice_FILES := $(SORTER_FILES)
+sorter_restart_twice_TOP   := tb_sorter
+sorter_restart_twice_SEEDS := 1 2 3
+sorter_restart_twice_DUT   := oq_sorter
+sorter_restart_twice_ARGS  := +mode=restart_twice
+
 # Pool alone, with pushes and pops in one cycle. The sorter never reads and
 # writes one bank in the same cycle, so it cannot reach this case.
 TESTS += sorter_pool
