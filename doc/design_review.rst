@@ -170,4 +170,5 @@ design as below.
      - moderate
      - The periphery steps the epoch between the last old crossing it sends
        and the first new one.
-     - ``sorter_restart``, ``framer_restart``, ``top_bx_reset_in_flight``
+     - ``sorter_restart``, ``sorter_restart_twice``, ``framer_restart``,
+       ``top_bx_reset_alone``, ``top_bx_reset_in_flight``

@@ -423,6 +423,10 @@ and packets that a full end of column cannot take meanwhile are counted in its
 gap. The periphery keeps running, and it applies the register image that the
 bx domain sends again after its reset.
 
+A bx reset that occurs while the periphery still sends the crossings of an
+earlier time base steps the epoch once more, and the periphery sends the
+crossings of each time base before those of the next.
+
 Losses
 ======
 

@@ -14,6 +14,14 @@ known issues and does not fail on them.
   traffic and BCRs. The release then falls more than four BCR or ECR
   boundaries behind the crossing records, the label queue drops a boundary,
   and later crossings carry a wrong label and epoch.
+- ``top_bx_reset_in_flight`` While the periphery sends the crossings it held
+  before a bx reset, the sorter takes no input for about 700 periphery cycles,
+  because it steps over every slot of the window one per cycle. Under the
+  test's burst of half a packet per column per crossing the ends of column
+  fill, and the hits of crossings 36 to 62 are dropped into gap crossings. The
+  specification allows that loss, and the test still demands delivery, so
+  either the sorter drains faster (skipping empty slots) or the test accepts
+  hits that gap crossings account for.
 - ``merge_uneven:2`` An aged record from a column of the short branch of the
   72-column tree waits up to 75 cycles, and the testbench allows 40 (ten per
   tree level). The specification gives no bound on that wait, and 16 of 40
@@ -84,6 +92,15 @@ Weaknesses found by reasoning
   counts at 16 bits, and the merge treats a record more than 8,192 crossings
   past the age limit as young. The sorter's store-full stall can start while
   free entries remain in one bank only.
+- After a bx reset, packets of the new time base that wait at the sorter
+  input while the periphery sends the old crossings can be sorted into the
+  time base after a second bx reset, with its epoch and labels. Two bx resets
+  so close that no crossing record of the time base between them reaches the
+  periphery step the epoch once instead of twice. Both were seen in probes
+  outside the suite.
+- The faulty line of mutant M31 (a free pool taking a push and a pop in one
+  cycle) cannot be reached from the sorter, whose store never reads and
+  writes one bank in the same cycle, so only ``sorter_pool`` covers it.
 - The sorted-order proof is bounded at depth 18 and leaves out the restart
   after a bx reset. The FIFO upset proof uses one clock for both sides, so
   clock ratios are covered by simulation only.
