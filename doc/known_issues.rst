@@ -27,8 +27,9 @@ known issues and does not fail on them.
   tree level). The specification gives no bound on that wait, and 16 of 40
   seeds fail the same way, so the bound of the test or a bound in the
   specification is still to be settled.
-- ``top_smoke_m512`` The 512 x 512 build needs more memory in the simulator
-  than the 24 GB machine has, so the run is ended before it starts simulating.
+- ``top_smoke_m512`` The simulator does not finish loading the 512 x 512
+  build within the twenty minutes that CI gives the test (it was still loading
+  at 6.4 GB after four minutes in an earlier run), so the test times out.
 
 Missed targets
 ==============
