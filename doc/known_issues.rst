@@ -86,9 +86,11 @@ Weaknesses found by reasoning
 - The register image crosses into the periphery held stable by the bridge
   handshake, and the constraints do not yet give that path a data-path-only
   maximum delay.
-- At full size, with the RAM wrapper as a black box, the synthesis estimate of
-  the sorter misses the 384 MHz clock by 7 ps on the path from store read data
-  through the link correction to the store address.
+- At full size, with the RAM wrapper as a black box, synthesis of the sorter
+  meets the 384 MHz clock (+263 ps), but its layout estimate misses it by
+  25 ps (``make synth-unit UNIT=oq_sorter BLACKBOX=oq_ram_sp
+  MEMORY_BITS=32768``). The path runs from store read data through the link
+  correction to the store address.
 - The sorter counts at most three corrections per cycle and saturates its loss
   counts at 16 bits, and the merge treats a record more than 8,192 crossings
   past the age limit as young. The sorter's store-full stall can start while
