@@ -34,9 +34,10 @@ known issues and does not fail on them.
 Missed targets
 ==============
 
-- ``make ci`` takes far longer than its ten-minute aim. The simulator loads a
-  256 x 256 build in about five minutes, and ``top_peak`` runs 10,000
-  crossings at about 7 to 10 crossings per second.
+- ``make ci`` takes far longer than its ten-minute aim (2,664 s on 8 cores in
+  the last run of ``.ci/run``). The simulator loads a 256 x 256 build in about
+  five minutes, ``top_peak`` takes about nine minutes, and the 512 x 512 smoke
+  test runs to its twenty-minute limit.
 
 Features not built yet
 ======================
