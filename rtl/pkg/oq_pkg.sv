@@ -134,6 +134,55 @@ package oq_pkg;
   } oq_sorted_t;
 
   // ---------------------------------------------------------------------------
+  // Trigger matcher
+  // ---------------------------------------------------------------------------
+
+  localparam int TRIG_PENDING     = 32;
+  localparam int TRIG_LATENCY_MIN = 1;
+  localparam int TRIG_LATENCY_MAX = 500;
+  localparam int TRIG_WINDOW_MAX  = 8;
+  localparam int OFFSET_W         = $clog2(TRIG_WINDOW_MAX);
+  localparam int REFUSED_W        = 8;
+
+  // Latency buffer: twice the peak occupancy (0.13 packets per column per
+  // crossing) of the latency the sorter does not hold, plus eight crossings,
+  // as a power of two and at least 2,048 entries
+  localparam int TRIG_SPAN_RAW   = (SORT_WINDOW < 508) ? 508 - SORT_WINDOW : 0;
+  localparam int TRIG_DEPTH_RAW  = (N_SP_COLS * (TRIG_SPAN_RAW + TRIG_WINDOW_MAX) * 26) / 100;
+  localparam int TRIG_DEPTH_MIN  = 2048;
+  localparam int TRIG_DEPTH      = (TRIG_DEPTH_RAW <= TRIG_DEPTH_MIN) ? TRIG_DEPTH_MIN
+                                 : (1 << $clog2(TRIG_DEPTH_RAW));
+
+  // ---------------------------------------------------------------------------
+  // Matcher output stream (trigger matcher to framer)
+  // ---------------------------------------------------------------------------
+
+  typedef enum logic [1:0] {
+    OUT_RECORD      = 2'd0,
+    OUT_EVENT_START = 2'd1,
+    OUT_EVENT_END   = 2'd2
+  } oq_out_kind_e;
+
+  // Head of an event, taken from the crossing record of its trigger
+  typedef struct packed {
+    logic [EVENT_W-1:0]   event_number;
+    oq_time_t             trigger_crossing;
+    oq_label_t            label;
+    logic [REFUSED_W-1:0] refused;
+    logic                 truncated;
+  } oq_event_head_t;
+
+  // A record in triggerless mode, or one item of an event in trigger mode.
+  // Inside an event, sorted.crossing_start marks the first record of each
+  // crossing offset that holds records.
+  typedef struct packed {
+    oq_out_kind_e        kind;
+    oq_sorted_t          sorted;
+    logic [OFFSET_W-1:0] offset;
+    oq_event_head_t      head;
+  } oq_out_t;
+
+  // ---------------------------------------------------------------------------
   // Crossing record (fast commands to periphery, one per crossing)
   // ---------------------------------------------------------------------------
 
