@@ -267,6 +267,13 @@ package oq_pkg;
   localparam oq_reg_addr_t REG_DROPPED_LO      = 16'h0022;
   localparam oq_reg_addr_t REG_DROPPED_HI      = 16'h0023;
 
+  // Register ranges served outside the register file
+  localparam oq_reg_addr_t REG_PULSE_BASE   = 16'h0200;
+  localparam oq_reg_addr_t REG_MATRIX_BASE  = 16'h1000;
+  localparam oq_reg_addr_t REG_COUNTER_BASE = 16'h2000;
+  localparam oq_reg_addr_t REG_COUNTER_LAST = 16'h3FFF;
+  localparam int           CNT_ADDR_W       = 13;
+
   localparam logic [7:0] CHIP_VERSION = 8'h01;
 
   localparam logic [LANES_W-1:0]     LANES_RESET        = LANES_W'(N_LANES);
