@@ -76,8 +76,28 @@ lint-%: FORCE
 # Tests
 # -----------------------------------------------------------------------------
 
+# A test.mk registers each test with TESTS += NAME and these variables:
+#
+#   NAME_FILES    file lists and sources, read after the build's defines
+#   NAME_TOP      testbench top
+#   NAME_SEEDS    seeds, one run each
+#   NAME_DUT      module that starts from a random state drawn from the seed
+#   NAME_BUILD    build of rtl/builds (default)
+#   NAME_ARGS     plusargs of every run
+#   NAME_TIMEOUT  wall-clock limit of one run in seconds (TEST_TIMEOUT)
+#   NAME_SLOTS    memory slots that one run holds (optional)
+#   NAME_SIM      simulator or verilator (optional, see below)
+#
+# The simulator compiles the design on every run, because it keeps no
+# compiled model of a DUT that starts from a random state. Verilator compiles
+# one model per build, top and file set, and every test and seed of that
+# model runs from it, with the seed, the random start and the plusargs given
+# at run time. A test runs in the simulator unless NAME_SIM names Verilator,
+# and SIM=verilator on the command line runs every selected test in Verilator.
 TESTS :=
 include $(wildcard dv/unit/*/test.mk dv/top/*.mk)
+
+SIM ?=
 
 RUNS      := $(foreach test,$(TESTS),$(addprefix $(test):,$($(test)_SEEDS)))
 RUN_FILES := $(foreach run,$(RUNS),$(BUILD)/test/$(subst :,/,$(run))/result)
@@ -85,26 +105,76 @@ RUN_FILES := $(foreach run,$(RUNS),$(BUILD)/test/$(subst :,/,$(run))/result)
 run_test   = $(word 1,$(subst /, ,$(1)))
 run_seed   = $(word 2,$(subst /, ,$(1)))
 test_files = $(foreach file,$(1),$(if $(filter %.f,$(file)),-f $(file),$(file)))
+test_build = $(or $($(1)_BUILD),default)
+full_size  = $(and $(filter oq_top,$($(1)_DUT)),$(filter-out m32,$(call test_build,$(1))))
+test_sim   = $(or $(SIM),$($(1)_SIM),simulator)
 
-# Top-level runs of the larger builds take several GB each, so they share
-# HEAVY_SLOTS slots and the 512 x 512 build takes all of them
+# Top-level runs of the larger builds take several GB each in the simulator,
+# so they share HEAVY_SLOTS slots and the 512 x 512 build takes all of them
 HEAVY_SLOTS ?= 2
-test_slots   = $(or $($(1)_SLOTS),$(if $(filter oq_top,$($(1)_DUT)),$(if $(filter m32,$($(1)_BUILD)),0,$(if $(filter m512,$($(1)_BUILD)),$(HEAVY_SLOTS),1)),0))
+test_slots   = $(or $($(1)_SLOTS),$(if $(filter verilator,$(call test_sim,$(1))),0, \
+                 $(if $(call full_size,$(1)),$(if $(filter m512,$(call test_build,$(1))),$(HEAVY_SLOTS),1),0)))
+
+# -----------------------------------------------------------------------------
+# Verilator models
+# -----------------------------------------------------------------------------
+
+# A model is named by its top, build and file lists. Models of oq_top
+# verilate the super-pixel as a hierarchical block, which keeps the C++ of
+# the matrix to one copy. Warnings are left to make lint, and $error does not
+# stop a run, so that the testbench reports its own result as it does in the
+# simulator.
+VERILATOR_HIER    ?= dv/common/hierarchy.vlt
+VERILATOR_JOBS    ?= 4
+VERILATOR_OPTIONS ?=
+VERILATOR_COMPILE  = verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+                     --x-assign unique --x-initial unique -j $(VERILATOR_JOBS) $(VERILATOR_OPTIONS)
+VERILATOR_RUN      = +verilator+rand+reset+2 +verilator+error+limit+1000
+
+model_name  = $($(1)_TOP)-$(call test_build,$(1))-$(subst $(eval) ,.,$(basename $(notdir $($(1)_FILES))))
+model_dir   = $(BUILD)/model/$(call model_name,$(1))
+model_slots = $(if $(call full_size,$(1)),$(if $(filter m512,$(call test_build,$(1))),$(HEAVY_SLOTS),1),0)
+
+define verilator_model
+MODELS += $(call model_name,$(1))
+
+$(call model_dir,$(1))/status: FORCE
+	-@$$(PYTHON) scripts/testrun.py model --name $(call model_name,$(1)) --status $$@ \
+	  --slots $(call model_slots,$(1)) --slot-count $$(HEAVY_SLOTS) --slot-dir $$(BUILD)/test/.slots -- \
+	  $$(VERILATOR_COMPILE) $(if $(filter oq_top,$($(1)_DUT)),--hierarchical $$(VERILATOR_HIER)) \
+	  -Mdir $$(@D) -o sim -f rtl/builds/$(call test_build,$(1)).f \
+	  $(call test_files,$($(1)_FILES)) --top-module $($(1)_TOP)
+endef
+
+MODELS :=
+$(foreach test,$(TESTS),$(if $(filter verilator,$(call test_sim,$(test))), \
+  $(if $(filter $(call model_name,$(test)),$(MODELS)),,$(eval $(call verilator_model,$(test))))))
+
+# -----------------------------------------------------------------------------
+# Runs
+# -----------------------------------------------------------------------------
+
+run_model = $(if $(filter verilator,$(call test_sim,$(1))),$(call model_dir,$(1))/status)
+
+# $(call run_command,TEST,SEED,RUN_DIR)
+run_command = $(if $(filter verilator,$(call test_sim,$(1))), \
+                $(abspath $(call model_dir,$(1)))/sim +verilator+seed+$(2) $(VERILATOR_RUN), \
+                $(call sim_command,$(CURDIR)/$(3)/status.txt,$(2),$($(1)_DUT)) \
+                -f rtl/builds/$(call test_build,$(1)).f $(call test_files,$($(1)_FILES)) --top $($(1)_TOP))
 
 test: $(RUN_FILES)
 	@$(PYTHON) scripts/testrun.py report --build $(BUILD)/test --known "$(KNOWN_ISSUES)" $(RUNS)
 
 # A run that cannot record its result is reported as such, so make goes on
-$(BUILD)/test/%/result: FORCE
+.SECONDEXPANSION:
+$(BUILD)/test/%/result: $$(call run_model,$$(call run_test,$$*)) FORCE
 	-@$(PYTHON) scripts/testrun.py run --dir $(@D) --test $(call run_test,$*) \
 	  --seed $(call run_seed,$*) --refused $(SIM_REFUSED) \
+	  --model "$(call run_model,$(call run_test,$*))" \
 	  --slots $(call test_slots,$(call run_test,$*)) --slot-count $(HEAVY_SLOTS) \
 	  --slot-dir $(BUILD)/test/.slots \
 	  --timeout $(or $(TIMEOUT),$($(call run_test,$*)_TIMEOUT),$(TEST_TIMEOUT)) -- \
-	  $(call sim_command,$(CURDIR)/$(@D)/status.txt,$(call run_seed,$*),$($(call run_test,$*)_DUT)) \
-	  -f rtl/builds/$(or $($(call run_test,$*)_BUILD),default).f \
-	  $(call test_files,$($(call run_test,$*)_FILES)) \
-	  --top $($(call run_test,$*)_TOP) $($(call run_test,$*)_ARGS)
+	  $(call run_command,$(call run_test,$*),$(call run_seed,$*),$(@D)) $($(call run_test,$*)_ARGS)
 
 # -----------------------------------------------------------------------------
 # Elaboration
@@ -202,11 +272,14 @@ synth:
 # CI
 # -----------------------------------------------------------------------------
 
+CI_TARGETS ?= lint test elab mutants
+
 ci:
-	@failed=""; \
-	for target in lint test elab mutants; do \
+	@start=$$SECONDS; failed=""; \
+	for target in $(CI_TARGETS); do \
 	  $(MAKE) $$target || failed="$$failed $$target"; \
 	done; \
+	echo "make ci took $$((SECONDS - start)) s on $(JOBS) jobs"; \
 	test -z "$$failed" || { echo "make ci failed:$$failed"; exit 1; }; \
 	echo "make ci passed"
 

@@ -61,16 +61,29 @@ def take_slots(slot_dir, wanted, count):
     return held
 
 
+def record(run_dir, test, seed, result, seconds, reason):
+    (run_dir / "result").write_text(f"{result}\t{seconds:.1f}\t{reason}\n")
+    print(f"{test:<24} {seed:>6}  {result:<12} {seconds:7.1f} s  {reason}")
+
+
 def run(args):
     root = Path.cwd()
-    slots = []
-    if args.slots > 0:
-        slots = take_slots(Path(args.slot_dir), min(args.slots, args.slot_count),
-                           args.slot_count)
     run_dir = Path(args.dir).resolve()
     run_dir.mkdir(parents=True, exist_ok=True)
     for name in ("result", "sim.log", "status.txt"):
         (run_dir / name).unlink(missing_ok=True)
+
+    # A test that runs from a compiled model fails as a build error when
+    # the model did not build
+    if args.model and model_state(Path(args.model)) != "built":
+        record(run_dir, args.test, args.seed, "build error", 0.0,
+               f"model not built, see {Path(args.model).parent / 'build.log'}")
+        return
+
+    slots = []
+    if args.slots > 0:
+        slots = take_slots(Path(args.slot_dir), min(args.slots, args.slot_count),
+                           args.slot_count)
 
     # The run folder sees the tree through links, so that file lists resolve
     # and files the testbench writes stay in the folder
@@ -108,9 +121,39 @@ def run(args):
     status_words = status_file.read_text().split() if status_file.exists() else []
     result, reason = verdict(log_text, returncode, status_words,
                              args.refused, timed_out)
+    record(run_dir, args.test, args.seed, result, seconds, reason)
 
-    (run_dir / "result").write_text(f"{result}\t{seconds:.1f}\t{reason}\n")
-    print(f"{args.test:<24} {args.seed:>6}  {result:<12} {seconds:7.1f} s  {reason}")
+
+# -----------------------------------------------------------------------------
+# Compiled models
+# -----------------------------------------------------------------------------
+
+def model_state(status_file):
+    words = status_file.read_text().split() if status_file.is_file() else []
+    return words[0] if words else "missing"
+
+
+def model(args):
+    """Compile one model, holding its memory slots, and write its state
+    (built or failed) into the status file; the build log stays beside it"""
+    status_file = Path(args.status)
+    status_file.parent.mkdir(parents=True, exist_ok=True)
+    status_file.unlink(missing_ok=True)
+    slots = []
+    if args.slots > 0:
+        slots = take_slots(Path(args.slot_dir), min(args.slots, args.slot_count),
+                           args.slot_count)
+    command = args.command[1:] if args.command[:1] == ["--"] else args.command
+    log_path = status_file.parent / "build.log"
+    start = time.monotonic()
+    with open(log_path, "w") as log:
+        returncode = subprocess.run(command, stdout=log, stderr=subprocess.STDOUT).returncode
+    seconds = time.monotonic() - start
+    state = "built" if returncode == 0 else "failed"
+    status_file.write_text(f"{state}\t{seconds:.1f}\n")
+    print(f"model {args.name:<40} {state:<7} {seconds:7.1f} s")
+    if returncode != 0:
+        print("".join(log_path.read_text(errors="replace").splitlines(keepends=True)[-20:]))
 
 
 # -----------------------------------------------------------------------------
@@ -190,7 +233,16 @@ def main():
     run_parser.add_argument("--slots", type=int, default=0)
     run_parser.add_argument("--slot-count", type=int, default=2)
     run_parser.add_argument("--slot-dir", default="build/test/.slots")
+    run_parser.add_argument("--model", default="")
     run_parser.add_argument("command", nargs=argparse.REMAINDER)
+
+    model_parser = commands.add_parser("model")
+    model_parser.add_argument("--name", required=True)
+    model_parser.add_argument("--status", required=True)
+    model_parser.add_argument("--slots", type=int, default=0)
+    model_parser.add_argument("--slot-count", type=int, default=2)
+    model_parser.add_argument("--slot-dir", default="build/test/.slots")
+    model_parser.add_argument("command", nargs=argparse.REMAINDER)
 
     report_parser = commands.add_parser("report")
     report_parser.add_argument("--build", required=True)
@@ -200,6 +252,9 @@ def main():
     args = parser.parse_args()
     if args.action == "run":
         run(args)
+        return 0
+    if args.action == "model":
+        model(args)
         return 0
     return report(args)
 
