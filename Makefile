@@ -272,14 +272,24 @@ synth:
 # CI
 # -----------------------------------------------------------------------------
 
-CI_TARGETS ?= lint test elab mutants
+# The tests run beside lint and the mutants, which need little memory. The
+# elaboration check of the 512 x 512 build takes about 8 GB, so it waits
+# until the tests have ended.
+CI_BESIDE_TEST ?= lint mutants
+CI_AFTER_TEST  ?= elab
 
 ci:
-	@start=$$SECONDS; failed=""; \
-	for target in $(CI_TARGETS); do \
+	@start=$$SECONDS; failed=""; mkdir -p $(BUILD); \
+	( $(MAKE) test > $(BUILD)/ci_test.log 2>&1; echo $$? > $(BUILD)/ci_test.status ) & \
+	for target in $(CI_BESIDE_TEST); do \
 	  $(MAKE) $$target || failed="$$failed $$target"; \
 	done; \
-	echo "make ci took $$((SECONDS - start)) s on $(JOBS) jobs"; \
+	wait; cat $(BUILD)/ci_test.log; \
+	test "$$(cat $(BUILD)/ci_test.status)" = 0 || failed="$$failed test"; \
+	for target in $(CI_AFTER_TEST); do \
+	  $(MAKE) $$target || failed="$$failed $$target"; \
+	done; \
+	echo "make ci took $$((SECONDS - start)) s with $(JOBS) jobs"; \
 	test -z "$$failed" || { echo "make ci failed:$$failed"; exit 1; }; \
 	echo "make ci passed"
 
