@@ -121,15 +121,16 @@ test_slots   = $(or $($(1)_SLOTS),$(if $(filter verilator,$(call test_sim,$(1)))
 
 # A model is named by its top, build and file lists. Models of oq_top
 # verilate the super-pixel as a hierarchical block, which keeps the C++ of
-# the matrix to one copy. Warnings are left to make lint, and $error does not
-# stop a run, so that the testbench reports its own result as it does in the
-# simulator.
+# the matrix to one copy. Warnings are left to make lint. A run stops with
+# exit code 1 at its first $error or failed assertion, before the testbench
+# prints its verdict, because a run that went on past one would end with exit
+# code 0.
 VERILATOR_HIER    ?= dv/common/hierarchy.vlt
 VERILATOR_JOBS    ?= 4
 VERILATOR_OPTIONS ?=
 VERILATOR_COMPILE  = verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
                      --x-assign unique --x-initial unique -j $(VERILATOR_JOBS) $(VERILATOR_OPTIONS)
-VERILATOR_RUN      = +verilator+rand+reset+2 +verilator+error+limit+1000
+VERILATOR_RUN      = +verilator+rand+reset+2
 
 model_name  = $($(1)_TOP)-$(call test_build,$(1))-$(subst $(eval) ,.,$(basename $(notdir $($(1)_FILES))))
 model_dir   = $(BUILD)/model/$(call model_name,$(1))
