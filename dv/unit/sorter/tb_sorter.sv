@@ -443,20 +443,20 @@ module tb_sorter;
     index = address & ((1 << INDEX_W) - 1);
     case (bank)
       0: begin
-        dut.g_bank[0].u_ram.mem[index][bit0] = ~dut.g_bank[0].u_ram.mem[index][bit0];
-        if (bit1 >= 0) dut.g_bank[0].u_ram.mem[index][bit1] = ~dut.g_bank[0].u_ram.mem[index][bit1];
+        dut.g_bank[0].u_ram.flip(index, bit0);
+        if (bit1 >= 0) dut.g_bank[0].u_ram.flip(index, bit1);
       end
       1: begin
-        dut.g_bank[1].u_ram.mem[index][bit0] = ~dut.g_bank[1].u_ram.mem[index][bit0];
-        if (bit1 >= 0) dut.g_bank[1].u_ram.mem[index][bit1] = ~dut.g_bank[1].u_ram.mem[index][bit1];
+        dut.g_bank[1].u_ram.flip(index, bit0);
+        if (bit1 >= 0) dut.g_bank[1].u_ram.flip(index, bit1);
       end
       2: begin
-        dut.g_bank[2].u_ram.mem[index][bit0] = ~dut.g_bank[2].u_ram.mem[index][bit0];
-        if (bit1 >= 0) dut.g_bank[2].u_ram.mem[index][bit1] = ~dut.g_bank[2].u_ram.mem[index][bit1];
+        dut.g_bank[2].u_ram.flip(index, bit0);
+        if (bit1 >= 0) dut.g_bank[2].u_ram.flip(index, bit1);
       end
       default: begin
-        dut.g_bank[3].u_ram.mem[index][bit0] = ~dut.g_bank[3].u_ram.mem[index][bit0];
-        if (bit1 >= 0) dut.g_bank[3].u_ram.mem[index][bit1] = ~dut.g_bank[3].u_ram.mem[index][bit1];
+        dut.g_bank[3].u_ram.flip(index, bit0);
+        if (bit1 >= 0) dut.g_bank[3].u_ram.flip(index, bit1);
       end
     endcase
   endtask
@@ -467,9 +467,9 @@ module tb_sorter;
     if (dut.g_bank[0].u_pool.state_r.words > 1) begin
       int word;
       word = int'(dut.g_bank[0].u_pool.state_r.read_pointer);
-      dut.g_bank[0].u_pool.u_ram.mem[word][bit0] = ~dut.g_bank[0].u_pool.u_ram.mem[word][bit0];
+      dut.g_bank[0].u_pool.u_ram.flip(word, bit0);
       if (bit1 >= 0) begin
-        dut.g_bank[0].u_pool.u_ram.mem[word][bit1] = ~dut.g_bank[0].u_pool.u_ram.mem[word][bit1];
+        dut.g_bank[0].u_pool.u_ram.flip(word, bit1);
       end
       done = 1'b1;
     end

@@ -1,0 +1,28 @@
+// =============================================================================
+// fakeram_256x64.sv : simulation model of the ASAP7 fakeram_256x64 macro
+// =============================================================================
+
+// Synthesis reads the macro's own Liberty cell under this name in place of
+// the model.
+module fakeram_256x64 (
+  input  logic          clk,
+  input  logic          ce_in,
+  input  logic          we_in,
+  input  logic [7:0]    addr_in,
+  input  logic [63:0]   wd_in,
+  output logic [63:0]   rd_out
+);
+
+  oq_macro_model #(
+    .WIDTH(64),
+    .DEPTH(256)
+  ) u_model (
+    .i_clk  (clk),
+    .i_ce   (ce_in),
+    .i_we   (we_in),
+    .i_addr (addr_in),
+    .i_wdata(wd_in),
+    .o_rdata(rd_out)
+  );
+
+endmodule
