@@ -130,10 +130,27 @@ report_checks -path_count 50 -slack_max 0         > $out/failing_paths.rpt
 report_checks -path_count 50 -slack_max 0 -format end > $out/failing_ends.rpt
 write_netlist $out/netlist.v
 
+# Worst setup slack of the paths that each clock captures
+set clock_slacks {}
+foreach clock [all_clocks] {
+  set name [get_full_name $clock]
+  report_checks -path_count 1 -to [get_clocks $name] > $out/worst_path_$name.rpt
+  set channel [open $out/worst_path_$name.rpt]
+  set report [read $channel]
+  close $channel
+  if {![regexp -line {^Endpoint .*, slack (-?[0-9.]+)} $report -> slack]} {
+    set slack none
+  }
+  lappend clock_slacks $name $slack
+}
+
 set wns [worst_slack -max]
 set tns [total_negative_slack -max]
 set channel [open $out/slack.txt w]
 puts $channel "worst_setup_slack_ps $wns"
 puts $channel "total_negative_slack_ps $tns"
+foreach {clock slack} $clock_slacks {
+  puts $channel "worst_setup_slack_ps_$clock $slack"
+}
 close $channel
 puts "synth.tcl: $top worst setup slack $wns ps, total negative slack $tns ps"

@@ -30,6 +30,13 @@ ASAP7_SLOW_LIB = $(addprefix $(ASAP7_LIB_DIR)/asap7sc7p5t_, \
                    OA_RVT_SS_nldm_211120.lib.gz          \
                    SEQ_RVT_SS_nldm_220123.lib            \
                    SIMPLE_RVT_SS_nldm_211120.lib.gz)
+# The RAM macros come last, since the first library sets the time unit
+ASAP7_MACRO_LIB = $(addprefix $(ASAP7_LIB_DIR)/, \
+                    fakeram7_2048x39.lib           \
+                    fakeram7_256x256.lib           \
+                    fakeram7_64x256.lib            \
+                    fakeram_256x128.lib            \
+                    fakeram_256x64.lib)
 
 # $(call synth_lint,RECORD,TOP): refuse latches, loops, undriven and multiply
 # driven nets in the design read from the file lists that follow
@@ -37,7 +44,7 @@ synth_lint = gatesyn --run-record $(1) lint --top $(2) --rules chip --no-latches
 
 # $(call synth_run,RECORD,TOP,OUT_DIR,SDC,LISTS,SCRIPT_WORDS)
 synth_run = gatesyn --run-record $(1) tools/synth.tcl top=$(2) out=$(3) sdc=$(4) \
-            $(addprefix lib=,$(ASAP7_SLOW_LIB)) $(addprefix list=,$(5)) $(6)
+            $(addprefix lib=,$(ASAP7_SLOW_LIB) $(ASAP7_MACRO_LIB)) $(addprefix list=,$(5)) $(6)
 
 # $(call synth_copies,NETLIST,N): flip-flops of copy N of the triplicated
 # registers, as named in the netlist
