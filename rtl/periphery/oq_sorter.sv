@@ -49,6 +49,8 @@ module oq_sorter #(
   localparam int HELD_HITS_W = ADDR_W + HITS_W;
   localparam int BYPASS_DEPTH = 4;
   localparam int PENDING_W = $clog2(BCR_QUEUE_DEPTH + 1);
+  // Crossings of a new time base taken before its first crossing record
+  localparam int BASE_LEAD = 16;
 
   typedef logic [ADDR_W-1:0] address_t;
   typedef logic [PENDING_W-1:0] pending_t;
@@ -82,10 +84,20 @@ module oq_sorter #(
     logic              started;
     logic              drain;
     logic              now_seen;
+    logic              late_capture;
     pending_t          restarts_pending;
     oq_time_t          pending_last;
     oq_time_t          open_first;
+    oq_time_t          base_first;
+    logic [SLOT_W-1:0] insert_shift;
+    logic              base_used;
+    logic              held_valid;
+    oq_time_t          held_first;
+    oq_time_t          held_end;
+    logic [SLOT_W-1:0] held_shift;
+    oq_time_t          close_end;
     oq_time_t          release_next;
+    logic [SLOT_W-1:0] release_slot;
     oq_time_t          released;
     logic              in_valid;
     logic              insert_valid;
@@ -126,10 +138,10 @@ module oq_sorter #(
 
   oq_record_t                   in_record_r;
   payload_t                     insert_payload_r;
-  oq_time_t                     insert_crossing_r;
+  logic       [     SLOT_W-1:0] insert_slot_r;
   logic       [     HITS_W-1:0] insert_hits_r;
   payload_t                     write_payload_r;
-  oq_time_t                     write_crossing_r;
+  logic       [     SLOT_W-1:0] write_slot_r;
   logic       [     HITS_W-1:0] write_hits_r;
   slot_code_t                   write_slot_code_r;
   slot_t                        write_forward_slot_r;
@@ -154,15 +166,32 @@ module oq_sorter #(
   logic                         in_bypass;
   logic                         in_advance;
   logic                         insert_advance;
+  logic                         in_insert;
   oq_time_t                     in_from_open;
   oq_time_t                     in_from_release;
+  oq_time_t                     in_from_base;
+  logic         [SLOT_W-1:0]    in_slot;
+  logic         [SLOT_W-1:0]    in_from_take;
+  oq_time_t                     drain_left;
+  logic                         in_slot_untaken;
 
+  // Slots are indexed by crossing plus a shift. After a restart the new time
+  // base is shifted so that its first crossing lands in the next slot that
+  // the drain of the old base takes, and its packets find their slots free
+  // as soon as the drain has passed them.
+  assign in_slot         = in_record_r.crossing[SLOT_W-1:0] + state_r.insert_shift;
   assign in_from_open    = in_record_r.crossing - state_r.open_first;
   assign in_from_release = in_record_r.crossing - state_r.release_next;
+  assign in_from_base    = in_record_r.crossing - state_r.base_first;
+  assign in_from_take    = in_slot - state_r.release_slot;
+  assign drain_left      = state_r.close_end - state_r.release_next;
+  assign in_slot_untaken = oq_time_t'(in_from_take) < drain_left;
   assign in_gap          = in_record_r.kind == REC_GAP;
   assign in_open         = (in_from_open >> SLOT_W) == '0;
-  assign in_late         = !in_gap && (!in_open || state_r.drain);
-  assign in_held         = !in_gap && !in_late && ((in_from_release >> SLOT_W) != '0);
+  assign in_late         = !in_gap && !in_open;
+  assign in_held         = !in_gap && !in_late
+                        && (state_r.drain ? (((in_from_base >> SLOT_W) != '0) || in_slot_untaken)
+                                          : ((in_from_release >> SLOT_W) != '0));
   assign in_bypass       = in_gap || (in_late && !i_trigger_mode);
 
   always_comb begin
@@ -178,7 +207,11 @@ module oq_sorter #(
     end
   end
 
-  assign o_ready = state_r.started && !state_r.drain && (!state_r.in_valid || in_advance);
+  // During a drain the input opens once the new time base has its first
+  // crossing, and stays closed while further restarts are pending
+  assign o_ready = state_r.started
+                && (!state_r.drain || (state_r.now_seen && (state_r.restarts_pending == '0)))
+                && (!state_r.in_valid || in_advance);
   assign o_stall = i_valid && !o_ready;
 
   always_ff @(posedge i_clk) begin
@@ -197,25 +230,26 @@ module oq_sorter #(
   logic [SLOT_W-1:0] insert_slot;
   logic [SLOT_W-1:0] write_slot;
 
-  assign insert_slot = insert_crossing_r[SLOT_W-1:0];
-  assign write_slot = write_crossing_r[SLOT_W-1:0];
+  assign insert_slot = insert_slot_r;
+  assign write_slot = write_slot_r;
+  assign in_insert = in_advance && !in_bypass && !in_late;
   assign insert_advance = state_r.insert_valid && !state_r.fatal_pending
                        && (!state_r.write_valid || write_advance);
 
   always_ff @(posedge i_clk) begin
-    if (in_advance && !in_bypass && !in_late) begin
+    if (in_insert) begin
       insert_payload_r <= '{
           column: in_record_r.column,
           station: in_record_r.station,
           hitmap: in_record_r.hitmap,
           tot: in_record_r.tot
       };
-      insert_crossing_r <= in_record_r.crossing;
+      insert_slot_r <= in_slot;
       insert_hits_r <= hit_count(in_record_r.hitmap);
     end
     if (insert_advance) begin
       write_payload_r   <= insert_payload_r;
-      write_crossing_r  <= insert_crossing_r;
+      write_slot_r      <= insert_slot_r;
       write_hits_r      <= insert_hits_r;
       write_slot_code_r <= slot_r[insert_slot];
     end
@@ -332,13 +366,16 @@ module oq_sorter #(
   logic               take_double;
   logic               take_push;
 
-  assign take_slot = state_r.release_next[SLOT_W-1:0];
+  oq_time_t take_limit;
+
+  assign take_slot  = state_r.release_slot;
+  assign take_limit = state_r.drain ? state_r.close_end : state_r.open_first;
 
   // A crossing is taken only once no insert for it is still in the pipeline
   assign take = state_r.started && !state_r.fatal_pending
-             && (state_r.release_next != state_r.open_first)
-             && !(state_r.insert_valid && (insert_crossing_r == state_r.release_next))
-             && !(state_r.write_valid && (write_crossing_r == state_r.release_next))
+             && (state_r.release_next != take_limit)
+             && !(state_r.insert_valid && (insert_slot_r == take_slot))
+             && !(state_r.write_valid && (write_slot_r == take_slot))
              && queue_ready;
 
   always_ff @(posedge i_clk) begin
@@ -398,10 +435,12 @@ module oq_sorter #(
     assign bank_index = (release_busy && (read_bank == BANK_W'(bank))) ? read_address[INDEX_W-1:0]
                       : pool_index[bank];
 
+    // The release registers the word after its link correction, which
+    // makes up the second cycle of the store read
     oq_ram_sp #(
         .WIDTH       (STORE_W),
         .DEPTH       (BANK_DEPTH),
-        .READ_LATENCY(2)
+        .READ_LATENCY(1)
     ) u_ram (
         .i_clk  (i_clk),
         .i_en   (bank_read || bank_write),
@@ -613,6 +652,10 @@ module oq_sorter #(
   // ---------------------------------------------------------------------------
 
   logic     drained;
+  logic     drain_done;
+  logic     rebase_held;
+  logic     rebase_empty;
+  logic     rebase_final;
   logic     rebase;
   oq_time_t now_open_first;
 
@@ -621,16 +664,30 @@ module oq_sorter #(
                 && !(state_r.out_valid && state_r.out_sorted);
 
   // After a restart the old window is closed and released in full, and the
-  // last old value is shown for at least one cycle before the new base
-  assign rebase = state_r.drain && state_r.now_seen && i_now_valid && drained
-               && (state_r.release_next == state_r.open_first)
-               && (state_r.released == state_r.open_first - 14'd1);
+  // last old value is shown for at least one cycle before the next base
+  assign drain_done   = state_r.drain && drained && (state_r.release_next == state_r.close_end)
+                     && (state_r.released == state_r.close_end - 14'd1);
+  assign rebase_held  = drain_done && state_r.held_valid;
+  assign rebase_empty = drain_done && !state_r.held_valid && (state_r.restarts_pending != '0);
+  assign rebase_final = drain_done && (state_r.restarts_pending == '0) && state_r.now_seen;
+  assign rebase       = rebase_held || rebase_empty || rebase_final;
 
   always_comb begin
     oq_time_t open_step;
+    oq_time_t base_start;
 
-    state_nxt = state_r;
-    open_step = now_open_first - state_r.open_first;
+    state_nxt  = state_r;
+    open_step  = now_open_first - state_r.open_first;
+    // The internal time restarts at 0, and the first crossing record can
+    // come a few crossings later, so the base is opened BASE_LEAD crossings
+    // before it and never below 0
+    if (state_r.late_capture) begin
+      base_start = now_open_first;
+    end else if (i_now < oq_time_t'(BASE_LEAD)) begin
+      base_start = '0;
+    end else begin
+      base_start = i_now - oq_time_t'(BASE_LEAD);
+    end
 
     // Time base
     if (!state_r.started) begin
@@ -638,47 +695,79 @@ module oq_sorter #(
         state_nxt.started      = 1'b1;
         state_nxt.open_first   = now_open_first;
         state_nxt.release_next = now_open_first;
+        state_nxt.release_slot = now_open_first[SLOT_W-1:0];
         state_nxt.released     = now_open_first - 14'd1;
+        state_nxt.insert_shift = '0;
       end
     end else if (i_restart) begin
-      state_nxt.drain    = 1'b1;
-      state_nxt.now_seen = 1'b0;
+      state_nxt.drain     = 1'b1;
+      state_nxt.now_seen  = 1'b0;
+      state_nxt.base_used = 1'b0;
       if (!state_r.drain) begin
-        state_nxt.open_first = i_now_valid ? i_now + 14'd1
-                             : state_r.open_first + oq_time_t'(SORT_WINDOW);
+        state_nxt.close_end    = i_now_valid ? i_now + 14'd1
+                               : state_r.open_first + oq_time_t'(SORT_WINDOW);
+        state_nxt.open_first   = state_nxt.close_end;
+        state_nxt.late_capture = 1'b0;
       end else begin
+        // The base that took input during this drain is drained next
+        if (state_r.now_seen && state_r.base_used && (state_r.restarts_pending == '0)) begin
+          state_nxt.held_valid = 1'b1;
+          state_nxt.held_first = state_r.base_first;
+          state_nxt.held_end   = i_now + 14'd1;
+          state_nxt.held_shift = state_r.insert_shift;
+        end
         state_nxt.restarts_pending = state_r.restarts_pending + PENDING_W'(1);
         state_nxt.pending_last     = i_now;
+        state_nxt.open_first       = i_now + 14'd1;
+        state_nxt.late_capture     = 1'b1;
       end
-    end else if (rebase && (state_r.restarts_pending != '0)) begin
-      // A restart met during a drain closes its own time base, which holds no
-      // packet because the input stays closed, so that the framer gets one
-      // restart release for every restart record
-      state_nxt.now_seen         = 1'b0;
+    end else if (rebase_held) begin
+      state_nxt.held_valid       = 1'b0;
       state_nxt.restarts_pending = state_r.restarts_pending - PENDING_W'(1);
-      state_nxt.open_first       = state_r.pending_last + 14'd1;
+      state_nxt.close_end        = state_r.held_end;
+      state_nxt.release_next     = state_r.held_first;
+      state_nxt.release_slot     = state_r.held_first[SLOT_W-1:0] + state_r.held_shift;
+      state_nxt.released         = state_r.held_first - 14'd1;
+    end else if (rebase_empty) begin
+      // A base that began and ended during the drain with no input is
+      // released at once, so that the framer gets one restart release for
+      // every restart record
+      state_nxt.restarts_pending = state_r.restarts_pending - PENDING_W'(1);
+      state_nxt.close_end        = state_r.pending_last + 14'd1;
       state_nxt.release_next     = state_r.pending_last + 14'd1;
       state_nxt.released         = state_r.pending_last;
-    end else if (rebase) begin
+    end else if (rebase_final) begin
       state_nxt.drain        = 1'b0;
-      state_nxt.open_first   = now_open_first;
-      state_nxt.release_next = now_open_first;
-      state_nxt.released     = now_open_first - 14'd1;
+      state_nxt.late_capture = 1'b0;
+      state_nxt.release_next = state_r.base_used ? state_r.base_first : state_r.open_first;
+      state_nxt.release_slot = state_nxt.release_next[SLOT_W-1:0] + state_r.insert_shift;
+      state_nxt.released     = state_nxt.release_next - 14'd1;
     end else begin
-      if (state_r.drain && i_now_valid) begin
-        state_nxt.now_seen = 1'b1;
-      end
-      if (!state_r.drain && i_now_valid && !open_step[TIME_W-1]) begin
+      // The first crossing of a new base opens the input during the drain.
+      // A base that starts after further restarts opens at its window.
+      if (state_r.drain && !state_r.now_seen && i_now_valid
+          && (state_r.restarts_pending == '0)) begin
+        state_nxt.now_seen     = 1'b1;
+        state_nxt.base_first   = base_start;
+        state_nxt.open_first   = base_start;
+        state_nxt.insert_shift = state_r.release_slot - base_start[SLOT_W-1:0];
+      end else if ((!state_r.drain || state_r.now_seen) && i_now_valid
+                   && !open_step[TIME_W-1]) begin
         state_nxt.open_first = now_open_first;
       end
       if (take) begin
         state_nxt.release_next = state_r.release_next + 14'd1;
+        state_nxt.release_slot = state_r.release_slot + SLOT_W'(1);
       end
       if (drained) begin
         state_nxt.released = state_r.release_next - 14'd1;
       end else if (o_valid && i_ready && state_r.out_sorted && o_data.crossing_end) begin
         state_nxt.released = o_data.record.crossing;
       end
+    end
+
+    if (state_r.drain && in_insert) begin
+      state_nxt.base_used = 1'b1;
     end
 
     // Pipeline
@@ -688,7 +777,7 @@ module oq_sorter #(
       state_nxt.in_valid = 1'b0;
     end
 
-    if (in_advance && !in_bypass && !in_late) begin
+    if (in_insert) begin
       state_nxt.insert_valid = 1'b1;
     end else if (insert_advance) begin
       state_nxt.insert_valid = 1'b0;
@@ -769,9 +858,14 @@ module oq_sorter #(
 
   a_release_behind_open :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !state_r.started) !after(
-      state_r.release_next, state_r.open_first
+      state_r.release_next, take_limit
   ))
   else $error("oq_sorter: release passed the first open crossing");
+
+  a_drain_slot_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    state_r.drain && write_advance |-> oq_time_t'(SLOT_W'(write_slot - state_r.release_slot)) >= drain_left)
+  else $error("oq_sorter: new time base written into a slot the drain has not taken");
 
   a_restarts_counted :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -122,32 +122,55 @@ module oq_sorter_release #(
   // Returned entry
   // ---------------------------------------------------------------------------
 
-  read_tag_t               return_tag;
-  logic                    return_valid;
-  logic      [STORE_W-1:0] return_word;
-  address_t                return_link;
-  logic                    link_single;
-  logic                    link_double;
-  logic                    link_fatal;
+  // The store answers one cycle after a read. Its word is corrected in that
+  // cycle and registered, so that the link register alone drives the next
+  // store address, and the entry is used one cycle later.
+  logic      [  BANK_W-1:0] arrive_bank;
+  logic      [ STORE_W-1:0] arrive_word;
+  address_t                 arrive_link;
+  logic                     arrive_single;
+  logic                     arrive_double;
 
-  assign return_tag   = tag_r[READ_DELAY-1];
-  assign return_valid = state_r.read_busy[READ_DELAY-1];
-  assign return_word  = i_read_data[return_tag.bank];
+  assign arrive_bank = tag_r[0].bank;
+  assign arrive_word = i_read_data[arrive_bank];
 
   oq_secded_dec #(
       .DATA_W(ADDR_W)
   ) u_link_decode (
-      .i_code  (return_word[STORE_W-1-:LINK_CODE_W]),
-      .o_data  (return_link),
-      .o_single(link_single),
-      .o_double(link_double)
+      .i_code  (arrive_word[STORE_W-1-:LINK_CODE_W]),
+      .o_data  (arrive_link),
+      .o_single(arrive_single),
+      .o_double(arrive_double)
   );
 
-  assign link_fatal           = return_valid && return_tag.link_used && link_double;
-  assign o_link_corrected     = return_valid && link_single;
+  // The bank of the returned entry was used a stage earlier
+  /* verilator lint_off UNUSEDSIGNAL */
+  read_tag_t                return_tag;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                     return_valid;
+  logic      [PACKET_W-1:0] return_payload_r;
+  address_t                 return_link;
+  logic                     link_single_r;
+  logic                     link_double_r;
+  logic      [  HITS_W-1:0] return_hits_r;
+  logic                     link_fatal;
+
+  always_ff @(posedge i_clk) begin
+    return_payload_r <= arrive_word[PACKET_W-1:0];
+    return_link      <= arrive_link;
+    link_single_r    <= arrive_single;
+    link_double_r    <= arrive_double;
+    return_hits_r    <= hit_count(arrive_word[TOT_W+:HITMAP_W]);
+  end
+
+  assign return_tag   = tag_r[READ_DELAY-1];
+  assign return_valid = state_r.read_busy[READ_DELAY-1];
+
+  assign link_fatal           = return_valid && return_tag.link_used && link_double_r;
+  assign o_link_corrected     = return_valid && link_single_r;
   assign o_link_uncorrectable = link_fatal;
   assign o_return_valid       = return_valid;
-  assign o_return_hits        = hit_count(return_word[TOT_W+:HITMAP_W]);
+  assign o_return_hits        = return_hits_r;
 
   // ---------------------------------------------------------------------------
   // Read issue
@@ -258,7 +281,7 @@ module oq_sorter_release #(
   always_ff @(posedge i_clk) begin
     if (return_valid) begin
       fifo_r[fifo_tail] <= '{
-          payload: return_word[PACKET_W-1:0],
+          payload: return_payload_r,
           crossing: return_tag.crossing,
           start: return_tag.start,
           last: return_tag.last

@@ -150,6 +150,11 @@ module tb_sorter;
   int       forward_while_reading;
   int       held_cycles;
   int       full_cycles;
+  bit       in_drain;
+  int       drain_cycles;
+  int       drain_stalls;
+  int       drain_accepted;
+  int       drain_held_start;
 
   bit       in_group;
   oq_time_t group_crossing;
@@ -160,6 +165,13 @@ module tb_sorter;
   int       restart_flags;
   oq_time_t restart_old_now[$];
   oq_time_t restart_value;
+  oq_time_t restart_first_now;
+
+  // The sorter opens a new time base 16 crossings before the first one it
+  // sees, and not below crossing 0
+  function automatic oq_time_t base_first(oq_time_t first_now);
+    return (first_now < 14'd16) ? '0 : first_now - 14'd16;
+  endfunction
 
   function automatic bit after(oq_time_t later, oq_time_t earlier);
     oq_time_t difference;
@@ -202,6 +214,10 @@ module tb_sorter;
       record_age = ((cycle % CROSSING_CYCLES) < CROSSING_CYCLES / 2) ? 3 : 11;
     end else begin
       record_age = $urandom_range(0, max_age);
+    end
+    // A new time base has no crossing before its first one
+    if (!late && time_base > 0 && record_age > int'(age(restart_first_now))) begin
+      record_age = int'(age(restart_first_now));
     end
     rec.crossing      = oq_time_t'(now - oq_time_t'(record_age));
     rec.tot           = TOT_W'({$urandom, $urandom});
@@ -288,6 +304,7 @@ module tb_sorter;
       if (released_valid) begin
         if (released_restart) begin
           restart_flags++;
+          in_drain = 1'b0;
           if (restart_old_now.size() == 0) begin
             fail("restart flag without a restart");
           end else begin
@@ -305,7 +322,10 @@ module tb_sorter;
                                restart_old_now[0]));
               end
             end else if (!(released == oq_time_t'(now - oq_time_t'(WINDOW))
-                           || released == oq_time_t'(now - oq_time_t'(WINDOW + 1)))) begin
+                           || released == oq_time_t'(now - oq_time_t'(WINDOW + 1))
+                           || released == oq_time_t'(base_first(restart_first_now) - 1'b1))) begin
+              // The new base is released from the window, or from its first
+              // crossing when packets were stored during the drain
               fail($sformatf("first released value %0d after restart, now %0d", released, now));
             end
           end
@@ -423,6 +443,11 @@ module tb_sorter;
       end
       if (dut.state_r.write_valid && !dut.write_advance && !dut.state_r.fatal_pending) begin
         full_cycles++;
+      end
+      if (in_drain) begin
+        drain_cycles++;
+        drain_stalls += int'(in_valid && !in_ready);
+        drain_accepted += int'(in_valid && in_ready);
       end
       if (mode == "full_rate" && generating && cycle > (WINDOW + 20) * CROSSING_CYCLES) begin
         full_rate_cycles++;
@@ -567,6 +592,20 @@ module tb_sorter;
       end
       "restart", "restart_twice": begin
       end
+      "drain_sparse": begin
+        // A few packets spread thinly over the window
+        in_percent   = 5;
+        out_percent  = 100;
+        late_percent = 0;
+        gap_percent  = 0;
+      end
+      "drain_full": begin
+        // Every crossing of the window holds several packets
+        in_percent   = 80;
+        out_percent  = 100;
+        late_percent = 0;
+        gap_percent  = 0;
+      end
       default: begin
         $fatal(1, "tb_sorter: unknown mode %s", mode);
       end
@@ -604,6 +643,11 @@ module tb_sorter;
     released_seen = 1'b0;
     restart_flags = 0;
     restart_old_now.delete();
+    in_drain = 1'b0;
+    drain_cycles = 0;
+    drain_stalls = 0;
+    drain_accepted = 0;
+    drain_held_start = 0;
     generating = 1'b0;
     draining = 1'b0;
     now = oq_time_t'(start_now);
@@ -635,16 +679,19 @@ module tb_sorter;
       end
     end
 
-    if (mode == "restart" || mode == "restart_twice") begin
+    if (mode inside {"restart", "restart_twice", "drain_sparse", "drain_full"}) begin
       generating <= 1'b0;
       repeat (20) @(posedge clk);
       wait (!in_valid);
       @(posedge clk);
       restart_old_now.push_back(now);
       restart <= 1'b1;
+      drain_held_start = int'(dut.held_packets_r);
+      in_drain <= 1'b1;
       @(posedge clk);
       restart <= 1'b0;
-      now     <= oq_time_t'($urandom_range(0, 16383));
+      restart_first_now = oq_time_t'($urandom_range(0, 16383));
+      now     <= restart_first_now;
       time_base++;
 
       // Second restart while the first window drains, off a time step
@@ -655,7 +702,8 @@ module tb_sorter;
         restart <= 1'b1;
         @(posedge clk);
         restart <= 1'b0;
-        now     <= oq_time_t'($urandom_range(0, 16383));
+        restart_first_now = oq_time_t'($urandom_range(0, 16383));
+        now     <= restart_first_now;
         time_base++;
       end
       repeat (5) @(posedge clk);
@@ -760,6 +808,26 @@ module tb_sorter;
           fail($sformatf("%0d restart flags after %0d restarts", restart_flags, time_base));
         end
       end
+      "drain_sparse", "drain_full": begin
+        // The drain takes a slot per cycle and a packet per cycle, the two
+        // overlapping, and the input of the new base keeps flowing meanwhile
+        if (restart_flags != 1) begin
+          fail($sformatf("%0d restart flags after one restart", restart_flags));
+        end
+        if (drain_cycles > WINDOW + drain_held_start + 40) begin
+          fail($sformatf("drain of %0d packets took %0d cycles", drain_held_start, drain_cycles));
+        end
+        // Packets of the first crossings of the new base wait only until the
+        // drain has passed the 16 slots of its lead
+        if (drain_accepted == 0
+            || drain_stalls > 2 * 16 * (drain_held_start / WINDOW + 1) + 20) begin
+          fail($sformatf("input stalled %0d of %0d drain cycles, %0d accepted", drain_stalls,
+                         drain_cycles, drain_accepted));
+        end
+        if (mode == "drain_full" && drain_held_start < 3 * WINDOW) begin
+          fail($sformatf("only %0d packets held at the restart", drain_held_start));
+        end
+      end
       default: begin
         if (upsets != 0 || loss_events != 0) begin
           fail($sformatf("%0d upsets and %0d discards without a fault", upsets, loss_events));
@@ -771,6 +839,10 @@ module tb_sorter;
              mode, WINDOW, DEPTH, accepted, delivered_sorted, delivered_late, delivered_gaps);
     $display("tb_sorter %s: %0d stall cycles, %0d held, %0d store full, %0d upsets, %0d lost",
              mode, stall_reported, held_cycles, full_cycles, upsets, loss_packet_total);
+    if (mode inside {"restart", "drain_sparse", "drain_full"}) begin
+      $display("tb_sorter %s: drain of %0d packets in %0d cycles, %0d accepted and %0d stalls meanwhile",
+               mode, drain_held_start, drain_cycles, drain_accepted, drain_stalls);
+    end
     if (mode == "full_rate") begin
       $display("tb_sorter full_rate: %0d in and %0d out in %0d cycles, %0d forwards during reads",
                full_rate_in, full_rate_out, full_rate_cycles, forward_while_reading);

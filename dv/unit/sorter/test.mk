@@ -102,6 +102,22 @@ sorter_restart_twice_SEEDS := 1 2 3
 sorter_restart_twice_DUT   := oq_sorter
 sorter_restart_twice_ARGS  := +mode=restart_twice
 
+# Drains after a restart of a sparse and of a full window, with the new time
+# base arriving meanwhile
+TESTS += sorter_drain_sparse
+sorter_drain_sparse_FILES := $(SORTER_FILES)
+sorter_drain_sparse_TOP   := tb_sorter
+sorter_drain_sparse_SEEDS := 1 2 3
+sorter_drain_sparse_DUT   := oq_sorter
+sorter_drain_sparse_ARGS  := +mode=drain_sparse
+
+TESTS += sorter_drain_full
+sorter_drain_full_FILES := $(SORTER_FILES)
+sorter_drain_full_TOP   := tb_sorter
+sorter_drain_full_SEEDS := 1 2 3
+sorter_drain_full_DUT   := oq_sorter
+sorter_drain_full_ARGS  := +mode=drain_full
+
 # Pool alone, with pushes and pops in one cycle. The sorter never reads and
 # writes one bank in the same cycle, so it cannot reach this case.
 TESTS += sorter_pool
