@@ -17,9 +17,11 @@ module tb_merge_tree
   localparam int AGE_LIMIT = 128;
   localparam int LEVELS = (N <= 4) ? 1 : (N <= 16) ? 2 : (N <= 64) ? 3 : (N <= 256) ? 4 : 5;
 
-  // An aged record waits behind at most two skid entries at each level, and
-  // they leave with it because a skid holding an aged record counts as aged
-  localparam int AGED_BOUND = 10 * LEVELS;
+  // Wait bound of an aged record, from the specification: 3 cycles per level,
+  // 2 per level plus one for every other aged record in the tree while it
+  // waits, and every cycle in which the output takes nothing
+  localparam int AGED_BASE = 3 * LEVELS;
+  localparam int AGED_EACH = 2 * LEVELS + 1;
 
   localparam int FAIR_START = 200;
   localparam int FAIR_END = FAIR_START + 40 * N;
@@ -68,6 +70,11 @@ module tb_merge_tree
   int aged_sent;
   int aged_received;
   int aged_latency_max;
+  int aged_others_max;
+  int aged_margin_min;
+  int aged_out_before[int];
+  int held_before    [int];
+  int held_cycles;
 
   function automatic oq_record_t make_record(int source, int seq, bit aged, bit gap);
     oq_record_t rec;
@@ -111,13 +118,29 @@ module tb_merge_tree
           fair_count[source]++;
         end
         if (out_record.tot[SEQ_W+9]) begin
+          int key;
+          int others;
+          int latency;
+          int bound;
+          // Other aged records in the tree at some time during the wait:
+          // all sent before this one leaves, less those out before it came
+          key     = source * MAX_SEQ + seq;
+          latency = cycle - presented[source];
+          others  = aged_sent - 1 - aged_out_before[key];
+          bound   = AGED_BASE + others * AGED_EACH + held_cycles - held_before[key];
           aged_received++;
-          if (cycle - presented[source] > aged_latency_max) begin
-            aged_latency_max = cycle - presented[source];
+          if (latency > aged_latency_max) begin
+            aged_latency_max = latency;
           end
-          if (cycle - presented[source] > AGED_BOUND) begin
-            $error("tb_merge: %0d inputs, aged record of input %0d took %0d cycles", N, source,
-                   cycle - presented[source]);
+          if (others > aged_others_max) begin
+            aged_others_max = others;
+          end
+          if (bound - latency < aged_margin_min) begin
+            aged_margin_min = bound - latency;
+          end
+          if (latency > bound) begin
+            $error("tb_merge: %0d inputs, aged record of input %0d took %0d cycles, bound %0d with %0d others",
+                   N, source, latency, bound, others);
             errors++;
           end
         end
@@ -159,6 +182,8 @@ module tb_merge_tree
             presented[i] <= cycle + 1;
             if (aged) begin
               aged_sent++;
+              aged_out_before[i*MAX_SEQ+sent[i]] = aged_received;
+              held_before[i*MAX_SEQ+sent[i]]     = held_cycles + int'(!out_ready);
             end
           end else begin
             in_valid[i] <= 1'b0;
@@ -172,8 +197,12 @@ module tb_merge_tree
   // Sequence and checks
   // ---------------------------------------------------------------------------
 
+  // Cycles in which the output takes nothing, which every wait bound adds
   always @(posedge clk) begin
     cycle <= cycle + 1;
+    if (rst_n && !out_ready) begin
+      held_cycles <= held_cycles + 1;
+    end
   end
 
   initial begin
@@ -189,6 +218,9 @@ module tb_merge_tree
     aged_sent        = 0;
     aged_received    = 0;
     aged_latency_max = 0;
+    held_cycles      = 0;
+    aged_others_max  = 0;
+    aged_margin_min  = AGED_BASE;
     now              = 14'd16300;
     age_limit        = AGE_LIMIT_W'(AGE_LIMIT);
     for (int i = 0; i < N; i++) begin
@@ -247,8 +279,10 @@ module tb_merge_tree
       errors++;
     end
 
-    $display("tb_merge: %0d inputs, %0d records, share %0d..%0d, %0d aged with latency up to %0d of %0d",
-             N, total_received, fair_min, fair_max, aged_received, aged_latency_max, AGED_BOUND);
+    $display("tb_merge: %0d inputs, %0d records, share %0d..%0d, %0d aged with latency up to %0d",
+             N, total_received, fair_min, fair_max, aged_received, aged_latency_max);
+    $display("tb_merge: %0d inputs, bound %0d + %0d per other aged record, up to %0d others, least margin %0d",
+             N, AGED_BASE, AGED_EACH, aged_others_max, aged_margin_min);
     o_errors = errors;
     o_done   = 1'b1;
   end

@@ -8,5 +8,5 @@ merge_DUT   := oq_merge
 TESTS += merge_uneven
 merge_uneven_FILES := dv/unit/merge/uneven.f rtl/pkg/pkg.f rtl/common/common.f rtl/periphery/sorter.f dv/unit/merge/merge_tb.f
 merge_uneven_TOP   := tb_merge
-merge_uneven_SEEDS := 1 2 3
+merge_uneven_SEEDS := $(shell seq 1 40)
 merge_uneven_DUT   := oq_merge
