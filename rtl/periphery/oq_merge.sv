@@ -140,11 +140,25 @@ module oq_merge
     aged_bound_r <= i_now - oq_time_t'(i_age_limit);
   end
 
+  // The aged flag of a column is registered, which keeps the record mux of
+  // the end of column and the compare out of the path from its valid to the
+  // ready of its neighbours. A record counts as aged from its second cycle at
+  // the head of its column.
+  logic [N_INPUTS-1:0] input_aged_r;
+  logic [N_INPUTS-1:0] input_waiting_r;
+
   for (genvar i = 0; i < N_INPUTS; i++) begin : g_input
+    always_ff @(posedge i_clk) begin
+      input_aged_r[i] <= (i_record[i].kind == REC_GAP) || reached(aged_bound_r, i_record[i].crossing);
+      if (!i_rst_n) begin
+        input_waiting_r[i] <= 1'b0;
+      end else begin
+        input_waiting_r[i] <= i_valid[i] && !channel_ready[i];
+      end
+    end
+
     assign channel_valid[i] = i_valid[i];
-    assign channel_aged[i] = (i_record[i].kind == REC_GAP) || reached(
-        aged_bound_r, i_record[i].crossing
-    );
+    assign channel_aged[i]  = input_aged_r[i] && input_waiting_r[i];
     assign channel_record[i] = i_record[i];
     assign o_ready[i] = channel_ready[i];
   end

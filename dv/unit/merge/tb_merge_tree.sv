@@ -17,10 +17,10 @@ module tb_merge_tree
   localparam int AGE_LIMIT = 128;
   localparam int LEVELS = (N <= 4) ? 1 : (N <= 16) ? 2 : (N <= 64) ? 3 : (N <= 256) ? 4 : 5;
 
-  // Wait bound of an aged record, from the specification: 3 cycles per level,
-  // 2 per level plus one for every other aged record in the tree while it
-  // waits, and every cycle in which the output takes nothing
-  localparam int AGED_BASE = 3 * LEVELS;
+  // Wait bound of an aged record, from the specification: 3 cycles per level
+  // and one more, 2 per level plus one for every other aged record in the
+  // tree while it waits, and every cycle in which the output takes nothing
+  localparam int AGED_BASE = 3 * LEVELS + 1;
   localparam int AGED_EACH = 2 * LEVELS + 1;
 
   localparam int FAIR_START = 200;
