@@ -316,13 +316,14 @@ module oq_sorter #(
   end
 
   // The write avoids the bank that the release addresses in this cycle, read
-  // or not, so that the bank address select does not wait for the link check.
-  // With one bank left it waits while the release is busy, which keeps the
-  // read address out of the input handshake.
+  // or not, so that the bank address select does not wait for the read
+  // decision. With one bank left it waits only while the release addresses
+  // that bank. The read address comes from registers through two selects.
   assign write_bank = (release_busy && (read_bank == bank_first)) ? bank_second : bank_first;
   assign write_advance = state_r.write_valid && !state_r.fatal_pending
                       && ((banks_available >= 3'd2)
-                          || ((banks_available == 3'd1) && !release_busy));
+                          || ((banks_available == 3'd1)
+                              && !(release_busy && (read_bank == bank_first))));
 
   always_comb begin
     write_slot_new       = write_slot_old;
@@ -524,9 +525,16 @@ module oq_sorter #(
   // Upsets and discard
   // ---------------------------------------------------------------------------
 
-  // Corrections are summed per cycle and saturate at three, and a mismatch in
-  // any triplicated register counts once
-  logic [3:0] corrections;
+  // Corrections are summed per cycle, and a mismatch in any triplicated
+  // register counts once. The port takes three a cycle and the rest waits
+  // in a backlog, which saturates only after 63 corrections more than the
+  // port has passed.
+  localparam int BACKLOG_W = 6;
+
+  logic [          3:0] corrections;
+  logic [BACKLOG_W-1:0] upset_backlog_r;
+  logic [  BACKLOG_W:0] upset_total;
+  logic [          1:0] upset_out;
 
   assign fatal = (state_r.write_valid && !state_r.write_forward && write_slot_double)
               || (state_r.take_valid && take_double)
@@ -541,11 +549,17 @@ module oq_sorter #(
         4'(state_mismatch || release_mismatch || (pool_mismatch != '0));
   end
 
+  assign upset_total = (BACKLOG_W + 1)'(upset_backlog_r) + (BACKLOG_W + 1)'(corrections);
+  assign upset_out   = (upset_total > (BACKLOG_W + 1)'(3)) ? 2'd3 : upset_total[1:0];
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      o_upset_inc <= '0;
+      o_upset_inc     <= '0;
+      upset_backlog_r <= '0;
     end else begin
-      o_upset_inc <= (corrections > 4'd3) ? 2'd3 : corrections[1:0];
+      o_upset_inc     <= upset_out;
+      upset_backlog_r <= (upset_total - (BACKLOG_W + 1)'(upset_out) > (BACKLOG_W + 1)'({BACKLOG_W{1'b1}}))
+                       ? '1 : BACKLOG_W'(upset_total - (BACKLOG_W + 1)'(upset_out));
     end
   end
 

@@ -150,6 +150,7 @@ module tb_sorter;
   int       forward_while_reading;
   int       held_cycles;
   int       full_cycles;
+  int       corrections_total;
   bit       in_drain;
   int       drain_cycles;
   int       drain_stalls;
@@ -294,6 +295,7 @@ module tb_sorter;
         late_by_column[int'(late_column)]++;
       end
       upsets += int'(upset_inc);
+      corrections_total += int'(dut.corrections);
       if (loss_inc) begin
         loss_events++;
         loss_packet_total += int'(loss_packets);
@@ -592,6 +594,9 @@ module tb_sorter;
       end
       "restart", "restart_twice": begin
       end
+      "upset_burst": begin
+        late_percent = 0;
+      end
       "drain_sparse": begin
         // A few packets spread thinly over the window
         in_percent   = 5;
@@ -648,6 +653,7 @@ module tb_sorter;
     drain_stalls = 0;
     drain_accepted = 0;
     drain_held_start = 0;
+    corrections_total = 0;
     generating = 1'b0;
     draining = 1'b0;
     now = oq_time_t'(start_now);
@@ -677,6 +683,15 @@ module tb_sorter;
       if (!fault_done) begin
         fail("no place for the fault was found");
       end
+    end
+
+    // Eight corrections a cycle for at least two cycles, more than the port
+    // passes. The forced value lasts until the sum is next evaluated.
+    if (mode == "upset_burst") begin
+      @(negedge clk);
+      force dut.corrections = 4'd8;
+      repeat (2) @(negedge clk);
+      release dut.corrections;
     end
 
     if (mode inside {"restart", "restart_twice", "drain_sparse", "drain_full"}) begin
@@ -806,6 +821,12 @@ module tb_sorter;
       "restart", "restart_twice": begin
         if (restart_flags != time_base) begin
           fail($sformatf("%0d restart flags after %0d restarts", restart_flags, time_base));
+        end
+      end
+      "upset_burst": begin
+        if (corrections_total < 16 || upsets != corrections_total || loss_events != 0) begin
+          fail($sformatf("burst of %0d corrections: %0d upsets counted, %0d discards",
+                         corrections_total, upsets, loss_events));
         end
       end
       "drain_sparse", "drain_full": begin

@@ -86,6 +86,14 @@ sorter_pool_double_SEEDS := 1 2 3
 sorter_pool_double_DUT   := oq_sorter
 sorter_pool_double_ARGS  := +mode=pool_double
 
+# More corrections in a cycle than the upset port passes
+TESTS += sorter_upset_burst
+sorter_upset_burst_FILES := $(SORTER_FILES)
+sorter_upset_burst_TOP   := tb_sorter
+sorter_upset_burst_SEEDS := 1
+sorter_upset_burst_DUT   := oq_sorter
+sorter_upset_burst_ARGS  := +mode=upset_burst
+
 # Time base restart with crossings held
 TESTS += sorter_restart
 sorter_restart_FILES := $(SORTER_FILES)
