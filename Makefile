@@ -43,7 +43,7 @@ endif
 
 design_files = -f rtl/builds/$(1).f $(addprefix -f ,$(DESIGN_LISTS))
 
-.PHONY: ci lint test elab formal mutants synth-unit synth print-tools versions clean FORCE
+.PHONY: ci lint test elab formal mutants synth-unit synth synth-top synth-column synth-summary print-tools versions clean FORCE
 
 # -----------------------------------------------------------------------------
 # Lint
@@ -176,7 +176,7 @@ define synth_check
 	set -- $$copies; test "$$1" = "$$2" -a "$$1" = "$$3" || { echo "a triplicated copy was merged away"; exit 1; }
 	@slack=$$(awk '/^worst_setup_slack_ps/ {print $$2}' $(1)/slack.txt); \
 	awk -v slack="$$slack" 'BEGIN { exit !(slack != "" && slack + 0 >= 0) }' \
-	  || { cat $(1)/failing_ends.rpt; echo "negative setup slack, paths in $(1)/failing_paths.rpt"; exit 1; }
+	  || { head -50 $(1)/failing_ends.rpt; echo "negative setup slack, paths in $(1)/failing_paths.rpt"; exit 1; }
 endef
 
 synth-unit:
@@ -188,15 +188,70 @@ synth-unit:
 	  > $(BUILD)/synth/$(UNIT)/synth.log 2>&1 || { tail -20 $(BUILD)/synth/$(UNIT)/synth.log; exit 1; }
 	$(call synth_check,$(BUILD)/synth/$(UNIT))
 
-SYNTH_BUILD ?= default
-SYNTH_DIR    = $(BUILD)/synth/oq_top_$(SYNTH_BUILD)
+# make synth times the full-size design in two runs, because one run of the
+# whole design does not fit the machine (a single column of the default build
+# takes 3.7 GB). The first synthesizes oq_top with every column as a black
+# box, and the second one column with its own constraints. All columns are
+# the same module with the same parameters, so the matrix is N_SP_COLS times
+# the second run. The slot table stays in flops by design, hence the memory
+# limit.
+SYNTH_BUILD       ?= default
+SYNTH_DIR          = $(BUILD)/synth/oq_top_$(SYNTH_BUILD)
+SYNTH_COLUMN_DIR   = $(BUILD)/synth/oq_column_$(SYNTH_BUILD)
+SYNTH_MEMORY_BITS ?= 65536
 
+# $(call synth_summary,TOP_DIR,COLUMN_DIR): cells, macros, area and worst
+# setup slack per clock of both runs, and the whole design with the column
+# counted once for every column black box in the top netlist
+define synth_summary
+	@columns=$$(grep -cE '^ *oq_column ' $(1)/netlist.v || true); \
+	test "$$columns" -gt 0 || { echo "no column black box in $(1)/netlist.v"; exit 1; }; \
+	figures() { \
+	  awk '/^cells / {print $$2}' $$1/results.rpt; \
+	  awk '$$NF ~ /^fakeram/ {n += $$1} END {print n + 0}' $$1/cells.rpt; \
+	  awk '/^area / {print $$2}' $$1/results.rpt; \
+	}; \
+	set -- $$(figures $(1)) $$(figures $(2)); \
+	test $$# -eq 6 || { echo "results.rpt or cells.rpt of a synthesis run is incomplete"; exit 1; }; \
+	printf '%-34s %8s %10s %7s %12s\n' run copies cells macros "area (um2)"; \
+	printf '%-34s %8d %10d %7d %12.0f\n' "oq_top, columns as black boxes" 1 $$1 $$2 $$3; \
+	printf '%-34s %8d %10d %7d %12.0f\n' "oq_column" $$columns $$4 $$5 $$6; \
+	printf '%-34s %8s %10d %7d %12.0f\n' "whole design" "" $$(( $$1 + columns * $$4 )) \
+	  $$(( $$2 + columns * $$5 )) $$(awk -v a=$$3 -v b=$$6 -v n=$$columns 'BEGIN {print a + n * b}'); \
+	for dir in $(1) $(2); do \
+	  awk -v run=$$(basename $$dir) '/^worst_setup_slack_ps_/ {sub("worst_setup_slack_ps_", "", $$1); \
+	    printf "%s: worst setup slack of %s %s ps\n", run, $$1, $$2}' $$dir/slack.txt; \
+	done
+endef
+
+# Both runs go to the end and the figures are printed before a failed check
+# fails the target
 synth:
+	@failed=""; \
+	for run in synth-top synth-column; do \
+	  $(MAKE) $$run || failed="$$failed $$run"; \
+	done; \
+	test -f $(SYNTH_DIR)/results.rpt -a -f $(SYNTH_COLUMN_DIR)/results.rpt || { echo "make synth failed:$$failed"; exit 1; }; \
+	$(MAKE) synth-summary; \
+	test -z "$$failed" || { echo "make synth failed:$$failed"; exit 1; }
+
+synth-summary:
+	$(call synth_summary,$(SYNTH_DIR),$(SYNTH_COLUMN_DIR))
+
+synth-top:
 	@mkdir -p $(SYNTH_DIR)
 	$(call synth_run,$(SYNTH_DIR)/run.json,oq_top,$(SYNTH_DIR),syn/top.sdc, \
-	  rtl/builds/$(SYNTH_BUILD).f $(DESIGN_LISTS),$(synth_words)) \
+	  rtl/builds/$(SYNTH_BUILD).f $(DESIGN_LISTS), \
+	  blackbox=oq_column memory_bits=$(SYNTH_MEMORY_BITS) $(synth_words)) \
 	  > $(SYNTH_DIR)/synth.log 2>&1 || { tail -20 $(SYNTH_DIR)/synth.log; exit 1; }
 	$(call synth_check,$(SYNTH_DIR))
+
+synth-column:
+	@mkdir -p $(SYNTH_COLUMN_DIR)
+	$(call synth_run,$(SYNTH_COLUMN_DIR)/run.json,oq_column,$(SYNTH_COLUMN_DIR),syn/column.sdc, \
+	  rtl/builds/$(SYNTH_BUILD).f rtl/pkg/pkg.f rtl/common/common.f rtl/matrix/matrix.f,$(synth_words)) \
+	  > $(SYNTH_COLUMN_DIR)/synth.log 2>&1 || { tail -20 $(SYNTH_COLUMN_DIR)/synth.log; exit 1; }
+	$(call synth_check,$(SYNTH_COLUMN_DIR))
 
 # -----------------------------------------------------------------------------
 # CI

@@ -25,9 +25,21 @@ set_clock_uncertainty 100 [get_clocks bx_clk]
 set_clock_uncertainty 50  [get_clocks per_clk]
 
 # The two clocks are asynchronous. Every crossing goes through the dual-clock
-# FIFO, the register bridge or the synchronizer wrapper, whose first stage is
-# allowed to go metastable, so no path between the domains is timed.
-set_clock_groups -asynchronous -group [get_clocks bx_clk] -group [get_clocks per_clk]
+# FIFO, the register bridge or the synchronizer wrapper, so the paths between
+# the domains get a maximum delay without clock latency in place of a clock
+# group. One periphery period keeps a Gray pointer to one changing bit at each
+# capture, and keeps FIFO data ahead of the pointer that announces it.
+set cross_max      $per_period
+set_max_delay -ignore_clock_latency $cross_max -from [get_clocks bx_clk]  -to [get_clocks per_clk]
+set_max_delay -ignore_clock_latency $cross_max -from [get_clocks per_clk] -to [get_clocks bx_clk]
+
+# The bridge holds the register image stable from before its request rises
+# until the acknowledge returns, and the periphery samples it without a
+# synchronizer once the request has passed two synchronizer stages. The image
+# must therefore settle within those two periphery periods.
+set image_max      [expr {2 * $per_period}]
+set_max_delay -ignore_clock_latency $image_max \
+    -from [get_clocks bx_clk] -to [get_cells {u_bridge.u_per_shadow.copy*}]
 
 # -----------------------------------------------------------------------------
 # bx domain ports
