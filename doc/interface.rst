@@ -387,6 +387,37 @@ Where two requests meet on one resource the outcomes are these:
 * An I2C write and the periphery copy of the same register: the copy that
   follows the write carries the new value.
 
+Aged records at the merge
+-------------------------
+
+The ends of column are merged in a tree of nodes with up to four inputs each,
+which has L levels (``L = ceil(log4(N_SP_COLS))``). Each node holds two records
+and grants its inputs in turn, in proportion to the columns below each. A record is aged when its crossing is at least
+``AGE_LIMIT`` crossings before now, or when it is a gap record. A node input
+counts as aged while an aged record waits at it or anywhere below it, and
+aged inputs are granted before the others.
+
+An aged record leaves the merge at most W periphery cycles after it reaches
+the head of its end of column, with
+
+    W = 3L + 1 + K (2L + 1) + S
+
+where K is the number of other aged records that reach the heads of their ends
+of column before it leaves, and S the number of cycles in which the sorter
+takes no record meanwhile. The first term covers the two records that each
+level can hold ahead of it, one cycle per level and one cycle for the aged flag
+to be seen. Each other aged record can pass it together with the two records
+per level queued ahead of that record. The bound for each build is given below.
+
+========================= ============= ======== =================== ==================
+Build                     ``N_SP_COLS`` Levels   W with K = 0, S = 0 Added per K
+========================= ============= ======== =================== ==================
+32 x 32                   8             2        7                   5
+default, one lane,        64            3        10                  7
+windows of 64 and 1,024
+512 x 512, 2 x 4 shape    128           4        13                  9
+========================= ============= ======== =================== ==================
+
 Resets
 ======
 
@@ -416,16 +447,30 @@ Bx reset alone
 The matrix, the registers and the internal time are cleared. The periphery
 first sends every crossing it still holds in ascending order, then steps the
 epoch, and continues with the crossings of the new time base. Labels restart
-at the new internal time until the next BCR. While the periphery sends the
-crossings it still holds, it takes no packet from the ends of column. This
-lasts up to ``SORT_WINDOW`` periphery cycles plus one cycle per held packet,
-and packets that a full end of column cannot take meanwhile are counted in its
-gap. The periphery keeps running, and it applies the register image that the
-bx domain sends again after its reset.
+at the new internal time until the next BCR. The periphery keeps running, and
+it applies the register image that the bx domain sends again after its reset.
+
+The crossings still held are drained in at most ``SORT_WINDOW`` + P + 40
+periphery cycles after the first crossing record of the new time base reaches
+the periphery, where P is the number of packets held. The drain passes one
+crossing or one packet per cycle, whichever takes longer. At the peak load of
+the default build P is about 3,600, so the drain lasts about 380 crossings.
+
+The ends of column keep sending during the drain, and the packets of the new
+time base are stored and sent after the old crossings. The new time base is
+taken to begin 16 crossings before the crossing of its first crossing record,
+and never before crossing 0. A packet of an earlier crossing is late. A packet
+of the new time base waits at the sorter input only while the drain has not
+yet passed the old crossing whose place in the sorter it takes. The places are
+assigned in the order of the drain, so such a wait is limited to packets of
+the first 16 crossings of the new time base.
 
 A bx reset that occurs while the periphery still sends the crossings of an
 earlier time base steps the epoch once more, and the periphery sends the
-crossings of each time base before those of the next.
+crossings of each time base before those of the next. The sorter takes no
+packet while more than one earlier time base waits to be drained, and a time
+base that opens after such a wait begins ``SORT_WINDOW`` - 1 crossings before
+its crossing at that moment.
 
 Losses
 ======
