@@ -123,6 +123,17 @@ module oq_ram_sp #(
       end
     end
 
+    // One tile, the same for every shape but for the macro's name
+`define OQ_RAM_TILE(MACRO) \
+    MACRO u_macro ( \
+      .clk    (i_clk), \
+      .ce_in  (row_en), \
+      .we_in  (i_we), \
+      .addr_in(macro_addr), \
+      .wd_in  (write_tiled[c*MACRO_WIDTH+:MACRO_WIDTH]), \
+      .rd_out (tile_read) \
+    );
+
     for (genvar r = 0; r < ROWS; r++) begin : g_row
       logic row_en;
 
@@ -132,55 +143,22 @@ module oq_ram_sp #(
         logic [MACRO_WIDTH-1:0] tile_read;
 
         if (SHAPE == SHAPE_2048X39) begin : g_2048x39
-          fakeram7_2048x39 u_macro (
-            .clk    (i_clk),
-            .ce_in  (row_en),
-            .we_in  (i_we),
-            .addr_in(macro_addr),
-            .wd_in  (write_tiled[c*MACRO_WIDTH+:MACRO_WIDTH]),
-            .rd_out (tile_read)
-          );
+          `OQ_RAM_TILE(fakeram7_2048x39)
         end else if (SHAPE == SHAPE_256X256) begin : g_256x256
-          fakeram7_256x256 u_macro (
-            .clk    (i_clk),
-            .ce_in  (row_en),
-            .we_in  (i_we),
-            .addr_in(macro_addr),
-            .wd_in  (write_tiled[c*MACRO_WIDTH+:MACRO_WIDTH]),
-            .rd_out (tile_read)
-          );
+          `OQ_RAM_TILE(fakeram7_256x256)
         end else if (SHAPE == SHAPE_64X256) begin : g_64x256
-          fakeram7_64x256 u_macro (
-            .clk    (i_clk),
-            .ce_in  (row_en),
-            .we_in  (i_we),
-            .addr_in(macro_addr),
-            .wd_in  (write_tiled[c*MACRO_WIDTH+:MACRO_WIDTH]),
-            .rd_out (tile_read)
-          );
+          `OQ_RAM_TILE(fakeram7_64x256)
         end else if (SHAPE == SHAPE_256X128) begin : g_256x128
-          fakeram_256x128 u_macro (
-            .clk    (i_clk),
-            .ce_in  (row_en),
-            .we_in  (i_we),
-            .addr_in(macro_addr),
-            .wd_in  (write_tiled[c*MACRO_WIDTH+:MACRO_WIDTH]),
-            .rd_out (tile_read)
-          );
+          `OQ_RAM_TILE(fakeram_256x128)
         end else begin : g_256x64
-          fakeram_256x64 u_macro (
-            .clk    (i_clk),
-            .ce_in  (row_en),
-            .we_in  (i_we),
-            .addr_in(macro_addr),
-            .wd_in  (write_tiled[c*MACRO_WIDTH+:MACRO_WIDTH]),
-            .rd_out (tile_read)
-          );
+          `OQ_RAM_TILE(fakeram_256x64)
         end
 
         assign row_data[r][c*MACRO_WIDTH+:MACRO_WIDTH] = tile_read;
       end
     end
+
+`undef OQ_RAM_TILE
 
     assign read_data = row_data[read_row_r][WIDTH-1:0];
 
