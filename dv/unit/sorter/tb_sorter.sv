@@ -167,6 +167,7 @@ module tb_sorter;
   oq_time_t restart_old_now[$];
   oq_time_t restart_value;
   oq_time_t restart_first_now;
+  oq_time_t restart_first_q[$];
 
   // The sorter opens a new time base 16 crossings before the first one it
   // sees, and not below crossing 0
@@ -317,11 +318,19 @@ module tb_sorter;
             void'(restart_old_now.pop_front());
 
             // A time base that began and ended during the drain is released
-            // through its last crossing
+            // through its last crossing at once if it holds no packet, and
+            // else drained from its first crossing
             if (restart_old_now.size() != 0) begin
-              if (released != restart_old_now[0]) begin
+              if (released != restart_old_now[0]
+                  && released != oq_time_t'(base_first(restart_first_q[0]) - 1'b1)) begin
                 fail($sformatf("released %0d after a restart, expected %0d", released,
                                restart_old_now[0]));
+              end
+            end else if (mode == "restart_fed") begin
+              // The last base opened at its window once the drains before it
+              // were done, which the second base's own drain delays
+              if (age(released) < WINDOW || age(released) > 2 * WINDOW) begin
+                fail($sformatf("first released value %0d after restart, now %0d", released, now));
               end
             end else if (!(released == oq_time_t'(now - oq_time_t'(WINDOW))
                            || released == oq_time_t'(now - oq_time_t'(WINDOW + 1))
@@ -331,6 +340,7 @@ module tb_sorter;
               fail($sformatf("first released value %0d after restart, now %0d", released, now));
             end
           end
+          void'(restart_first_q.pop_front());
           released_max = released;
           epoch++;
           have_sorted = 1'b0;
@@ -594,6 +604,11 @@ module tb_sorter;
       end
       "restart", "restart_twice": begin
       end
+      "restart_fed": begin
+        // A packet of the second base still held at the input when the
+        // next restart comes is passed on as late
+        strict_late = 1'b0;
+      end
       "upset_burst": begin
         late_percent = 0;
       end
@@ -648,6 +663,7 @@ module tb_sorter;
     released_seen = 1'b0;
     restart_flags = 0;
     restart_old_now.delete();
+    restart_first_q.delete();
     in_drain = 1'b0;
     drain_cycles = 0;
     drain_stalls = 0;
@@ -694,7 +710,7 @@ module tb_sorter;
       release dut.corrections;
     end
 
-    if (mode inside {"restart", "restart_twice", "drain_sparse", "drain_full"}) begin
+    if (mode inside {"restart", "restart_twice", "restart_fed", "drain_sparse", "drain_full"}) begin
       generating <= 1'b0;
       repeat (20) @(posedge clk);
       wait (!in_valid);
@@ -706,18 +722,32 @@ module tb_sorter;
       @(posedge clk);
       restart <= 1'b0;
       restart_first_now = oq_time_t'($urandom_range(0, 16383));
+      restart_first_q.push_back(restart_first_now);
       now     <= restart_first_now;
       time_base++;
 
-      // Second restart while the first window drains, off a time step
-      if (mode == "restart_twice") begin
-        repeat (3 * CROSSING_CYCLES) @(posedge clk);
+      // Second restart while the first window drains, off a time step. With
+      // input in between, the second base holds packets of its own.
+      if (mode == "restart_fed") begin
+        repeat (5) @(posedge clk);
+        generating <= 1'b1;
+        repeat (30 * CROSSING_CYCLES) @(posedge clk);
+        generating <= 1'b0;
+        repeat (20) @(posedge clk);
+        wait (!in_valid);
+        @(posedge clk);
+      end
+      if (mode inside {"restart_twice", "restart_fed"}) begin
+        if (mode == "restart_twice") begin
+          repeat (3 * CROSSING_CYCLES) @(posedge clk);
+        end
         while (cycle % CROSSING_CYCLES == 0) @(posedge clk);
         restart_old_now.push_back(now);
         restart <= 1'b1;
         @(posedge clk);
         restart <= 1'b0;
         restart_first_now = oq_time_t'($urandom_range(0, 16383));
+        restart_first_q.push_back(restart_first_now);
         now     <= restart_first_now;
         time_base++;
       end
@@ -818,7 +848,7 @@ module tb_sorter;
                ));
         end
       end
-      "restart", "restart_twice": begin
+      "restart", "restart_twice", "restart_fed": begin
         if (restart_flags != time_base) begin
           fail($sformatf("%0d restart flags after %0d restarts", restart_flags, time_base));
         end

@@ -110,6 +110,14 @@ sorter_restart_twice_SEEDS := 1 2 3
 sorter_restart_twice_DUT   := oq_sorter
 sorter_restart_twice_ARGS  := +mode=restart_twice
 
+# Second restart after packets of the first new time base were stored
+TESTS += sorter_restart_fed
+sorter_restart_fed_FILES := $(SORTER_FILES)
+sorter_restart_fed_TOP   := tb_sorter
+sorter_restart_fed_SEEDS := 1 2 3
+sorter_restart_fed_DUT   := oq_sorter
+sorter_restart_fed_ARGS  := +mode=restart_fed
+
 # Drains after a restart of a sparse and of a full window, with the new time
 # base arriving meanwhile
 TESTS += sorter_drain_sparse
