@@ -143,7 +143,9 @@ module oq_sorter #(
   payload_t                     write_payload_r;
   logic       [     SLOT_W-1:0] write_slot_r;
   logic       [     HITS_W-1:0] write_hits_r;
-  slot_code_t                   write_slot_code_r;
+  slot_t                        write_slot_read_r;
+  logic                         write_slot_single_r;
+  logic                         write_slot_double_r;
   slot_t                        write_forward_slot_r;
   slot_code_t                   take_slot_code_r;
   oq_time_t                     take_crossing_r;
@@ -236,6 +238,21 @@ module oq_sorter #(
   assign insert_advance = state_r.insert_valid && !state_r.fatal_pending
                        && (!state_r.write_valid || write_advance);
 
+  // The slot entry is corrected in the insert stage, so that the write stage
+  // starts from registers
+  slot_t insert_slot_read;
+  logic  insert_slot_single;
+  logic  insert_slot_double;
+
+  oq_secded_dec #(
+      .DATA_W(SLOT_DATA_W)
+  ) u_insert_slot_decode (
+      .i_code  (slot_r[insert_slot]),
+      .o_data  (insert_slot_read),
+      .o_single(insert_slot_single),
+      .o_double(insert_slot_double)
+  );
+
   always_ff @(posedge i_clk) begin
     if (in_insert) begin
       insert_payload_r <= '{
@@ -251,7 +268,9 @@ module oq_sorter #(
       write_payload_r   <= insert_payload_r;
       write_slot_r      <= insert_slot_r;
       write_hits_r      <= insert_hits_r;
-      write_slot_code_r <= slot_r[insert_slot];
+      write_slot_read_r   <= insert_slot_read;
+      write_slot_single_r <= insert_slot_single;
+      write_slot_double_r <= insert_slot_double;
     end
   end
 
@@ -259,30 +278,51 @@ module oq_sorter #(
   // Write stage: list head insertion and store write
   // ---------------------------------------------------------------------------
 
-  slot_t                        write_slot_read;
   logic                         write_slot_single;
   logic                         write_slot_double;
   slot_t                        write_slot_old;
   slot_t                        write_slot_new;
   slot_code_t                   write_slot_new_code;
   logic                         write_list;
-  address_t                     write_link;
+  address_t                     read_link;
+  address_t                     forward_link;
+  logic       [LINK_CODE_W-1:0] read_link_code;
+  logic       [LINK_CODE_W-1:0] forward_link_code;
+  logic       [LINK_CODE_W-1:0] forward_link_code_r;
   logic       [LINK_CODE_W-1:0] write_link_code;
 
-  oq_secded_dec #(
-      .DATA_W(SLOT_DATA_W)
-  ) u_write_slot_decode (
-      .i_code  (write_slot_code_r),
-      .o_data  (write_slot_read),
-      .o_single(write_slot_single),
-      .o_double(write_slot_double)
-  );
+  assign write_slot_single = write_slot_single_r;
+  assign write_slot_double = write_slot_double_r;
 
   // Back-to-back packets of one crossing read the slot before the previous
   // write lands, so they take the entry that was just written
-  assign write_slot_old = state_r.write_forward ? write_forward_slot_r : write_slot_read;
+  assign write_slot_old = state_r.write_forward ? write_forward_slot_r : write_slot_read_r;
   assign write_list     = write_slot_old.count[0];
-  assign write_link     = write_list ? write_slot_old.head1 : write_slot_old.head0;
+
+  // The link of a packet is the old head of its list. The store write data
+  // drives every bank, so its link code comes from registers through one
+  // select: coded from the slot read, or, for a packet that follows one of
+  // the same crossing, from the other head of the previous packet's slot,
+  // which that packet did not change.
+  assign read_link    = write_slot_read_r.count[0] ? write_slot_read_r.head1
+                                                   : write_slot_read_r.head0;
+  assign forward_link = write_list ? write_slot_old.head0 : write_slot_old.head1;
+
+  oq_secded_enc #(
+      .DATA_W(ADDR_W)
+  ) u_read_link_encode (
+      .i_data(read_link),
+      .o_code(read_link_code)
+  );
+
+  oq_secded_enc #(
+      .DATA_W(ADDR_W)
+  ) u_forward_link_encode (
+      .i_data(forward_link),
+      .o_code(forward_link_code)
+  );
+
+  assign write_link_code = state_r.write_forward ? forward_link_code_r : read_link_code;
 
   // Bank choice
   logic     [STORE_BANKS-1:0] pool_available;
@@ -325,33 +365,37 @@ module oq_sorter #(
                           || ((banks_available == 3'd1)
                               && !(release_busy && (read_bank == bank_first))));
 
-  always_comb begin
-    write_slot_new       = write_slot_old;
-    write_slot_new.count = write_slot_old.count + COUNT_W'(1);
-    if (write_list) begin
-      write_slot_new.head1 = {write_bank, pool_index[write_bank]};
-    end else begin
-      write_slot_new.head0 = {write_bank, pool_index[write_bank]};
+  // The new slot entry is coded for every bank in parallel and the bank
+  // choice selects among the codes, which keeps the choice out of the coder
+  slot_t      bank_slot_new     [STORE_BANKS];
+  slot_code_t bank_slot_new_code[STORE_BANKS];
+
+  for (genvar bank = 0; bank < STORE_BANKS; bank++) begin : g_slot_new
+    always_comb begin
+      bank_slot_new[bank]       = write_slot_old;
+      bank_slot_new[bank].count = write_slot_old.count + COUNT_W'(1);
+      if (write_list) begin
+        bank_slot_new[bank].head1 = {BANK_W'(bank), pool_index[bank]};
+      end else begin
+        bank_slot_new[bank].head0 = {BANK_W'(bank), pool_index[bank]};
+      end
     end
+
+    oq_secded_enc #(
+        .DATA_W(SLOT_DATA_W)
+    ) u_encode (
+        .i_data(bank_slot_new[bank]),
+        .o_code(bank_slot_new_code[bank])
+    );
   end
 
-  oq_secded_enc #(
-      .DATA_W(SLOT_DATA_W)
-  ) u_write_slot_encode (
-      .i_data(write_slot_new),
-      .o_code(write_slot_new_code)
-  );
-
-  oq_secded_enc #(
-      .DATA_W(ADDR_W)
-  ) u_link_encode (
-      .i_data(write_link),
-      .o_code(write_link_code)
-  );
+  assign write_slot_new      = bank_slot_new[write_bank];
+  assign write_slot_new_code = bank_slot_new_code[write_bank];
 
   always_ff @(posedge i_clk) begin
     if (write_advance) begin
       write_forward_slot_r <= write_slot_new;
+      forward_link_code_r  <= forward_link_code;
     end
   end
 
