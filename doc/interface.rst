@@ -362,6 +362,256 @@ training, active and draining. A lane that is enabled sends 128 IDLE blocks
 in training before it is given a crossing. A lane that is disabled is given no
 further crossing, sends what it holds, and then outputs zero.
 
+Trigger-matched mode
+====================
+
+With MODE bit 0 set, the periphery sends only the crossings that a trigger
+selects. Every TRIGGER command that the matcher accepts gives one event, which
+holds the packets of a window of crossings at a fixed latency before the
+trigger. Events leave in trigger order. Packets in no window are discarded and
+counted. With MODE bit 0 clear the matcher passes the sorted stream unchanged.
+
+Windows
+-------
+
+A TRIGGER that acts at crossing a (internal time) selects the window of
+crossings a - L to a - L + w - 1, modulo 2^14. L is the trigger latency and w
+the window width, both taken from the register image in force when the
+crossing record of a reaches the matcher. The values in use are given below.
+
+=================== ========== ===================================================
+Register            Range      Value in use
+=================== ========== ===================================================
+``TRIGGER_LATENCY`` 1 to 500   L. 0 acts as 1 and values above 500 act as 500
+``TRIGGER_WINDOW``  1 to 8     w. 0 acts as 1 and values above 8 act as 8
+=================== ========== ===================================================
+
+The offset of a crossing c in the window is c - (a - L), from 0 to w - 1. A
+window can reach past the trigger crossing when w > L. Windows are counted in
+internal time, which never jumps, so a window may hold a coarse-time wrap and
+a BCR or an ECR between a window and its trigger changes nothing in the
+matching.
+
+A crossing c is final once the matcher has taken the crossing record of
+crossing c + L, because no later trigger under the same latency can select it.
+
+Triggers and event numbers
+--------------------------
+
+The event number of a trigger is the number of TRIGGER commands that acted
+since the last ECR or bx reset, so the first trigger after an ECR has event
+number 0. Refused triggers take a number too, which lets a receiver see them
+as a gap in the numbers. The number is 16 bits wide and wraps.
+
+A trigger is pending from the cycle in which the matcher takes its crossing
+record until the event end of its event has left the matcher. At most 32
+triggers are pending. A trigger that finds 32 pending is refused. It gives no
+event and is counted as refused. The refused field of an event start holds the
+number of triggers refused, or dropped by a bx reset, between the previous
+accepted trigger and the trigger of this event, saturating at 255. Triggers
+are taken only in trigger mode, and a TRIGGER in triggerless mode is neither
+accepted nor counted.
+
+Events
+------
+
+The items of one event leave the matcher back to back in the order below,
+with no other item between them. Consecutive events follow in trigger order.
+
+1. An event start, which holds the event head: event number, trigger crossing
+   a, label of crossing a, refused count and truncated flag. The framer adds
+   the epoch of crossing a.
+2. The records of the crossings of the window in ascending offset. The
+   records of one crossing are in no fixed order, and the first of them has
+   ``crossing_start`` set. Each record carries its offset. ``crossing_end``
+   and ``late`` are 0.
+3. An event end.
+
+An event is sent even when its window holds no record, as an event start
+followed by an event end. A record whose crossing lies in several windows is
+copied into each of their events. A record that lies in no window of an
+accepted trigger is discarded and counted once in the unmatched counter of
+its column. It is discarded when it reaches the matcher final and outside
+every pending window, or later, when it has become final in the buffer and no
+pending event covers it. A record that has been sent in an event is never
+counted as unmatched.
+
+An event is complete, and can be sent, once the released-through crossing
+from the sorter has reached the end of its window (a - L + w - 1), or once a
+record of a later crossing has reached the matcher. The matcher never
+completes an event on the crossing records it receives, because the sorter
+can lag far behind them.
+
+An event that is not marked truncated holds exactly the records of its window.
+A truncated event holds a subset of them, in the same order, and is counted
+once in the truncated counter when its event start leaves. An event is marked
+truncated in the cases below and in no other:
+
+* The buffer freed an entry of a crossing at or after the start of its window
+  before the event was sent (see `Latency buffer`_).
+* Its window starts at or before the released-through crossing that the
+  sorter showed when the matcher began to hold crossings in trigger mode, that
+  is after a change to trigger mode, after a periphery reset and after the
+  restart of a bx reset.
+* Its trigger was taken after TRIGGER_LATENCY was raised, and its window
+  starts at or before the newest crossing that the matcher had discarded as
+  final under the earlier value.
+
+Gap and late records
+--------------------
+
+Gap records are forwarded in both modes. In trigger mode a gap record leaves
+as an item of its own between two events, never inside one, and waits at most
+for the event being sent. Gap records keep their order among themselves. The
+sorter discards late packets in trigger mode, and a late record that still
+reaches the matcher (one sent before a change of mode) is forwarded in the
+same way as a gap record.
+
+Latency buffer
+--------------
+
+The latency buffer holds ``TRIG_DEPTH`` records in single-port RAM, in two
+banks by address parity. Its depth grows as the sort window shrinks, because
+the sorter then holds less of the latency. The depths of the builds are given
+below.
+
+=============== =========== ==============
+Build           Sort window ``TRIG_DEPTH``
+=============== =========== ==============
+default         512         2,048
+``win64``       64          8,192
+``win1024``     1,024       2,048
+other builds    512         2,048
+=============== =========== ==============
+
+A record that reaches the matcher in a pending window, or before it is final,
+is written into the buffer. An entry is freed once the last event that covers
+it has been sent, or once it is final and no pending event covers it. With a
+sort window longer than the longest latency every record arrives final, and
+the buffer holds only the records of pending windows.
+
+When the buffer is full, a record waits to be written and the oldest pending
+event is not yet complete, the buffer frees its oldest entry, one entry per
+cycle for as long as the three conditions hold. Every event whose window
+starts at or before the crossing of a freed entry, and whose event start has
+not yet left, is marked truncated. In every other case a full buffer stops
+the sorter stream until events have been sent.
+
+Mode and register changes
+-------------------------
+
+The periphery applies a new register image at once, and the matcher takes
+each change at a crossing boundary as follows, so that no event is cut without
+being marked.
+
+* MODE 0 to 1: the matcher changes mode at the first boundary between two
+  crossings of the sorter stream. The crossings after the released-through
+  crossing shown at that boundary are handled in trigger mode, and triggers
+  are accepted from the next crossing record on.
+* MODE 1 to 0: no further trigger is accepted. Every pending trigger is
+  completed and its event sent, and records in no pending window are
+  discarded and counted as unmatched meanwhile. Once no trigger is pending and
+  the buffer is empty, the matcher stops its input at the next crossing
+  boundary, sends what it still holds, and then passes the sorted stream
+  unchanged. A change back to 1 before then accepts triggers again at once.
+* TRIGGER_LATENCY and TRIGGER_WINDOW: a new value applies to the triggers
+  of the crossing records taken after it and to the final rule. A pending
+  trigger keeps its window.
+
+Released-through crossing
+-------------------------
+
+The matcher passes on a released-through crossing for the framer's idle
+blocks. In triggerless mode it is the sorter's value unchanged. In trigger
+mode it names the crossing X such that the event of every accepted trigger at
+a crossing up to X has left the matcher, and every later event has a trigger
+crossing after X. X is the trigger crossing of the oldest pending trigger
+minus 1, or, with no trigger pending, the crossing of the newest crossing
+record taken. It is valid once a crossing record has been taken in trigger
+mode. Because its meaning depends on the mode, X can step back when the mode
+returns to triggerless.
+
+Resets
+------
+
+A periphery reset alone clears the matcher with its buffer, its pending
+triggers and any event being sent, and none of them is counted. Triggers are
+taken again from the first crossing record after the periphery has left its
+internal reset. Events whose windows reach crossings before that time are
+marked truncated as given in `Events`_, and the packets lost meanwhile are
+reported by the gap records of the ends of column.
+
+A bx reset alone is seen by the matcher as the crossing record with the
+restart flag, the first one of the new time base. At that record every pending
+trigger whose event start has not yet left is dropped, counted as refused, and
+added to the refused field of the next accepted trigger. An event whose start
+has left is finished with the records of its window, which are all held.
+Records of the old time base that still arrive while the sorter drains are
+discarded and counted as unmatched, and so are the entries of the old time
+base left in the buffer. Events of the new time base complete only after the
+sorter has restarted its released-through crossing. In triggerless mode the
+matcher passes the restart unchanged.
+
+Matcher ports
+-------------
+
+The matcher unit (``oq_trigger``) sits between the sorter and the framer in
+the periphery clock domain. A record moves on a stream when valid and ready
+are both high. Crossing records have no backpressure. The ports are listed
+below.
+
+========================== ====== =============== =================================================
+Port                       Dir    Type or width   Description
+========================== ====== =============== =================================================
+``i_clk``, ``i_rst_n``     in     1 each          periphery clock and the internal reset
+``i_trigger_mode``         in     1               MODE bit 0
+``i_latency``              in     9               TRIGGER_LATENCY
+``i_window``               in     4               TRIGGER_WINDOW
+``i_xing_valid``           in     1               one crossing record from the fast-command unit
+``i_xing``                 in     ``oq_xing_t``   crossing, label, event number, restart, trigger,
+                                                  BCR and ECR
+``i_valid``, ``o_ready``   in/out 1 each          sorted stream handshake
+``i_data``                 in     ``oq_sorted_t`` sorted record with crossing start and end and
+                                                  late flag
+``i_released``             in     14              sorter's released-through crossing
+``i_released_valid``       in     1               ``i_released`` is valid
+``i_released_restart``     in     1               first cycle of a new time base at the sorter
+``o_valid``, ``i_ready``   out/in 1 each          matcher output handshake
+``o_data``                 out    ``oq_out_t``    record, event start or event end
+``o_released``             out    14              released-through crossing for the framer
+``o_released_valid``       out    1               ``o_released`` is valid
+``o_released_restart``     out    1               first cycle in which ``o_released`` names a
+                                                  crossing of a new time base
+``o_accepted_inc``         out    1               a trigger was accepted
+``o_refused_inc``          out    6               triggers refused or dropped in this cycle
+``o_unmatched_inc``        out    1               a record was discarded as unmatched
+``o_unmatched_column``     out    ``COL_W``       super-pixel column of that record
+``o_truncated_inc``        out    1               a truncated event start left
+========================== ====== =============== =================================================
+
+The fields of an output item are filled as below. Fields that are not listed
+are 0.
+
+============== ========================================= ===========================================
+Kind           ``sorted``                                ``offset`` and ``head``
+============== ========================================= ===========================================
+record         the sorted record unchanged (triggerless  0 and 0 outside events. Inside an event,
+               mode, and gap and late records in         the offset of the crossing and the event
+               trigger mode), or the record with         head
+               ``crossing_start`` marking the first
+               record of an offset (inside an event)
+event start    0                                         0 and the event head
+event end      0                                         0 and the event head
+============== ========================================= ===========================================
+
+In triggerless mode the matcher adds no latency and no bubble. ``o_valid``,
+``o_data.sorted``, ``o_ready`` and the released-through outputs follow their
+inputs in the same cycle. In trigger mode the input takes one record per cycle
+except while the buffer is full, while the gap queue of four entries is full,
+for one cycle when a write meets a read in the same bank, and at a change of
+mode. The output can pause for a few cycles at each event while the buffer
+is read again from the start of the next window.
+
 Flow control and ordering
 =========================
 
