@@ -1,0 +1,561 @@
+// =============================================================================
+// oq_trigger.sv : latency buffer and trigger matcher
+// =============================================================================
+
+module oq_trigger
+  import oq_pkg::*;
+#(
+    parameter  int DEPTH        = TRIG_DEPTH,
+    parameter  int PENDING      = TRIG_PENDING,
+    parameter  int READ_LATENCY = 2,
+    localparam int COUNT_W      = $clog2(PENDING + 1)
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // Register values
+    input logic                 i_trigger_mode,
+    input logic [LATENCY_W-1:0] i_latency,
+    input logic [ WINDOW_W-1:0] i_window,
+
+    // Crossing records
+    input logic     i_xing_valid,
+    input oq_xing_t i_xing,
+
+    // Sorted stream
+    input  logic       i_valid,
+    input  oq_sorted_t i_data,
+    output logic       o_ready,
+    input  oq_time_t   i_released,
+    input  logic       i_released_valid,
+    input  logic       i_released_restart,
+
+    // Matcher output
+    output logic     o_valid,
+    output oq_out_t  o_data,
+    input  logic     i_ready,
+    output oq_time_t o_released,
+    output logic     o_released_valid,
+    output logic     o_released_restart,
+
+    // Count increments
+    output logic               o_accepted_inc,
+    output logic [COUNT_W-1:0] o_refused_inc,
+    output logic               o_unmatched_inc,
+    output logic [  COL_W-1:0] o_unmatched_column,
+    output logic               o_truncated_inc
+);
+
+  localparam int ADDR_W  = $clog2(DEPTH);
+  localparam int PTR_W   = ADDR_W + 1;
+  localparam int BASE_W  = 2;
+  localparam int ENTRY_W = BASE_W + RECORD_W;
+
+  // Kept crossings older than this are forgotten, well beyond any window
+  localparam int FORGET_AGE_BIT = 12;
+
+  typedef logic [PTR_W-1:0] pointer_t;
+
+  typedef enum logic [1:0] {
+    MODE_PASS    = 2'd0,
+    MODE_TRIGGER = 2'd1,
+    MODE_DRAIN   = 2'd2
+  } mode_e;
+
+  typedef enum logic [1:0] {
+    ACTION_BUFFER  = 2'd0,
+    ACTION_BYPASS  = 2'd1,
+    ACTION_DISCARD = 2'd2
+  } action_e;
+
+  // ---------------------------------------------------------------------------
+  // Control state, triplicated
+  // ---------------------------------------------------------------------------
+
+  typedef struct packed {
+    mode_e             mode;
+    logic              in_crossing;
+    logic              now_valid;
+    logic [BASE_W-1:0] xing_base;
+    logic [BASE_W-1:0] record_base;
+    logic              input_valid;
+    logic              class_valid;
+    action_e           class_action;
+    pointer_t          write;
+    logic              lost_valid;
+    logic              released_valid;
+    logic              restart_show;
+  } state_t;
+
+  state_t state_r;
+  state_t state_nxt;
+
+  /* verilator lint_off PINCONNECTEMPTY */
+  // The copies correct themselves every cycle and the matcher has no upset port
+  oq_tmr_reg #(
+      .WIDTH       ($bits(state_t)),
+      .RESET_VALUE ('0),
+      .SELF_CORRECT(1'b1)
+  ) u_state (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_load    (1'b1),
+      .i_d       (state_nxt),
+      .o_q       (state_r),
+      .o_mismatch()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  logic trigger_path;
+
+  assign trigger_path = state_r.mode != MODE_PASS;
+
+  // ---------------------------------------------------------------------------
+  // Register values in use
+  // ---------------------------------------------------------------------------
+
+  logic [LATENCY_W-1:0] latency;
+  logic [          3:0] width;
+
+  assign latency = (i_latency == '0) ? LATENCY_W'(TRIG_LATENCY_MIN)
+                 : (int'(i_latency) > TRIG_LATENCY_MAX) ? LATENCY_W'(TRIG_LATENCY_MAX)
+                 : i_latency;
+  assign width   = (i_window == '0) ? 4'd1
+                 : (int'(i_window) > TRIG_WINDOW_MAX) ? 4'(TRIG_WINDOW_MAX)
+                 : 4'(i_window);
+
+  // ---------------------------------------------------------------------------
+  // Time base
+  // ---------------------------------------------------------------------------
+
+  oq_time_t now_r;
+  logic     restart;
+  logic     rebase;
+
+  // The first record after a periphery reset starts the time base, so only
+  // a later restart flag is a bx reset
+  assign restart = i_xing_valid && i_xing.restart && state_r.now_valid;
+  assign rebase  = i_released_valid && i_released_restart;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      now_r <= '0;
+    end else if (i_xing_valid) begin
+      now_r <= i_xing.crossing;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Input and pass-through
+  // ---------------------------------------------------------------------------
+
+  logic    pass_open;
+  logic    to_trigger;
+  logic    input_open;
+  logic    input_take;
+  logic    input_move;
+  logic    class_move;
+  logic    pending_any;
+  logic    transfer;
+
+  // Trigger mode starts at a boundary between crossings, with one cycle in
+  // which nothing passes so that the released crossing is settled
+  assign to_trigger = (state_r.mode == MODE_PASS) && i_trigger_mode && !state_r.in_crossing;
+  assign pass_open  = (state_r.mode == MODE_PASS) && !to_trigger;
+
+  // Leaving trigger mode stops the input at a crossing boundary once every
+  // pending event is sent
+  assign input_open = trigger_path
+                   && !((state_r.mode == MODE_DRAIN) && !pending_any && !state_r.in_crossing);
+  assign input_move = state_r.input_valid && (!state_r.class_valid || class_move);
+  assign input_take = input_open && (!state_r.input_valid || input_move);
+
+  assign o_ready  = pass_open ? i_ready : input_take;
+  assign transfer = i_valid && o_ready;
+
+  oq_sorted_t        input_r;
+  logic [BASE_W-1:0] input_base_r;
+
+  always_ff @(posedge i_clk) begin
+    if (input_take) begin
+      input_r      <= i_data;
+      input_base_r <= state_r.record_base;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Classification
+  // ---------------------------------------------------------------------------
+
+  logic     covered;
+  logic     input_final;
+  logic     input_bypass;
+  logic     input_old;
+  action_e  action;
+  logic     class_discard;
+  oq_time_t lost_r;
+
+  always_comb begin
+    oq_time_t age;
+    age         = now_r - input_r.record.crossing;
+    input_final = !age[TIME_W-1] && (age >= oq_time_t'(latency));
+  end
+
+  assign input_bypass = (input_r.record.kind == REC_GAP) || input_r.late;
+  assign input_old    = input_base_r != state_r.xing_base;
+
+  always_comb begin
+    if (input_bypass) begin
+      action = ACTION_BYPASS;
+    end else if (input_old) begin
+      action = ACTION_DISCARD;
+    end else if (covered || (!input_final && (state_r.mode == MODE_TRIGGER))) begin
+      action = ACTION_BUFFER;
+    end else begin
+      action = ACTION_DISCARD;
+    end
+  end
+
+  // Newest crossing discarded at the input, for triggers taken later
+  assign class_discard = input_move && (action == ACTION_DISCARD) && !input_old;
+
+  always_ff @(posedge i_clk) begin
+    if (class_discard) begin
+      lost_r <= input_r.record.crossing;
+    end
+  end
+
+  oq_sorted_t        class_r;
+  logic [BASE_W-1:0] class_base_r;
+
+  always_ff @(posedge i_clk) begin
+    if (input_move) begin
+      class_r      <= input_r;
+      class_base_r <= input_base_r;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Buffer write
+  // ---------------------------------------------------------------------------
+
+  pointer_t           free_pointer;
+  logic               full;
+  logic               write;
+  logic               write_waiting;
+  logic               bypass_room;
+  logic               bypass_push;
+  logic               class_count;
+  logic               read;
+  logic [ADDR_W-1:0]  read_address;
+  logic [ENTRY_W-1:0] read_data;
+
+  assign full          = pointer_t'(state_r.write - free_pointer) == pointer_t'(DEPTH);
+  assign write         = state_r.class_valid && (state_r.class_action == ACTION_BUFFER) && !full;
+  assign write_waiting = state_r.class_valid && (state_r.class_action == ACTION_BUFFER) && full;
+  assign bypass_push   = state_r.class_valid && (state_r.class_action == ACTION_BYPASS) && bypass_room;
+  assign class_count   = state_r.class_valid && (state_r.class_action == ACTION_DISCARD);
+  assign class_move    = write || bypass_push || class_count;
+
+  oq_trigger_buffer #(
+      .WIDTH       (ENTRY_W),
+      .DEPTH       (DEPTH),
+      .READ_LATENCY(READ_LATENCY)
+  ) u_buffer (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_write        (write),
+      .i_write_address(state_r.write[ADDR_W-1:0]),
+      .i_write_data   ({class_base_r, class_r.record}),
+      .i_read         (read),
+      .i_read_address (read_address),
+      .o_read_data    (read_data)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Trigger queue
+  // ---------------------------------------------------------------------------
+
+  logic           in_event;
+  logic           serve_done;
+  logic           retire;
+  logic           head_valid;
+  oq_event_head_t head;
+  oq_time_t       head_start;
+  logic [3:0]     head_width;
+  logic           head_lost;
+  logic           next_valid;
+  oq_time_t       next_start;
+  oq_time_t       pending_crossing;
+  logic           restart_held;
+
+  oq_trigger_queue #(
+      .PENDING(PENDING)
+  ) u_queue (
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_enable          (state_r.mode == MODE_TRIGGER),
+      .i_xing_valid      (i_xing_valid),
+      .i_xing            (i_xing),
+      .i_restart         (restart),
+      .i_latency         (latency),
+      .i_window          (width),
+      .i_lost_valid      (class_discard || state_r.lost_valid),
+      .i_lost            (class_discard ? input_r.record.crossing : lost_r),
+      .i_check_crossing  (input_r.record.crossing),
+      .o_covered         (covered),
+      .i_in_event        (in_event),
+      .i_serve_done      (serve_done),
+      .o_head_valid      (head_valid),
+      .o_head            (head),
+      .o_head_start      (head_start),
+      .o_head_width      (head_width),
+      .o_head_lost       (head_lost),
+      .o_next_valid      (next_valid),
+      .o_next_start      (next_start),
+      .i_retire          (retire),
+      .o_pending_valid   (pending_any),
+      .o_pending_crossing(pending_crossing),
+      .o_restart_held    (restart_held),
+      .o_accepted_inc    (o_accepted_inc),
+      .o_refused_inc     (o_refused_inc)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Event reader
+  // ---------------------------------------------------------------------------
+
+  logic             reader_valid;
+  oq_out_t          reader_data;
+  logic             reader_unmatched;
+  logic [COL_W-1:0] reader_column;
+  logic             reader_idle;
+  logic             floor_load;
+
+  // Crossings up to the sorter's released one were never held, so windows
+  // that reach them are truncated
+  assign floor_load = to_trigger || rebase;
+
+  oq_trigger_reader #(
+      .DEPTH       (DEPTH),
+      .READ_LATENCY(READ_LATENCY)
+  ) u_reader (
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_now             (now_r),
+      .i_latency         (latency),
+      .i_drain           (state_r.mode != MODE_TRIGGER),
+      .i_base            (state_r.xing_base),
+      .i_restart         (restart),
+      .i_floor_load      (floor_load),
+      .i_floor_valid     (i_released_valid),
+      .i_floor           (i_released),
+      .i_released_ok     (i_released_valid && (state_r.record_base == state_r.xing_base)),
+      .i_released        (i_released),
+      .i_input_valid     (state_r.input_valid),
+      .i_input_crossing  (input_r.record.crossing),
+      .i_class_valid     (state_r.class_valid),
+      .i_class_crossing  (class_r.record.crossing),
+      .i_write_pointer   (state_r.write),
+      .i_write           (write),
+      .i_write_bank      (state_r.write[0]),
+      .i_write_waiting   (write_waiting),
+      .o_free_pointer    (free_pointer),
+      .o_read            (read),
+      .o_read_address    (read_address),
+      .i_read_data       (read_data),
+      .i_bypass_push     (bypass_push),
+      .i_bypass_data     (class_r),
+      .o_bypass_room     (bypass_room),
+      .i_head_valid      (head_valid),
+      .i_head            (head),
+      .i_head_start      (head_start),
+      .i_head_width      (head_width),
+      .i_head_lost       (head_lost),
+      .i_next_valid      (next_valid),
+      .i_next_start      (next_start),
+      .o_in_event        (in_event),
+      .o_serve_done      (serve_done),
+      .o_retire          (retire),
+      .o_valid           (reader_valid),
+      .o_data            (reader_data),
+      .i_ready           (i_ready && trigger_path),
+      .i_count_busy      (class_count),
+      .o_unmatched_inc   (reader_unmatched),
+      .o_unmatched_column(reader_column),
+      .o_truncated_inc   (o_truncated_inc),
+      .o_idle            (reader_idle)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Output
+  // ---------------------------------------------------------------------------
+
+  oq_out_t pass_data;
+
+  always_comb begin
+    pass_data        = '0;
+    pass_data.kind   = OUT_RECORD;
+    pass_data.sorted = i_data;
+  end
+
+  assign o_valid = pass_open ? i_valid : reader_valid;
+  assign o_data  = pass_open ? pass_data : reader_data;
+
+  // In trigger mode the released crossing counts triggers: every event of a
+  // trigger up to it has left
+  oq_time_t trigger_released;
+
+  assign trigger_released = pending_any ? pending_crossing - 1'b1 : now_r;
+
+  assign o_released         = trigger_path ? trigger_released : i_released;
+  assign o_released_valid   = trigger_path ? state_r.released_valid : i_released_valid;
+  assign o_released_restart = trigger_path ? (state_r.restart_show && !restart_held)
+                                           : i_released_restart;
+
+  assign o_unmatched_inc    = class_count || reader_unmatched;
+  assign o_unmatched_column = class_count ? class_r.record.column : reader_column;
+
+  // ---------------------------------------------------------------------------
+  // Next state
+  // ---------------------------------------------------------------------------
+
+  always_comb begin
+    state_nxt = state_r;
+
+    // Mode
+    case (state_r.mode)
+      MODE_PASS: begin
+        if (to_trigger) begin
+          state_nxt.mode = MODE_TRIGGER;
+        end
+      end
+      MODE_TRIGGER: begin
+        if (!i_trigger_mode) begin
+          state_nxt.mode = MODE_DRAIN;
+        end
+      end
+      default: begin
+        if (i_trigger_mode) begin
+          state_nxt.mode = MODE_TRIGGER;
+        end else if (!input_open && !state_r.input_valid && !state_r.class_valid && reader_idle) begin
+          state_nxt.mode = MODE_PASS;
+        end
+      end
+    endcase
+
+    if (transfer) begin
+      if (i_data.crossing_end) begin
+        state_nxt.in_crossing = 1'b0;
+      end else if (i_data.crossing_start) begin
+        state_nxt.in_crossing = 1'b1;
+      end
+    end
+
+    // Time bases of the crossing records and of the sorted stream
+    if (i_xing_valid) begin
+      state_nxt.now_valid = 1'b1;
+    end
+    if (restart) begin
+      state_nxt.xing_base = state_r.xing_base + 1'b1;
+    end
+    if (rebase) begin
+      state_nxt.record_base = state_r.record_base + 1'b1;
+    end
+
+    // Input pipeline
+    if (input_take) begin
+      state_nxt.input_valid = i_valid;
+    end else if (input_move) begin
+      state_nxt.input_valid = 1'b0;
+    end
+    if (input_move) begin
+      state_nxt.class_valid  = 1'b1;
+      state_nxt.class_action = action;
+    end else if (class_move) begin
+      state_nxt.class_valid = 1'b0;
+    end
+    if (write) begin
+      state_nxt.write = state_r.write + 1'b1;
+    end
+
+    if (class_discard) begin
+      state_nxt.lost_valid = 1'b1;
+    end else if (floor_load || restart) begin
+      state_nxt.lost_valid = 1'b0;
+    end else begin
+      oq_time_t lost_age;
+      lost_age = now_r - lost_r;
+      if (!lost_age[TIME_W-1] && (lost_age[TIME_W-2:FORGET_AGE_BIT] != '0)) begin
+        state_nxt.lost_valid = 1'b0;
+      end
+    end
+
+    // Released crossing of trigger mode
+    if (!trigger_path) begin
+      state_nxt.released_valid = 1'b0;
+      state_nxt.restart_show   = 1'b0;
+    end else begin
+      if (i_xing_valid) begin
+        state_nxt.released_valid = 1'b1;
+      end
+      if (restart) begin
+        state_nxt.restart_show = 1'b1;
+      end else if (!restart_held) begin
+        state_nxt.restart_show = 1'b0;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+
+`ifndef SYNTHESIS
+  initial begin
+    assert (DEPTH >= 4 && (DEPTH & (DEPTH - 1)) == 0)
+    else $fatal(1, "oq_trigger: DEPTH must be a power of two of at least 4");
+  end
+
+  a_pass_no_latency :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    pass_open |-> o_valid == i_valid && o_ready == i_ready && o_data.sorted == i_data)
+  else $error("oq_trigger: triggerless records not passed in the same cycle");
+
+  a_pass_empty :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    state_r.mode == MODE_PASS |-> !state_r.input_valid && !state_r.class_valid && reader_idle)
+  else $error("oq_trigger: records held in triggerless mode");
+
+  a_mode_at_boundary :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    state_r.mode != state_nxt.mode && (state_r.mode == MODE_PASS || state_nxt.mode == MODE_PASS)
+    |-> !state_r.in_crossing && !transfer)
+  else $error("oq_trigger: mode changed inside a crossing");
+
+  a_input_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    state_r.class_valid && !class_move |=> state_r.class_valid && $stable(class_r))
+  else $error("oq_trigger: held record changed");
+
+  a_buffer_not_overrun :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    write |-> pointer_t'(state_r.write - free_pointer) < pointer_t'(DEPTH))
+  else $error("oq_trigger: write into a full buffer");
+
+  a_one_unmatched_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(class_count && reader_unmatched))
+  else $error("oq_trigger: two unmatched counts in one cycle");
+
+  a_gap_never_discarded :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    input_move && input_bypass |-> action == ACTION_BYPASS)
+  else $error("oq_trigger: gap or late record not forwarded");
+
+  a_released_valid_out :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_valid && i_ready && trigger_path && (o_data.kind == OUT_EVENT_START) |-> o_released_valid)
+  else $error("oq_trigger: event sent before the released crossing is valid");
+`endif
+
+endmodule

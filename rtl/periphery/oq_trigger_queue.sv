@@ -1,0 +1,271 @@
+// =============================================================================
+// oq_trigger_queue.sv : pending triggers and their windows
+// =============================================================================
+
+module oq_trigger_queue
+  import oq_pkg::*;
+#(
+    parameter  int PENDING = TRIG_PENDING,
+    localparam int INDEX_W = $clog2(PENDING),
+    localparam int PTR_W   = INDEX_W + 1,
+    localparam int COUNT_W = $clog2(PENDING + 1)
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // Crossing records
+    input logic                 i_enable,
+    input logic                 i_xing_valid,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // BCR, ECR and the restart flag are read by the matcher around the queue
+    input oq_xing_t             i_xing,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic                 i_restart,
+    input logic [LATENCY_W-1:0] i_latency,
+    input logic [          3:0] i_window,
+    input logic                 i_lost_valid,
+    input oq_time_t             i_lost,
+
+    // Coverage of the record at the buffer input
+    input  oq_time_t i_check_crossing,
+    output logic     o_covered,
+
+    // Event being served and the one after it
+    input  logic           i_in_event,
+    input  logic           i_serve_done,
+    output logic           o_head_valid,
+    output oq_event_head_t o_head,
+    output oq_time_t       o_head_start,
+    output logic [3:0]     o_head_width,
+    output logic           o_head_lost,
+    output logic           o_next_valid,
+    output oq_time_t       o_next_start,
+
+    // Oldest pending trigger
+    input  logic     i_retire,
+    output logic     o_pending_valid,
+    output oq_time_t o_pending_crossing,
+    output logic     o_restart_held,
+
+    output logic               o_accepted_inc,
+    output logic [COUNT_W-1:0] o_refused_inc
+);
+
+  // ---------------------------------------------------------------------------
+  // Entries
+  // ---------------------------------------------------------------------------
+
+  typedef struct packed {
+    logic [EVENT_W-1:0]   event_number;
+    oq_time_t             trigger_crossing;
+    oq_label_t            label;
+    logic [REFUSED_W-1:0] refused;
+    oq_time_t             start;
+    logic [3:0]           width;
+    logic                 lost;
+  } entry_t;
+
+  typedef logic [PTR_W-1:0] pointer_t;
+
+  entry_t entry_r[PENDING];
+
+  // ---------------------------------------------------------------------------
+  // Control state, triplicated
+  // ---------------------------------------------------------------------------
+
+  typedef struct packed {
+    pointer_t             tail;
+    pointer_t             serve;
+    pointer_t             retire;
+    pointer_t             old_end;
+    logic                 old_held;
+    logic [REFUSED_W-1:0] refused;
+  } state_t;
+
+  state_t state_r;
+  state_t state_nxt;
+
+  /* verilator lint_off PINCONNECTEMPTY */
+  // The copies correct themselves every cycle and the matcher has no upset port
+  oq_tmr_reg #(
+      .WIDTH       ($bits(state_t)),
+      .RESET_VALUE ('0),
+      .SELF_CORRECT(1'b1)
+  ) u_state (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_load    (1'b1),
+      .i_d       (state_nxt),
+      .o_q       (state_r),
+      .o_mismatch()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  // ---------------------------------------------------------------------------
+  // Enqueue, refusal and drops
+  // ---------------------------------------------------------------------------
+
+  pointer_t             keep_end;
+  pointer_t             tail;
+  logic [COUNT_W-1:0]   dropped;
+  logic                 trigger;
+  logic                 accept;
+  logic                 refuse;
+  logic [REFUSED_W-1:0] refused_total;
+  entry_t               new_entry;
+  oq_time_t             new_start;
+
+  // A bx reset drops every trigger whose event start has not left
+  assign keep_end = state_r.serve + pointer_t'(i_in_event);
+  assign tail     = i_restart ? keep_end : state_r.tail;
+  assign dropped  = i_restart ? COUNT_W'(state_r.tail - keep_end) : '0;
+
+  assign trigger  = i_xing_valid && i_enable && i_xing.trigger;
+  assign accept   = trigger && (COUNT_W'(tail - state_r.retire) != COUNT_W'(PENDING));
+  assign refuse   = trigger && !accept;
+
+  always_comb begin
+    logic [REFUSED_W:0] sum;
+    sum           = {1'b0, state_r.refused} + (REFUSED_W + 1)'(dropped);
+    refused_total = sum[REFUSED_W] ? '1 : sum[REFUSED_W-1:0];
+  end
+
+  // A trigger taken after the input discarded crossings of its window, which
+  // happens only when the latency was raised, is marked at once
+  assign new_start = i_xing.crossing - oq_time_t'(i_latency);
+
+  always_comb begin
+    oq_time_t lost_age;
+    lost_age                   = i_lost - new_start;
+    new_entry.event_number     = i_xing.event_number;
+    new_entry.trigger_crossing = i_xing.crossing;
+    new_entry.label            = i_xing.label;
+    new_entry.refused          = refused_total;
+    new_entry.start            = new_start;
+    new_entry.width            = i_window;
+    new_entry.lost             = i_lost_valid && !lost_age[TIME_W-1];
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (accept) begin
+      entry_r[tail[INDEX_W-1:0]] <= new_entry;
+    end
+  end
+
+  always_comb begin
+    state_nxt = state_r;
+
+    state_nxt.tail = tail + pointer_t'(accept);
+    if (accept) begin
+      state_nxt.refused = '0;
+    end else if (refuse && (refused_total != '1)) begin
+      state_nxt.refused = refused_total + 1'b1;
+    end else begin
+      state_nxt.refused = refused_total;
+    end
+
+    if (i_serve_done) begin
+      state_nxt.serve = state_r.serve + 1'b1;
+    end
+    if (i_retire) begin
+      state_nxt.retire = state_r.retire + 1'b1;
+    end
+
+    // Events of the old time base still to leave
+    if (i_restart) begin
+      state_nxt.old_end  = keep_end;
+      state_nxt.old_held = 1'b1;
+    end else if (state_r.retire == state_r.old_end) begin
+      state_nxt.old_held = 1'b0;
+    end
+  end
+
+  assign o_accepted_inc = accept;
+  assign o_refused_inc  = dropped + COUNT_W'(refuse);
+
+  // ---------------------------------------------------------------------------
+  // Coverage
+  // ---------------------------------------------------------------------------
+
+  // Every held entry is compared in parallel. Entries already served can no
+  // longer match, because their windows end before the released crossing.
+  logic [PENDING-1:0] held;
+  logic [PENDING-1:0] covers;
+
+  always_comb begin
+    for (int index = 0; index < PENDING; index++) begin
+      logic [INDEX_W-1:0] position;
+      oq_time_t           offset;
+      position      = INDEX_W'(index) - state_r.retire[INDEX_W-1:0];
+      held[index]   = PTR_W'(position) < PTR_W'(state_r.tail - state_r.retire);
+      offset        = i_check_crossing - entry_r[index].start;
+      covers[index] = held[index] && (offset[TIME_W-1:4] == '0)
+                   && (offset[3:0] < entry_r[index].width);
+    end
+  end
+
+  assign o_covered = covers != '0;
+
+  // ---------------------------------------------------------------------------
+  // Head, next and oldest entries
+  // ---------------------------------------------------------------------------
+
+  entry_t head;
+
+  assign head = entry_r[state_r.serve[INDEX_W-1:0]];
+
+  assign o_head_valid = state_r.serve != state_r.tail;
+  assign o_next_valid = PTR_W'(state_r.tail - state_r.serve) > PTR_W'(1);
+
+  always_comb begin
+    o_head                  = '0;
+    o_head.event_number     = head.event_number;
+    o_head.trigger_crossing = head.trigger_crossing;
+    o_head.label            = head.label;
+    o_head.refused          = head.refused;
+  end
+
+  assign o_head_start = head.start;
+  assign o_head_width = head.width;
+  assign o_head_lost  = head.lost;
+  assign o_next_start = entry_r[INDEX_W'(state_r.serve[INDEX_W-1:0] + 1'b1)].start;
+
+  assign o_pending_valid    = state_r.retire != state_r.tail;
+  assign o_pending_crossing = entry_r[state_r.retire[INDEX_W-1:0]].trigger_crossing;
+  assign o_restart_held     = state_r.old_held && (state_r.retire != state_r.old_end);
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+
+`ifndef SYNTHESIS
+  initial begin
+    assert ((PENDING & (PENDING - 1)) == 0 && PENDING >= 2)
+    else $fatal(1, "oq_trigger_queue: PENDING must be a power of two of at least 2");
+  end
+
+  a_pending_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    PTR_W'(state_r.tail - state_r.retire) <= PTR_W'(PENDING))
+  else $error("oq_trigger_queue: more than %0d triggers pending", PENDING);
+
+  a_serve_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    PTR_W'(state_r.serve - state_r.retire) <= PTR_W'(state_r.tail - state_r.retire))
+  else $error("oq_trigger_queue: served trigger beyond the tail");
+
+  a_serve_valid :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_serve_done |-> o_head_valid)
+  else $error("oq_trigger_queue: event ended with no trigger pending");
+
+  a_retire_served :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_retire |-> state_r.retire != state_r.serve)
+  else $error("oq_trigger_queue: event retired before it was served");
+
+  a_accept_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    accept |-> PTR_W'(tail - state_r.retire) < PTR_W'(PENDING))
+  else $error("oq_trigger_queue: trigger accepted into a full queue");
+`endif
+
+endmodule
