@@ -27,7 +27,7 @@ module oq_fastcmd
 
   localparam int SYMBOL_W = 8;
   localparam int OFFSETS = 8;
-  localparam int OFFSET_W = 3;
+  localparam int ALIGN_OFFSET_W = 3;
   localparam int SPAN_W = SYMBOL_W + OFFSETS - 1;
   localparam int RUN_W = 8;
   localparam int COUNTER_W = 32;
@@ -36,7 +36,7 @@ module oq_fastcmd
 
   typedef struct packed {
     logic                locked;
-    logic [OFFSET_W-1:0] candidate;
+    logic [ALIGN_OFFSET_W-1:0] candidate;
     logic [RUN_W-1:0]    lock_run;
     logic [RUN_W-1:0]    unlock_run;
   } align_t;
@@ -160,7 +160,7 @@ module oq_fastcmd
 
   logic [ OFFSETS-1:0] sync_hit;
   logic                sync_any;
-  logic [OFFSET_W-1:0] sync_lowest;
+  logic [ALIGN_OFFSET_W-1:0] sync_lowest;
 
   always_comb begin
     for (int k = 0; k < OFFSETS; k++) begin
@@ -171,7 +171,7 @@ module oq_fastcmd
     sync_lowest = '0;
     for (int k = OFFSETS - 1; k >= 0; k--) begin
       if (sync_hit[k]) begin
-        sync_lowest = OFFSET_W'(k);
+        sync_lowest = ALIGN_OFFSET_W'(k);
       end
     end
   end
