@@ -13,7 +13,10 @@ module oq_framer
   input  logic               i_trigger_mode,
   /* verilator lint_on UNUSEDSIGNAL */
   input  logic               i_valid,
-  input  oq_sorted_t         i_data,
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Event items are not framed yet, so only the sorted record is read
+  input  oq_out_t            i_data,
+  /* verilator lint_on UNUSEDSIGNAL */
   output logic               o_ready,
   input  oq_time_t           i_released,
   input  logic               i_released_valid,
@@ -93,7 +96,7 @@ module oq_framer
       s0_restart_r      <= 1'b0;
     end else if (s0_free) begin
       s0_record_r       <= i_valid && o_ready;
-      s0_data_r         <= i_data;
+      s0_data_r         <= i_data.sorted;
       s0_release_r      <= release_event;
       s0_release_time_r <= i_released;
       s0_restart_r      <= release_event && i_released_restart;
@@ -398,8 +401,8 @@ module oq_framer
 
   a_one_unit_crossings :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_valid && o_ready && (i_data.late || i_data.record.kind == REC_GAP)
-    |-> i_data.crossing_start && i_data.crossing_end)
+    i_valid && o_ready && (i_data.sorted.late || i_data.sorted.record.kind == REC_GAP)
+    |-> i_data.sorted.crossing_start && i_data.sorted.crossing_end)
   else $error("oq_framer: late or gap record not a crossing of its own");
 `endif
 

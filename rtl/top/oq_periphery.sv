@@ -120,6 +120,7 @@ module oq_periphery
 
   logic       sorted_valid;
   oq_sorted_t sorted_data;
+  oq_out_t    out_data;
   logic       sorted_ready;
   oq_time_t   released;
   logic       released_valid;
@@ -156,6 +157,12 @@ module oq_periphery
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
+  always_comb begin
+    out_data        = '0;
+    out_data.kind   = OUT_RECORD;
+    out_data.sorted = sorted_data;
+  end
+
   // ---------------------------------------------------------------------------
   // Framer
   // ---------------------------------------------------------------------------
@@ -168,7 +175,7 @@ module oq_periphery
     .i_lanes           (i_cfg.lanes),
     .i_trigger_mode    (i_cfg.trigger_mode),
     .i_valid           (sorted_valid),
-    .i_data            (sorted_data),
+    .i_data            (out_data),
     .o_ready           (sorted_ready),
     .i_released        (released),
     .i_released_valid  (released_valid),
