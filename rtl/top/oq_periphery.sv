@@ -1,5 +1,5 @@
 // =============================================================================
-// oq_periphery.sv : periphery domain with merge, sorter and framer
+// oq_periphery.sv : periphery with merge, sorter, trigger matcher and framer
 // =============================================================================
 
 module oq_periphery
@@ -19,10 +19,7 @@ module oq_periphery
   output logic                   o_xing_ready,
 
   // Register image
-  /* verilator lint_off UNUSEDSIGNAL */
-  // The trigger latency and window wait for the trigger matcher
   input  oq_per_cfg_t            i_cfg,
-  /* verilator lint_on UNUSEDSIGNAL */
   input  logic                   i_cfg_valid,
 
   output logic [LANE_W-1:0]      o_lane_data[N_LANES]
@@ -120,7 +117,6 @@ module oq_periphery
 
   logic       sorted_valid;
   oq_sorted_t sorted_data;
-  oq_out_t    out_data;
   logic       sorted_ready;
   oq_time_t   released;
   logic       released_valid;
@@ -157,11 +153,52 @@ module oq_periphery
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
-  always_comb begin
-    out_data        = '0;
-    out_data.kind   = OUT_RECORD;
-    out_data.sorted = sorted_data;
-  end
+  // ---------------------------------------------------------------------------
+  // Trigger matcher
+  // ---------------------------------------------------------------------------
+
+  logic     out_valid;
+  oq_out_t  out_data;
+  logic     out_ready;
+  oq_time_t out_released;
+  logic     out_released_valid;
+  logic     out_released_restart;
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The counter bank takes the trigger count increments
+  logic                                trigger_accepted_inc;
+  logic [$clog2(TRIG_PENDING + 1)-1:0] trigger_refused_inc;
+  logic                                trigger_unmatched_inc;
+  logic [COL_W-1:0]                    trigger_unmatched_column;
+  logic                                trigger_truncated_inc;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  oq_trigger u_trigger (
+    .i_clk             (i_clk),
+    .i_rst_n           (run_rst_n_r),
+    .i_trigger_mode    (i_cfg.trigger_mode),
+    .i_latency         (i_cfg.trigger_latency),
+    .i_window          (i_cfg.trigger_window),
+    .i_xing_valid      (xing_valid_r),
+    .i_xing            (xing_r),
+    .i_valid           (sorted_valid),
+    .i_data            (sorted_data),
+    .o_ready           (sorted_ready),
+    .i_released        (released),
+    .i_released_valid  (released_valid),
+    .i_released_restart(released_restart),
+    .o_valid           (out_valid),
+    .o_data            (out_data),
+    .i_ready           (out_ready),
+    .o_released        (out_released),
+    .o_released_valid  (out_released_valid),
+    .o_released_restart(out_released_restart),
+    .o_accepted_inc    (trigger_accepted_inc),
+    .o_refused_inc     (trigger_refused_inc),
+    .o_unmatched_inc   (trigger_unmatched_inc),
+    .o_unmatched_column(trigger_unmatched_column),
+    .o_truncated_inc   (trigger_truncated_inc)
+  );
 
   // ---------------------------------------------------------------------------
   // Framer
@@ -174,12 +211,12 @@ module oq_periphery
     .i_rst_n           (run_rst_n_r),
     .i_lanes           (i_cfg.lanes),
     .i_trigger_mode    (i_cfg.trigger_mode),
-    .i_valid           (sorted_valid),
+    .i_valid           (out_valid),
     .i_data            (out_data),
-    .o_ready           (sorted_ready),
-    .i_released        (released),
-    .i_released_valid  (released_valid),
-    .i_released_restart(released_restart),
+    .o_ready           (out_ready),
+    .i_released        (out_released),
+    .i_released_valid  (out_released_valid),
+    .i_released_restart(out_released_restart),
     .i_xing_valid      (xing_valid_r),
     .i_xing            (xing_r),
     .o_lane_data       (o_lane_data),
