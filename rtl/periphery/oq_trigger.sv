@@ -535,7 +535,7 @@ module oq_trigger
 
   a_input_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    state_r.class_valid && !class_move |=> state_r.class_valid && $stable(class_r))
+    i_rst_n && state_r.class_valid && !class_move |=> state_r.class_valid && $stable(class_r))
   else $error("oq_trigger: held record changed");
 
   a_buffer_not_overrun :

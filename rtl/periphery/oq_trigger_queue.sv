@@ -210,25 +210,51 @@ module oq_trigger_queue
   // Head, next and oldest entries
   // ---------------------------------------------------------------------------
 
-  entry_t head;
+  // The head and the start of the next window are registered for the reader,
+  // with the entry being written forwarded, so that no queue mux lies on the
+  // reader's decision path
+  typedef logic [INDEX_W-1:0] index_t;
 
-  assign head = entry_r[state_r.serve[INDEX_W-1:0]];
+  function automatic entry_t entry_at(index_t index);
+    if (accept && (tail[INDEX_W-1:0] == index)) begin
+      return new_entry;
+    end
+    return entry_r[index];
+  endfunction
+
+  index_t serve_index;
+  entry_t head_same;
+  entry_t head_step;
+  oq_time_t next_step_start;
+  entry_t head_r;
+  oq_time_t next_start_r;
+
+  assign serve_index = state_r.serve[INDEX_W-1:0];
+  assign head_same   = entry_at(serve_index);
+  assign head_step   = entry_at(serve_index + 1'b1);
+  assign next_step_start = (accept && (tail[INDEX_W-1:0] == serve_index + index_t'(2))) ? new_start
+                         : entry_r[serve_index+index_t'(2)].start;
+
+  always_ff @(posedge i_clk) begin
+    head_r       <= i_serve_done ? head_step : head_same;
+    next_start_r <= i_serve_done ? next_step_start : head_step.start;
+  end
 
   assign o_head_valid = state_r.serve != state_r.tail;
   assign o_next_valid = PTR_W'(state_r.tail - state_r.serve) > PTR_W'(1);
 
   always_comb begin
     o_head                  = '0;
-    o_head.event_number     = head.event_number;
-    o_head.trigger_crossing = head.trigger_crossing;
-    o_head.label            = head.label;
-    o_head.refused          = head.refused;
+    o_head.event_number     = head_r.event_number;
+    o_head.trigger_crossing = head_r.trigger_crossing;
+    o_head.label            = head_r.label;
+    o_head.refused          = head_r.refused;
   end
 
-  assign o_head_start = head.start;
-  assign o_head_width = head.width;
-  assign o_head_lost  = head.lost;
-  assign o_next_start = entry_r[INDEX_W'(state_r.serve[INDEX_W-1:0] + 1'b1)].start;
+  assign o_head_start = head_r.start;
+  assign o_head_width = head_r.width;
+  assign o_head_lost  = head_r.lost;
+  assign o_next_start = next_start_r;
 
   assign o_pending_valid    = state_r.retire != state_r.tail;
   assign o_pending_crossing = entry_r[state_r.retire[INDEX_W-1:0]].trigger_crossing;

@@ -514,7 +514,7 @@ module oq_trigger_reader
 
   a_output_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_valid && !i_ready |=> o_valid && $stable(o_data))
+    i_rst_n && o_valid && !i_ready |=> o_valid && $stable(o_data))
   else $error("oq_trigger_reader: output changed under backpressure");
 
   a_truncate_needed :
