@@ -453,9 +453,11 @@ truncated in the cases below and in no other:
   sorter showed when the matcher began to hold crossings in trigger mode, that
   is after a change to trigger mode, after a periphery reset and after the
   restart of a bx reset.
-* Its trigger was taken after TRIGGER_LATENCY was raised, and its window
-  starts at or before the newest crossing that the matcher had discarded as
-  final under the earlier value.
+* Its window starts at or before the newest crossing of which the matcher
+  had discarded a record at its input before the trigger was taken. With a
+  constant latency in trigger mode this cannot happen. It follows a raised
+  TRIGGER_LATENCY, or a return to trigger mode while a change to triggerless
+  mode was under way.
 
 Gap and late records
 --------------------
@@ -548,7 +550,7 @@ added to the refused field of the next accepted trigger. An event whose start
 has left is finished with the records of its window, which are all held.
 Records of the old time base that still arrive while the sorter drains are
 discarded and counted as unmatched, and so are the entries of the old time
-base left in the buffer. Events of the new time base complete only after the
+base left in the buffer that no event has sent. Events of the new time base complete only after the
 sorter has restarted its released-through crossing. In triggerless mode the
 matcher passes the restart unchanged.
 
@@ -608,9 +610,10 @@ In triggerless mode the matcher adds no latency and no bubble. ``o_valid``,
 ``o_data.sorted``, ``o_ready`` and the released-through outputs follow their
 inputs in the same cycle. In trigger mode the input takes one record per cycle
 except while the buffer is full, while the gap queue of four entries is full,
-for one cycle when a write meets a read in the same bank, and at a change of
-mode. The output can pause for a few cycles at each event while the buffer
-is read again from the start of the next window.
+and at a change of mode. A write and a read of the same bank never meet,
+because the read then waits one cycle. The output can pause for a few cycles
+at each event while the buffer is read again from the start of the next
+window.
 
 Flow control and ordering
 =========================
