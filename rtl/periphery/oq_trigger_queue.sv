@@ -212,7 +212,8 @@ module oq_trigger_queue
 
   // The head and the start of the next window are registered for the reader,
   // with the entry being written forwarded, so that no queue mux lies on the
-  // reader's decision path
+  // reader's decision path. They follow a new serve pointer one cycle late,
+  // and the reader waits that cycle after every event.
   typedef logic [INDEX_W-1:0] index_t;
 
   function automatic entry_t entry_at(index_t index);
@@ -222,22 +223,18 @@ module oq_trigger_queue
     return entry_r[index];
   endfunction
 
-  index_t serve_index;
-  entry_t head_same;
-  entry_t head_step;
-  oq_time_t next_step_start;
-  entry_t head_r;
+  index_t   serve_index;
+  index_t   next_index;
+  entry_t   head_r;
   oq_time_t next_start_r;
 
   assign serve_index = state_r.serve[INDEX_W-1:0];
-  assign head_same   = entry_at(serve_index);
-  assign head_step   = entry_at(serve_index + 1'b1);
-  assign next_step_start = (accept && (tail[INDEX_W-1:0] == serve_index + index_t'(2))) ? new_start
-                         : entry_r[serve_index+index_t'(2)].start;
+  assign next_index  = serve_index + 1'b1;
 
   always_ff @(posedge i_clk) begin
-    head_r       <= i_serve_done ? head_step : head_same;
-    next_start_r <= i_serve_done ? next_step_start : head_step.start;
+    head_r       <= entry_at(serve_index);
+    next_start_r <= (accept && (tail[INDEX_W-1:0] == next_index)) ? new_start
+                  : entry_r[next_index].start;
   end
 
   assign o_head_valid = state_r.serve != state_r.tail;

@@ -106,6 +106,7 @@ module oq_trigger_reader
 
   typedef struct packed {
     logic                    in_event;
+    logic                    settle;
     pointer_t                read;
     pointer_t                decide;
     pointer_t                free;
@@ -229,6 +230,8 @@ module oq_trigger_reader
     if (!state_r.in_event) begin
       if (state_r.bp_count != '0) begin
         emit_bypass = out_free;
+      end else if (state_r.settle) begin
+        // Queue head registers follow the served trigger
       end else if (have_entry) begin
         if (discard) begin
           free_entry  = matched || !i_count_busy;
@@ -403,6 +406,7 @@ module oq_trigger_reader
     end
 
     // Events
+    state_nxt.settle = end_event;
     if (start_event) begin
       state_nxt.in_event   = 1'b1;
       state_nxt.mark       = state_r.decide;
