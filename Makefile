@@ -202,7 +202,8 @@ SYNTH_MEMORY_BITS ?= 65536
 
 # $(call synth_summary,TOP_DIR,COLUMN_DIR): cells, macros, area and worst
 # setup slack per clock of both runs, and the whole design with the column
-# counted once for every column black box in the top netlist
+# counted once for every column black box in the top netlist, in place of the
+# box itself
 define synth_summary
 	@columns=$$(grep -cE '^ *oq_column ' $(1)/netlist.v || true); \
 	test "$$columns" -gt 0 || { echo "no column black box in $(1)/netlist.v"; exit 1; }; \
@@ -216,7 +217,7 @@ define synth_summary
 	printf '%-34s %8s %10s %7s %12s\n' run copies cells macros "area (um2)"; \
 	printf '%-34s %8d %10d %7d %12.0f\n' "oq_top, columns as black boxes" 1 $$1 $$2 $$3; \
 	printf '%-34s %8d %10d %7d %12.0f\n' "oq_column" $$columns $$4 $$5 $$6; \
-	printf '%-34s %8s %10d %7d %12.0f\n' "whole design" "" $$(( $$1 + columns * $$4 )) \
+	printf '%-34s %8s %10d %7d %12.0f\n' "whole design" "" $$(( $$1 - columns + columns * $$4 )) \
 	  $$(( $$2 + columns * $$5 )) $$(awk -v a=$$3 -v b=$$6 -v n=$$columns 'BEGIN {print a + n * b}'); \
 	for dir in $(1) $(2); do \
 	  awk -v run=$$(basename $$dir) '/^worst_setup_slack_ps_/ {sub("worst_setup_slack_ps_", "", $$1); \
