@@ -662,14 +662,13 @@ level can hold ahead of it, one cycle per level and one cycle for the aged flag
 to be seen. Each other aged record can pass it together with the two records
 per level queued ahead of that record. The bound for each build is given below.
 
-========================= ============= ======== =================== ==================
-Build                     ``N_SP_COLS`` Levels   W with K = 0, S = 0 Added per K
-========================= ============= ======== =================== ==================
-32 x 32                   8             2        7                   5
-default, one lane,        64            3        10                  7
-windows of 64 and 1,024
-512 x 512, 2 x 4 shape    128           4        13                  9
-========================= ============= ======== =================== ==================
+=================================== ============= ====== ============ ===========
+Builds                              ``N_SP_COLS`` Levels W, K = S = 0 Added per K
+=================================== ============= ====== ============ ===========
+32 x 32                             8             2      7            5
+default, one lane, windows 64/1,024 64            3      10           7
+512 x 512, 2 x 4 super-pixels       128           4      13           9
+=================================== ============= ====== ============ ===========
 
 Resets
 ======
