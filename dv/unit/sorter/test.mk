@@ -86,6 +86,14 @@ sorter_pool_double_SEEDS := 1 2 3
 sorter_pool_double_DUT   := oq_sorter
 sorter_pool_double_ARGS  := +mode=pool_double
 
+# More corrections in a cycle than the upset port passes
+TESTS += sorter_upset_burst
+sorter_upset_burst_FILES := $(SORTER_FILES)
+sorter_upset_burst_TOP   := tb_sorter
+sorter_upset_burst_SEEDS := 1
+sorter_upset_burst_DUT   := oq_sorter
+sorter_upset_burst_ARGS  := +mode=upset_burst
+
 # Time base restart with crossings held
 TESTS += sorter_restart
 sorter_restart_FILES := $(SORTER_FILES)
@@ -101,6 +109,30 @@ sorter_restart_twice_TOP   := tb_sorter
 sorter_restart_twice_SEEDS := 1 2 3
 sorter_restart_twice_DUT   := oq_sorter
 sorter_restart_twice_ARGS  := +mode=restart_twice
+
+# Second restart after packets of the first new time base were stored
+TESTS += sorter_restart_fed
+sorter_restart_fed_FILES := $(SORTER_FILES)
+sorter_restart_fed_TOP   := tb_sorter
+sorter_restart_fed_SEEDS := 1 2 3
+sorter_restart_fed_DUT   := oq_sorter
+sorter_restart_fed_ARGS  := +mode=restart_fed
+
+# Drains after a restart of a sparse and of a full window, with the new time
+# base arriving meanwhile
+TESTS += sorter_drain_sparse
+sorter_drain_sparse_FILES := $(SORTER_FILES)
+sorter_drain_sparse_TOP   := tb_sorter
+sorter_drain_sparse_SEEDS := 1 2 3
+sorter_drain_sparse_DUT   := oq_sorter
+sorter_drain_sparse_ARGS  := +mode=drain_sparse
+
+TESTS += sorter_drain_full
+sorter_drain_full_FILES := $(SORTER_FILES)
+sorter_drain_full_TOP   := tb_sorter
+sorter_drain_full_SEEDS := 1 2 3
+sorter_drain_full_DUT   := oq_sorter
+sorter_drain_full_ARGS  := +mode=drain_full
 
 # Pool alone, with pushes and pops in one cycle. The sorter never reads and
 # writes one bank in the same cycle, so it cannot reach this case.
