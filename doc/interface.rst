@@ -292,7 +292,10 @@ IDLE        0x1E   0: {released valid, 0, epoch[1:0]}, 1 to 4: released label,
                    5 to 13: zero
 CROSSING    0x78   0: {gap, late, epoch[1:0]}, 1 to 4: crossing label,
                    5 to 13: first nine nibbles of the crossing's tokens
-EVENT       0x33   reserved for the trigger-matched mode
+EVENT       0x33   0: {truncated, 0, epoch[1:0]}, 1 to 4: label of the trigger
+                   crossing, 5 to 8: event number, 9 and 10: refused count,
+                   11 to 13: first three nibbles of the event's tokens
+FILL        0x2D   0 to 13: zero
 =========== ====== ============================================================
 
 Tokens
@@ -310,7 +313,7 @@ Token  Tag     Nibbles after the tag
 PACKET 0x1     column (2), station (2), hitmap (``SP_COLS``), then one ToT nibble
                per hit pixel in ascending pixel index
 GAP    0x2     column (2), lost packets (4), lost hits (4)
-OFFSET 0x3     reserved for the trigger-matched mode
+OFFSET 0x3     crossing offset in the trigger window (1), 0 to 7
 END    0xF     none
 PAD    0x0     fills the rest of the block after END
 ====== ======= ====================================================================
@@ -326,22 +329,73 @@ are not sent. A crossing is released no earlier than ``SORT_WINDOW`` crossings
 after it, except when a bx reset drains the periphery. The epoch of the
 crossing at which a BCR or ECR acts is already the stepped one. Fewer than
 four epoch steps must fall within one sort window, so that a receiver can tell
-crossings apart by epoch and label. Each crossing goes to the active lane with the fewest queued
-blocks, so every lane carries its crossings in ascending (epoch, label) order.
-Packets inside a crossing are in no fixed order.
+crossings apart by epoch and label. Packets inside a crossing are in no fixed
+order.
+
+Each crossing goes to the active lane with the fewest blocks held for it,
+counting the blocks in the lane queue and the blocks of that lane still being
+packed, and the lowest such lane on a tie. The choice affects only the load
+balance. Crossings are given to lanes in sending order and every lane sends
+its blocks in the order given, so every lane carries its crossings in
+ascending (epoch, label) order whatever the choice.
 
 A lane with nothing to send transmits IDLE blocks. The label and epoch of an
 IDLE block name the released-through crossing: every crossing up to it that
 the lane will carry has already been sent on that lane. The released valid bit
-is 0 until the first crossing has been released after a reset.
+is 0 until the first crossing has been released after a reset. A receiver
+merges the lanes on (epoch, label). It can hand on the oldest crossing held
+once every other active lane has sent a crossing or an IDLE block at or after
+it.
+
+Fill blocks
+-----------
+
+A crossing starts out on its lane once its last block is in the lane queue,
+or once the queue is full. A crossing larger than the queue can then find the
+queue empty before its last block, when its records arrive slowly. The lane
+then sends a FILL block in place of the next block of the crossing. FILL
+blocks occur only between the first and the last block of a crossing or an
+event, and a receiver skips them. They carry no tokens, so PAD nibbles never
+follow them.
+
+Events on the lanes
+-------------------
+
+In the trigger-matched mode the periphery sends events in place of crossings.
+An event starts with an EVENT block, its tokens follow in data blocks, and it
+ends with an END token and PAD nibbles as a crossing does. The EVENT block
+holds the event head given by the matcher: the event number, the refused
+count and the truncated flag, with the label and epoch of the trigger
+crossing. The label is the one that the matcher takes from the crossing
+record, and the epoch is found as for any crossing (see `Labels of older
+crossings`_).
+
+The packets of each crossing of the window that holds packets follow an
+OFFSET token with its crossing offset, in ascending offset. Offsets without
+packets have no OFFSET token, so an event with no packets consists of the
+EVENT block with END in nibble 11. An event holds PACKET tokens only.
+
+A whole event travels on one lane, chosen as for a crossing. Events leave in
+trigger order, which is ascending order of the trigger crossing, and a
+receiver merges them on the (epoch, label) of the trigger crossing in the same
+way as crossings. In trigger mode the released-through crossing of IDLE blocks
+is the one that the matcher gives, which bounds events in the same way.
+
+Gap crossings, and late crossings sent before a change of mode, travel
+between events as crossings of their own and stand outside the lane order.
+The framer takes the kind of each item from the matcher, so a change of MODE
+takes effect on the lanes at a crossing or event boundary. A receiver merges
+crossings and events as two sequences. After MODE returns to 0 the
+released-through crossing can step back, and a receiver restarts the merge of
+crossings from the first crossing that follows the last event.
 
 Late crossings
 --------------
 
 A packet that reaches the sorter after its crossing has been released, or at
 an age of ``SORT_WINDOW`` crossings or more, is late. It travels at once as a
-crossing of its own with the late flag set and its own label, holding one
-PACKET token. Late crossings stand outside the lane order.
+crossing of its own with the late flag set and the label of its own crossing,
+holding one PACKET token. Late crossings stand outside the lane order.
 
 Gap crossings
 -------------
@@ -353,6 +407,47 @@ own with the gap flag set, labelled with the label of the first loss, holding
 one GAP token. Gap crossings stand outside the lane order. The sorter also
 sends a gap crossing, with column 0, when it discards its store after an
 uncorrectable pointer error.
+
+Labels of older crossings
+-------------------------
+
+The framer finds the label and epoch of a crossing from a history of
+boundaries. A boundary is a crossing record at which a BCR, an ECR or a bx
+reset acts, whose label or time does not follow from the previous crossing
+record, or whose time is a multiple of 1,024. The first crossing record after
+a periphery reset is a boundary as well. The history holds the 16 newest
+boundaries. A new boundary removes the oldest one when all 16 are held, and a
+boundary more than 6,144 crossings before now is removed. Once the
+released-through crossing has entered a new time base after a bx reset, the
+boundaries of the old time base are removed.
+
+Crossing T is labelled from the newest boundary B of the history at or before
+T, as label(B) + (T - B) modulo 2^14, with the epoch of B. The rule is the
+same for sorted, late and gap crossings, for the trigger crossing of an event
+and for the released-through crossing, so a label always follows the
+boundaries actually crossed. Times are compared as ages from now, modulo 2^14.
+A crossing can be labelled when all of the following hold:
+
+* it is at or after the oldest boundary held,
+* it is not after now,
+* it is less than 4,096 crossings before now.
+
+A record of a crossing that cannot be labelled is dropped. A dropped packet
+record adds 1 to ``PER_LOST_PACKETS`` and its hits to ``PER_LOST_HITS``, and a
+dropped gap record adds its own packet and hit counts. An event whose trigger
+crossing cannot be labelled is dropped whole, and each of its records is
+counted in the same way. A released-through crossing that cannot be labelled
+leaves the IDLE blocks as they were. A record that reaches the framer after
+the released-through crossing has entered a new time base is labelled in the
+new time base.
+
+When the lanes cannot carry the load, the sorter stream stalls and the
+released-through crossing falls behind now. The history covers that lag as
+long as the lag spans at most 16 boundaries and less than 4,096 crossings. With
+the largest number of epoch steps that the sort window of 512 crossings
+allows, that is at least 2,048 crossings. A longer lag makes the framer drop
+and count the records of the oldest crossings, and no record leaves with a
+wrong label or epoch.
 
 Lane states
 -----------
@@ -368,8 +463,9 @@ Flow control and ordering
 The column bus has no backpressure. Packets that a full end of column cannot
 take are dropped and counted in its gap. Between the end of column and the
 lanes every stage is flow-controlled, and nothing is dropped except late
-packets in the trigger-matched mode and a sorter store discarded after an
-uncorrectable error. The order of packets inside one crossing is free. The
+packets in the trigger-matched mode, a sorter store discarded after an
+uncorrectable error, and records that the framer cannot label (see `Labels of
+older crossings`_). The order of packets inside one crossing is free. The
 order of crossings on a lane is ascending, except for late and gap crossings,
 which are sent as they come. A gap crossing is never sent inside another
 crossing.
@@ -442,6 +538,7 @@ waits
 end-of-column buffer full                        packet dropped, gap crossing
 late packet, triggerless mode                    sent as a late crossing
 uncorrectable sorter pointer error               store discarded, gap crossing
+crossing that the framer cannot label            record dropped, counted
 single-bit fast-command error                    corrected, counted
 double-bit error or command while unlocked       dropped, counted
 ================================================ ===============================
