@@ -9,14 +9,11 @@ module oq_framer
   input  logic               i_rst_n,
   input  logic [LANES_W-1:0] i_lanes,
   /* verilator lint_off UNUSEDSIGNAL */
-  // Kept for the trigger-matched mode, which this framer does not yet frame
+  // The framer follows the item kinds, which change with the matcher's mode
   input  logic               i_trigger_mode,
   /* verilator lint_on UNUSEDSIGNAL */
   input  logic               i_valid,
-  /* verilator lint_off UNUSEDSIGNAL */
-  // Event items are not framed yet, so only the sorted record is read
   input  oq_out_t            i_data,
-  /* verilator lint_on UNUSEDSIGNAL */
   output logic               o_ready,
   input  oq_time_t           i_released,
   input  logic               i_released_valid,
@@ -26,6 +23,9 @@ module oq_framer
   // Only time, label and the BCR, ECR and restart flags are used here
   input  oq_xing_t           i_xing,
   /* verilator lint_on UNUSEDSIGNAL */
+  output logic               o_loss_inc,
+  output logic [GAP_COUNT_W-1:0] o_loss_packets,
+  output logic [GAP_COUNT_W-1:0] o_loss_hits,
   output logic [LANE_W-1:0]  o_lane_data[N_LANES],
   output oq_lane_state_e     o_lane_state[N_LANES]
 );
@@ -51,17 +51,19 @@ module oq_framer
   end
 
   // ---------------------------------------------------------------------------
-  // Stage 0: input record and released-through update
+  // Stage 0: input item and released-through update
   // ---------------------------------------------------------------------------
 
-  // A release rides with the stage after any record already there, and a
-  // newer release replaces an older one still waiting in the same stage.
+  // A release rides with the stage after any item already there, and a newer
+  // release replaces an older one still waiting in the same stage.
   logic       last_known_r;
   oq_time_t   last_released_r;
   logic       release_event;
+  logic       inside_r;
 
   logic       s0_record_r;
-  oq_sorted_t s0_data_r;
+  oq_out_t    s0_data_r;
+  logic       s0_inside_r;
   logic       s0_release_r;
   oq_time_t   s0_release_time_r;
   logic       s0_restart_r;
@@ -69,6 +71,7 @@ module oq_framer
   logic       s0_free;
   logic       s0_move;
   logic       s1_free;
+  logic       take;
 
   assign release_event = i_released_valid
                       && (!last_known_r || i_released != last_released_r || i_released_restart);
@@ -76,6 +79,7 @@ module oq_framer
   assign s0_free       = !s0_valid || s1_free;
   assign s0_move       = s0_valid && s1_free;
   assign o_ready       = open_r && s0_free;
+  assign take          = i_valid && o_ready;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -87,16 +91,28 @@ module oq_framer
     end
   end
 
+  // Records between an event start and its end belong to the event
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      inside_r <= 1'b0;
+    end else if (take) begin
+      inside_r <= (i_data.kind == OUT_EVENT_START)
+               || (inside_r && i_data.kind != OUT_EVENT_END);
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       s0_record_r       <= 1'b0;
       s0_data_r         <= '0;
+      s0_inside_r       <= 1'b0;
       s0_release_r      <= 1'b0;
       s0_release_time_r <= '0;
       s0_restart_r      <= 1'b0;
     end else if (s0_free) begin
-      s0_record_r       <= i_valid && o_ready;
-      s0_data_r         <= i_data.sorted;
+      s0_record_r       <= take;
+      s0_data_r         <= i_data;
+      s0_inside_r       <= inside_r && i_data.kind == OUT_RECORD;
       s0_release_r      <= release_event;
       s0_release_time_r <= i_released;
       s0_restart_r      <= release_event && i_released_restart;
@@ -111,6 +127,7 @@ module oq_framer
   // Stage 1: labels and epochs
   // ---------------------------------------------------------------------------
 
+  oq_time_t   lookup_time;
   oq_label_t  lookup_label;
   oq_time_t   lookup_crossing;
   oq_epoch_t  lookup_epoch;
@@ -118,71 +135,126 @@ module oq_framer
   oq_label_t  release_label;
   oq_time_t   release_crossing;
   oq_epoch_t  release_epoch;
+  logic       release_known;
   logic       label_mismatch;
 
+  assign lookup_time = (s0_data_r.kind == OUT_EVENT_START) ? s0_data_r.head.trigger_crossing
+                                                           : s0_data_r.sorted.record.crossing;
+
   oq_label_queue u_labels (
-    .i_clk            (i_clk),
-    .i_rst_n          (i_rst_n),
-    .i_xing_valid     (i_xing_valid),
-    .i_xing           (i_xing),
-    .i_lookup_time    (s0_data_r.record.crossing),
-    .o_lookup_label   (lookup_label),
-    .o_lookup_crossing(lookup_crossing),
-    .o_lookup_epoch   (lookup_epoch),
-    .o_known          (label_known),
-    .i_release        (s0_move && s0_release_r),
-    .i_release_time   (s0_release_time_r),
-    .i_release_restart(s0_restart_r),
-    .o_release_label  (release_label),
+    .i_clk             (i_clk),
+    .i_rst_n           (i_rst_n),
+    .i_xing_valid      (i_xing_valid),
+    .i_xing            (i_xing),
+    .i_lookup_time     (lookup_time),
+    .o_lookup_label    (lookup_label),
+    .o_lookup_crossing (lookup_crossing),
+    .o_lookup_epoch    (lookup_epoch),
+    .o_known           (label_known),
+    .i_release         (s0_move && s0_release_r),
+    .i_release_time    (s0_release_time_r),
+    .i_release_restart (s0_restart_r),
+    .o_release_label   (release_label),
     .o_release_crossing(release_crossing),
-    .o_release_epoch  (release_epoch),
-    .o_mismatch       (label_mismatch)
+    .o_release_epoch   (release_epoch),
+    .o_release_known   (release_known),
+    .o_mismatch        (label_mismatch)
   );
 
   // Stage 1 holds each boundary, and the label of the crossing itself is the
   // boundary's label plus the crossing's distance from it, added in stage 2
   logic       s1_record_r;
-  oq_sorted_t s1_data_r;
+  oq_out_t    s1_data_r;
+  logic       s1_inside_r;
+  oq_time_t   s1_time_r;
   oq_label_t  s1_label_r;
   oq_time_t   s1_crossing_r;
   oq_epoch_t  s1_epoch_r;
+  logic       s1_known_r;
   logic       s1_release_r;
   oq_time_t   s1_release_time_r;
-  logic       s1_known_r;
   oq_label_t  s1_release_label_r;
   oq_time_t   s1_release_crossing_r;
   oq_epoch_t  s1_release_epoch_r;
   logic       s1_valid;
+  logic       s1_move;
   logic       s2_free;
 
   assign s1_valid = s1_record_r || s1_release_r;
   assign s1_free  = !s1_valid || s2_free;
+  assign s1_move  = s1_valid && s2_free;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      s1_record_r        <= 1'b0;
-      s1_data_r          <= '0;
-      s1_label_r         <= '0;
-      s1_crossing_r      <= '0;
-      s1_epoch_r         <= '0;
-      s1_release_r       <= 1'b0;
-      s1_release_time_r  <= '0;
-      s1_known_r         <= 1'b0;
-      s1_release_label_r <= '0;
+      s1_record_r           <= 1'b0;
+      s1_data_r             <= '0;
+      s1_inside_r           <= 1'b0;
+      s1_time_r             <= '0;
+      s1_label_r            <= '0;
+      s1_crossing_r         <= '0;
+      s1_epoch_r            <= '0;
+      s1_known_r            <= 1'b0;
+      s1_release_r          <= 1'b0;
+      s1_release_time_r     <= '0;
+      s1_release_label_r    <= '0;
       s1_release_crossing_r <= '0;
-      s1_release_epoch_r <= '0;
+      s1_release_epoch_r    <= '0;
     end else if (s1_free) begin
-      s1_record_r        <= s0_move && s0_record_r;
-      s1_data_r          <= s0_data_r;
-      s1_label_r         <= lookup_label;
-      s1_crossing_r      <= lookup_crossing;
-      s1_epoch_r         <= lookup_epoch;
-      s1_release_r       <= s0_move && s0_release_r;
-      s1_release_time_r  <= s0_release_time_r;
-      s1_known_r         <= label_known;
-      s1_release_label_r <= release_label;
+      s1_record_r           <= s0_move && s0_record_r;
+      s1_data_r             <= s0_data_r;
+      s1_inside_r           <= s0_inside_r;
+      s1_time_r             <= lookup_time;
+      s1_label_r            <= lookup_label;
+      s1_crossing_r         <= lookup_crossing;
+      s1_epoch_r            <= lookup_epoch;
+      s1_known_r            <= label_known;
+      s1_release_r          <= s0_move && s0_release_r && release_known;
+      s1_release_time_r     <= s0_release_time_r;
+      s1_release_label_r    <= release_label;
       s1_release_crossing_r <= release_crossing;
-      s1_release_epoch_r <= release_epoch;
+      s1_release_epoch_r    <= release_epoch;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Dropped crossings and events
+  // ---------------------------------------------------------------------------
+
+  // A crossing or event is kept or dropped whole, as decided at its first item
+  logic                   unit_start;
+  logic                   dropping_r;
+  logic                   drop;
+  logic                   keep;
+  logic                   drop_gap;
+  logic [2*GAP_COUNT_W-1:0] drop_counts;
+  logic [HITS_W-1:0]      drop_hits;
+
+  assign unit_start  = (s1_data_r.kind == OUT_EVENT_START)
+                    || (s1_data_r.kind == OUT_RECORD && !s1_inside_r
+                        && s1_data_r.sorted.crossing_start);
+  assign drop        = s1_record_r && (unit_start ? !s1_known_r : dropping_r);
+  assign keep        = s1_record_r && !drop;
+  assign drop_gap    = (s1_data_r.sorted.record.kind == REC_GAP);
+  assign drop_counts = s1_data_r.sorted.record.tot[2*GAP_COUNT_W-1:0];
+  assign drop_hits   = hit_count(s1_data_r.sorted.record.hitmap);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      dropping_r <= 1'b0;
+    end else if (s1_move && s1_record_r && unit_start) begin
+      dropping_r <= !s1_known_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_loss_inc     <= 1'b0;
+      o_loss_packets <= '0;
+      o_loss_hits    <= '0;
+    end else begin
+      o_loss_inc     <= s1_move && drop && s1_data_r.kind == OUT_RECORD;
+      o_loss_packets <= drop_gap ? drop_counts[GAP_PACKETS_LSB+:GAP_COUNT_W] : GAP_COUNT_W'(1);
+      o_loss_hits    <= drop_gap ? drop_counts[GAP_HITS_LSB+:GAP_COUNT_W] : GAP_COUNT_W'(drop_hits);
     end
   end
 
@@ -192,19 +264,27 @@ module oq_framer
 
   logic [ITEM_W-1:0]     nibbles;
   logic [ITEM_LEN_W-1:0] length;
+  logic                  item_start;
+  logic                  item_end;
   oq_label_t             crossing_label;
   oq_label_t             released_at;
 
-  assign crossing_label = oq_label_t'(s1_label_r + (s1_data_r.record.crossing - s1_crossing_r));
+  assign crossing_label = oq_label_t'(s1_label_r + (s1_time_r - s1_crossing_r));
   assign released_at    = oq_label_t'(s1_release_label_r
                                     + (s1_release_time_r - s1_release_crossing_r));
 
   oq_framer_tokens u_tokens (
-    .i_data   (s1_data_r),
+    .i_kind   (s1_data_r.kind),
+    .i_inside (s1_inside_r),
+    .i_data   (s1_data_r.sorted),
+    .i_offset (s1_data_r.offset),
+    .i_head   (s1_data_r.head),
     .i_label  (crossing_label),
     .i_epoch  (s1_epoch_r),
     .o_nibbles(nibbles),
-    .o_length (length)
+    .o_length (length),
+    .o_start  (item_start),
+    .o_end    (item_end)
   );
 
   logic                  s2_record_r;
@@ -213,7 +293,6 @@ module oq_framer
   logic                  s2_start_r;
   logic                  s2_end_r;
   logic                  s2_release_r;
-  logic                  s2_known_r;
   oq_label_t             s2_release_label_r;
   oq_epoch_t             s2_release_epoch_r;
   logic                  s2_valid;
@@ -230,17 +309,15 @@ module oq_framer
       s2_start_r         <= 1'b0;
       s2_end_r           <= 1'b0;
       s2_release_r       <= 1'b0;
-      s2_known_r         <= 1'b0;
       s2_release_label_r <= '0;
       s2_release_epoch_r <= '0;
     end else if (s2_free) begin
-      s2_record_r        <= s1_valid && s1_record_r;
+      s2_record_r        <= s1_valid && keep;
       s2_nibbles_r       <= nibbles;
       s2_length_r        <= length;
-      s2_start_r         <= s1_data_r.crossing_start;
-      s2_end_r           <= s1_data_r.crossing_end;
+      s2_start_r         <= item_start;
+      s2_end_r           <= item_end;
       s2_release_r       <= s1_valid && s1_release_r;
-      s2_known_r         <= s1_known_r;
       s2_release_label_r <= released_at;
       s2_release_epoch_r <= s1_release_epoch_r;
     end
@@ -303,7 +380,7 @@ module oq_framer
     .i_item_start    (s2_start_r),
     .i_item_end      (s2_end_r),
     .i_release_valid (s2_release_r),
-    .i_release_known (s2_known_r),
+    .i_release_known (1'b1),
     .i_release_label (s2_release_label_r),
     .i_release_epoch (s2_release_epoch_r),
     .o_ready         (packer_ready),
@@ -394,16 +471,24 @@ module oq_framer
   assert property (@(posedge i_clk) !i_rst_n |=> o_lane_data[0] == '0)
   else $error("oq_framer: lane 0 not zero in reset");
 
-  a_label_known :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    s0_move && s0_record_r |-> label_known)
-  else $error("oq_framer: record before any crossing record");
-
   a_one_unit_crossings :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_valid && o_ready && (i_data.sorted.late || i_data.sorted.record.kind == REC_GAP)
+    take && !inside_r && i_data.kind == OUT_RECORD
+    && (i_data.sorted.late || i_data.sorted.record.kind == REC_GAP)
     |-> i_data.sorted.crossing_start && i_data.sorted.crossing_end)
   else $error("oq_framer: late or gap record not a crossing of its own");
+
+  a_events_closed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    take && inside_r |-> i_data.kind != OUT_EVENT_START
+    && !(i_data.kind == OUT_RECORD && i_data.sorted.record.kind == REC_GAP))
+  else $error("oq_framer: event start or gap record inside an event");
+
+  a_event_label :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    s1_move && keep && s1_data_r.kind == OUT_EVENT_START |-> crossing_label == s1_data_r.head.label)
+  else $error("oq_framer: event label %0d, crossing record gave %0d", s1_data_r.head.label,
+              crossing_label);
 `endif
 
 endmodule

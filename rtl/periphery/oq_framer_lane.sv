@@ -148,10 +148,15 @@ module oq_framer_lane
   assign from_queue = (used != '0) && (control.sending || control.ends != '0 || o_full);
   assign pop        = refill && from_queue;
 
+  // A crossing already on the line that finds the queue empty is held open
+  // with fill blocks, which receivers skip
   always_comb begin
     if (from_queue) begin
       next_control = head[PAYLOAD_W];
       next_payload = head[PAYLOAD_W-1:0];
+    end else if (control.sending) begin
+      next_control = 1'b1;
+      next_payload = PAYLOAD_W'(BLOCK_FILL);
     end else begin
       next_control = 1'b1;
       next_payload = i_idle_payload;
@@ -278,10 +283,11 @@ module oq_framer_lane
     !running && $past(!running) |-> o_word == '0)
   else $error("oq_framer_lane: lane off with a non-zero word");
 
-  // Records of a crossing larger than the queue must keep up with the lane
+  // Inside a crossing the queue may run dry, but an idle block never goes out
   a_no_underrun :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) refill && control.sending |-> from_queue)
-  else $error("oq_framer_lane: queue ran dry inside a crossing");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    refill && control.sending |-> next_payload[7:0] != BLOCK_IDLE || from_queue)
+  else $error("oq_framer_lane: idle block inside a crossing");
 
   a_training_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

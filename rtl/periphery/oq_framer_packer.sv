@@ -83,20 +83,52 @@ module oq_framer_packer
   // Lane choice
   // ---------------------------------------------------------------------------
 
+  // Each lane is loaded with its queued blocks and the blocks of it still in
+  // the accumulator. The choice is registered and checked again for an active
+  // lane when it is used, since it only balances the load.
+  localparam int LOAD_W = COUNT_W + 1;
+
+  logic [LOAD_W-1:0]       lane_load[N_LANES];
   logic                    best_found;
   logic [LANE_INDEX_W-1:0] best_lane;
+  logic                    best_found_r;
+  logic [LANE_INDEX_W-1:0] best_lane_r;
+  logic                    best_active;
+
+  always_comb begin
+    for (int i = 0; i < N_LANES; i++) begin
+      lane_load[i] = LOAD_W'(i_lane_count[i]);
+      for (int s = 0; s < SLOTS; s++) begin
+        if (packer.fill > FILL_W'(SLOT_NIB * s) && packer.tags[s].lane == LANE_INDEX_W'(i)) begin
+          lane_load[i] = lane_load[i] + 1'b1;
+        end
+      end
+    end
+  end
 
   always_comb begin
     best_found = 1'b0;
     best_lane  = '0;
     for (int i = 0; i < N_LANES; i++) begin
       if (i_lane_state[i] == LANE_ACTIVE &&
-          (!best_found || i_lane_count[i] < i_lane_count[best_lane])) begin
+          (!best_found || lane_load[i] < lane_load[best_lane])) begin
         best_found = 1'b1;
         best_lane  = LANE_INDEX_W'(i);
       end
     end
   end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      best_found_r <= 1'b0;
+      best_lane_r  <= '0;
+    end else begin
+      best_found_r <= best_found;
+      best_lane_r  <= best_lane;
+    end
+  end
+
+  assign best_active = best_found_r && i_lane_state[best_lane_r] == LANE_ACTIVE;
 
   // ---------------------------------------------------------------------------
   // Block emission
@@ -139,10 +171,10 @@ module oq_framer_packer
 
   assign room       = (FILL_W + 1)'(packer.fill) + (FILL_W + 1)'(i_item_length)
                    <= (FILL_W + 1)'(ACC_NIBBLES);
-  assign lane_ready = !i_item_start || (best_found && !i_lanes_change);
+  assign lane_ready = !i_item_start || (best_active && !i_lanes_change);
   assign accept     = i_item_valid && room && lane_ready;
   assign o_ready    = !i_item_valid || (room && lane_ready);
-  assign item_lane  = i_item_start ? best_lane : packer.lane;
+  assign item_lane  = i_item_start ? best_lane_r : packer.lane;
   assign fill_sum   = (FILL_W + 1)'(packer.fill) + (FILL_W + 1)'(i_item_length);
   assign fill_end   = FILL_W'(i_item_end ? ((fill_sum + (FILL_W + 1)'(SLOT_NIB - 1))
                                            & ~(FILL_W + 1)'(SLOT_NIB - 1))
@@ -280,7 +312,7 @@ module oq_framer_packer
 
   a_start_on_active :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    accept && i_item_start |-> i_lane_state[best_lane] == LANE_ACTIVE)
+    accept && i_item_start |-> i_lane_state[item_lane] == LANE_ACTIVE)
   else $error("oq_framer_packer: crossing assigned to a lane that is not active");
 
   a_item_length :

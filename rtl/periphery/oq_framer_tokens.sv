@@ -1,5 +1,5 @@
 // =============================================================================
-// oq_framer_tokens.sv : record to nibble token formatter
+// oq_framer_tokens.sv : record and event item to nibble tokens
 // =============================================================================
 
 module oq_framer_tokens
@@ -9,19 +9,28 @@ module oq_framer_tokens
   localparam int ITEM_NIBBLES   = HEADER_NIBBLES + 5 + HITMAP_W / 4 + SP_PIXELS + 1,
   localparam int ITEM_LEN_W     = $clog2(ITEM_NIBBLES + 1)
 ) (
+  input  oq_out_kind_e                i_kind,
+  input  logic                        i_inside,
   input  oq_sorted_t                  i_data,
+  input  logic [OFFSET_W-1:0]         i_offset,
+  input  oq_event_head_t              i_head,
   input  oq_label_t                   i_label,
   input  oq_epoch_t                   i_epoch,
   output logic [4*ITEM_NIBBLES-1:0]   o_nibbles,
-  output logic [ITEM_LEN_W-1:0]       o_length
+  output logic [ITEM_LEN_W-1:0]       o_length,
+  output logic                        o_start,
+  output logic                        o_end
 );
 
   localparam int HITMAP_NIBBLES = HITMAP_W / 4;
   localparam int PACKET_FIXED   = 5 + HITMAP_NIBBLES;
   localparam int GAP_NIBBLES    = 11;
+  localparam int OFFSET_NIBBLES = 2;
+  localparam int EVENT_NIBBLES  = 13;
   localparam int TOKEN_NIBBLES  = PACKET_FIXED + SP_PIXELS;
   localparam int TOKEN_W        = 4 * TOKEN_NIBBLES;
   localparam int HEADER_W       = 4 * HEADER_NIBBLES;
+  localparam int EVENT_W_BITS   = 4 * EVENT_NIBBLES;
   localparam int ITEM_W         = 4 * ITEM_NIBBLES;
 
   // Reverses the nibble order of a field so that its top nibble goes first
@@ -34,21 +43,27 @@ module oq_framer_tokens
   endfunction
 
   /* verilator lint_off UNUSEDSIGNAL */
-  // The crossing time reaches the stream only as the label
-  oq_record_t          record;
+  // The crossing time reaches the stream only as the label, and the event
+  // head's own crossing time only through the epoch lookup
+  oq_record_t            record;
+  oq_event_head_t        head;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic [7:0]          column;
-  logic [7:0]          station;
-  logic [HITMAP_W-1:0] hitmap_sent;
-  logic [HITS_W-1:0]   hits;
-  logic [TOT_W-1:0]    tot_sent;
-  logic [TOKEN_W-1:0]  token;
+  logic [7:0]            column;
+  logic [7:0]            station;
+  logic [HITMAP_W-1:0]   hitmap_sent;
+  logic [HITS_W-1:0]     hits;
+  logic [TOT_W-1:0]      tot_sent;
+  logic [TOKEN_W-1:0]    token;
   logic [ITEM_LEN_W-1:0] token_length;
-  logic [HEADER_W-1:0] header;
-  logic [ITEM_W-1:0]   body;
+  logic [HEADER_W-1:0]   header;
+  logic [EVENT_W_BITS-1:0] event_header;
+  logic [ITEM_W-1:0]     body;
   logic [ITEM_LEN_W-1:0] body_length;
+  logic                  record_start;
+  logic                  record_end;
 
   assign record  = i_data.record;
+  assign head    = i_head;
   assign column  = 8'(record.column);
   assign station = 8'(record.station);
   assign hits    = hit_count(record.hitmap);
@@ -93,24 +108,59 @@ module oq_framer_tokens
   end
 
   // ---------------------------------------------------------------------------
-  // Crossing start header and end token
+  // Crossing start and event start headers
   // ---------------------------------------------------------------------------
 
   assign header[7:0]   = BLOCK_CROSSING;
   assign header[11:8]  = {record.kind == REC_GAP, i_data.late, i_epoch};
   assign header[27:12] = msn_first16(16'(i_label));
 
+  assign event_header[7:0]   = BLOCK_EVENT;
+  assign event_header[11:8]  = {head.truncated, 1'b0, i_epoch};
+  assign event_header[27:12] = msn_first16(16'(head.label));
+  assign event_header[43:28] = msn_first16(16'(head.event_number));
+  assign event_header[51:44] = msn_first8(8'(head.refused));
+
+  // ---------------------------------------------------------------------------
+  // Item body
+  // ---------------------------------------------------------------------------
+
+  // Inside an event a record has no crossing header, and the first record of
+  // each offset is led by an offset token
+  assign record_start = !i_inside && i_data.crossing_start;
+  assign record_end   = !i_inside && i_data.crossing_end;
+
   always_comb begin
-    if (i_data.crossing_start) begin
-      body        = ITEM_W'({token, header});
-      body_length = ITEM_LEN_W'(HEADER_NIBBLES) + token_length;
-    end else begin
-      body        = ITEM_W'(token);
-      body_length = token_length;
-    end
+    body        = ITEM_W'(token);
+    body_length = token_length;
+    o_start     = 1'b0;
+    o_end       = 1'b0;
+    case (i_kind)
+      OUT_EVENT_START: begin
+        body        = ITEM_W'(event_header);
+        body_length = ITEM_LEN_W'(EVENT_NIBBLES);
+        o_start     = 1'b1;
+      end
+      OUT_EVENT_END: begin
+        body        = '0;
+        body_length = '0;
+        o_end       = 1'b1;
+      end
+      default: begin
+        if (record_start) begin
+          body        = ITEM_W'({token, header});
+          body_length = ITEM_LEN_W'(HEADER_NIBBLES) + token_length;
+        end else if (i_inside && i_data.crossing_start) begin
+          body        = ITEM_W'({token, 4'(i_offset), TOKEN_OFFSET});
+          body_length = ITEM_LEN_W'(OFFSET_NIBBLES) + token_length;
+        end
+        o_start = record_start;
+        o_end   = record_end;
+      end
+    endcase
     o_nibbles = body;
     o_length  = body_length;
-    if (i_data.crossing_end) begin
+    if (o_end) begin
       o_nibbles = body | (ITEM_W'(TOKEN_END) << (4 * body_length));
       o_length  = body_length + 1'b1;
     end

@@ -4,7 +4,9 @@
 
 module oq_label_queue
   import oq_pkg::*;
-(
+#(
+  parameter int DEPTH = 16
+) (
   input  logic      i_clk,
   input  logic      i_rst_n,
   input  logic      i_xing_valid,
@@ -23,13 +25,16 @@ module oq_label_queue
   output oq_label_t o_release_label,
   output oq_time_t  o_release_crossing,
   output oq_epoch_t o_release_epoch,
+  output logic      o_release_known,
   output logic      o_mismatch
 );
 
-  localparam int DEPTH   = BCR_QUEUE_DEPTH;
-  localparam int INDEX_W = $clog2(DEPTH);
-  localparam int PTR_W   = INDEX_W + 1;
-  localparam int HALF    = 1 << (TIME_W - 1);
+  localparam int INDEX_W      = $clog2(DEPTH);
+  localparam int PTR_W        = INDEX_W + 1;
+  localparam int HALF         = 1 << (TIME_W - 1);
+  localparam int PSEUDO_W     = 10;
+  localparam int HORIZON      = 4096;
+  localparam int EXPIRE_AGE   = 6144;
 
   typedef struct packed {
     oq_time_t  crossing;
@@ -43,6 +48,7 @@ module oq_label_queue
     oq_time_t  crossing;
     oq_label_t label;
     oq_epoch_t epoch;
+    logic      base_gone;
   } tail_t;
 
   // ---------------------------------------------------------------------------
@@ -103,14 +109,11 @@ module oq_label_queue
   // ---------------------------------------------------------------------------
 
   boundary_t        entry_r[DEPTH];
-  boundary_t        base_r;
-  logic             base_known_r;
-  boundary_t        previous_r;
-  logic             previous_known_r;
   logic [PTR_W-1:0] used;
   logic             full;
   logic             step;
   logic             jump;
+  logic             pseudo;
   logic             push;
   oq_epoch_t        next_epoch;
 
@@ -119,17 +122,25 @@ module oq_label_queue
   assign step       = i_xing.bcr || i_xing.ecr || i_xing.restart;
   assign jump       = (i_xing.label != oq_label_t'(tail.label + 1'b1))
                    || (i_xing.crossing != oq_time_t'(tail.crossing + 1'b1));
-  assign next_epoch = oq_epoch_t'(tail.epoch + EPOCH_W'(step));
-  assign push       = i_xing_valid && tail.known && (step || jump) && !full;
+  assign pseudo     = (i_xing.crossing[PSEUDO_W-1:0] == '0);
+  assign next_epoch = tail.known ? oq_epoch_t'(tail.epoch + EPOCH_W'(step)) : '0;
+  assign push       = i_xing_valid && (!tail.known || step || jump || pseudo);
+
+  logic drop_base;
+  logic restart_release;
 
   always_comb begin
-    tail_nxt      = tail;
-    write_ptr_nxt = write_ptr + PTR_W'(push);
+    tail_nxt = tail;
+    if (restart_release) begin
+      tail_nxt.base_gone = 1'b0;
+    end else if (drop_base) begin
+      tail_nxt.base_gone = 1'b1;
+    end
     if (i_xing_valid) begin
       tail_nxt.known    = 1'b1;
       tail_nxt.crossing = i_xing.crossing;
       tail_nxt.label    = i_xing.label;
-      tail_nxt.epoch    = tail.known ? next_epoch : '0;
+      tail_nxt.epoch    = next_epoch;
     end
   end
 
@@ -139,8 +150,59 @@ module oq_label_queue
           crossing: i_xing.crossing,
           label: i_xing.label,
           epoch: next_epoch,
-          restart: i_xing.restart
+          restart: i_xing.restart && tail.known
       };
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Entries in age order
+  // ---------------------------------------------------------------------------
+
+  // Compares run on the stored entries in place, and only their results are
+  // rotated into age order, to keep the wide entry mux after the compare.
+  logic [DEPTH-1:0] lookup_passed_at;
+  logic [DEPTH-1:0] release_passed_at;
+  logic [DEPTH-1:0] restart_at;
+
+  always_comb begin
+    for (int i = 0; i < DEPTH; i++) begin
+      lookup_passed_at[i]  = int'(age_of(i_lookup_time, entry_r[i].crossing)) < HALF;
+      release_passed_at[i] = int'(age_of(i_release_time, entry_r[i].crossing)) < HALF;
+      restart_at[i]        = entry_r[i].restart;
+    end
+  end
+
+  logic [DEPTH-1:0] present;
+  logic [DEPTH-1:0] lookup_passed;
+  logic [DEPTH-1:0] release_passed;
+  logic [DEPTH-1:0] restart_ordered;
+  logic [DEPTH-1:0] usable;
+  logic             restart_ahead;
+
+  always_comb begin
+    logic [INDEX_W-1:0] index;
+    for (int k = 0; k < DEPTH; k++) begin
+      index              = INDEX_W'(read_ptr[INDEX_W-1:0] + INDEX_W'(k));
+      present[k]         = (PTR_W'(k) < used);
+      lookup_passed[k]   = lookup_passed_at[index];
+      release_passed[k]  = release_passed_at[index];
+      restart_ordered[k] = restart_at[index];
+    end
+  end
+
+  // Entries from the oldest up to the next restart belong to the time base
+  // of the records now at the framer
+  always_comb begin
+    logic clear;
+    clear         = 1'b1;
+    restart_ahead = 1'b0;
+    for (int k = 0; k < DEPTH; k++) begin
+      if (k != 0 && present[k] && restart_ordered[k]) begin
+        clear         = 1'b0;
+        restart_ahead = 1'b1;
+      end
+      usable[k] = clear && present[k];
     end
   end
 
@@ -148,126 +210,113 @@ module oq_label_queue
   // Boundary selection
   // ---------------------------------------------------------------------------
 
-  // A time passes an entry when it is at or after the entry's crossing. Only
-  // entries ahead of the first restart count, because times on either side of
-  // a restart cannot be compared.
-  boundary_t          ordered[DEPTH];
-  logic [DEPTH-1:0]   present;
-  logic [DEPTH-1:0]   usable;
-  logic [DEPTH-1:0]   lookup_passed;
-  logic [DEPTH-1:0]   release_passed;
-  logic [DEPTH-1:0]   restart_at;
-  logic [DEPTH-1:0]   clear_before;
+  logic [INDEX_W-1:0] lookup_pick;
+  logic [INDEX_W-1:0] release_pick;
+  logic [INDEX_W-1:0] restart_pick;
+  logic               restart_found;
 
   always_comb begin
+    lookup_pick   = '0;
+    release_pick  = '0;
+    restart_pick  = '0;
+    restart_found = 1'b0;
     for (int k = 0; k < DEPTH; k++) begin
-      ordered[k]        = entry_r[INDEX_W'(read_ptr[INDEX_W-1:0] + INDEX_W'(k))];
-      present[k]        = (PTR_W'(k) < used);
-      restart_at[k]     = present[k] && ordered[k].restart;
-      lookup_passed[k]  = int'(age_of(i_lookup_time, ordered[k].crossing)) < HALF;
-      release_passed[k] = int'(age_of(i_release_time, ordered[k].crossing)) < HALF;
+      if (usable[k] && lookup_passed[k]) lookup_pick = INDEX_W'(k);
+      if (usable[k] && release_passed[k]) release_pick = INDEX_W'(k);
+    end
+    for (int k = DEPTH - 1; k > 0; k--) begin
+      if (present[k] && restart_ordered[k]) begin
+        restart_pick  = INDEX_W'(k);
+        restart_found = 1'b1;
+      end
     end
   end
 
-  always_comb begin
-    logic clear;
-    clear = 1'b1;
-    for (int k = 0; k < DEPTH; k++) begin
-      clear     = clear && present[k] && !restart_at[k];
-      usable[k] = clear;
-    end
-  end
-
-  assign clear_before = {usable[DEPTH-2:0], 1'b1};
-
-  // The chosen boundary leaves as it is, and the caller adds the crossing's
-  // distance from it in its next stage to keep the compare and the add apart.
   /* verilator lint_off UNUSEDSIGNAL */
-  // A record lookup has no use for the restart mark
-  boundary_t        lookup_base;
+  // The restart mark of a chosen boundary is not needed
+  boundary_t lookup_base;
+  boundary_t release_base;
   /* verilator lint_on UNUSEDSIGNAL */
-  boundary_t        release_base;
-  logic [PTR_W-1:0] release_pops;
+  oq_time_t  now;
+  logic      lookup_near;
+  logic      release_near;
 
-  // A late or gap record can be older than the base, and the boundary before
-  // it then still gives the right label
-  logic base_passed;
-  logic previous_passed;
+  assign lookup_base  = entry_r[INDEX_W'(read_ptr[INDEX_W-1:0] + lookup_pick)];
+  assign release_base = entry_r[INDEX_W'(read_ptr[INDEX_W-1:0] + release_pick)];
+  assign now          = tail.crossing;
 
-  assign base_passed     = int'(age_of(i_lookup_time, base_r.crossing)) < HALF;
-  assign previous_passed = int'(age_of(i_lookup_time, previous_r.crossing)) < HALF;
-
-  always_comb begin
-    lookup_base  = (!base_passed && previous_known_r && previous_passed) ? previous_r : base_r;
-    release_base = base_r;
-    release_pops = '0;
-    for (int k = 0; k < DEPTH; k++) begin
-      if (usable[k] && lookup_passed[k]) begin
-        lookup_base = ordered[k];
-      end
-      if (usable[k] && release_passed[k]) begin
-        release_base = ordered[k];
-        release_pops = PTR_W'(k + 1);
-      end
-    end
-    // a restart release moves the base to the first restart boundary
-    if (i_release_restart) begin
-      for (int k = 0; k < DEPTH; k++) begin
-        if (restart_at[k] && clear_before[k]) begin
-          release_base = ordered[k];
-          release_pops = PTR_W'(k + 1);
-        end
-      end
-    end
-  end
+  // While the old time base drains, now belongs to the new one and says
+  // nothing about the age of the records
+  assign lookup_near  = restart_ahead || int'(age_of(now, i_lookup_time)) < HORIZON;
+  assign release_near = restart_ahead || int'(age_of(now, i_release_time)) < HORIZON;
 
   assign o_lookup_label     = lookup_base.label;
   assign o_lookup_crossing  = lookup_base.crossing;
   assign o_lookup_epoch     = lookup_base.epoch;
+  assign o_known            = usable[0] && lookup_passed[0] && lookup_near && !tail.base_gone;
   assign o_release_label    = release_base.label;
   assign o_release_crossing = release_base.crossing;
   assign o_release_epoch    = release_base.epoch;
-  assign o_known            = base_known_r;
-
-  assign read_ptr_nxt    = read_ptr + (i_release ? release_pops : '0);
+  assign o_release_known    = usable[0] && release_passed[0] && release_near && !i_release_restart
+                            && !tail.base_gone;
 
   // ---------------------------------------------------------------------------
-  // Base boundary
+  // Removal of old boundaries
   // ---------------------------------------------------------------------------
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      base_r           <= '0;
-      base_known_r     <= 1'b0;
-      previous_r       <= '0;
-      previous_known_r <= 1'b0;
-    end else if (i_xing_valid && !tail.known) begin
-      base_r       <= '{crossing: i_xing.crossing, label: i_xing.label, epoch: '0, restart: 1'b0};
-      base_known_r <= 1'b1;
-    end else if (i_release && release_pops != '0) begin
-      base_r           <= release_base;
-      previous_r       <= base_r;
-      previous_known_r <= !release_base.restart;
+  // A restart release drops the old time base. Otherwise the oldest entry
+  // leaves to make room or once it is too old to be compared with now.
+  logic             expire;
+  logic [PTR_W-1:0] pops;
+
+  assign expire = !restart_ahead && (used > PTR_W'(1))
+               && int'(age_of(now, entry_r[read_ptr[INDEX_W-1:0]].crossing)) > EXPIRE_AGE;
+
+  // Dropping the last entry ahead of a restart loses the old time base, and
+  // its records are then dropped until the restart release
+  assign restart_release = i_release && i_release_restart;
+  assign drop_base       = !restart_release && ((push && full) || expire)
+                        && present[1] && restart_ordered[1];
+
+  always_comb begin
+    if (restart_release && restart_found) begin
+      pops = PTR_W'(restart_pick);
+    end else if (restart_release) begin
+      pops = PTR_W'(push && full);
+    end else begin
+      pops = PTR_W'((push && full) || expire);
     end
   end
+
+  assign write_ptr_nxt = write_ptr + PTR_W'(push);
+  assign read_ptr_nxt  = read_ptr + pops;
 
 `ifndef SYNTHESIS
   // ---------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------
 
-  a_no_overflow :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_xing_valid && tail.known && (step || jump) |-> !full)
-  else $error("oq_label_queue: more than %0d boundaries pending", DEPTH);
-
   a_used_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) used <= PTR_W'(DEPTH))
   else $error("oq_label_queue: pointer difference %0d", used);
 
-  a_known_on_release :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_release |-> base_known_r)
-  else $error("oq_label_queue: release before any crossing record");
+  a_restart_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_release && i_release_restart |-> restart_found || tail.base_gone)
+  else $error("oq_label_queue: restart release without a restart boundary");
+
+  a_known_entry :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_known |-> used != '0)
+  else $error("oq_label_queue: label found in an empty history");
+
+  // Consecutive boundaries of one time base are never further apart than the
+  // pseudo-boundary period, so the entries stay within half the time range
+  a_boundaries_close :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    push && tail.known && !i_xing.restart |->
+    int'(age_of(i_xing.crossing, entry_r[INDEX_W'(write_ptr[INDEX_W-1:0] - 1'b1)].crossing))
+    <= (1 << PSEUDO_W) || used == '0)
+  else $error("oq_label_queue: boundaries more than %0d crossings apart", 1 << PSEUDO_W);
 `endif
 
 endmodule

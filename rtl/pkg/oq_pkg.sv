@@ -305,6 +305,7 @@ package oq_pkg;
   localparam logic [7:0] BLOCK_IDLE        = 8'h1E;
   localparam logic [7:0] BLOCK_CROSSING    = 8'h78;
   localparam logic [7:0] BLOCK_EVENT       = 8'h33;
+  localparam logic [7:0] BLOCK_FILL        = 8'h2D;
 
   localparam logic [3:0] TOKEN_PAD         = 4'h0;
   localparam logic [3:0] TOKEN_PACKET      = 4'h1;

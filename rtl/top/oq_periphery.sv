@@ -168,7 +168,7 @@ module oq_periphery
   // ---------------------------------------------------------------------------
 
   /* verilator lint_off PINCONNECTEMPTY */
-  // Lane states are read by the status registers once they are mirrored back
+  // Lane states and framer losses wait for the status registers and counters
   oq_framer u_framer (
     .i_clk             (i_clk),
     .i_rst_n           (run_rst_n_r),
@@ -182,6 +182,9 @@ module oq_periphery
     .i_released_restart(released_restart),
     .i_xing_valid      (xing_valid_r),
     .i_xing            (xing_r),
+    .o_loss_inc        (),
+    .o_loss_packets    (),
+    .o_loss_hits       (),
     .o_lane_data       (o_lane_data),
     .o_lane_state      ()
   );

@@ -57,6 +57,9 @@ module tb_framer;
   oq_xing_t           xing;
   logic [LANE_W-1:0]  lane_data[N_LANES];
   oq_lane_state_e     lane_state[N_LANES];
+  logic               loss_inc;
+  logic [GAP_COUNT_W-1:0] loss_packets;
+  logic [GAP_COUNT_W-1:0] loss_hits;
 
   initial clk = 1'b0;
   always #(CLK_PERIOD / 2) clk = ~clk;
@@ -74,6 +77,9 @@ module tb_framer;
     .i_released_restart(released_restart),
     .i_xing_valid      (xing_valid),
     .i_xing            (xing),
+    .o_loss_inc        (loss_inc),
+    .o_loss_packets    (loss_packets),
+    .o_loss_hits       (loss_hits),
     .o_lane_data       (lane_data),
     .o_lane_state      (lane_state)
   );
