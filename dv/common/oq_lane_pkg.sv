@@ -22,10 +22,12 @@ package oq_lane_pkg;
   localparam bit [7:0] RX_BLOCK_IDLE     = 8'h1E;
   localparam bit [7:0] RX_BLOCK_CROSSING = 8'h78;
   localparam bit [7:0] RX_BLOCK_EVENT    = 8'h33;
+  localparam bit [7:0] RX_BLOCK_FILL     = 8'h2D;
 
   localparam int RX_TOKEN_PAD    = 'h0;
   localparam int RX_TOKEN_PACKET = 'h1;
   localparam int RX_TOKEN_GAP    = 'h2;
+  localparam int RX_TOKEN_OFFSET = 'h3;
   localparam int RX_TOKEN_END    = 'hF;
 
   localparam int RX_GAP_TOKEN_NIBBLES = 11;
@@ -53,6 +55,8 @@ package oq_lane_pkg;
     int        station;
     bit [15:0] hitmap;
     int        tot[$];
+    // crossing offset inside an event, -1 outside events
+    int        offset = -1;
 
     function int hits();
       return tot.size();
@@ -61,17 +65,24 @@ package oq_lane_pkg;
     function string sprint();
       string text;
       text = $sformatf("col %0d st %0d map %04h tot", column, station, hitmap);
+      if (offset >= 0) text = {$sformatf("offset %0d ", offset), text};
       foreach (tot[i]) text = {text, $sformatf(" %0d", tot[i])};
       return text;
     endfunction
   endclass
 
+  // A crossing, or an event when is_event is set. The epoch and label of an
+  // event are those of its trigger crossing.
   class oq_rx_crossing;
     int          lane;
     int          epoch;
     int          label;
     bit          late;
     bit          gap;
+    bit          is_event;
+    int          event_number;
+    int          refused;
+    bit          truncated;
     oq_rx_packet packets[$];
     int          gap_column;
     int          gap_packets;
@@ -91,6 +102,10 @@ package oq_lane_pkg;
     endfunction
 
     function string sprint();
+      if (is_event) begin
+        return $sformatf("lane %0d event %0d epoch %0d label %0d refused %0d truncated %0b packets %0d",
+                         lane, event_number, epoch, label, refused, truncated, packets.size());
+      end
       return $sformatf("lane %0d epoch %0d label %0d late %0b gap %0b packets %0d",
                        lane, epoch, label, late, gap, packets.size());
     endfunction
@@ -124,6 +139,7 @@ package oq_lane_pkg;
     int released_label;
     int released_valid;
     bit released_fresh;
+    bit last_was_event;
 
     // Crossing being parsed
     bit            open;
@@ -131,12 +147,15 @@ package oq_lane_pkg;
     oq_rx_crossing current;
     int            token[$];
     int            token_need;
+    int            offset;
 
     oq_rx_crossing done[$];
 
     // Counters
     longint blocks;
     longint idle_blocks;
+    longint fill_blocks;
+    longint events_received;
     longint data_and_control_blocks;
     longint zero_blocks;
     longint header_errors;
@@ -304,6 +323,14 @@ package oq_lane_pkg;
       end
 
       data_and_control_blocks++;
+      if (kind == RX_BLOCK_FILL) begin
+        fill_blocks++;
+        if (!open) format_error("fill block outside a crossing or event");
+        for (int i = 0; i < 14; i++) begin
+          if (nibble[i] != 0) format_error("fill block nibbles not zero");
+        end
+        return;
+      end
       if (kind == RX_BLOCK_CROSSING) begin
         if (open) format_error("crossing start inside a crossing");
         current       = new();
@@ -318,10 +345,27 @@ package oq_lane_pkg;
         after_end     = 1'b0;
         token.delete();
         token_need    = 0;
+        offset        = -1;
         for (int i = 5; i < 14; i++) take_nibble(nibble[i]);
       end else if (kind == RX_BLOCK_EVENT) begin
-        format_error("event start block");
-        open = 1'b0;
+        if (open) format_error("event start inside a crossing or event");
+        current                = new();
+        current.lane           = lane;
+        current.is_event       = 1'b1;
+        current.truncated      = nibble[0][3];
+        current.epoch          = int'(nibble[0][1:0]);
+        if (nibble[0][2] != 1'b0) format_error("event flag bit 2 set");
+        if (nibble[1][3:2] != 2'b00) format_error("event label above 14 bits");
+        current.label          = (nibble[1] << 12) | (nibble[2] << 8) | (nibble[3] << 4) | nibble[4];
+        current.event_number   = (nibble[5] << 12) | (nibble[6] << 8) | (nibble[7] << 4) | nibble[8];
+        current.refused        = (nibble[9] << 4) | nibble[10];
+        current.index          = crossings;
+        open                   = 1'b1;
+        after_end              = 1'b0;
+        token.delete();
+        token_need             = 0;
+        offset                 = -1;
+        for (int i = 11; i < 14; i++) take_nibble(nibble[i]);
       end else begin
         format_error($sformatf("unknown block type %02h", kind));
         open = 1'b0;
@@ -346,6 +390,7 @@ package oq_lane_pkg;
         case (value)
           RX_TOKEN_PACKET: token_need = 5 + hitmap_w / 4;
           RX_TOKEN_GAP:    token_need = RX_GAP_TOKEN_NIBBLES;
+          RX_TOKEN_OFFSET: token_need = 2;
           RX_TOKEN_END: begin
             close_crossing();
             return;
@@ -365,6 +410,8 @@ package oq_lane_pkg;
       if (token.size() == token_need) begin
         if (token[0] == RX_TOKEN_PACKET) begin
           take_packet();
+        end else if (token[0] == RX_TOKEN_OFFSET) begin
+          take_offset();
         end else begin
           take_gap();
         end
@@ -392,10 +439,32 @@ package oq_lane_pkg;
       for (int i = first_tot; i < token.size(); i++) packet.tot.push_back(token[i]);
       if (packet.hitmap == 0) format_error("packet with an empty hitmap");
       if (current.gap) format_error("packet token in a gap crossing");
+      if (current.is_event) begin
+        if (offset < 0) format_error("event packet before any offset token");
+        packet.offset = offset;
+      end
       current.packets.push_back(packet);
     endfunction
 
+    // Offsets of an event rise, and each one that is sent holds packets
+    function void take_offset();
+      if (!current.is_event) begin
+        format_error("offset token outside an event");
+        return;
+      end
+      if (token[1] > 7) format_error($sformatf("offset %0d beyond the window", token[1]));
+      if (offset >= 0 && token[1] <= offset) begin
+        format_error($sformatf("offset %0d after offset %0d", token[1], offset));
+      end
+      if (offset >= 0 && (current.packets.size() == 0 ||
+                          current.packets[$].offset != offset)) begin
+        format_error($sformatf("offset %0d without packets", offset));
+      end
+      offset = token[1];
+    endfunction
+
     function void take_gap();
+      if (current.is_event) format_error("gap token inside an event");
       if (!current.gap) format_error("gap token outside a gap crossing");
       if (current.gap_packets != 0 || current.gap_hits != 0 || current.gap_column != 0) begin
         format_error("second gap token in a crossing");
@@ -416,19 +485,34 @@ package oq_lane_pkg;
       if (current.late && current.packets.size() != 1) begin
         format_error("late crossing without exactly one packet");
       end
-      if (!current.gap && current.packets.size() == 0) format_error("crossing without packets");
+      if (!current.gap && !current.is_event && current.packets.size() == 0) begin
+        format_error("crossing without packets");
+      end
+      if (current.is_event && offset >= 0 &&
+          (current.packets.size() == 0 || current.packets[$].offset != offset)) begin
+        format_error($sformatf("offset %0d without packets", offset));
+      end
+      if (current.is_event) events_received++;
       // Epochs wrap after four steps, so only an idle block seen since the
       // previous crossing is compared
+      // The released label can step back when events give way to crossings
+      if (!current.late && !current.gap && last_was_event && !current.is_event) begin
+        released_fresh = 1'b0;
+      end
       current.after_idle  = released_fresh;
       current.prior_epoch = released_epoch;
       current.prior_label = released_label;
-      if (!current.late && !current.gap) released_fresh = 1'b0;
+      if (!current.late && !current.gap) begin
+        released_fresh = 1'b0;
+        last_was_event = current.is_event;
+      end
       if (current.after_idle && !current.late && !current.gap &&
           !key_before(released_epoch, released_label, current.epoch, current.label)) begin
         behind_released++;
         if (strict) begin
-          $error("lane %0d: crossing epoch %0d label %0d not after released epoch %0d label %0d",
-                 lane, current.epoch, current.label, released_epoch, released_label);
+          $error("lane %0d: %s epoch %0d label %0d not after released epoch %0d label %0d",
+                 lane, current.is_event ? "event" : "crossing", current.epoch, current.label,
+                 released_epoch, released_label);
         end
       end
       crossings++;
@@ -446,48 +530,56 @@ package oq_lane_pkg;
   // ---------------------------------------------------------------------------
 
   class oq_merge_lane;
-    oq_rx_crossing pending[$];
+    // index 0 holds crossings and index 1 events
+    oq_rx_crossing pending[2][$];
     int taken;
-    bit last_valid;
-    int last_epoch;
-    int last_label;
+    bit last_valid[2];
+    int last_epoch[2];
+    int last_label[2];
   endclass
 
+  // Crossings and events are merged as two sequences, each in (epoch, label)
+  // order. Late and gap crossings pass at once.
   class oq_lane_merge;
     int n_lanes;
     oq_merge_lane state[];
     oq_rx_crossing merged[$];
-    bit merged_valid;
-    int merged_epoch;
-    int merged_label;
+    bit merged_valid[2];
+    int merged_epoch[2];
+    int merged_label[2];
     longint order_errors;
     longint passed_through;
+    bit     strict;
 
     function new(int n_lanes);
       this.n_lanes = n_lanes;
+      strict       = 1'b1;
       state = new[n_lanes];
       foreach (state[i]) state[i] = new();
-      merged_valid = 1'b0;
+      merged_valid = '{1'b0, 1'b0};
     endfunction
 
     function void add(oq_lane_rx rx[]);
       for (int i = 0; i < n_lanes && i < rx.size(); i++) begin
         collect(i, rx[i]);
       end
-      merge(rx, 1'b0);
+      merge(rx, 0, 1'b0);
+      merge(rx, 1, 1'b0);
     endfunction
 
-    // Hands out every crossing still held, for the end of a test
+    // Hands out every crossing and event still held, for the end of a test
     function void flush(oq_lane_rx rx[]);
       add(rx);
-      merge(rx, 1'b1);
+      merge(rx, 0, 1'b1);
+      merge(rx, 1, 1'b1);
     endfunction
 
     function void collect(int index, oq_lane_rx rx);
       oq_merge_lane lane;
       oq_rx_crossing crossing;
+      int kind;
       lane = state[index];
-      if (!rx.locked) lane.last_valid = 1'b0;
+      if (!rx.locked) lane.last_valid = '{1'b0, 1'b0};
       while (lane.taken < rx.done.size()) begin
         crossing = rx.done[lane.taken];
         lane.taken++;
@@ -496,33 +588,38 @@ package oq_lane_pkg;
           merged.push_back(crossing);
           continue;
         end
+        kind = int'(crossing.is_event);
         if (crossing.after_idle) begin
-          lane.last_valid = 1'b1;
-          lane.last_epoch = crossing.prior_epoch;
-          lane.last_label = crossing.prior_label;
+          lane.last_valid[kind] = 1'b1;
+          lane.last_epoch[kind] = crossing.prior_epoch;
+          lane.last_label[kind] = crossing.prior_label;
         end
-        if (lane.last_valid &&
-            !key_before(lane.last_epoch, lane.last_label, crossing.epoch, crossing.label)) begin
+        if (lane.last_valid[kind] &&
+            !key_before(lane.last_epoch[kind], lane.last_label[kind], crossing.epoch,
+                        crossing.label)) begin
           order_errors++;
-          $error("lane %0d: crossing epoch %0d label %0d after epoch %0d label %0d",
-                 index, crossing.epoch, crossing.label, lane.last_epoch, lane.last_label);
+          if (strict) $error("lane %0d: %s epoch %0d label %0d after epoch %0d label %0d", index,
+                 crossing.is_event ? "event" : "crossing", crossing.epoch, crossing.label,
+                 lane.last_epoch[kind], lane.last_label[kind]);
         end
-        lane.last_valid = 1'b1;
-        lane.last_epoch = crossing.epoch;
-        lane.last_label = crossing.label;
-        lane.pending.push_back(crossing);
+        lane.last_valid[kind] = 1'b1;
+        lane.last_epoch[kind] = crossing.epoch;
+        lane.last_label[kind] = crossing.label;
+        lane.pending[kind].push_back(crossing);
       end
     endfunction
 
-    // A lane holds back a candidate unless it has a crossing of its own
-    // waiting, or its last crossing or released label is at or past it.
-    function bit lane_clear(int index, oq_lane_rx rx, oq_rx_crossing candidate);
+    // A lane holds back a candidate unless it has an item of the same kind
+    // waiting, or its last item of that kind or its released label is at or
+    // past it.
+    function bit lane_clear(int index, oq_lane_rx rx, int kind, oq_rx_crossing candidate);
       oq_merge_lane lane;
       lane = state[index];
       if (!rx.locked) return 1'b1;
-      if (lane.pending.size() != 0) return 1'b1;
-      if (lane.last_valid &&
-          !key_before(lane.last_epoch, lane.last_label, candidate.epoch, candidate.label)) begin
+      if (lane.pending[kind].size() != 0) return 1'b1;
+      if (lane.last_valid[kind] &&
+          !key_before(lane.last_epoch[kind], lane.last_label[kind], candidate.epoch,
+                      candidate.label)) begin
         return 1'b1;
       end
       if (rx.released_valid != 0 &&
@@ -532,39 +629,42 @@ package oq_lane_pkg;
       return 1'b0;
     endfunction
 
-    function void merge(oq_lane_rx rx[], bit force_out);
+    function void merge(oq_lane_rx rx[], int kind, bit force_out);
       int best;
       oq_rx_crossing candidate;
       bit clear;
       forever begin
         best = -1;
         for (int i = 0; i < n_lanes; i++) begin
-          if (state[i].pending.size() == 0) continue;
-          if (best < 0 || key_before(state[i].pending[0].epoch, state[i].pending[0].label,
-                                     state[best].pending[0].epoch,
-                                     state[best].pending[0].label)) begin
+          if (state[i].pending[kind].size() == 0) continue;
+          if (best < 0 || key_before(state[i].pending[kind][0].epoch,
+                                     state[i].pending[kind][0].label,
+                                     state[best].pending[kind][0].epoch,
+                                     state[best].pending[kind][0].label)) begin
             best = i;
           end
         end
         if (best < 0) return;
-        candidate = state[best].pending[0];
+        candidate = state[best].pending[kind][0];
         clear = 1'b1;
         if (!force_out) begin
           for (int i = 0; i < n_lanes && i < rx.size(); i++) begin
-            if (i != best && !lane_clear(i, rx[i], candidate)) clear = 1'b0;
+            if (i != best && !lane_clear(i, rx[i], kind, candidate)) clear = 1'b0;
           end
         end
         if (!clear) return;
-        void'(state[best].pending.pop_front());
-        if (merged_valid &&
-            !key_before(merged_epoch, merged_label, candidate.epoch, candidate.label)) begin
+        void'(state[best].pending[kind].pop_front());
+        if (merged_valid[kind] &&
+            !key_before(merged_epoch[kind], merged_label[kind], candidate.epoch,
+                        candidate.label)) begin
           order_errors++;
-          $error("merge: epoch %0d label %0d after epoch %0d label %0d", candidate.epoch,
-                 candidate.label, merged_epoch, merged_label);
+          if (strict) $error("merge: %s epoch %0d label %0d after epoch %0d label %0d",
+                 kind ? "event" : "crossing", candidate.epoch, candidate.label,
+                 merged_epoch[kind], merged_label[kind]);
         end
-        merged_valid = 1'b1;
-        merged_epoch = candidate.epoch;
-        merged_label = candidate.label;
+        merged_valid[kind] = 1'b1;
+        merged_epoch[kind] = candidate.epoch;
+        merged_label[kind] = candidate.label;
         merged.push_back(candidate);
       end
     endfunction
