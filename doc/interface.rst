@@ -426,9 +426,13 @@ T, as label(B) + (T - B) modulo 2^14, with the epoch of B. The rule is the
 same for sorted, late and gap crossings, for the trigger crossing of an event
 and for the released-through crossing, so a label always follows the
 boundaries actually crossed. Times are compared as ages from now, modulo 2^14.
-A crossing can be labelled when all of the following hold:
+When the oldest boundary held is the first crossing record after a periphery
+reset or after a bx reset, crossings before it are counted back from it,
+because no crossing record of that time reached the periphery. A crossing can
+be labelled when all of the following hold:
 
-* it is at or after the oldest boundary held,
+* it is at or after the oldest boundary held, or the oldest boundary is the
+  first record after a reset,
 * it is not after now,
 * it is less than 4,096 crossings before now.
 

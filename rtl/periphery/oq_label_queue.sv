@@ -41,6 +41,7 @@ module oq_label_queue
     oq_label_t label;
     oq_epoch_t epoch;
     logic      restart;
+    logic      first;
   } boundary_t;
 
   typedef struct packed {
@@ -150,7 +151,8 @@ module oq_label_queue
           crossing: i_xing.crossing,
           label: i_xing.label,
           epoch: next_epoch,
-          restart: i_xing.restart && tail.known
+          restart: i_xing.restart && tail.known,
+          first: !tail.known
       };
     end
   end
@@ -164,6 +166,12 @@ module oq_label_queue
   logic [DEPTH-1:0] lookup_passed_at;
   logic [DEPTH-1:0] release_passed_at;
   logic [DEPTH-1:0] restart_at;
+  logic             oldest_first;
+
+  // Crossings before the first record after a reset of either domain are
+  // counted back from it, because no record of that time was taken
+  assign oldest_first = entry_r[read_ptr[INDEX_W-1:0]].first
+                     || entry_r[read_ptr[INDEX_W-1:0]].restart;
 
   always_comb begin
     for (int i = 0; i < DEPTH; i++) begin
@@ -233,7 +241,7 @@ module oq_label_queue
   end
 
   /* verilator lint_off UNUSEDSIGNAL */
-  // The restart mark of a chosen boundary is not needed
+  // The restart and first marks of a chosen boundary are not needed
   boundary_t lookup_base;
   boundary_t release_base;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -253,12 +261,13 @@ module oq_label_queue
   assign o_lookup_label     = lookup_base.label;
   assign o_lookup_crossing  = lookup_base.crossing;
   assign o_lookup_epoch     = lookup_base.epoch;
-  assign o_known            = usable[0] && lookup_passed[0] && lookup_near && !tail.base_gone;
+  assign o_known            = usable[0] && (lookup_passed[0] || oldest_first) && lookup_near
+                            && !tail.base_gone;
   assign o_release_label    = release_base.label;
   assign o_release_crossing = release_base.crossing;
   assign o_release_epoch    = release_base.epoch;
-  assign o_release_known    = usable[0] && release_passed[0] && release_near && !i_release_restart
-                            && !tail.base_gone;
+  assign o_release_known    = usable[0] && (release_passed[0] || oldest_first) && release_near
+                            && !i_release_restart && !tail.base_gone;
 
   // ---------------------------------------------------------------------------
   // Removal of old boundaries
