@@ -38,6 +38,16 @@ module tb_framer;
   int    watchdog;
   int    bcr_at[$];
   int    ecr_at[$];
+  int    boundary_every;
+  int    special_reach;
+  int    old_percent;
+  bit    allow_loss;
+  int    slow_cycles;
+  bit    events;
+  int    trigger_percent;
+  int    empty_percent;
+  int    big_event_percent;
+  int    light_after;
   int    restart_at;
 
   // ---------------------------------------------------------------------------
@@ -125,6 +135,13 @@ module tb_framer;
     end
     foreach (bcr_at[i]) xing_bcr[bcr_at[i]] = 1'b1;
     foreach (ecr_at[i]) xing_ecr[ecr_at[i]] = 1'b1;
+    // alternate BCR and ECR at a fixed spacing
+    if (boundary_every > 0) begin
+      for (int n = boundary_every; n < MAX_XINGS; n += boundary_every) begin
+        if ((n / boundary_every) % 2 == 1) xing_bcr[n] = 1'b1;
+        else xing_ecr[n] = 1'b1;
+      end
+    end
     for (int n = 0; n < MAX_XINGS; n++) begin
       if (n == 0) begin
         xing_time[n]  = start_time;
@@ -142,6 +159,12 @@ module tb_framer;
 
   function automatic bit is_boundary(int n);
     return (n == 0) || xing_bcr[n] || xing_ecr[n] || xing_restart[n];
+  endfunction
+
+  // Boundaries of the framer's label history, which adds one whenever the
+  // time is a multiple of 1,024
+  function automatic bit is_history_boundary(int n);
+    return is_boundary(n) || (xing_time[n] % 1024 == 0);
   endfunction
 
   task automatic drive_crossings();
@@ -228,8 +251,21 @@ module tb_framer;
     data  = oq_out_t'({$urandom(), $urandom(), $urandom(), $urandom()});
   endtask
 
+  task automatic send_item(oq_out_t item);
+    while ($urandom_range(0, 99) < stall_percent) @(negedge clk);
+    valid = 1'b1;
+    data  = item;
+    while (!ready) @(negedge clk);
+    @(negedge clk);
+    valid = 1'b0;
+    data  = oq_out_t'({$urandom(), $urandom(), $urandom(), $urandom()});
+  endtask
+
   task automatic send_crossing(oq_rx_crossing crossing, int time_value);
     foreach (crossing.packets[i]) begin
+      if (slow_cycles > 0 && crossing.packets.size() == big_packets && i > 0) begin
+        repeat (slow_cycles) @(negedge clk);
+      end
       send_record(packet_record(crossing.packets[i], time_value), i == 0,
                   i == crossing.packets.size() - 1, 1'b0);
       sent_hits += crossing.packets[i].hits();
@@ -270,6 +306,184 @@ module tb_framer;
     sent_units++;
   endtask
 
+  // Late and gap records from far back, across several boundaries. Those from
+  // before the oldest boundary that the framer can still hold must be dropped
+  // and counted.
+  longint expected_lost_packets;
+  longint expected_lost_hits;
+  longint seen_lost_packets;
+  longint seen_lost_hits;
+  int     dropped_specials;
+
+  localparam int HISTORY_DEPTH = 16;
+
+  always @(posedge clk) begin
+    if (rst_n && loss_inc) begin
+      seen_lost_packets += loss_packets;
+      seen_lost_hits    += loss_hits;
+    end
+  end
+
+  task automatic send_far_special(int released_index);
+    oq_rx_crossing crossing;
+    oq_rx_packet   packet;
+    int   index;
+    int   time_value;
+    bit   too_old;
+    bit   late;
+    int   safe_from;
+    int   gone_before;
+
+    int   found;
+    int   newest;
+    int   back;
+
+    // The framer holds the newest HISTORY_DEPTH boundaries up to now. A record
+    // two boundaries inside that stays, and one two boundaries outside is gone.
+    found       = 0;
+    newest      = -1;
+    safe_from   = 0;
+    gone_before = 0;
+    for (int k = now_index + 1; k >= 0; k--) begin
+      if (is_history_boundary(k)) begin
+        found++;
+        if (newest < 0 && k <= released_index) newest = k;
+        if (found == HISTORY_DEPTH - 2) safe_from = k;
+        if (found == HISTORY_DEPTH + 2) begin
+          gone_before = k;
+          break;
+        end
+      end
+    end
+    // While the first boundary after reset is held, crossings before it are
+    // counted back from it. Once it may have gone, nothing that old is sent
+    // until it surely has.
+    too_old = ($urandom_range(0, 99) < old_percent);
+    back    = 0;
+    if (too_old && gone_before == 0) begin
+      too_old = 1'b0;
+      if (found < HISTORY_DEPTH - 2) back = $urandom_range(1, 50);
+    end
+    if (too_old) begin
+      index      = $urandom_range(0, gone_before - 1);
+      time_value = xing_time[index];
+    end else if (back > 0) begin
+      index      = 0;
+      time_value = (xing_time[0] - back + TIME_MOD) % TIME_MOD;
+    end else begin
+      index = released_index - $urandom_range(0, special_reach);
+      if (index < safe_from) index = safe_from;
+      if (index < 0) index = 0;
+      time_value = xing_time[index];
+      if (index < newest) specials_across++;
+    end
+    late     = ($urandom_range(0, 1) == 1);
+    crossing = new();
+    if (late) begin
+      packet = random_packet(1'b0);
+      crossing.late = 1'b1;
+      crossing.packets.push_back(packet);
+      send_record(packet_record(packet, time_value), 1'b1, 1'b1, 1'b1);
+      sent_packets++;
+      if (too_old) begin
+        expected_lost_packets += 1;
+        expected_lost_hits    += packet.hits();
+      end else begin
+        sent_hits += packet.hits();
+      end
+    end else begin
+      crossing.gap         = 1'b1;
+      crossing.gap_column  = $urandom_range(0, N_SP_COLS - 1);
+      crossing.gap_packets = $urandom_range(1, 65535);
+      crossing.gap_hits    = $urandom_range(1, 65535);
+      send_record(make_gap(COL_W'(crossing.gap_column), oq_time_t'(time_value),
+                           GAP_COUNT_W'(crossing.gap_packets), GAP_COUNT_W'(crossing.gap_hits)),
+                  1'b1, 1'b1, 1'b0);
+      if (too_old) begin
+        expected_lost_packets += crossing.gap_packets;
+        expected_lost_hits    += crossing.gap_hits;
+      end
+    end
+    if (too_old) begin
+      dropped_specials++;
+    end else begin
+      crossing.epoch = xing_epoch[index];
+      crossing.label = (xing_label[index] - back + LABEL_MOD) % LABEL_MOD;
+      special.push_back(crossing);
+      sent_units++;
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Events of the trigger-matched mode
+  // ---------------------------------------------------------------------------
+
+  int event_count;
+  int empty_events;
+  int big_events;
+
+  task automatic send_event(int trigger_index);
+    oq_rx_crossing  item;
+    oq_rx_packet    packet;
+    oq_event_head_t head;
+    oq_out_t        out;
+    int             width;
+    int             count;
+    bit             empty;
+    bit             big;
+
+    head                  = '0;
+    head.event_number     = EVENT_W'(event_count);
+    head.trigger_crossing = oq_time_t'(xing_time[trigger_index]);
+    head.label            = oq_label_t'(xing_label[trigger_index]);
+    head.refused          = ($urandom_range(0, 9) == 0) ? REFUSED_W'($urandom_range(1, 255)) : '0;
+    head.truncated        = ($urandom_range(0, 9) == 0);
+    event_count++;
+
+    item              = new();
+    item.is_event     = 1'b1;
+    item.epoch        = xing_epoch[trigger_index];
+    item.label        = xing_label[trigger_index];
+    item.event_number = int'(head.event_number);
+    item.refused      = int'(head.refused);
+    item.truncated    = head.truncated;
+
+    out      = '0;
+    out.kind = OUT_EVENT_START;
+    out.head = head;
+    send_item(out);
+
+    width = $urandom_range(1, TRIG_WINDOW_MAX);
+    empty = ($urandom_range(0, 99) < empty_percent);
+    big   = ($urandom_range(0, 99) < big_event_percent);
+    if (empty) empty_events++;
+    if (big) big_events++;
+    for (int offset = 0; offset < width && !empty; offset++) begin
+      count = big ? $urandom_range(4, 12) : $urandom_range(0, 3);
+      for (int i = 0; i < count; i++) begin
+        packet        = random_packet($urandom_range(0, 99) < full_percent);
+        packet.offset = offset;
+        item.packets.push_back(packet);
+        out                       = '0;
+        out.kind                  = OUT_RECORD;
+        out.sorted.record         = packet_record(packet, xing_time[trigger_index]);
+        out.sorted.crossing_start = (i == 0);
+        out.offset                = OFFSET_W'(offset);
+        out.head                  = head;
+        send_item(out);
+        sent_hits += packet.hits();
+        sent_packets++;
+      end
+    end
+
+    out      = '0;
+    out.kind = OUT_EVENT_END;
+    out.head = head;
+    send_item(out);
+    expected.push_back(item);
+    sent_units++;
+  endtask
+
   task automatic run_sorter();
     int boundary_index;
     int previous_boundary;
@@ -289,9 +503,23 @@ module tb_framer;
         @(negedge clk);
         released_restart <= 1'b0;
       end
-      if (late_percent + gap_percent > 0 && n > 0 && n != restart_at &&
+      if (special_reach > 0) begin
+        if (n > 0 && $urandom_range(0, 99) < late_percent + gap_percent) send_far_special(n - 1);
+      end else if (late_percent + gap_percent > 0 && n > 0 && n != restart_at &&
           $urandom_range(0, 99) < late_percent + gap_percent) begin
         send_special(n - 1, previous_boundary, boundary_index);
+      end
+
+      // in the trigger-matched mode the released-through crossing follows the
+      // trigger crossing of the last event sent
+      if (events) begin
+        if ($urandom_range(0, 99) < trigger_percent) begin
+          send_event(n);
+          released       <= oq_time_t'(xing_time[n]);
+          released_valid <= 1'b1;
+        end
+        @(negedge clk);
+        continue;
       end
 
       // the lane count changes between crossings, with traffic on both sides
@@ -300,7 +528,9 @@ module tb_framer;
       crossing       = new();
       crossing.epoch = xing_epoch[n];
       crossing.label = xing_label[n];
-      count          = (n == big_at) ? big_packets : $urandom_range(0, 2 * mean_packets);
+      count          = (n == big_at) ? big_packets
+                     : (light_after >= 0 && n >= light_after) ? $urandom_range(0, 2)
+                     : $urandom_range(0, 2 * mean_packets);
       for (int i = 0; i < count; i++) begin
         crossing.packets.push_back(random_packet((n == big_at) || ($urandom_range(0, 99) < full_percent)));
       end
@@ -326,11 +556,17 @@ module tb_framer;
   oq_lane_merge merge;
   int           checked_normal;
   int           checked_special;
+  int           skipped_crossings;
   longint       received_hits;
 
   function automatic bit same_crossing(oq_rx_crossing got, oq_rx_crossing want);
     if (got.epoch != want.epoch || got.label != want.label || got.late != want.late ||
         got.gap != want.gap || got.packets.size() != want.packets.size()) begin
+      return 1'b0;
+    end
+    if (got.is_event != want.is_event) return 1'b0;
+    if (got.is_event && (got.event_number != want.event_number || got.refused != want.refused ||
+                         got.truncated != want.truncated)) begin
       return 1'b0;
     end
     if (got.gap && (got.gap_column != want.gap_column || got.gap_packets != want.gap_packets ||
@@ -341,6 +577,7 @@ module tb_framer;
       if (got.packets[i].column != want.packets[i].column ||
           got.packets[i].station != want.packets[i].station ||
           got.packets[i].hitmap != want.packets[i].hitmap ||
+          got.packets[i].offset != want.packets[i].offset ||
           got.packets[i].tot != want.packets[i].tot) begin
         return 1'b0;
       end
@@ -367,6 +604,25 @@ module tb_framer;
       end else if (expected.size() == 0) begin
         fail($sformatf("crossing beyond those sent: %s", got.sprint()));
       end else begin
+        // crossings that the framer could no longer label are skipped and
+        // counted as lost, and the rest must arrive in order and intact
+        if (allow_loss) begin
+          int match;
+          match = -1;
+          foreach (expected[i]) begin
+            if (match < 0 && same_crossing(got, expected[i])) match = i;
+          end
+          if (match < 0) begin
+            fail($sformatf("crossing %0d not among those sent: %s", checked_normal, got.sprint()));
+            continue;
+          end
+          for (int i = 0; i < match; i++) begin
+            expected_lost_packets += expected[0].packets.size();
+            expected_lost_hits    += expected[0].hits();
+            skipped_crossings++;
+            void'(expected.pop_front());
+          end
+        end
         if (!same_crossing(got, expected[0])) begin
           fail($sformatf("crossing %0d: got %s, expected %s", checked_normal, got.sprint(),
                          expected[0].sprint()));
@@ -440,6 +696,16 @@ module tb_framer;
     stall_percent   = 10;
     start_time      = $urandom_range(0, TIME_MOD - 1);
     restart_at      = -1;
+    boundary_every  = 0;
+    special_reach   = 0;
+    old_percent     = 0;
+    allow_loss      = 1'b0;
+    slow_cycles     = 0;
+    events          = 1'b0;
+    trigger_percent = 0;
+    empty_percent   = 0;
+    big_event_percent = 0;
+    light_after       = -1;
     bcr_at.delete();
     ecr_at.delete();
     if (!$value$plusargs("scenario=%s", scenario)) scenario = "tokens";
@@ -507,11 +773,53 @@ module tb_framer;
         mean_packets  = 7;
         stall_percent = 0;
       end
+      // late and gap records from up to 300 crossings back over a BCR or ECR
+      // every 30 crossings, and some from beyond the label history
+      "late_far": begin
+        crossings      = 700;
+        mean_packets   = 3;
+        boundary_every = 30;
+        late_percent   = 10;
+        gap_percent    = 10;
+        special_reach  = 300;
+        old_percent    = 20;
+      end
+      // four lanes' load on one lane, with boundaries so close that the
+      // release falls behind the label history
+      "overload_loss": begin
+        crossings      = 1200;
+        mean_packets   = 8;
+        boundary_every = 24;
+        full_percent   = 20;
+        allow_loss     = 1'b1;
+        light_after    = 800;
+      end
+      // a crossing of 60 full packets fed one record every 40 cycles
+      "big_slow": begin
+        crossings   = 120;
+        big_at      = 60;
+        big_packets = 60;
+        slow_cycles = 40;
+        lanes_start = 1;
+      end
+      "events": begin
+        events            = 1'b1;
+        crossings         = 600;
+        trigger_percent   = 25;
+        empty_percent     = 20;
+        big_event_percent = 15;
+        full_percent      = 10;
+        bcr_at            = '{150, 320, 470};
+        ecr_at            = '{240, 400};
+        gap_percent       = 6;
+        special_reach     = 50;
+      end
       default: begin
         $fatal(1, "unknown scenario %s", scenario);
       end
     endcase
-    watchdog = crossings * xing_period * 4 + 40 * big_packets * 8 + 40000;
+    watchdog = crossings * xing_period * 4 + 40 * big_packets * 8 + slow_cycles * big_packets * 2
+             + 40000;
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -535,6 +843,15 @@ module tb_framer;
     received_hits    = 0;
     checked_normal   = 0;
     checked_special  = 0;
+    skipped_crossings = 0;
+    expected_lost_packets = 0;
+    expected_lost_hits    = 0;
+    seen_lost_packets     = 0;
+    seen_lost_hits        = 0;
+    dropped_specials      = 0;
+    event_count           = 0;
+    empty_events          = 0;
+    big_events            = 0;
     for (int i = 0; i < N_LANES; i++) trainings[i] = 0;
     set_scenario();
     build_timeline();
@@ -552,8 +869,12 @@ module tb_framer;
     repeat (8) @(negedge clk);
     rst_n = 1'b1;
     merge = new(N_LANES);
+    merge.strict = !allow_loss;
     rx    = new[N_LANES];
-    for (int i = 0; i < N_LANES; i++) rx[i] = new(i, HITMAP_W);
+    for (int i = 0; i < N_LANES; i++) begin
+      rx[i] = new(i, HITMAP_W);
+      rx[i].strict = !allow_loss;
+    end
 
     fork
       drive_crossings();
@@ -569,17 +890,30 @@ module tb_framer;
     check_merged();
 
     // ---- final checks
+    if (allow_loss && expected.size() != 0) begin
+      fail($sformatf("%0d crossings lost after the load fell", expected.size()));
+    end
     if (expected.size() != 0) fail($sformatf("%0d crossings never arrived", expected.size()));
     if (special.size() != 0) fail($sformatf("%0d late or gap crossings never arrived", special.size()));
-    if (received_hits != sent_hits) begin
+    if (received_hits + (allow_loss ? expected_lost_hits : 0) != sent_hits) begin
       fail($sformatf("received %0d hits, sent %0d", received_hits, sent_hits));
     end
-    if (merge.order_errors != 0) fail("merge order errors");
+    // Across a run of dropped crossings the 2-bit epoch can alias, so the lane
+    // order is checked only where nothing is dropped. Labels are checked
+    // against the crossings sent either way.
+    if (merge.order_errors != 0 && !allow_loss) fail("merge order errors");
+    if (seen_lost_packets != expected_lost_packets || seen_lost_hits != expected_lost_hits) begin
+      fail($sformatf("framer counted %0d packets and %0d hits lost, expected %0d and %0d",
+                     seen_lost_packets, seen_lost_hits, expected_lost_packets, expected_lost_hits));
+    end
+    $display("losses: %0d crossings skipped, %0d old late or gap records, %0d packets, %0d hits",
+             skipped_crossings, dropped_specials, seen_lost_packets, seen_lost_hits);
     blocks_total   = 0;
     busy_total     = 0;
     enabled_blocks = 0;
     for (int i = 0; i < N_LANES; i++) begin
-      if (rx[i].format_errors != 0 || rx[i].header_errors != 0 || rx[i].behind_released != 0) begin
+      if (rx[i].format_errors != 0 || rx[i].header_errors != 0 ||
+          (rx[i].behind_released != 0 && !allow_loss)) begin
         fail($sformatf("lane %0d: %0d format errors, %0d header errors, %0d behind released", i,
                        rx[i].format_errors, rx[i].header_errors, rx[i].behind_released));
       end
@@ -605,6 +939,31 @@ module tb_framer;
           if (rx[i].crossings == 0) fail($sformatf("lane %0d carried no crossing", i));
         end
         if (scenario == "bcr" && specials_across == 0) fail("no late record from before a boundary");
+      end
+      "late_far": begin
+        if (specials_across < 20) fail($sformatf("only %0d records across a boundary", specials_across));
+        if (dropped_specials == 0) fail("no record from beyond the label history");
+      end
+      "overload_loss": begin
+        if (skipped_crossings == 0) fail("the label history never ran out");
+      end
+      "big_slow": begin
+        if (rx[0].fill_blocks == 0) fail("no fill block inside the slow crossing");
+      end
+      "events": begin
+        int total_events;
+        int lanes_used;
+        total_events = 0;
+        lanes_used   = 0;
+        for (int i = 0; i < N_LANES; i++) begin
+          total_events += rx[i].events_received;
+          if (rx[i].events_received != 0) lanes_used++;
+        end
+        $display("%0d events on %0d lanes, %0d empty, %0d large", total_events, lanes_used,
+                 empty_events, big_events);
+        if (empty_events == 0 || big_events == 0) fail("no empty or no large event");
+        if (total_events != event_count) fail($sformatf("%0d events of %0d", total_events, event_count));
+        if (N_LANES > 1 && lanes_used < 2) fail("events on one lane only");
       end
       default: ;
     endcase
