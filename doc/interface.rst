@@ -436,6 +436,10 @@ be labelled when all of the following hold:
 * it is not after now,
 * it is less than 4,096 crossings before now.
 
+While the periphery still sends the crossings of an old time base after a bx
+reset, now belongs to the new time base, and only the first condition
+applies.
+
 A record of a crossing that cannot be labelled is dropped. A dropped packet
 record adds 1 to ``PER_LOST_PACKETS`` and its hits to ``PER_LOST_HITS``, and a
 dropped gap record adds its own packet and hit counts. An event whose trigger

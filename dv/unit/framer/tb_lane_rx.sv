@@ -66,6 +66,34 @@ module tb_lane_rx;
       end
       nibbles.delete();
     endfunction
+
+    // An event with its tokens queued in nibbles, and a fill block after the
+    // first data block when asked
+    function void event_start(int epoch, int label, int number, int refused, bit truncated,
+                              bit fill);
+      bit [63:0] payload;
+      int position;
+      nibbles.push_back(15);
+      while ((nibbles.size() + 13) % 16 != 0) nibbles.push_back(0);
+      payload       = '0;
+      payload[7:0]  = 8'h33;
+      payload[11:8] = {truncated, 1'b0, 2'(epoch)};
+      for (int i = 0; i < 4; i++) payload[12+4*i+:4] = 4'(label >> (12 - 4 * i));
+      for (int i = 0; i < 4; i++) payload[28+4*i+:4] = 4'(number >> (12 - 4 * i));
+      for (int i = 0; i < 2; i++) payload[44+4*i+:4] = 4'(refused >> (4 - 4 * i));
+      position = 0;
+      for (int i = 13; i < 16; i++) payload[4*i+:4] = 4'(nibbles[position++]);
+      put_block(1'b1, payload);
+      while (position < nibbles.size()) begin
+        for (int i = 0; i < 16; i++) payload[4*i+:4] = 4'(nibbles[position++]);
+        put_block(1'b0, payload);
+        if (fill && position < nibbles.size()) begin
+          put_block(1'b1, 64'h2D);
+          fill = 1'b0;
+        end
+      end
+      nibbles.delete();
+    endfunction
   endclass
 
   // ---------------------------------------------------------------------------
@@ -84,6 +112,12 @@ module tb_lane_rx;
   int lane;
   int packets;
   bit [15:0] hitmap;
+  int event_offsets[$];
+  int event_sizes[$];
+  int event_index;
+  int offset_index;
+
+  localparam int EVENTS = 60;
 
   initial begin
     rx = new[LANES];
@@ -130,6 +164,40 @@ module tb_lane_rx;
       label = (label + 1) % 16384;
       expected_packets.push_back(packets);
     end
+
+    // events after the crossings, one of them empty and some with a fill block
+    for (int e = 0; e < EVENTS; e++) begin
+      int offsets;
+      lane = (tx[0].stream.size() <= tx[1].stream.size()) ? 0 : 1;
+      offsets = 0;
+      for (int offset = 0; offset < 8 && e % 7 != 3; offset++) begin
+        if ($urandom_range(0, 1) == 0) continue;
+        offsets++;
+        tx[lane].nibbles.push_back(3);
+        tx[lane].nibbles.push_back(offset);
+        packets = 1 + $urandom_range(0, 3);
+        for (int p = 0; p < packets; p++) begin
+          hitmap = 16'($urandom_range(1, 65535));
+          tx[lane].nibbles.push_back(1);
+          tx[lane].put_nibbles_field(p, 2);
+          tx[lane].put_nibbles_field(e % 64, 2);
+          tx[lane].put_nibbles_field(hitmap, 4);
+          for (int b = 0; b < 16; b++) begin
+            if (hitmap[b]) tx[lane].nibbles.push_back($urandom_range(1, 15));
+          end
+          expected_hits += $countones(hitmap);
+          event_offsets.push_back(offset);
+        end
+      end
+      event_sizes.push_back(offsets);
+      tx[lane].event_start(epoch, label, e, e % 5, e % 4 == 1, e % 3 == 0);
+      for (int i = 0; i < LANES; i++) begin
+        tx[i].tx_epoch = epoch;
+        tx[i].tx_label = label;
+        while (tx[i].stream.size() < tx[lane].stream.size()) tx[i].idle();
+      end
+      label = (label + 1 + $urandom_range(0, 20)) % 16384;
+    end
     for (int i = 0; i < LANES; i++) repeat (4) tx[i].idle();
 
     // feed 16-bit words on both lanes and merge as it goes
@@ -151,12 +219,33 @@ module tb_lane_rx;
 
     received_hits = 0;
     foreach (merge.merged[i]) received_hits += merge.merged[i].hits();
-    if (merge.merged.size() != CROSSINGS) begin
-      $error("merged %0d crossings, expected %0d", merge.merged.size(), CROSSINGS);
+    if (merge.merged.size() != CROSSINGS + EVENTS) begin
+      $error("merged %0d crossings and events, expected %0d", merge.merged.size(),
+             CROSSINGS + EVENTS);
       errors++;
     end else begin
+      event_index  = 0;
+      offset_index = 0;
       foreach (merge.merged[i]) begin
-        if (merge.merged[i].packets.size() != expected_packets[i]) begin
+        if (merge.merged[i].is_event) begin
+          if (merge.merged[i].event_number != event_index ||
+              merge.merged[i].refused != event_index % 5 ||
+              merge.merged[i].truncated != (event_index % 4 == 1)) begin
+            $error("event %0d: %s", event_index, merge.merged[i].sprint());
+            errors++;
+          end
+          foreach (merge.merged[i].packets[p]) begin
+            if (merge.merged[i].packets[p].offset != event_offsets[offset_index++]) begin
+              $error("event %0d: packet %0d at offset %0d", event_index, p,
+                     merge.merged[i].packets[p].offset);
+              errors++;
+            end
+          end
+          event_index++;
+        end else if (i >= CROSSINGS) begin
+          $error("crossing after the events");
+          errors++;
+        end else if (merge.merged[i].packets.size() != expected_packets[i]) begin
           $error("crossing %0d: %0d packets, expected %0d", i, merge.merged[i].packets.size(),
                  expected_packets[i]);
           errors++;
@@ -175,6 +264,10 @@ module tb_lane_rx;
       end
     end
     if (merge.order_errors != 0) errors++;
+    if (rx[0].fill_blocks + rx[1].fill_blocks == 0) begin
+      $error("no fill block seen");
+      errors++;
+    end
 
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED: %0d errors", errors);
