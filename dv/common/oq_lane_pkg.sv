@@ -332,44 +332,38 @@ package oq_lane_pkg;
         return;
       end
       if (kind == RX_BLOCK_CROSSING) begin
-        if (open) format_error("crossing start inside a crossing");
-        current       = new();
-        current.lane  = lane;
-        current.gap   = nibble[0][3];
-        current.late  = nibble[0][2];
-        current.epoch = int'(nibble[0][1:0]);
-        if (nibble[1][3:2] != 2'b00) format_error("crossing label above 14 bits");
-        current.label = (nibble[1] << 12) | (nibble[2] << 8) | (nibble[3] << 4) | nibble[4];
-        current.index = crossings;
-        open          = 1'b1;
-        after_end     = 1'b0;
-        token.delete();
-        token_need    = 0;
-        offset        = -1;
+        start_unit(nibble);
+        current.gap  = nibble[0][3];
+        current.late = nibble[0][2];
         for (int i = 5; i < 14; i++) take_nibble(nibble[i]);
       end else if (kind == RX_BLOCK_EVENT) begin
-        if (open) format_error("event start inside a crossing or event");
-        current                = new();
-        current.lane           = lane;
-        current.is_event       = 1'b1;
-        current.truncated      = nibble[0][3];
-        current.epoch          = int'(nibble[0][1:0]);
+        start_unit(nibble);
+        current.is_event     = 1'b1;
+        current.truncated    = nibble[0][3];
+        current.event_number = (nibble[5] << 12) | (nibble[6] << 8) | (nibble[7] << 4) | nibble[8];
+        current.refused      = (nibble[9] << 4) | nibble[10];
         if (nibble[0][2] != 1'b0) format_error("event flag bit 2 set");
-        if (nibble[1][3:2] != 2'b00) format_error("event label above 14 bits");
-        current.label          = (nibble[1] << 12) | (nibble[2] << 8) | (nibble[3] << 4) | nibble[4];
-        current.event_number   = (nibble[5] << 12) | (nibble[6] << 8) | (nibble[7] << 4) | nibble[8];
-        current.refused        = (nibble[9] << 4) | nibble[10];
-        current.index          = crossings;
-        open                   = 1'b1;
-        after_end              = 1'b0;
-        token.delete();
-        token_need             = 0;
-        offset                 = -1;
         for (int i = 11; i < 14; i++) take_nibble(nibble[i]);
       end else begin
         format_error($sformatf("unknown block type %02h", kind));
         open = 1'b0;
       end
+    endfunction
+
+    // A crossing or event opens with its epoch and label in nibbles 0 to 4
+    function void start_unit(int nibble[16]);
+      if (open) format_error("crossing or event start inside a crossing or event");
+      current       = new();
+      current.lane  = lane;
+      current.epoch = int'(nibble[0][1:0]);
+      if (nibble[1][3:2] != 2'b00) format_error("label above 14 bits");
+      current.label = (nibble[1] << 12) | (nibble[2] << 8) | (nibble[3] << 4) | nibble[4];
+      current.index = crossings;
+      open          = 1'b1;
+      after_end     = 1'b0;
+      token.delete();
+      token_need    = 0;
+      offset        = -1;
     endfunction
 
     // -------------------------------------------------------------------------

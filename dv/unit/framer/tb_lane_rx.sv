@@ -47,6 +47,20 @@ module tb_lane_rx;
       for (int i = count - 1; i >= 0; i--) nibbles.push_back((value >> (4 * i)) & 15);
     endfunction
 
+    // Queues a packet token with a random hitmap and returns its hits
+    function int packet(int column, int station);
+      bit [15:0] hitmap;
+      hitmap = 16'($urandom_range(1, 65535));
+      nibbles.push_back(1);
+      put_nibbles_field(column, 2);
+      put_nibbles_field(station, 2);
+      put_nibbles_field(hitmap, 4);
+      for (int b = 0; b < 16; b++) begin
+        if (hitmap[b]) nibbles.push_back($urandom_range(1, 15));
+      end
+      return $countones(hitmap);
+    endfunction
+
     // The crossing's tokens are queued in nibbles, then framed here
     function void crossing(int epoch, int label, bit late, bit gap);
       bit [63:0] payload;
@@ -111,7 +125,6 @@ module tb_lane_rx;
   int epoch;
   int lane;
   int packets;
-  bit [15:0] hitmap;
   int event_offsets[$];
   int event_sizes[$];
   int event_index;
@@ -143,17 +156,7 @@ module tb_lane_rx;
         label = 0;
       end
       packets = 1 + $urandom_range(0, 6);
-      for (int p = 0; p < packets; p++) begin
-        hitmap = 16'($urandom_range(1, 65535));
-        tx[lane].nibbles.push_back(1);
-        tx[lane].put_nibbles_field(p, 2);
-        tx[lane].put_nibbles_field(c % 64, 2);
-        tx[lane].put_nibbles_field(hitmap, 4);
-        for (int b = 0; b < 16; b++) begin
-          if (hitmap[b]) tx[lane].nibbles.push_back($urandom_range(1, 15));
-        end
-        expected_hits += $countones(hitmap);
-      end
+      for (int p = 0; p < packets; p++) expected_hits += tx[lane].packet(p, c % 64);
       tx[lane].crossing(epoch, label, 1'b0, 1'b0);
       for (int i = 0; i < LANES; i++) begin
         tx[i].tx_valid = 1'b1;
@@ -177,15 +180,7 @@ module tb_lane_rx;
         tx[lane].nibbles.push_back(offset);
         packets = 1 + $urandom_range(0, 3);
         for (int p = 0; p < packets; p++) begin
-          hitmap = 16'($urandom_range(1, 65535));
-          tx[lane].nibbles.push_back(1);
-          tx[lane].put_nibbles_field(p, 2);
-          tx[lane].put_nibbles_field(e % 64, 2);
-          tx[lane].put_nibbles_field(hitmap, 4);
-          for (int b = 0; b < 16; b++) begin
-            if (hitmap[b]) tx[lane].nibbles.push_back($urandom_range(1, 15));
-          end
-          expected_hits += $countones(hitmap);
+          expected_hits += tx[lane].packet(p, e % 64);
           event_offsets.push_back(offset);
         end
       end
