@@ -5,29 +5,29 @@
 module oq_framer
   import oq_pkg::*;
 (
-  input  logic               i_clk,
-  input  logic               i_rst_n,
-  input  logic [LANES_W-1:0] i_lanes,
+  input  logic                      i_clk,
+  input  logic                      i_rst_n,
+  input  logic [LANES_W-1:0]        i_lanes,
   /* verilator lint_off UNUSEDSIGNAL */
   // The framer follows the item kinds, which change with the matcher's mode
-  input  logic               i_trigger_mode,
+  input  logic                      i_trigger_mode,
   /* verilator lint_on UNUSEDSIGNAL */
-  input  logic               i_valid,
-  input  oq_out_t            i_data,
-  output logic               o_ready,
-  input  oq_time_t           i_released,
-  input  logic               i_released_valid,
-  input  logic               i_released_restart,
-  input  logic               i_xing_valid,
+  input  logic                      i_valid,
+  input  oq_out_t                   i_data,
+  output logic                      o_ready,
+  input  oq_time_t                  i_released,
+  input  logic                      i_released_valid,
+  input  logic                      i_released_restart,
+  input  logic                      i_xing_valid,
   /* verilator lint_off UNUSEDSIGNAL */
   // Only time, label and the BCR, ECR and restart flags are used here
-  input  oq_xing_t           i_xing,
+  input  oq_xing_t                  i_xing,
   /* verilator lint_on UNUSEDSIGNAL */
-  output logic               o_loss_inc,
-  output logic [GAP_COUNT_W-1:0] o_loss_packets,
-  output logic [GAP_COUNT_W-1:0] o_loss_hits,
-  output logic [LANE_W-1:0]  o_lane_data[N_LANES],
-  output oq_lane_state_e     o_lane_state[N_LANES]
+  output logic                      o_loss_inc,
+  output logic [GAP_COUNT_W-1:0]    o_loss_packets,
+  output logic [GAP_COUNT_W-1:0]    o_loss_hits,
+  output logic [LANE_W-1:0]         o_lane_data[N_LANES],
+  output oq_lane_state_e            o_lane_state[N_LANES]
 );
 
   localparam int HEADER_NIBBLES = 7;
