@@ -48,6 +48,8 @@ module tb_framer;
   int    empty_percent;
   int    big_event_percent;
   int    light_after;
+  int    events_from;
+  int    events_to;
   int    restart_at;
 
   // ---------------------------------------------------------------------------
@@ -512,7 +514,7 @@ module tb_framer;
 
       // in the trigger-matched mode the released-through crossing follows the
       // trigger crossing of the last event sent
-      if (events) begin
+      if (events && (events_from < 0 || (n >= events_from && n < events_to))) begin
         if ($urandom_range(0, 99) < trigger_percent) begin
           send_event(n);
           released       <= oq_time_t'(xing_time[n]);
@@ -588,6 +590,7 @@ module tb_framer;
   function automatic void check_merged();
     oq_rx_crossing got;
     bit found;
+    int next;
     while (merge.merged.size() != 0) begin
       got = merge.merged.pop_front();
       received_hits += got.hits();
@@ -623,13 +626,17 @@ module tb_framer;
             void'(expected.pop_front());
           end
         end
-        if (!same_crossing(got, expected[0])) begin
+        // crossings and events are merged as two sequences, so the oldest
+        // expected item of the same kind is compared
+        next = 0;
+        while (next < expected.size() - 1 && expected[next].is_event != got.is_event) next++;
+        if (!same_crossing(got, expected[next])) begin
           fail($sformatf("crossing %0d: got %s, expected %s", checked_normal, got.sprint(),
-                         expected[0].sprint()));
+                         expected[next].sprint()));
           foreach (got.packets[i]) $display("  got  %s", got.packets[i].sprint());
-          foreach (expected[0].packets[i]) $display("  want %s", expected[0].packets[i].sprint());
+          foreach (expected[next].packets[i]) $display("  want %s", expected[next].packets[i].sprint());
         end
-        void'(expected.pop_front());
+        expected.delete(next);
         checked_normal++;
       end
     end
@@ -706,6 +713,8 @@ module tb_framer;
     empty_percent   = 0;
     big_event_percent = 0;
     light_after       = -1;
+    events_from       = -1;
+    events_to         = -1;
     bcr_at.delete();
     ecr_at.delete();
     if (!$value$plusargs("scenario=%s", scenario)) scenario = "tokens";
@@ -801,6 +810,18 @@ module tb_framer;
         big_packets = 60;
         slow_cycles = 40;
         lanes_start = 1;
+      end
+      // crossings, then events from crossing 200 to 399, then crossings again
+      "mode_change": begin
+        events            = 1'b1;
+        events_from       = 200;
+        events_to         = 400;
+        crossings         = 600;
+        trigger_percent   = 25;
+        empty_percent     = 20;
+        big_event_percent = 15;
+        gap_percent       = 6;
+        special_reach     = 50;
       end
       "events": begin
         events            = 1'b1;
@@ -950,7 +971,7 @@ module tb_framer;
       "big_slow": begin
         if (rx[0].fill_blocks == 0) fail("no fill block inside the slow crossing");
       end
-      "events": begin
+      "events", "mode_change": begin
         int total_events;
         int lanes_used;
         total_events = 0;
