@@ -128,6 +128,7 @@ module oq_framer
   // ---------------------------------------------------------------------------
 
   oq_time_t   lookup_time;
+  oq_time_t   lookup_next;
   oq_label_t  lookup_label;
   oq_time_t   lookup_crossing;
   oq_epoch_t  lookup_epoch;
@@ -140,19 +141,23 @@ module oq_framer
 
   assign lookup_time = (s0_data_r.kind == OUT_EVENT_START) ? s0_data_r.head.trigger_crossing
                                                            : s0_data_r.sorted.record.crossing;
+  assign lookup_next = (i_data.kind == OUT_EVENT_START) ? i_data.head.trigger_crossing
+                                                        : i_data.sorted.record.crossing;
 
   oq_label_queue u_labels (
     .i_clk             (i_clk),
     .i_rst_n           (i_rst_n),
     .i_xing_valid      (i_xing_valid),
     .i_xing            (i_xing),
-    .i_lookup_time     (lookup_time),
+    .i_lookup_load     (s0_free),
+    .i_lookup_next     (lookup_next),
     .o_lookup_label    (lookup_label),
     .o_lookup_crossing (lookup_crossing),
     .o_lookup_epoch    (lookup_epoch),
     .o_known           (label_known),
     .i_release         (s0_move && s0_release_r),
-    .i_release_time    (s0_release_time_r),
+    .i_release_load    (s0_free || release_event),
+    .i_release_next    (i_released),
     .i_release_restart (s0_restart_r),
     .o_release_label   (release_label),
     .o_release_crossing(release_crossing),

@@ -14,13 +14,15 @@ module oq_label_queue
   // Event number and trigger belong to the trigger matcher
   input  oq_xing_t  i_xing,
   /* verilator lint_on UNUSEDSIGNAL */
-  input  oq_time_t  i_lookup_time,
+  input  logic      i_lookup_load,
+  input  oq_time_t  i_lookup_next,
   output oq_label_t o_lookup_label,
   output oq_time_t  o_lookup_crossing,
   output oq_epoch_t o_lookup_epoch,
   output logic      o_known,
   input  logic      i_release,
-  input  oq_time_t  i_release_time,
+  input  logic      i_release_load,
+  input  oq_time_t  i_release_next,
   input  logic      i_release_restart,
   output oq_label_t o_release_label,
   output oq_time_t  o_release_crossing,
@@ -158,15 +160,58 @@ module oq_label_queue
   end
 
   // ---------------------------------------------------------------------------
-  // Entries in age order
+  // Compares with the times as they are loaded
   // ---------------------------------------------------------------------------
 
-  // Compares run on the stored entries in place, and only their results are
-  // rotated into age order, to keep the wide entry mux after the compare.
-  logic [DEPTH-1:0] lookup_passed_at;
-  logic [DEPTH-1:0] release_passed_at;
+  // A lookup time is compared with every stored entry in the cycle it is
+  // loaded, and the results wait with it. An entry written after that compare
+  // is newer than the time, so it is marked fresh and counts as not passed.
+  logic [DEPTH-1:0] lookup_passed_r;
+  logic [DEPTH-1:0] release_passed_r;
+  logic [DEPTH-1:0] lookup_fresh_r;
+  logic [DEPTH-1:0] release_fresh_r;
+  logic             lookup_recent_r;
+  logic             release_recent_r;
+  logic [DEPTH-1:0] written;
   logic [DEPTH-1:0] restart_at;
   logic             oldest_first;
+
+  always_comb begin
+    written = '0;
+    if (push) written[write_ptr[INDEX_W-1:0]] = 1'b1;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      lookup_passed_r  <= '0;
+      lookup_fresh_r   <= '0;
+      lookup_recent_r  <= 1'b0;
+    end else if (i_lookup_load) begin
+      for (int i = 0; i < DEPTH; i++) begin
+        lookup_passed_r[i] <= int'(age_of(i_lookup_next, entry_r[i].crossing)) < HALF;
+      end
+      lookup_fresh_r  <= written;
+      lookup_recent_r <= int'(age_of(tail.crossing, i_lookup_next)) < HORIZON;
+    end else begin
+      lookup_fresh_r <= lookup_fresh_r | written;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      release_passed_r <= '0;
+      release_fresh_r  <= '0;
+      release_recent_r <= 1'b0;
+    end else if (i_release_load) begin
+      for (int i = 0; i < DEPTH; i++) begin
+        release_passed_r[i] <= int'(age_of(i_release_next, entry_r[i].crossing)) < HALF;
+      end
+      release_fresh_r  <= written;
+      release_recent_r <= int'(age_of(tail.crossing, i_release_next)) < HORIZON;
+    end else begin
+      release_fresh_r <= release_fresh_r | written;
+    end
+  end
 
   // Crossings before the first record after a reset of either domain are
   // counted back from it, because no record of that time was taken
@@ -175,11 +220,13 @@ module oq_label_queue
 
   always_comb begin
     for (int i = 0; i < DEPTH; i++) begin
-      lookup_passed_at[i]  = int'(age_of(i_lookup_time, entry_r[i].crossing)) < HALF;
-      release_passed_at[i] = int'(age_of(i_release_time, entry_r[i].crossing)) < HALF;
-      restart_at[i]        = entry_r[i].restart;
+      restart_at[i] = entry_r[i].restart;
     end
   end
+
+  // ---------------------------------------------------------------------------
+  // Entries in age order
+  // ---------------------------------------------------------------------------
 
   logic [DEPTH-1:0] present;
   logic [DEPTH-1:0] lookup_passed;
@@ -193,8 +240,8 @@ module oq_label_queue
     for (int k = 0; k < DEPTH; k++) begin
       index              = INDEX_W'(read_ptr[INDEX_W-1:0] + INDEX_W'(k));
       present[k]         = (PTR_W'(k) < used);
-      lookup_passed[k]   = lookup_passed_at[index];
-      release_passed[k]  = release_passed_at[index];
+      lookup_passed[k]   = lookup_passed_r[index] && !lookup_fresh_r[index];
+      release_passed[k]  = release_passed_r[index] && !release_fresh_r[index];
       restart_ordered[k] = restart_at[index];
     end
   end
@@ -255,8 +302,8 @@ module oq_label_queue
 
   // While the old time base drains, now belongs to the new one and says
   // nothing about the age of the records
-  assign lookup_near  = restart_ahead || int'(age_of(now, i_lookup_time)) < HORIZON;
-  assign release_near = restart_ahead || int'(age_of(now, i_release_time)) < HORIZON;
+  assign lookup_near  = restart_ahead || lookup_recent_r;
+  assign release_near = restart_ahead || release_recent_r;
 
   assign o_lookup_label     = lookup_base.label;
   assign o_lookup_crossing  = lookup_base.crossing;
