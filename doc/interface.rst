@@ -334,8 +334,8 @@ order.
 
 Each crossing goes to the active lane with the fewest blocks held for it,
 counting the blocks in the lane queue and the blocks of that lane still being
-packed one periphery cycle before the crossing is placed, and the lowest such
-lane on a tie. The choice affects only the load
+packed, as counted up to two periphery cycles before the crossing is placed,
+and the lowest such lane on a tie. The choice affects only the load
 balance. Crossings are given to lanes in sending order and every lane sends
 its blocks in the order given, so every lane carries its crossings in
 ascending (epoch, label) order whatever the choice.

@@ -84,10 +84,13 @@ module oq_framer_packer
   // ---------------------------------------------------------------------------
 
   // Each lane is loaded with its queued blocks and the blocks of it still in
-  // the accumulator. The choice is registered and checked again for an active
-  // lane when it is used, since it only balances the load.
+  // the accumulator. The accumulator count and the choice are registered, and
+  // the choice is checked again for an active lane when it is used, since it
+  // only balances the load.
   localparam int LOAD_W = COUNT_W + 1;
 
+  logic [SLOT_W-1:0]       packed_count[N_LANES];
+  logic [SLOT_W-1:0]       packed_r[N_LANES];
   logic [LOAD_W-1:0]       lane_load[N_LANES];
   logic                    best_found;
   logic [LANE_INDEX_W-1:0] best_lane;
@@ -97,12 +100,26 @@ module oq_framer_packer
 
   always_comb begin
     for (int i = 0; i < N_LANES; i++) begin
-      lane_load[i] = LOAD_W'(i_lane_count[i]);
+      packed_count[i] = '0;
       for (int s = 0; s < SLOTS; s++) begin
         if (packer.fill > FILL_W'(SLOT_NIB * s) && packer.tags[s].lane == LANE_INDEX_W'(i)) begin
-          lane_load[i] = lane_load[i] + 1'b1;
+          packed_count[i] = packed_count[i] + 1'b1;
         end
       end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int i = 0; i < N_LANES; i++) packed_r[i] <= '0;
+    end else begin
+      packed_r <= packed_count;
+    end
+  end
+
+  always_comb begin
+    for (int i = 0; i < N_LANES; i++) begin
+      lane_load[i] = LOAD_W'(i_lane_count[i]) + LOAD_W'(packed_r[i]);
     end
   end
 
