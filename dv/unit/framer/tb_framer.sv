@@ -48,6 +48,7 @@ module tb_framer;
   int    empty_percent;
   int    big_event_percent;
   int    light_after;
+  bit    horizon_test;
   int    events_from;
   int    events_to;
   int    restart_at;
@@ -318,6 +319,7 @@ module tb_framer;
   int     dropped_specials;
 
   localparam int HISTORY_DEPTH = 16;
+  localparam int HORIZON       = 4096;
 
   always @(posedge clk) begin
     if (rst_n && loss_inc) begin
@@ -362,6 +364,13 @@ module tb_framer;
     // until it surely has.
     too_old = ($urandom_range(0, 99) < old_percent);
     back    = 0;
+    // Without BCRs the history reaches past the 4,096 crossings that a label
+    // may lie before now, and that limit decides
+    if (horizon_test) begin
+      too_old     = too_old && (now_index > HORIZON + 100);
+      gone_before = now_index - HORIZON - 8;
+      safe_from   = 0;
+    end
     if (too_old && gone_before == 0) begin
       too_old = 1'b0;
       if (found < HISTORY_DEPTH - 2) back = $urandom_range(1, 50);
@@ -713,6 +722,7 @@ module tb_framer;
     empty_percent   = 0;
     big_event_percent = 0;
     light_after       = -1;
+    horizon_test      = 1'b0;
     events_from       = -1;
     events_to         = -1;
     bcr_at.delete();
@@ -792,6 +802,17 @@ module tb_framer;
         gap_percent    = 10;
         special_reach  = 300;
         old_percent    = 20;
+      end
+      // late and gap records up to 3,500 crossings back with no BCR or ECR,
+      // and some from beyond the 4,096 crossings that a label may lie back
+      "late_long": begin
+        crossings     = 7000;
+        mean_packets  = 1;
+        late_percent  = 3;
+        gap_percent   = 3;
+        special_reach = 3500;
+        old_percent   = 25;
+        horizon_test  = 1'b1;
       end
       // four lanes' load on one lane, with boundaries so close that the
       // release falls behind the label history
@@ -961,7 +982,7 @@ module tb_framer;
         end
         if (scenario == "bcr" && specials_across == 0) fail("no late record from before a boundary");
       end
-      "late_far": begin
+      "late_far", "late_long": begin
         if (specials_across < 20) fail($sformatf("only %0d records across a boundary", specials_across));
         if (dropped_specials == 0) fail("no record from beyond the label history");
       end
