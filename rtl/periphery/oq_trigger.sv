@@ -46,9 +46,9 @@ module oq_trigger
     output logic               o_truncated_inc
 );
 
-  localparam int ADDR_W  = $clog2(DEPTH);
-  localparam int PTR_W   = ADDR_W + 1;
-  localparam int BASE_W  = 2;
+  localparam int ADDR_W = $clog2(DEPTH);
+  localparam int PTR_W = ADDR_W + 1;
+  localparam int BASE_W = 2;
   localparam int ENTRY_W = BASE_W + RECORD_W;
 
   // Kept crossings older than this are forgotten, well beyond any window
@@ -149,19 +149,19 @@ module oq_trigger
   // Input and pass-through
   // ---------------------------------------------------------------------------
 
-  logic    pass_open;
-  logic    to_trigger;
-  logic    input_open;
-  logic    input_take;
-  logic    input_move;
-  logic    class_move;
-  logic    pending_any;
-  logic    transfer;
+  logic pass_open;
+  logic to_trigger;
+  logic input_open;
+  logic input_take;
+  logic input_move;
+  logic class_move;
+  logic pending_any;
+  logic transfer;
 
   // Trigger mode starts at a boundary between crossings, with one cycle in
   // which nothing passes so that the released crossing is settled
   assign to_trigger = (state_r.mode == MODE_PASS) && i_trigger_mode && !state_r.in_crossing;
-  assign pass_open  = (state_r.mode == MODE_PASS) && !to_trigger;
+  assign pass_open = (state_r.mode == MODE_PASS) && !to_trigger;
 
   // Leaving trigger mode stops the input at a crossing boundary once every
   // pending event is sent
@@ -170,11 +170,11 @@ module oq_trigger
   assign input_move = state_r.input_valid && (!state_r.class_valid || class_move);
   assign input_take = input_open && (!state_r.input_valid || input_move);
 
-  assign o_ready  = pass_open ? i_ready : input_take;
+  assign o_ready = pass_open ? i_ready : input_take;
   assign transfer = i_valid && o_ready;
 
-  oq_sorted_t        input_r;
-  logic [BASE_W-1:0] input_base_r;
+  oq_sorted_t              input_r;
+  logic       [BASE_W-1:0] input_base_r;
 
   always_ff @(posedge i_clk) begin
     if (input_take) begin
@@ -225,8 +225,8 @@ module oq_trigger
     end
   end
 
-  oq_sorted_t        class_r;
-  logic [BASE_W-1:0] class_base_r;
+  oq_sorted_t              class_r;
+  logic       [BASE_W-1:0] class_base_r;
 
   always_ff @(posedge i_clk) begin
     if (input_move) begin
@@ -239,23 +239,23 @@ module oq_trigger
   // Buffer write
   // ---------------------------------------------------------------------------
 
-  pointer_t           free_pointer;
-  logic               full;
-  logic               write;
-  logic               write_waiting;
-  logic               bypass_room;
-  logic               bypass_push;
-  logic               class_count;
-  logic               read;
-  logic [ADDR_W-1:0]  read_address;
-  logic [ENTRY_W-1:0] read_data;
+  pointer_t               free_pointer;
+  logic                   full;
+  logic                   write;
+  logic                   write_waiting;
+  logic                   bypass_room;
+  logic                   bypass_push;
+  logic                   class_count;
+  logic                   read;
+  logic     [ ADDR_W-1:0] read_address;
+  logic     [ENTRY_W-1:0] read_data;
 
-  assign full          = pointer_t'(state_r.write - free_pointer) == pointer_t'(DEPTH);
-  assign write         = state_r.class_valid && (state_r.class_action == ACTION_BUFFER) && !full;
+  assign full = pointer_t'(state_r.write - free_pointer) == pointer_t'(DEPTH);
+  assign write = state_r.class_valid && (state_r.class_action == ACTION_BUFFER) && !full;
   assign write_waiting = state_r.class_valid && (state_r.class_action == ACTION_BUFFER) && full;
   assign bypass_push   = state_r.class_valid && (state_r.class_action == ACTION_BYPASS) && bypass_room;
-  assign class_count   = state_r.class_valid && (state_r.class_action == ACTION_DISCARD);
-  assign class_move    = write || bypass_push || class_count;
+  assign class_count = state_r.class_valid && (state_r.class_action == ACTION_DISCARD);
+  assign class_move = write || bypass_push || class_count;
 
   oq_trigger_buffer #(
       .WIDTH       (ENTRY_W),
@@ -276,18 +276,18 @@ module oq_trigger
   // Trigger queue
   // ---------------------------------------------------------------------------
 
-  logic           in_event;
-  logic           serve_done;
-  logic           retire;
-  logic           head_valid;
-  oq_event_head_t head;
-  oq_time_t       head_start;
-  logic [3:0]     head_width;
-  logic           head_lost;
-  logic           next_valid;
-  oq_time_t       next_start;
-  oq_time_t       pending_crossing;
-  logic           restart_held;
+  logic                 in_event;
+  logic                 serve_done;
+  logic                 retire;
+  logic                 head_valid;
+  oq_event_head_t       head;
+  oq_time_t             head_start;
+  logic           [3:0] head_width;
+  logic                 head_lost;
+  logic                 next_valid;
+  oq_time_t             next_start;
+  oq_time_t             pending_crossing;
+  logic                 restart_held;
 
   oq_trigger_queue #(
       .PENDING(PENDING)
@@ -325,12 +325,12 @@ module oq_trigger
   // Event reader
   // ---------------------------------------------------------------------------
 
-  logic             reader_valid;
-  oq_out_t          reader_data;
-  logic             reader_unmatched;
-  logic [COL_W-1:0] reader_column;
-  logic             reader_idle;
-  logic             floor_load;
+  logic                reader_valid;
+  oq_out_t             reader_data;
+  logic                reader_unmatched;
+  logic    [COL_W-1:0] reader_column;
+  logic                reader_idle;
+  logic                floor_load;
 
   // Crossings up to the sorter's released one were never held, so windows
   // that reach them are truncated
@@ -408,12 +408,12 @@ module oq_trigger
 
   assign trigger_released = pending_any ? pending_crossing - 1'b1 : now_r;
 
-  assign o_released         = trigger_path ? trigger_released : i_released;
-  assign o_released_valid   = trigger_path ? state_r.released_valid : i_released_valid;
+  assign o_released = trigger_path ? trigger_released : i_released;
+  assign o_released_valid = trigger_path ? state_r.released_valid : i_released_valid;
   assign o_released_restart = trigger_path ? (state_r.restart_show && !restart_held)
                                            : i_released_restart;
 
-  assign o_unmatched_inc    = class_count || reader_unmatched;
+  assign o_unmatched_inc = class_count || reader_unmatched;
   assign o_unmatched_column = class_count ? class_r.record.column : reader_column;
 
   // ---------------------------------------------------------------------------
@@ -535,7 +535,9 @@ module oq_trigger
 
   a_input_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_rst_n && state_r.class_valid && !class_move |=> state_r.class_valid && $stable(class_r))
+    i_rst_n && state_r.class_valid && !class_move |=> state_r.class_valid && $stable(
+      class_r
+  ))
   else $error("oq_trigger: held record changed");
 
   a_buffer_not_overrun :

@@ -14,32 +14,32 @@ module oq_trigger_queue
     input logic i_rst_n,
 
     // Crossing records
-    input logic                 i_enable,
-    input logic                 i_xing_valid,
+    input logic                     i_enable,
+    input logic                     i_xing_valid,
     /* verilator lint_off UNUSEDSIGNAL */
     // BCR, ECR and the restart flag are read by the matcher around the queue
-    input oq_xing_t             i_xing,
+    input oq_xing_t                 i_xing,
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic                 i_restart,
-    input logic [LATENCY_W-1:0] i_latency,
-    input logic [          3:0] i_window,
-    input logic                 i_lost_valid,
-    input oq_time_t             i_lost,
+    input logic                     i_restart,
+    input logic     [LATENCY_W-1:0] i_latency,
+    input logic     [          3:0] i_window,
+    input logic                     i_lost_valid,
+    input oq_time_t                 i_lost,
 
     // Coverage of the record at the buffer input
     input  oq_time_t i_check_crossing,
     output logic     o_covered,
 
     // Event being served and the one after it
-    input  logic           i_in_event,
-    input  logic           i_serve_done,
-    output logic           o_head_valid,
-    output oq_event_head_t o_head,
-    output oq_time_t       o_head_start,
-    output logic [3:0]     o_head_width,
-    output logic           o_head_lost,
-    output logic           o_next_valid,
-    output oq_time_t       o_next_start,
+    input  logic                 i_in_event,
+    input  logic                 i_serve_done,
+    output logic                 o_head_valid,
+    output oq_event_head_t       o_head,
+    output oq_time_t             o_head_start,
+    output logic           [3:0] o_head_width,
+    output logic                 o_head_lost,
+    output logic                 o_next_valid,
+    output oq_time_t             o_next_start,
 
     // Oldest pending trigger
     input  logic     i_retire,
@@ -105,15 +105,15 @@ module oq_trigger_queue
   // Enqueue, refusal and drops
   // ---------------------------------------------------------------------------
 
-  pointer_t             keep_end;
-  pointer_t             tail;
-  logic [COUNT_W-1:0]   dropped;
-  logic                 trigger;
-  logic                 accept;
-  logic                 refuse;
-  logic [REFUSED_W-1:0] refused_total;
-  entry_t               new_entry;
-  oq_time_t             new_start;
+  pointer_t                 keep_end;
+  pointer_t                 tail;
+  logic     [  COUNT_W-1:0] dropped;
+  logic                     trigger;
+  logic                     accept;
+  logic                     refuse;
+  logic     [REFUSED_W-1:0] refused_total;
+  entry_t                   new_entry;
+  oq_time_t                 new_start;
 
   // A bx reset drops every trigger whose event start has not left
   assign keep_end = state_r.serve + pointer_t'(i_in_event);
@@ -194,11 +194,11 @@ module oq_trigger_queue
 
   always_comb begin
     for (int index = 0; index < PENDING; index++) begin
-      logic [INDEX_W-1:0] position;
-      oq_time_t           offset;
-      position      = INDEX_W'(index) - state_r.retire[INDEX_W-1:0];
-      held[index]   = PTR_W'(position) < PTR_W'(state_r.tail - state_r.retire);
-      offset        = i_check_crossing - entry_r[index].start;
+      logic     [INDEX_W-1:0] position;
+      oq_time_t               offset;
+      position = INDEX_W'(index) - state_r.retire[INDEX_W-1:0];
+      held[index] = PTR_W'(position) < PTR_W'(state_r.tail - state_r.retire);
+      offset = i_check_crossing - entry_r[index].start;
       covers[index] = held[index] && (offset[TIME_W-1:4] == '0)
                    && (offset[3:0] < entry_r[index].width);
     end
@@ -232,7 +232,7 @@ module oq_trigger_queue
   assign next_index  = serve_index + 1'b1;
 
   always_ff @(posedge i_clk) begin
-    head_r       <= entry_at(serve_index);
+    head_r <= entry_at(serve_index);
     next_start_r <= (accept && (tail[INDEX_W-1:0] == next_index)) ? new_start
                   : entry_r[next_index].start;
   end
@@ -248,10 +248,10 @@ module oq_trigger_queue
     o_head.refused          = head_r.refused;
   end
 
-  assign o_head_start = head_r.start;
-  assign o_head_width = head_r.width;
-  assign o_head_lost  = head_r.lost;
-  assign o_next_start = next_start_r;
+  assign o_head_start       = head_r.start;
+  assign o_head_width       = head_r.width;
+  assign o_head_lost        = head_r.lost;
+  assign o_next_start       = next_start_r;
 
   assign o_pending_valid    = state_r.retire != state_r.tail;
   assign o_pending_crossing = entry_r[state_r.retire[INDEX_W-1:0]].trigger_crossing;

@@ -16,14 +16,14 @@ module oq_trigger_reader
     input logic i_rst_n,
 
     // Time and register values in use
-    input oq_time_t             i_now,
-    input logic [LATENCY_W-1:0] i_latency,
-    input logic                 i_drain,
-    input logic [   BASE_W-1:0] i_base,
-    input logic                 i_restart,
-    input logic                 i_floor_load,
-    input logic                 i_floor_valid,
-    input oq_time_t             i_floor,
+    input oq_time_t                 i_now,
+    input logic     [LATENCY_W-1:0] i_latency,
+    input logic                     i_drain,
+    input logic     [   BASE_W-1:0] i_base,
+    input logic                     i_restart,
+    input logic                     i_floor_load,
+    input logic                     i_floor_valid,
+    input oq_time_t                 i_floor,
 
     // Completion
     input logic     i_released_ok,
@@ -34,13 +34,13 @@ module oq_trigger_reader
     input oq_time_t i_class_crossing,
 
     // Buffer
-    input  logic [PTR_W-1:0]   i_write_pointer,
+    input  logic [  PTR_W-1:0] i_write_pointer,
     input  logic               i_write,
     input  logic               i_write_bank,
     input  logic               i_write_waiting,
-    output logic [PTR_W-1:0]   o_free_pointer,
+    output logic [  PTR_W-1:0] o_free_pointer,
     output logic               o_read,
-    output logic [ADDR_W-1:0]  o_read_address,
+    output logic [ ADDR_W-1:0] o_read_address,
     input  logic [ENTRY_W-1:0] i_read_data,
 
     // Gap and late records
@@ -49,16 +49,16 @@ module oq_trigger_reader
     output logic       o_bypass_room,
 
     // Trigger queue
-    input  logic           i_head_valid,
-    input  oq_event_head_t i_head,
-    input  oq_time_t       i_head_start,
-    input  logic [3:0]     i_head_width,
-    input  logic           i_head_lost,
-    input  logic           i_next_valid,
-    input  oq_time_t       i_next_start,
-    output logic           o_in_event,
-    output logic           o_serve_done,
-    output logic           o_retire,
+    input  logic                 i_head_valid,
+    input  oq_event_head_t       i_head,
+    input  oq_time_t             i_head_start,
+    input  logic           [3:0] i_head_width,
+    input  logic                 i_head_lost,
+    input  logic                 i_next_valid,
+    input  oq_time_t             i_next_start,
+    output logic                 o_in_event,
+    output logic                 o_serve_done,
+    output logic                 o_retire,
 
     output logic    o_valid,
     output oq_out_t o_data,
@@ -72,10 +72,10 @@ module oq_trigger_reader
 );
 
   localparam int PREFETCH = READ_LATENCY + 2;
-  localparam int PF_W     = $clog2(PREFETCH);
+  localparam int PF_W = $clog2(PREFETCH);
   localparam int PF_CNT_W = $clog2(PREFETCH + 1);
-  localparam int BYPASS   = 4;
-  localparam int BP_W     = $clog2(BYPASS);
+  localparam int BYPASS = 4;
+  localparam int BP_W = $clog2(BYPASS);
   localparam int BP_CNT_W = $clog2(BYPASS + 1);
 
   // Kept crossings older than this are forgotten, well beyond any window
@@ -147,32 +147,32 @@ module oq_trigger_reader
   // Data registers
   // ---------------------------------------------------------------------------
 
-  entry_t         pf_r         [PREFETCH];
-  oq_sorted_t     bp_r         [BYPASS];
-  oq_out_t        out_r;
-  oq_event_head_t event_head_r;
-  logic [BASE_W-1:0] event_base_r;
-  oq_time_t       last_crossing_r;
-  oq_time_t       mark_crossing_r;
-  oq_time_t       freed_r;
-  oq_time_t       end_r;
+  entry_t                      pf_r            [PREFETCH];
+  oq_sorted_t                  bp_r            [  BYPASS];
+  oq_out_t                     out_r;
+  oq_event_head_t              event_head_r;
+  logic           [BASE_W-1:0] event_base_r;
+  oq_time_t                    last_crossing_r;
+  oq_time_t                    mark_crossing_r;
+  oq_time_t                    freed_r;
+  oq_time_t                    end_r;
 
   // ---------------------------------------------------------------------------
   // Entry under decision
   // ---------------------------------------------------------------------------
 
-  entry_t   entry;
-  oq_time_t crossing;
-  logic     have_entry;
-  logic     no_entry;
-  logic     old_entry;
-  logic     final_entry;
-  logic     matched;
-  oq_time_t offset;
-  oq_time_t head_end;
-  logic     before_start;
-  logic     after_end;
-  logic     complete;
+  entry_t                      entry;
+  oq_time_t                    crossing;
+  logic                        have_entry;
+  logic                        no_entry;
+  logic                        old_entry;
+  logic                        final_entry;
+  logic                        matched;
+  oq_time_t                    offset;
+  oq_time_t                    head_end;
+  logic                        before_start;
+  logic                        after_end;
+  logic                        complete;
 
   assign entry      = pf_r[state_r.pf_head];
   assign crossing   = entry.record.crossing;
@@ -186,17 +186,21 @@ module oq_trigger_reader
     final_entry = !age[TIME_W-1] && (age >= oq_time_t'(i_latency));
   end
 
-  assign matched      = state_r.end_valid && !precedes(end_r, crossing);
-  assign offset       = crossing - i_head_start;
-  assign head_end     = i_head_start + oq_time_t'(i_head_width) - 1'b1;
+  assign matched = state_r.end_valid && !precedes(end_r, crossing);
+  assign offset = crossing - i_head_start;
+  assign head_end = i_head_start + oq_time_t'(i_head_width) - 1'b1;
   assign before_start = offset[TIME_W-1];
-  assign after_end    = !before_start && (offset >= oq_time_t'(i_head_width));
+  assign after_end = !before_start && (offset >= oq_time_t'(i_head_width));
 
   // Every record of the window has been written once the sorter has released
   // its end and no record up to its end waits at the buffer input
-  assign complete = i_released_ok && !precedes(i_released, head_end)
-                 && !(i_input_valid && !precedes(head_end, i_input_crossing))
-                 && !(i_class_valid && !precedes(head_end, i_class_crossing));
+  assign complete = i_released_ok && !precedes(
+      i_released, head_end
+  ) && !(i_input_valid && !precedes(
+      head_end, i_input_crossing
+  )) && !(i_class_valid && !precedes(
+      head_end, i_class_crossing
+  ));
 
   // ---------------------------------------------------------------------------
   // Decision
@@ -271,18 +275,18 @@ module oq_trigger_reader
     end
   end
 
-  assign rewind      = end_event;
+  assign rewind = end_event;
   assign read_issue  = !rewind && (state_r.read != i_write_pointer)
                     && ((state_r.pf_count + inflight_count) < PF_CNT_W'(PREFETCH))
                     && !(i_write && (i_write_bank == state_r.read[0]));
   assign read_return = state_r.inflight[READ_LATENCY-1] && !rewind;
 
-  assign o_read         = read_issue;
+  assign o_read = read_issue;
   assign o_read_address = state_r.read[ADDR_W-1:0];
 
   always_ff @(posedge i_clk) begin
     if (read_return) begin
-      pf_r[PF_W'(state_r.pf_head + PF_W'(state_r.pf_count))] <= entry_t'(i_read_data);
+      pf_r[PF_W'(state_r.pf_head+PF_W'(state_r.pf_count))] <= entry_t'(i_read_data);
     end
   end
 
@@ -294,7 +298,7 @@ module oq_trigger_reader
 
   always_ff @(posedge i_clk) begin
     if (i_bypass_push) begin
-      bp_r[BP_W'(state_r.bp_head + BP_W'(state_r.bp_count))] <= i_bypass_data;
+      bp_r[BP_W'(state_r.bp_head+BP_W'(state_r.bp_count))] <= i_bypass_data;
     end
   end
 
@@ -305,9 +309,8 @@ module oq_trigger_reader
   oq_event_head_t start_head;
 
   always_comb begin
-    start_head           = i_head;
-    start_head.truncated = i_head_lost
-                        || (state_r.freed_valid && !precedes(freed_r, i_head_start));
+    start_head = i_head;
+    start_head.truncated = i_head_lost || (state_r.freed_valid && !precedes(freed_r, i_head_start));
   end
 
   always_ff @(posedge i_clk) begin
@@ -358,7 +361,9 @@ module oq_trigger_reader
   logic mark_step;
 
   assign mark_step = emit_record && state_r.mark_open
-                  && ((event_base_r != i_base) || (i_next_valid && precedes(crossing, i_next_start)));
+                  && ((event_base_r != i_base) || (i_next_valid && precedes(
+      crossing, i_next_start
+  )));
 
   always_ff @(posedge i_clk) begin
     if (mark_step) begin
@@ -378,8 +383,9 @@ module oq_trigger_reader
     end else if (end_event && state_r.mark_moved) begin
       freed_r <= mark_crossing_r;
     end
-    if (end_event && (event_base_r == i_base)
-        && (!state_r.end_valid || precedes(end_r, head_end))) begin
+    if (end_event && (event_base_r == i_base) && (!state_r.end_valid || precedes(
+            end_r, head_end
+        ))) begin
       end_r <= head_end;
     end
   end
@@ -461,13 +467,13 @@ module oq_trigger_reader
   end
 
   assign o_free_pointer = state_r.free;
-  assign o_in_event     = state_r.in_event;
-  assign o_serve_done   = end_event;
-  assign o_retire       = state_r.out_valid && i_ready && (out_r.kind == OUT_EVENT_END);
+  assign o_in_event = state_r.in_event;
+  assign o_serve_done = end_event;
+  assign o_retire = state_r.out_valid && i_ready && (out_r.kind == OUT_EVENT_END);
 
-  assign o_unmatched_inc    = count_entry;
+  assign o_unmatched_inc = count_entry;
   assign o_unmatched_column = entry.record.column;
-  assign o_truncated_inc    = start_event && start_head.truncated;
+  assign o_truncated_inc = start_event && start_head.truncated;
 
   assign o_idle = !state_r.in_event && (state_r.pf_count == '0) && (state_r.inflight == '0)
                && (state_r.bp_count == '0) && !state_r.out_valid
@@ -518,7 +524,9 @@ module oq_trigger_reader
 
   a_output_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_rst_n && o_valid && !i_ready |=> o_valid && $stable(o_data))
+    i_rst_n && o_valid && !i_ready |=> o_valid && $stable(
+      o_data
+  ))
   else $error("oq_trigger_reader: output changed under backpressure");
 
   a_truncate_needed :

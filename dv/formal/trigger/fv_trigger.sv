@@ -35,31 +35,31 @@ module fv_trigger
   // ---------------------------------------------------------------------------
 
   // Formal harness only: the first-cycle flag relies on its initial value
-  logic               first_r = 1'b1;
-  logic               now_valid_r;
-  oq_time_t           now_r;
-  logic               released_valid_r;
-  oq_time_t           released_r;
-  logic               held_r;
-  oq_time_t           held_crossing_r;
-  logic               held_gap_r;
-  logic               last_valid_r;
-  oq_time_t           last_r;
-  logic [15:0]        in_count_r;
-  logic [EVENT_W-1:0] trigger_count_r;
-  logic [1:0]         latency_r;
-  logic [1:0]         window_r;
-  logic [2:0]         watch_record_r;
-  logic [1:0]         watch_trigger_r;
+  logic                   first_r = 1'b1;
+  logic                   now_valid_r;
+  oq_time_t               now_r;
+  logic                   released_valid_r;
+  oq_time_t               released_r;
+  logic                   held_r;
+  oq_time_t               held_crossing_r;
+  logic                   held_gap_r;
+  logic                   last_valid_r;
+  oq_time_t               last_r;
+  logic     [       15:0] in_count_r;
+  logic     [EVENT_W-1:0] trigger_count_r;
+  logic     [        1:0] latency_r;
+  logic     [        1:0] window_r;
+  logic     [        2:0] watch_record_r;
+  logic     [        1:0] watch_trigger_r;
 
   // The overlap run fixes a window of two crossings at a latency of two, takes
   // no gap record and no backpressure, and watches the second trigger, so that
   // a record copied into two events is reached within its depth
-  logic       gap;
-  logic       out_ready;
-  logic [1:0] latency;
-  logic [1:0] window;
-  logic [1:0] watch_trigger;
+  logic                   gap;
+  logic                   out_ready;
+  logic     [        1:0] latency;
+  logic     [        1:0] window;
+  logic     [        1:0] watch_trigger;
 
 `ifdef FV_OVERLAP
   assign gap           = 1'b0;
@@ -111,16 +111,16 @@ module fv_trigger
     data.crossing_end    = 1'b1;
   end
 
-  logic             valid;
-  oq_out_t          out;
-  oq_time_t         out_released;
-  logic             out_released_valid;
-  logic             out_released_restart;
-  logic             accepted_inc;
-  logic [COUNT_W-1:0] refused_inc;
-  logic             unmatched_inc;
-  logic [COL_W-1:0] unmatched_column;
-  logic             truncated_inc;
+  logic                   valid;
+  oq_out_t                out;
+  oq_time_t               out_released;
+  logic                   out_released_valid;
+  logic                   out_released_restart;
+  logic                   accepted_inc;
+  logic     [COUNT_W-1:0] refused_inc;
+  logic                   unmatched_inc;
+  logic     [  COL_W-1:0] unmatched_column;
+  logic                   truncated_inc;
 
   oq_trigger #(
       .DEPTH       (DEPTH),

@@ -15,11 +15,11 @@ module trigger_match_sva
     input logic i_clk,
     input logic i_rst_n,
 
-    input logic [LATENCY_W-1:0] i_latency,
-    input logic [ WINDOW_W-1:0] i_window,
-    input logic                 i_xing_valid,
-    input oq_xing_t             i_xing,
-    input logic                 i_accepted,
+    input logic     [LATENCY_W-1:0] i_latency,
+    input logic     [ WINDOW_W-1:0] i_window,
+    input logic                     i_xing_valid,
+    input oq_xing_t                 i_xing,
+    input logic                     i_accepted,
 
     input logic       i_in_valid,
     input oq_sorted_t i_in_data,
@@ -63,10 +63,10 @@ module trigger_match_sva
   // Watched record
   // ---------------------------------------------------------------------------
 
-  logic        in_transfer;
-  logic [15:0] in_count_r;
-  logic        record_seen_r;
-  oq_record_t  record_r;
+  logic              in_transfer;
+  logic       [15:0] in_count_r;
+  logic              record_seen_r;
+  oq_record_t        record_r;
 
   assign in_transfer = i_in_valid && i_in_ready;
 
@@ -89,11 +89,11 @@ module trigger_match_sva
   // Watched trigger
   // ---------------------------------------------------------------------------
 
-  logic               trigger_taken;
-  logic [15:0]        accepted_count_r;
-  logic               trigger_seen_r;
-  oq_time_t           trigger_crossing_r;
-  logic [EVENT_W-1:0] trigger_number_r;
+  logic                   trigger_taken;
+  logic     [       15:0] accepted_count_r;
+  logic                   trigger_seen_r;
+  oq_time_t               trigger_crossing_r;
+  logic     [EVENT_W-1:0] trigger_number_r;
 
   assign trigger_taken = i_accepted && (accepted_count_r == i_watch_trigger);
 
@@ -125,19 +125,19 @@ module trigger_match_sva
   // Output events
   // ---------------------------------------------------------------------------
 
-  logic           out_transfer;
-  logic           out_start;
-  logic           out_record;
-  logic           out_end;
-  logic           in_event_r;
-  logic [15:0]    event_count_r;
-  oq_event_head_t head_r;
-  logic           offset_valid_r;
-  logic [OFFSET_W-1:0] offset_r;
-  logic [1:0]     copies_r;
-  logic           full_seen_r;
-  logic           floor_valid_r;
-  oq_time_t       floor_r;
+  logic                          out_transfer;
+  logic                          out_start;
+  logic                          out_record;
+  logic                          out_end;
+  logic                          in_event_r;
+  logic           [        15:0] event_count_r;
+  oq_event_head_t                head_r;
+  logic                          offset_valid_r;
+  logic           [OFFSET_W-1:0] offset_r;
+  logic           [         1:0] copies_r;
+  logic                          full_seen_r;
+  logic                          floor_valid_r;
+  oq_time_t                      floor_r;
 
   assign out_transfer = i_valid && i_ready;
   assign out_start    = out_transfer && (i_data.kind == OUT_EVENT_START);
@@ -194,7 +194,7 @@ module trigger_match_sva
   logic     copies_exact;
   logic     truncation_allowed;
 
-  assign watched_event        = trigger_seen_r && (event_count_r == i_watch_trigger);
+  assign watched_event = trigger_seen_r && (event_count_r == i_watch_trigger);
   assign event_start_crossing = i_data.head.trigger_crossing - latency;
 
   // A record inside an event lies at its offset in the event's window
@@ -214,8 +214,9 @@ module trigger_match_sva
 
   // Truncation only after a full buffer, or for a window reaching crossings
   // that were never held
-  assign truncation_allowed = full_seen_r
-                           || (floor_valid_r && !precedes(floor_r, event_start_crossing));
+  assign truncation_allowed = full_seen_r || (floor_valid_r && !precedes(
+      floor_r, event_start_crossing
+  ));
 
 `ifdef FV_REACH
   // Reach check: the watched record leaves in the watched event within the
@@ -276,8 +277,13 @@ module trigger_match_sva
     out_start && watched_event
     |-> i_data.head.trigger_crossing == trigger_crossing_r
         && i_data.head.event_number == trigger_number_r)
-  else $error("trigger_match_sva: event %0d is not the one of trigger %0d at crossing %0d",
-              event_count_r, i_watch_trigger, trigger_crossing_r);
+  else
+    $error(
+        "trigger_match_sva: event %0d is not the one of trigger %0d at crossing %0d",
+        event_count_r,
+        i_watch_trigger,
+        trigger_crossing_r
+    );
 
   a_truncated_for_cause :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -287,8 +293,13 @@ module trigger_match_sva
   a_record_in_window :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     out_record && in_event_r |-> record_placed)
-  else $error("trigger_match_sva: record of crossing %0d at offset %0d of trigger %0d",
-              i_data.sorted.record.crossing, i_data.offset, head_r.trigger_crossing);
+  else
+    $error(
+        "trigger_match_sva: record of crossing %0d at offset %0d of trigger %0d",
+        i_data.sorted.record.crossing,
+        i_data.offset,
+        head_r.trigger_crossing
+    );
 
   a_offsets_marked :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -303,8 +314,13 @@ module trigger_match_sva
   a_watched_record_exact :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     out_end && watched_event && record_seen_r |-> copies_exact)
-  else $error("trigger_match_sva: record of crossing %0d sent %0d times in the event of trigger %0d",
-              record_r.crossing, copies_r, trigger_crossing_r);
+  else
+    $error(
+        "trigger_match_sva: record of crossing %0d sent %0d times in the event of trigger %0d",
+        record_r.crossing,
+        copies_r,
+        trigger_crossing_r
+    );
 `endif
 
 endmodule
