@@ -430,8 +430,8 @@ crossings of each time base before those of the next.
 Losses
 ======
 
-Every lost hit is counted where it is lost. The hit and loss counters will be
-readable in the reserved counter range, which is not built yet.
+Every lost hit is counted where it is lost, in the counters of `Counters and
+upsets`_.
 
 ================================================ ===============================
 Condition                                        Action
@@ -445,3 +445,204 @@ uncorrectable sorter pointer error               store discarded, gap crossing
 single-bit fast-command error                    corrected, counted
 double-bit error or command while unlocked       dropped, counted
 ================================================ ===============================
+
+Counters and upsets
+===================
+
+The counter bank keeps every loss, overflow, late and upset count of the
+block, together with the hit, fast-command and trigger counts. Counters of
+the bx domain count in the bx domain and counters of the periphery count in
+the periphery, and both are read over I2C in the counter range 0x2000 to
+0x3FFF.
+
+Counting rules
+--------------
+
+Every counter is 32 bits wide, unsigned and saturating: it stops at
+0xFFFFFFFF and ignores later increments. All increments that reach one counter
+in the same clock cycle are added together, so no increment is lost when two
+sources or two events meet. Only increments, a clear and the reset of its
+own domain change a counter.
+
+A read of a low half (address bit 0 clear) returns bits 15:0 of the counter
+and copies bits 31:16, sampled in the same cycle, into the high-half latch. A
+read of any high half (address bit 0 set) returns the latch and does not read
+the counter. A 32-bit value is therefore read atomically by reading its low
+half and then its high half. The bank has one latch for all counters, so the
+high half must be read before the low half of another counter.
+
+A write of 1 to a bit of ``COUNTER_CLEAR`` clears the counters of that
+domain. Bit 0 clears every bx counter and bit 1 every periphery counter.
+Writes to other addresses of the counter range are acknowledged and ignored,
+and reads of unlisted addresses return 0.
+
+The outcome of a reset is given below.
+
+================================== =============================================
+Reset                              Outcome
+================================== =============================================
+bx reset (``i_bx_rst_n``)          clears every bx counter and the high-half
+                                   latch
+periphery reset (``i_per_rst_n``)  clears every periphery counter
+either reset alone                 leaves the counters of the other domain as
+                                   they are, and they go on counting
+================================== =============================================
+
+The internal reset that holds the periphery until the register image has
+arrived clears no counter.
+
+Counter map
+-----------
+
+The counters of super-pixel column C are at 0x2000 + 16 C + 2 K + H, where K
+is the counter index in the table below and H is 0 for the low half and 1 for
+the high half. Indices 6 and 7, and columns from ``N_SP_COLS`` up to 255,
+read 0.
+
+===== ==================== ========= ==========================================
+K     Name                 Domain    Counts
+===== ==================== ========= ==========================================
+0     ``HITS``             bx        hits in packets written into the end of
+                                     column
+1     ``LOST_HITS``        bx        hits lost on a busy pixel, in a group lost
+                                     while another waits, and hits of a done
+                                     pixel released as an orphan (see
+                                     `Super-pixel recovery`_)
+2     ``OVERFLOW_PACKETS`` bx        packets dropped at a full end of column,
+                                     and packets flushed from it by a periphery
+                                     reset
+3     ``OVERFLOW_HITS``    bx        hits of those packets
+4     ``UPSETS``           bx        upsets corrected in the column and its end
+                                     of column (see `Upsets`_)
+5     ``LATE_PACKETS``     periphery late packets of this column at the sorter
+===== ==================== ========= ==========================================
+
+A hit counted in ``HITS`` and then flushed by a periphery reset is counted
+again in ``OVERFLOW_HITS``. A gap record flushed by a periphery reset is not
+counted again, because its packets were counted when they were dropped. For
+every column, the hits delivered on the lanes plus ``LOST_HITS``,
+``OVERFLOW_HITS`` and the hits of late packets discarded in the
+trigger-matched mode equal the hits on unmasked pixels, as long as no upset
+hit packet data, no counter saturated and the sorter kept its store.
+
+The chip-wide counters are listed below. The address is given for the low
+half, and the high half follows it.
+
+======= ======================== ========= =====================================
+Address Name                     Domain    Counts
+======= ======================== ========= =====================================
+0x3000  ``BX_UPSETS``            bx        upsets corrected in the bx domain
+                                           outside the columns
+0x3002  ``FAST_CORRECTED``       bx        fast-command symbols corrected
+0x3004  ``FAST_DROPPED``         bx        fast-command symbols dropped
+0x3006  ``FAST_TRIGGERS``        bx        TRIGGER commands that acted
+0x3008  ``FAST_BCRS``            bx        BCR commands that acted
+0x300A  ``FAST_ECRS``            bx        ECR commands that acted
+0x300C  ``FAST_CALS``            bx        CAL commands that acted
+0x3100  ``PER_UPSETS``           periphery upsets corrected in the periphery
+0x3102  ``PER_LOST_PACKETS``     periphery packets of a sorter store discarded
+                                           after an uncorrectable pointer error
+0x3104  ``PER_LOST_HITS``        periphery hits of those packets
+0x3106  ``TRIGGERS_ACCEPTED``    periphery triggers queued by the matcher
+0x3108  ``TRIGGERS_REFUSED``     periphery triggers refused with 32 pending
+0x310A  ``UNMATCHED_PACKETS``    periphery packets in no trigger window
+0x310C  ``TRUNCATED_EVENTS``     periphery events marked truncated
+0x3F00  ``COUNTER_CLEAR``        --        write only: [0] clear bx counters,
+                                           [1] clear periphery counters
+======= ======================== ========= =====================================
+
+``FAST_CORRECTED`` and ``FAST_DROPPED`` count the same symbols as
+``CORRECTED`` and ``DROPPED`` in the register file, but they saturate and
+can be cleared.
+
+Timing
+------
+
+The counter bank answers every access with one acknowledge. An access
+requested in bx cycle R is acknowledged in cycle R + 3 when it reads a bx
+counter, a high half, an unlisted address or clears only bx counters. An
+access to a periphery counter, and a clear of the periphery counters, is
+acknowledged within R + 8 in every case. While the periphery or its access
+path is in reset, such a read returns 0 and loads 0 into the high-half latch,
+and such a clear is dropped.
+
+An event whose increment reaches the bank in bx cycle T is counted by a
+low-half read or removed by a clear requested in cycle R exactly when T < R.
+For the periphery counters, an event at least 8 periphery cycles before the
+rising bx edge that samples the request is counted or removed, and an event
+after the acknowledge is not. A clear and an increment in the same cycle leave
+the counter holding that increment.
+
+Upsets
+------
+
+Every triplicated register is voted. A state register or pointer reloads all
+three copies with the voted value in every cycle, so a single upset lasts one
+cycle and is counted once. The pixel configuration keeps its copies until the
+scrubber or a configuration write rewrites them, and a disagreement there is
+counted once, at the rewrite. Copies voted after synchronizers are masked and
+never counted, because copies captured one cycle apart are normal.
+
+The registers and the counter that each one's upsets go to are listed below.
+
+=================================================== ===========================
+Registers                                           Counter
+=================================================== ===========================
+pixel configuration (mask, test-pulse enable)       ``UPSETS`` of the column
+pixel state, super-pixel control and slot timers    ``UPSETS`` of the column
+token ring position                                 ``UPSETS`` of the column
+end of column, bx side: write pointer, reset        ``UPSETS`` of the column
+handshake, flush walk
+end of column, periphery side: read pointer and     ``PER_UPSETS``
+reset handshake
+scrubber position, register file, I2C target,       ``BX_UPSETS``
+fast-command decoder, bx sides of the crossing
+FIFO and of the counter access path
+sorter state, and SECDED corrections of its         ``PER_UPSETS``
+pointers (at most three per cycle)
+periphery sides of the crossing FIFO and of the     ``PER_UPSETS``
+counter access path
+=================================================== ===========================
+
+In one cycle each of these adds one: every super-pixel station whose pixel
+states, control or rewritten configuration disagree, the token ring, the bx
+side of an end of column, the periphery side of an end of column, and each
+other unit in the table. The sorter adds its own count. A peak-load run with
+no injected upset leaves every upset counter at 0.
+
+Scrubber
+--------
+
+The scrubber walks the pixel configuration one station row at a time. After
+a bx reset it is at station 0, and it moves to the next station in every bx
+cycle, returning to 0 after station ``N_STATIONS - 1``. In every cycle, each
+column rewrites all three copies of the configuration of every pixel in the
+scrubbed station with their voted value, so an upset in one copy is
+corrected and counted within ``N_STATIONS`` bx cycles. The global registers
+reload their voted value in every cycle.
+
+The scrubber and the configuration bus share the pixels' configuration write
+port. A configuration write to another station of the column takes place in
+the same cycle as the scrub. When both meet on one station, the write wins:
+the station takes the written value in all three copies, a disagreement of
+its old copies is counted once, and the scrubber moves on to the next
+station as usual.
+
+Super-pixel recovery
+--------------------
+
+Slot and waiting-group hitmaps are packet data and are not triplicated.
+Two rules keep an upset there from holding a slot or a pixel:
+
+* A slot that has been filling for 19 crossings (``TOT_MAX`` + 4) completes
+  at once. It packs and releases only the pixels of its hitmap that are done,
+  and a slot left with no done pixel is freed without a packet. Without an
+  upset every pixel of a group is done within 15 crossings, so this rule
+  never acts.
+* A pixel that is done and belongs to no filling slot and to no waiting group
+  is released at once and counted in ``LOST_HITS``. Without an upset no such
+  pixel exists.
+
+An upset in a hitmap can therefore lose hits or move them into another
+packet, but every slot frees within 19 crossings of opening, and a done pixel
+that no slot or waiting group holds is released in the next crossing.

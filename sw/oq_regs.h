@@ -72,6 +72,44 @@
 // The lane count resets to the number of lanes of the build
 #ifndef OQ_N_LANES
 #define OQ_N_LANES                    4u
+// -----------------------------------------------------------------------------
+// Counters
+// -----------------------------------------------------------------------------
+
+// Counter K of super-pixel column C, low half; the high half is at +1. Reading
+// the low half latches the high half for the next high-half read.
+#define OQ_CNT_COLUMN(c, k)           (0x2000u + 16u * (c) + 2u * (k))
+#define OQ_CNT_HITS                   0u
+#define OQ_CNT_LOST_HITS              1u
+#define OQ_CNT_OVERFLOW_PACKETS       2u
+#define OQ_CNT_OVERFLOW_HITS          3u
+#define OQ_CNT_UPSETS                 4u
+#define OQ_CNT_LATE_PACKETS           5u
+#define OQ_CNT_COLUMN_MAX             256u
+
+// Chip-wide counters, low halves
+#define OQ_CNT_BX_UPSETS              0x3000u
+#define OQ_CNT_FAST_CORRECTED         0x3002u
+#define OQ_CNT_FAST_DROPPED           0x3004u
+#define OQ_CNT_FAST_TRIGGERS          0x3006u
+#define OQ_CNT_FAST_BCRS              0x3008u
+#define OQ_CNT_FAST_ECRS              0x300Au
+#define OQ_CNT_FAST_CALS              0x300Cu
+#define OQ_CNT_PER_UPSETS             0x3100u
+#define OQ_CNT_PER_LOST_PACKETS       0x3102u
+#define OQ_CNT_PER_LOST_HITS          0x3104u
+#define OQ_CNT_TRIGGERS_ACCEPTED      0x3106u
+#define OQ_CNT_TRIGGERS_REFUSED       0x3108u
+#define OQ_CNT_UNMATCHED_PACKETS      0x310Au
+#define OQ_CNT_TRUNCATED_EVENTS       0x310Cu
+
+#define OQ_CNT_HIGH(addr)             ((addr) + 1u)
+
+// Write only
+#define OQ_CNT_CLEAR                  0x3F00u
+#define OQ_CNT_CLEAR_BX_MASK          0x0001u
+#define OQ_CNT_CLEAR_PER_MASK         0x0002u
+
 #endif
 
 #define OQ_MODE_RESET                 0x0000u
@@ -82,5 +120,43 @@
 #define OQ_UNLOCK_COUNT_RESET         4u
 #define OQ_TRIGGER_LATENCY_RESET      400u
 #define OQ_TRIGGER_WINDOW_RESET       3u
+
+// -----------------------------------------------------------------------------
+// Counters
+// -----------------------------------------------------------------------------
+
+// Counter K of super-pixel column C, low half; the high half is at +1. Reading
+// the low half latches the high half for the next high-half read.
+#define OQ_CNT_COLUMN(c, k)           (0x2000u + 16u * (c) + 2u * (k))
+#define OQ_CNT_HITS                   0u
+#define OQ_CNT_LOST_HITS              1u
+#define OQ_CNT_OVERFLOW_PACKETS       2u
+#define OQ_CNT_OVERFLOW_HITS          3u
+#define OQ_CNT_UPSETS                 4u
+#define OQ_CNT_LATE_PACKETS           5u
+#define OQ_CNT_COLUMN_MAX             256u
+
+// Chip-wide counters, low halves
+#define OQ_CNT_BX_UPSETS              0x3000u
+#define OQ_CNT_FAST_CORRECTED         0x3002u
+#define OQ_CNT_FAST_DROPPED           0x3004u
+#define OQ_CNT_FAST_TRIGGERS          0x3006u
+#define OQ_CNT_FAST_BCRS              0x3008u
+#define OQ_CNT_FAST_ECRS              0x300Au
+#define OQ_CNT_FAST_CALS              0x300Cu
+#define OQ_CNT_PER_UPSETS             0x3100u
+#define OQ_CNT_PER_LOST_PACKETS       0x3102u
+#define OQ_CNT_PER_LOST_HITS          0x3104u
+#define OQ_CNT_TRIGGERS_ACCEPTED      0x3106u
+#define OQ_CNT_TRIGGERS_REFUSED       0x3108u
+#define OQ_CNT_UNMATCHED_PACKETS      0x310Au
+#define OQ_CNT_TRUNCATED_EVENTS       0x310Cu
+
+#define OQ_CNT_HIGH(addr)             ((addr) + 1u)
+
+// Write only
+#define OQ_CNT_CLEAR                  0x3F00u
+#define OQ_CNT_CLEAR_BX_MASK          0x0001u
+#define OQ_CNT_CLEAR_PER_MASK         0x0002u
 
 #endif
