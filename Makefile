@@ -25,7 +25,7 @@ include tools/tools.mk
 
 BUILDS     := $(sort $(basename $(notdir $(wildcard rtl/builds/*.f))))
 UNIT_LISTS := $(wildcard rtl/common/common.f rtl/eoc/eoc.f rtl/matrix/matrix.f \
-                rtl/periphery/sorter.f rtl/periphery/framer.f rtl/control/control.f)
+                rtl/periphery/sorter.f rtl/periphery/framer.f rtl/control/control.f rtl/seu/seu.f)
 
 list_sources = $(shell sed -e 's@//.*@@' $(1) | grep -v '^ *[-+]' | grep . || true)
 

@@ -4,4 +4,5 @@
 -f rtl/periphery/sorter.f
 -f rtl/periphery/framer.f
 -f rtl/control/control.f
+-f rtl/seu/seu.f
 -f rtl/top/top.f

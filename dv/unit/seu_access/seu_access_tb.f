@@ -1,0 +1,1 @@
+dv/unit/seu_access/tb_seu_access.sv

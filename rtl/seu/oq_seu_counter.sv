@@ -1,0 +1,54 @@
+// =============================================================================
+// oq_seu_counter.sv : saturating 32-bit statistics counter
+// =============================================================================
+
+module oq_seu_counter
+  import oq_seu_pkg::*;
+#(
+  parameter int INC_W = 1
+) (
+  input  logic             i_clk,
+  input  logic             i_rst_n,
+  input  logic             i_clear,
+  input  logic [INC_W-1:0] i_inc,
+  output oq_count_t        o_count
+);
+
+  oq_count_t count_r;
+  oq_count_t base;
+
+  // A clear keeps the increment of its own cycle
+  assign base = i_clear ? '0 : count_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      count_r <= '0;
+    end else begin
+      count_r <= add_saturate(base, COUNT_W'(i_inc));
+    end
+  end
+
+  assign o_count = count_r;
+
+`ifndef SYNTHESIS
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+
+  initial begin
+    assert (INC_W < COUNT_W)
+    else $fatal(1, "oq_seu_counter: increment of %0d bits is too wide", INC_W);
+  end
+
+  a_monotonic :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !i_clear |=> count_r >= $past(count_r))
+  else $error("oq_seu_counter: counter went down without a clear");
+
+  a_saturated :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !i_clear && (count_r == '1) |=> count_r == '1)
+  else $error("oq_seu_counter: counter left saturation");
+`endif
+
+endmodule

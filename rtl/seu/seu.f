@@ -1,0 +1,8 @@
+rtl/seu/oq_seu_pkg.sv
+rtl/seu/oq_seu_counter.sv
+rtl/seu/oq_seu_popcount.sv
+rtl/seu/oq_seu_scrubber.sv
+rtl/seu/oq_seu_bx_bank.sv
+rtl/seu/oq_seu_per_bank.sv
+rtl/seu/oq_seu_access.sv
+rtl/seu/oq_seu.sv
