@@ -22,7 +22,8 @@ module oq_eoc
   input  logic                i_per_rst_n,
   output logic                o_valid,
   output oq_record_t          o_record,
-  input  logic                i_ready
+  input  logic                i_ready,
+  output logic                o_rd_upset
 );
 
   localparam int SLOT_W = $clog2(EOC_DEPTH);
@@ -90,12 +91,6 @@ module oq_eoc
   /* verilator lint_on UNUSEDSIGNAL */
   logic               rd_open;
 
-  // The EOC has no periphery-side upset port, so read pointer upsets are
-  // corrected but not counted here
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic               rd_mismatch;
-  /* verilator lint_on UNUSEDSIGNAL */
-
   oq_cdc_fifo_core #(
     .WIDTH(RECORD_W),
     .DEPTH(EOC_DEPTH)
@@ -118,7 +113,7 @@ module oq_eoc
     .o_rd_data      (o_record),
     .i_rd_ready     (i_ready),
     .o_rd_open      (rd_open),
-    .o_rd_mismatch  (rd_mismatch)
+    .o_rd_mismatch  (o_rd_upset)
   );
 
   // ---------------------------------------------------------------------------

@@ -1,5 +1,5 @@
 // =============================================================================
-// oq_column.sv : super-pixel column with token ring and scrubber
+// oq_column.sv : super-pixel column with token ring and scrub port
 // =============================================================================
 
 module oq_column #(
@@ -7,7 +7,8 @@ module oq_column #(
     localparam int SP_PIXELS  = oq_pkg::SP_PIXELS,
     localparam int STATION_W  = oq_pkg::STATION_W,
     localparam int POS_W      = $clog2(N_STATIONS),
-    localparam int LOST_W     = $clog2(N_STATIONS * SP_PIXELS + 1)
+    localparam int LOST_W     = $clog2(2 * N_STATIONS * SP_PIXELS + 1),
+    localparam int UPSET_W    = $clog2(N_STATIONS + 2)
 ) (
     input  logic                                              i_clk,
     input  logic                                              i_rst_n,
@@ -18,10 +19,11 @@ module oq_column #(
     input  logic                   [           STATION_W-1:0] i_cfg_station,
     input  logic                   [         2*SP_PIXELS-1:0] i_cfg_data,
     output logic                   [         2*SP_PIXELS-1:0] o_cfg_rdata,
+    input  logic                   [           STATION_W-1:0] i_scrub_station,
     output logic                                              o_bus_valid,
     output oq_pkg::oq_bus_packet_t                            o_bus_packet,
     output logic                   [              LOST_W-1:0] o_lost_hits,
-    output logic                                              o_upset
+    output logic                   [             UPSET_W-1:0] o_upset_inc
 );
 
   import oq_pkg::HITS_W;
@@ -38,9 +40,10 @@ module oq_column #(
   logic           [N_STATIONS-1:0]                  station_cfg_we;
   logic           [N_STATIONS-1:0][2*SP_PIXELS-1:0] station_cfg_wdata;
   logic           [N_STATIONS-1:0][2*SP_PIXELS-1:0] station_cfg_rdata;
-  logic           [N_STATIONS-1:0]                  station_mismatch;
+  logic           [N_STATIONS-1:0]                  station_cfg_mismatch;
+  logic           [N_STATIONS-1:0]                  station_state_mismatch;
   oq_bus_packet_t [N_STATIONS-1:0]                  station_packet;
-  logic           [N_STATIONS-1:0][     HITS_W-1:0] station_lost;
+  logic           [N_STATIONS-1:0][       HITS_W:0] station_lost;
 
   for (genvar s = 0; s < N_STATIONS; s++) begin : g_station
     oq_superpixel u_superpixel (
@@ -52,7 +55,8 @@ module oq_column #(
         .i_cfg_we       (station_cfg_we[s]),
         .i_cfg_data     (station_cfg_wdata[s]),
         .o_cfg_data     (station_cfg_rdata[s]),
-        .o_cfg_mismatch (station_mismatch[s]),
+        .o_cfg_mismatch (station_cfg_mismatch[s]),
+        .o_state_mismatch(station_state_mismatch[s]),
         .o_request      (request[s]),
         .i_grant        (grant[s]),
         .o_packet       (station_packet[s]),
@@ -110,37 +114,18 @@ module oq_column #(
   end
 
   // ---------------------------------------------------------------------------
-  // Scrubber
+  // Configuration writes and scrub
   // ---------------------------------------------------------------------------
 
-  logic [POS_W-1:0] scrub;
-  logic [POS_W-1:0] scrub_nxt;
-  logic             scrub_mismatch;
-
-  oq_tmr_reg #(
-      .WIDTH       (POS_W),
-      .RESET_VALUE ('0),
-      .SELF_CORRECT(1'b1)
-  ) u_scrub (
-      .i_clk     (i_clk),
-      .i_rst_n   (i_rst_n),
-      .i_load    (1'b1),
-      .i_d       (scrub_nxt),
-      .o_q       (scrub),
-      .o_mismatch(scrub_mismatch)
-  );
-
-  assign scrub_nxt = (scrub >= POS_W'(N_STATIONS - 1)) ? '0 : scrub + POS_W'(1);
-
-  // A bus write of a station rewrites all of its copies, so the scrubber gives
-  // way to it and moves on
+  // A bus write of a station rewrites all of its copies, so the scrub of that
+  // station gives way to it
   always_comb begin
     for (int s = 0; s < N_STATIONS; s++) begin
       if (i_cfg_we && (i_cfg_station == STATION_W'(s))) begin
         station_cfg_we[s]    = 1'b1;
         station_cfg_wdata[s] = i_cfg_data;
       end else begin
-        station_cfg_we[s]    = (scrub == POS_W'(s));
+        station_cfg_we[s]    = (i_scrub_station == STATION_W'(s));
         station_cfg_wdata[s] = station_cfg_rdata[s];
       end
     end
@@ -159,14 +144,13 @@ module oq_column #(
     end
   end
 
-  always_comb begin
-    o_upset = token_mismatch || scrub_mismatch;
-    for (int s = 0; s < N_STATIONS; s++) begin
-      if (scrub == POS_W'(s)) begin
-        o_upset = o_upset || station_mismatch[s];
-      end
-    end
-  end
+  // Configuration copies count when they are rewritten, state copies in the
+  // cycle they disagree, and each station adds at most one
+  logic [N_STATIONS-1:0] station_upset;
+
+  assign station_upset = station_state_mismatch | (station_cfg_mismatch & station_cfg_we);
+
+  assign o_upset_inc = UPSET_W'($countones(station_upset)) + UPSET_W'(token_mismatch);
 
   // ---------------------------------------------------------------------------
   // Assertions
@@ -200,8 +184,13 @@ module oq_column #(
   else $error("oq_column: bus station %0d is not the granted one", o_bus_packet.station);
 
   a_scrub_in_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(scrub) < N_STATIONS)
-  else $error("oq_column: scrub pointer %0d out of range", scrub);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(i_scrub_station) < N_STATIONS)
+  else $error("oq_column: scrub station %0d out of range", i_scrub_station);
+
+  a_one_rewrite_per_source :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    $countones(station_cfg_we) <= 2)
+  else $error("oq_column: %0d stations rewritten in one cycle", $countones(station_cfg_we));
 `endif
 
 endmodule

@@ -15,6 +15,7 @@ module oq_pixel
     output logic                o_cfg_mask,
     output logic                o_cfg_tp_enable,
     output logic                o_cfg_mismatch,
+    output logic                o_state_mismatch,
     output logic                o_hit,
     output logic                o_done,
     output logic [TOT_BITS-1:0] o_tot,
@@ -97,10 +98,6 @@ module oq_pixel
   logic         [TOT_BITS-1:0] tot_r;
   logic         [TOT_BITS-1:0] tot_nxt;
 
-  /* verilator lint_off UNUSEDSIGNAL */  // copies correct themselves, no upset port
-  logic                        state_mismatch;
-  /* verilator lint_on UNUSEDSIGNAL */
-
   oq_tmr_reg #(
       .WIDTH       (STATE_W),
       .RESET_VALUE (PIX_IDLE),
@@ -111,7 +108,7 @@ module oq_pixel
       .i_load    (1'b1),
       .i_d       (state_nxt),
       .o_q       (state_q),
-      .o_mismatch(state_mismatch)
+      .o_mismatch(o_state_mismatch)
   );
 
   assign state = pixel_state_e'(state_q);

@@ -14,13 +14,22 @@ module oq_superpixel
     input  logic           [2*SP_PIXELS-1:0] i_cfg_data,
     output logic           [2*SP_PIXELS-1:0] o_cfg_data,
     output logic                             o_cfg_mismatch,
+    output logic                             o_state_mismatch,
     output logic                             o_request,
     input  logic                             i_grant,
     output oq_bus_packet_t                   o_packet,
-    output logic           [     HITS_W-1:0] o_lost_hits
+    output logic           [     HITS_W:0] o_lost_hits
 );
 
   localparam int N_SLOTS = 2;
+
+  // A filling slot completes at this age even if a pixel of its hitmap is not
+  // done. Every pixel is done 15 crossings after its hit, so only an upset in
+  // a hitmap can make a slot wait that long.
+  localparam int SLOT_TIMEOUT = TOT_MAX + 4;
+  localparam int TIMER_W      = $clog2(SLOT_TIMEOUT + 1);
+
+  typedef logic [TIMER_W-1:0] timer_t;
 
   typedef enum logic [1:0] {
     SLOT_FREE    = 2'd0,
@@ -30,6 +39,7 @@ module oq_superpixel
 
   typedef struct packed {
     slot_state_e [N_SLOTS-1:0] slot;
+    timer_t [N_SLOTS-1:0]      timer;
     logic                      older;
     logic                      waiting;
   } control_t;
@@ -45,6 +55,7 @@ module oq_superpixel
   logic [SP_PIXELS-1:0]               lost;
   logic [SP_PIXELS-1:0]               release_pixel;
   logic [SP_PIXELS-1:0]               pixel_mismatch;
+  logic [SP_PIXELS-1:0]               pixel_state_mismatch;
   logic [SP_PIXELS-1:0][TOT_BITS-1:0] pixel_tot;
 
   for (genvar p = 0; p < SP_PIXELS; p++) begin : g_pixel
@@ -59,6 +70,7 @@ module oq_superpixel
         .o_cfg_mask     (o_cfg_data[2*p]),
         .o_cfg_tp_enable(o_cfg_data[2*p+1]),
         .o_cfg_mismatch (pixel_mismatch[p]),
+        .o_state_mismatch(pixel_state_mismatch[p]),
         .o_hit          (hit[p]),
         .o_done         (done[p]),
         .o_tot          (pixel_tot[p]),
@@ -87,10 +99,7 @@ module oq_superpixel
   control_t                 control;
   control_t                 control_nxt;
   logic     [CONTROL_W-1:0] control_q;
-
-  /* verilator lint_off UNUSEDSIGNAL */  // copies correct themselves, no upset port
   logic                     control_mismatch;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   oq_tmr_reg #(
       .WIDTH       (CONTROL_W),
@@ -106,6 +115,8 @@ module oq_superpixel
   );
 
   assign control = control_t'(control_q);
+
+  assign o_state_mismatch = control_mismatch || (|pixel_state_mismatch);
 
   // ---------------------------------------------------------------------------
   // Slot and waiting-group data
@@ -147,22 +158,31 @@ module oq_superpixel
   // ---------------------------------------------------------------------------
 
   // One packer serves both slots. When both complete together the older one
-  // goes first and the other follows a cycle later, as its pixels hold.
+  // goes first and the other follows a cycle later, as its pixels hold. Only
+  // pixels that are done are packed, which differs from the slot hitmap only
+  // after a timeout.
+  logic [ N_SLOTS-1:0] slot_filling;
+  logic [ N_SLOTS-1:0] slot_timeout;
   logic [ N_SLOTS-1:0] slot_complete;
   logic                complete;
   logic                complete_slot;
   logic [HITMAP_W-1:0] complete_hitmap;
+  logic                complete_empty;
   logic [   TOT_W-1:0] packed_tot;
 
   always_comb begin
     for (int i = 0; i < N_SLOTS; i++) begin
-      slot_complete[i] = (control.slot[i] == SLOT_FILLING) && ((slot_hitmap_r[i] & ~done) == '0);
+      slot_filling[i]  = (control.slot[i] == SLOT_FILLING);
+      slot_timeout[i]  = (control.timer[i] >= timer_t'(SLOT_TIMEOUT));
+      slot_complete[i] = slot_filling[i]
+                      && (((slot_hitmap_r[i] & ~done) == '0) || slot_timeout[i]);
     end
   end
 
   assign complete        = |slot_complete;
   assign complete_slot   = (&slot_complete) ? control.older : slot_complete[1];
-  assign complete_hitmap = slot_hitmap_r[complete_slot];
+  assign complete_hitmap = slot_hitmap_r[complete_slot] & done;
+  assign complete_empty  = (complete_hitmap == '0);
 
   always_comb begin
     logic [SP_PIXELS-1:0][HITS_W-1:0] position;
@@ -213,9 +233,29 @@ module oq_superpixel
   assign wait_new = group && !(|free_after_waiting) && (!control.waiting || take_waiting);
   assign lose_new = group && !(|free_after_waiting) && control.waiting && !take_waiting;
 
+  // ---------------------------------------------------------------------------
+  // Orphans
+  // ---------------------------------------------------------------------------
+
+  // A done pixel that no filling slot or waiting group holds can only come
+  // from an upset in a hitmap. It is released at once and its hit is lost.
+  logic [SP_PIXELS-1:0] held;
+  logic [SP_PIXELS-1:0] orphan;
+
+  always_comb begin
+    held = control.waiting ? waiting_hitmap_r : '0;
+    for (int i = 0; i < N_SLOTS; i++) begin
+      if (slot_filling[i]) begin
+        held = held | slot_hitmap_r[i];
+      end
+    end
+  end
+
+  assign orphan = done & ~held;
+
   // A lost group is released in its hit cycle, so its pixels never count and
   // re-arm once they see their discriminator low
-  assign release_pixel = (complete ? complete_hitmap : '0) | (lose_new ? hit : '0);
+  assign release_pixel = (complete ? complete_hitmap : '0) | (lose_new ? hit : '0) | orphan;
 
   // ---------------------------------------------------------------------------
   // Next control state
@@ -233,7 +273,7 @@ module oq_superpixel
     end
 
     if (complete) begin
-      control_nxt.slot[complete_slot] = SLOT_READY;
+      control_nxt.slot[complete_slot] = complete_empty ? SLOT_FREE : SLOT_READY;
     end
 
     if (take_waiting) begin
@@ -261,6 +301,15 @@ module oq_superpixel
       control_nxt.older = occupied[0] ? 1'b0 : 1'b1;
     end
 
+    // Crossings spent filling
+    for (int i = 0; i < N_SLOTS; i++) begin
+      if (opened[i] || (control_nxt.slot[i] != SLOT_FILLING)) begin
+        control_nxt.timer[i] = '0;
+      end else if (!slot_timeout[i]) begin
+        control_nxt.timer[i] = control.timer[i] + timer_t'(1);
+      end
+    end
+
     // Illegal slot state
     for (int i = 0; i < N_SLOTS; i++) begin
       if (!(control.slot[i] inside {SLOT_FREE, SLOT_FILLING, SLOT_READY})) begin
@@ -284,7 +333,8 @@ module oq_superpixel
       end
 
       if (complete && (complete_slot == 1'(i))) begin
-        slot_tot_r[i] <= packed_tot;
+        slot_hitmap_r[i] <= complete_hitmap;
+        slot_tot_r[i]    <= packed_tot;
       end
     end
 
@@ -298,7 +348,10 @@ module oq_superpixel
   // Losses
   // ---------------------------------------------------------------------------
 
-  assign o_lost_hits = hit_count(lost | (lose_new ? hit : '0));
+  // A pixel can be an orphan and see a rising edge in the same crossing, which
+  // loses two hits
+  assign o_lost_hits = (HITS_W + 1)'(hit_count(lost | (lose_new ? hit : '0)))
+                     + (HITS_W + 1)'(hit_count(orphan));
 
   // ---------------------------------------------------------------------------
   // Assertions
@@ -325,8 +378,13 @@ module oq_superpixel
 
     a_slot_hitmap :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (control.slot[i] != SLOT_FREE) |-> (slot_hitmap_r[i] != '0))
-    else $error("oq_superpixel: occupied slot %0d with empty hitmap", i);
+      (control.slot[i] == SLOT_READY) |-> (slot_hitmap_r[i] != '0))
+    else $error("oq_superpixel: ready slot %0d with empty hitmap", i);
+
+    a_slot_frees :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      slot_filling[i] [* SLOT_TIMEOUT + 1] |=> !slot_filling[i])
+    else $error("oq_superpixel: slot %0d filling beyond %0d crossings", i, SLOT_TIMEOUT);
 
     a_slot_waiting_disjoint :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -334,6 +392,11 @@ module oq_superpixel
         ((slot_hitmap_r[i] & waiting_hitmap_r) == '0))
     else $error("oq_superpixel: pixel in slot %0d and in the waiting group", i);
   end
+
+  a_orphan_released :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (orphan != '0) |=> ((done & $past(orphan)) == '0))
+  else $error("oq_superpixel: orphan pixel still done after its release");
 
   a_slots_disjoint :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -25,7 +25,15 @@ module oq_periphery
   /* verilator lint_on UNUSEDSIGNAL */
   input  logic                   i_cfg_valid,
 
-  output logic [LANE_W-1:0]      o_lane_data[N_LANES]
+  output logic [LANE_W-1:0]      o_lane_data[N_LANES],
+
+  // Counter increments
+  output logic                   o_late_inc,
+  output logic [COL_W-1:0]       o_late_column,
+  output logic                   o_loss_inc,
+  output logic [GAP_COUNT_W-1:0] o_loss_packets,
+  output logic [GAP_COUNT_W-1:0] o_loss_hits,
+  output logic [1:0]             o_upset_inc
 );
 
   // ---------------------------------------------------------------------------
@@ -126,7 +134,7 @@ module oq_periphery
   logic       released_restart;
 
   /* verilator lint_off PINCONNECTEMPTY */
-  // Counter outputs stay open until the counter bank is built
+  // The stall flag is for the testbench's statistics only
   oq_sorter #(
     .SORT_WINDOW(SORT_WINDOW),
     .STORE_DEPTH(STORE_DEPTH)
@@ -146,12 +154,12 @@ module oq_periphery
     .o_released        (released),
     .o_released_valid  (released_valid),
     .o_released_restart(released_restart),
-    .o_late_inc        (),
-    .o_late_column     (),
-    .o_upset_inc       (),
-    .o_loss_inc        (),
-    .o_loss_packets    (),
-    .o_loss_hits       (),
+    .o_late_inc        (o_late_inc),
+    .o_late_column     (o_late_column),
+    .o_upset_inc       (o_upset_inc),
+    .o_loss_inc        (o_loss_inc),
+    .o_loss_packets    (o_loss_packets),
+    .o_loss_hits       (o_loss_hits),
     .o_stall           ()
   );
   /* verilator lint_on PINCONNECTEMPTY */

@@ -20,6 +20,8 @@ module oq_top
 );
 
   localparam int COLUMN_PIXELS = N_STATIONS * SP_PIXELS;
+  localparam int LOST_W        = $clog2(2 * COLUMN_PIXELS + 1);
+  localparam int UPSET_W       = $clog2(N_STATIONS + 2);
 
   // ---------------------------------------------------------------------------
   // Fast commands and time base
@@ -34,9 +36,9 @@ module oq_top
   logic            fastcmd_locked;
   logic [31:0]     corrected_count;
   logic [31:0]     dropped_count;
+  logic            fastcmd_cal;
+  logic            fastcmd_upset;
 
-  /* verilator lint_off PINCONNECTEMPTY */
-  // CAL and the upset flag wait for the test-pulse sequencer and counter bank
   oq_fastcmd u_fastcmd (
     .i_clk            (i_bx_clk),
     .i_rst_n          (i_bx_rst_n),
@@ -48,12 +50,11 @@ module oq_top
     .o_xing_valid     (xing_valid),
     .o_xing           (xing),
     .o_locked         (fastcmd_locked),
-    .o_cal            (),
+    .o_cal            (fastcmd_cal),
     .o_corrected_count(corrected_count),
     .o_dropped_count  (dropped_count),
-    .o_upset          ()
+    .o_upset          (fastcmd_upset)
   );
-  /* verilator lint_on PINCONNECTEMPTY */
 
   assign o_fastcmd_locked = fastcmd_locked;
 
@@ -88,9 +89,11 @@ module oq_top
   oq_xing_t per_xing;
   logic     per_xing_ready;
 
+  logic xing_wr_upset;
+  logic xing_rd_upset;
+
   /* verilator lint_off PINCONNECTEMPTY */
-  // Records offered while the FIFO is closed are dropped on purpose, and its
-  // pointer upsets join the counter bank later
+  // Records offered while the FIFO is closed are dropped on purpose
   oq_cdc_fifo #(
     .WIDTH(XING_W),
     .DEPTH(XING_FIFO_DEPTH)
@@ -102,14 +105,14 @@ module oq_top
     .o_wr_ready   (xing_fifo_ready),
     .o_wr_open    (),
     .o_wr_restart (),
-    .o_wr_mismatch(),
+    .o_wr_mismatch(xing_wr_upset),
     .i_rd_clk     (i_per_clk),
     .i_rd_rst_n   (i_per_rst_n),
     .o_rd_valid   (per_xing_valid),
     .o_rd_data    (per_xing),
     .i_rd_ready   (per_xing_ready),
     .o_rd_open    (),
-    .o_rd_mismatch()
+    .o_rd_mismatch(xing_rd_upset)
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
@@ -122,8 +125,8 @@ module oq_top
   logic        per_cfg_valid;
   logic        bx_per_ready;
 
-  /* verilator lint_off PINCONNECTEMPTY */
-  // Register upsets join the counter bank later
+  logic        slowctrl_upset;
+
   oq_slowctrl u_slowctrl (
     .i_clk            (i_bx_clk),
     .i_rst_n          (i_bx_rst_n),
@@ -139,9 +142,8 @@ module oq_top
     .i_per_ready      (bx_per_ready),
     .i_corrected_count(corrected_count),
     .i_dropped_count  (dropped_count),
-    .o_upset          ()
+    .o_upset          (slowctrl_upset)
   );
-  /* verilator lint_on PINCONNECTEMPTY */
 
   oq_bridge u_bridge (
     .i_bx_clk       (i_bx_clk),
@@ -162,6 +164,15 @@ module oq_top
   oq_record_t           eoc_record[N_SP_COLS];
   logic [N_SP_COLS-1:0] eoc_ready;
 
+  logic [STATION_W-1:0]                   scrub_station;
+  logic [N_SP_COLS-1:0][HITS_W-1:0]       hits_inc;
+  logic [N_SP_COLS-1:0][LOST_W-1:0]       lost_hits_inc;
+  logic [N_SP_COLS-1:0]                   overflow_packets_inc;
+  logic [N_SP_COLS-1:0][HITS_W-1:0]       overflow_hits_inc;
+  logic [N_SP_COLS-1:0][UPSET_W-1:0]      column_upset_inc;
+  logic [N_SP_COLS-1:0]                   eoc_upset;
+  logic [N_SP_COLS-1:0]                   eoc_rd_upset;
+
   for (genvar column = 0; column < N_SP_COLS; column++) begin : g_column
     logic [COLUMN_PIXELS-1:0] discriminator;
     logic                     bus_valid;
@@ -178,8 +189,8 @@ module oq_top
     end
 
     /* verilator lint_off PINCONNECTEMPTY */
-    // The configuration bus, test pulses and column counters are tied off
-    // until matrix configuration and the counter bank are built
+    // The configuration bus and test pulses are tied off until matrix
+    // configuration is built
     oq_column #(
       .N_STATIONS(N_STATIONS)
     ) u_column (
@@ -192,11 +203,13 @@ module oq_top
       .i_cfg_station  ('0),
       .i_cfg_data     ('0),
       .o_cfg_rdata    (),
+      .i_scrub_station(scrub_station),
       .o_bus_valid    (bus_valid),
       .o_bus_packet   (bus_packet),
-      .o_lost_hits    (),
-      .o_upset        ()
+      .o_lost_hits    (lost_hits_inc[column]),
+      .o_upset_inc    (column_upset_inc[column])
     );
+    /* verilator lint_on PINCONNECTEMPTY */
 
     oq_eoc #(
       .COLUMN(column)
@@ -205,24 +218,30 @@ module oq_top
       .i_bx_rst_n            (i_bx_rst_n),
       .i_bus_valid           (bus_valid),
       .i_bus_packet          (bus_packet),
-      .o_hits_inc            (),
-      .o_overflow_packets_inc(),
-      .o_overflow_hits_inc   (),
-      .o_upset               (),
+      .o_hits_inc            (hits_inc[column]),
+      .o_overflow_packets_inc(overflow_packets_inc[column]),
+      .o_overflow_hits_inc   (overflow_hits_inc[column]),
+      .o_upset               (eoc_upset[column]),
       .i_per_clk             (i_per_clk),
       .i_per_rst_n           (i_per_rst_n),
       .o_valid               (eoc_valid[column]),
       .o_record              (eoc_record[column]),
-      .i_ready               (eoc_ready[column])
+      .i_ready               (eoc_ready[column]),
+      .o_rd_upset            (eoc_rd_upset[column])
     );
-    /* verilator lint_on PINCONNECTEMPTY */
   end
 
   // ---------------------------------------------------------------------------
   // Periphery
   // ---------------------------------------------------------------------------
 
-  logic [LANE_W-1:0] lane_data[N_LANES];
+  logic [LANE_W-1:0]      lane_data[N_LANES];
+  logic                   late_inc;
+  logic [COL_W-1:0]       late_column;
+  logic                   loss_inc;
+  logic [GAP_COUNT_W-1:0] loss_packets;
+  logic [GAP_COUNT_W-1:0] loss_hits;
+  logic [1:0]             sorter_upset_inc;
 
   oq_periphery u_periphery (
     .i_clk       (i_per_clk),
@@ -235,11 +254,84 @@ module oq_top
     .o_xing_ready(per_xing_ready),
     .i_cfg       (per_cfg),
     .i_cfg_valid (per_cfg_valid),
-    .o_lane_data (lane_data)
+    .o_lane_data   (lane_data),
+    .o_late_inc    (late_inc),
+    .o_late_column (late_column),
+    .o_loss_inc    (loss_inc),
+    .o_loss_packets(loss_packets),
+    .o_loss_hits   (loss_hits),
+    .o_upset_inc   (sorter_upset_inc)
   );
 
   for (genvar lane = 0; lane < N_LANES; lane++) begin : g_lane
     assign o_lane_data[lane*LANE_W+:LANE_W] = lane_data[lane];
   end
+
+  // ---------------------------------------------------------------------------
+  // Counter bank and scrubber
+  // ---------------------------------------------------------------------------
+
+  // The symbol counts step by one at most, so a change of their low bit is an
+  // increment
+  logic corrected_low_r;
+  logic dropped_low_r;
+
+  always_ff @(posedge i_bx_clk) begin
+    if (!i_bx_rst_n) begin
+      corrected_low_r <= 1'b0;
+      dropped_low_r   <= 1'b0;
+    end else begin
+      corrected_low_r <= corrected_count[0];
+      dropped_low_r   <= dropped_count[0];
+    end
+  end
+
+  /* verilator lint_off PINCONNECTEMPTY */
+  // The access port waits for the register interface of the slow control,
+  // and the trigger counts for the trigger matcher
+  oq_seu #(
+    .LOST_W           (LOST_W),
+    .UPSET_W          (UPSET_W),
+    .BX_UPSET_SOURCES (3),
+    .PER_UPSET_SOURCES(1)
+  ) u_seu (
+    .i_bx_clk              (i_bx_clk),
+    .i_bx_rst_n            (i_bx_rst_n),
+    .o_scrub_station       (scrub_station),
+    .i_hits_inc            (hits_inc),
+    .i_lost_hits_inc       (lost_hits_inc),
+    .i_overflow_packets_inc(overflow_packets_inc),
+    .i_overflow_hits_inc   (overflow_hits_inc),
+    .i_column_upset_inc    (column_upset_inc),
+    .i_eoc_upset           (eoc_upset),
+    .i_bx_upset            ({fastcmd_upset, slowctrl_upset, xing_wr_upset}),
+    .i_fast_corrected      (corrected_count[0] ^ corrected_low_r),
+    .i_fast_dropped        (dropped_count[0] ^ dropped_low_r),
+    .i_fast_trigger        (xing_valid && xing.trigger),
+    .i_fast_bcr            (xing_valid && xing.bcr),
+    .i_fast_ecr            (xing_valid && xing.ecr),
+    .i_fast_cal            (fastcmd_cal),
+    .i_cnt_req             (1'b0),
+    .i_cnt_write           (1'b0),
+    .i_cnt_addr            ('0),
+    .i_cnt_wdata           ('0),
+    .o_cnt_ack             (),
+    .o_cnt_rdata           (),
+    .i_per_clk             (i_per_clk),
+    .i_per_rst_n           (i_per_rst_n),
+    .i_late_inc            (late_inc),
+    .i_late_column         (late_column),
+    .i_loss_inc            (loss_inc),
+    .i_loss_packets        (loss_packets),
+    .i_loss_hits           (loss_hits),
+    .i_sorter_upset_inc    (sorter_upset_inc),
+    .i_eoc_rd_upset        (eoc_rd_upset),
+    .i_per_upset           (xing_rd_upset),
+    .i_trigger_accepted_inc(1'b0),
+    .i_trigger_refused_inc (1'b0),
+    .i_unmatched_inc       (1'b0),
+    .i_truncated_inc       (1'b0)
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
 
 endmodule

@@ -13,7 +13,8 @@ module tb_column #(
   import sp_model_pkg::*;
 
   localparam int N_INPUTS = N_STATIONS * SP_PIXELS;
-  localparam int LOST_W = $clog2(N_INPUTS + 1);
+  localparam int LOST_W = $clog2(2 * N_INPUTS + 1);
+  localparam int UPSET_W = $clog2(N_STATIONS + 2);
   localparam int WATCHDOG_CYCLES = 60000;
   localparam int RANDOM_CROSSINGS = 4000;
 
@@ -33,7 +34,8 @@ module tb_column #(
   logic                             bus_valid;
   oq_bus_packet_t                   bus_packet;
   logic           [     LOST_W-1:0] lost_hits;
-  logic                             upset;
+  logic           [    UPSET_W-1:0] upset_inc;
+  logic           [  STATION_W-1:0] scrub_station;
 
   initial clk = 1'b0;
   always #5 clk = ~clk;
@@ -50,10 +52,11 @@ module tb_column #(
       .i_cfg_station  (cfg_station),
       .i_cfg_data     (cfg_data),
       .o_cfg_rdata    (cfg_rdata),
+      .i_scrub_station(scrub_station),
       .o_bus_valid    (bus_valid),
       .o_bus_packet   (bus_packet),
       .o_lost_hits    (lost_hits),
-      .o_upset        (upset)
+      .o_upset_inc    (upset_inc)
   );
 
   // ---------------------------------------------------------------------------
@@ -79,6 +82,9 @@ module tb_column #(
   int                               scrub;
   bit                               upset_pending    [N_STATIONS];
   bit                               token_upset_now;
+  int                               state_upsets_now;
+  int                               upsets_seen;
+  int                               upsets_expected;
   int                               errors;
 
   int                               high_left        [  N_INPUTS];
@@ -153,15 +159,17 @@ module tb_column #(
            ));
     end
 
-    if (upset !== (upset_pending[scrub] || token_upset_now)) begin
+    if (upsets_seen != upsets_expected) begin
       fail($sformatf(
-           "crossing %0d: upset %b, expected %b",
-           crossing,
-           upset,
-           upset_pending[scrub] || token_upset_now
-           ));
+           "crossing %0d: %0d upsets counted, expected %0d", crossing, upsets_seen, upsets_expected));
+      upsets_seen = upsets_expected;
     end
   endfunction
+
+  // Upsets as a counter would take them, at the clock edge
+  always @(posedge clk) begin
+    if (rst_n) upsets_seen += int'(upset_inc);
+  end
 
   // ---------------------------------------------------------------------------
   // One crossing
@@ -211,8 +219,14 @@ module tb_column #(
                                cfg_we_next && (cfg_station_next == s), cfg_data_next);
     end
     if (granted >= 0) token = (granted + 1) % N_STATIONS;
-    upset_pending[scrub] = 1'b0;
-    if (cfg_we_next) upset_pending[cfg_station_next] = 1'b0;
+    for (int s = 0; s < N_STATIONS; s++) begin
+      if (upset_pending[s] && (s == scrub || (cfg_we_next && cfg_station_next == s))) begin
+        upsets_expected++;
+        upset_pending[s] = 1'b0;
+      end
+    end
+    upsets_expected += int'(token_upset_now) + state_upsets_now;
+    state_upsets_now = 0;
     scrub = (scrub + 1) % N_STATIONS;
 
     // Rising edges on unmasked pixels, from the driven samples
@@ -234,7 +248,8 @@ module tb_column #(
     test_pulse_next = 1'b0;
     token_upset_now = 1'b0;
     #1;
-    crossing = crossing + 1'b1;
+    crossing      = crossing + 1'b1;
+    scrub_station = STATION_W'(scrub);
     if (!cfg_we) cfg_station = STATION_W'($urandom % N_STATIONS);
     @(negedge clk);
   endtask
@@ -270,6 +285,7 @@ module tb_column #(
       cfg_we      = 1'b0;
       cfg_station = '0;
       crossing    = '0;
+      scrub_station = '0;
       @(negedge clk);
     end
     rst_n = 1'b1;
@@ -288,6 +304,8 @@ module tb_column #(
     end
     token      = 0;
     scrub      = 0;
+    upsets_seen     = 0;
+    upsets_expected = 0;
     rises      = 0;
     delivered  = 0;
     lost_total = 0;
@@ -375,7 +393,7 @@ module tb_column #(
     release `UPSET_COPY;
     upset_pending[N_STATIONS-1] = 1'b1;
     ticks(N_STATIONS + 2);
-    expect_count(int'(dut.station_mismatch != '0), 0, "configuration: copies after scrubbing");
+    expect_count(int'(dut.station_cfg_mismatch != '0), 0, "configuration: copies after scrubbing");
 
     // Clear the masks again
     for (int s = 0; s < N_STATIONS; s++) begin
@@ -436,6 +454,82 @@ module tb_column #(
              N_STATIONS, rises, delivered, lost_total, grants.size(), longest_wait);
   endtask
 
+  // One copy of a state register flipped for one cycle: counted once per
+  // station in the cycle the copies disagree
+  logic [1:0]  pixel_state_upset;
+  logic [15:0] control_upset;
+
+  task automatic flip_pixel_state(int station, int pixel);
+    case (station)
+      1: begin
+        pixel_state_upset = dut.g_station[1].u_superpixel.g_pixel[0].u_pixel.u_state.copy1_r ^ 2'b01;
+        force dut.g_station[1].u_superpixel.g_pixel[0].u_pixel.u_state.copy1_r = pixel_state_upset;
+        #1;
+        release dut.g_station[1].u_superpixel.g_pixel[0].u_pixel.u_state.copy1_r;
+      end
+      default: begin
+        pixel_state_upset = dut.g_station[2].u_superpixel.g_pixel[1].u_pixel.u_state.copy0_r ^ 2'b10;
+        force dut.g_station[2].u_superpixel.g_pixel[1].u_pixel.u_state.copy0_r = pixel_state_upset;
+        #1;
+        release dut.g_station[2].u_superpixel.g_pixel[1].u_pixel.u_state.copy0_r;
+      end
+    endcase
+  endtask
+
+  task automatic flip_control(int bit_index);
+    control_upset = dut.g_station[2].u_superpixel.u_control.copy2_r;
+    control_upset[bit_index] = ~control_upset[bit_index];
+    force dut.g_station[2].u_superpixel.u_control.copy2_r = control_upset;
+    #1;
+    release dut.g_station[2].u_superpixel.u_control.copy2_r;
+  endtask
+
+  task automatic case_state_upsets();
+    apply_reset();
+    traffic(200);
+
+    // Pixel state, then super-pixel control, one cycle each
+    flip_pixel_state(1, 0);
+    state_upsets_now = 1;
+    tick();
+    traffic(20);
+    flip_control($urandom % 16);
+    state_upsets_now = 1;
+    tick();
+    traffic(20);
+
+    // A pixel state and the control of one station together count once, two
+    // stations count twice
+    flip_pixel_state(2, 1);
+    flip_control($urandom % 16);
+    state_upsets_now = 1;
+    tick();
+    flip_pixel_state(1, 0);
+    flip_pixel_state(2, 1);
+    state_upsets_now = 2;
+    tick();
+    traffic(20);
+
+    // A configuration upset overwritten by the bus before the scrubber gets
+    // there counts at the write
+    while (scrub != 0) tick();
+    config_corrupted = `UPSET_COPY ^ 2'b01;
+    force `UPSET_COPY = config_corrupted;
+    #1;
+    release `UPSET_COPY;
+    upset_pending[N_STATIONS-1] = 1'b1;
+    tick();
+    cfg_we_next      = 1'b1;
+    cfg_station_next = N_STATIONS - 1;
+    cfg_data_next    = '0;
+    tick();
+    expect_count(int'(upset_pending[N_STATIONS-1]), 0, "state upsets: written station");
+    ticks(N_STATIONS + 2);
+    drain();
+    expect_count(upsets_expected, 6, "state upsets: expected count");
+    expect_count(delivered + lost_total, rises, "state upsets: delivered plus lost");
+  endtask
+
   // Reset with pulses in flight, then a write and hits as early as they can be
   task automatic case_reset_in_traffic();
     apply_reset();
@@ -470,6 +564,8 @@ module tb_column #(
     errors           = 0;
     longest_wait     = 0;
     token_upset_now  = 1'b0;
+    state_upsets_now = 0;
+    scrub_station    = '0;
     test_pulse_next  = 1'b0;
     cfg_we_next      = 1'b0;
     cfg_station_next = 0;
@@ -486,6 +582,7 @@ module tb_column #(
     case_all_request();
     case_configuration();
     case_random();
+    case_state_upsets();
     case_reset_in_traffic();
 
     if (errors == 0) begin

@@ -46,6 +46,7 @@ module tb_eoc;
   logic              rec_valid;
   oq_record_t        record;
   logic              rec_ready;
+  logic              rd_upset;
 
   oq_eoc #(
     .COLUMN(COLUMN)
@@ -62,7 +63,8 @@ module tb_eoc;
     .i_per_rst_n           (per_rst_n),
     .o_valid               (rec_valid),
     .o_record              (record),
-    .i_ready               (rec_ready)
+    .i_ready               (rec_ready),
+    .o_rd_upset            (rd_upset)
   );
 
   // ---------------------------------------------------------------------------
@@ -87,6 +89,7 @@ module tb_eoc;
   int    ready_load       = 100;
   bit    bus_quiet        = 1'b0;
   int    upsets           = 0;
+  int    rd_upsets        = 0;
 
   // Segment totals, cleared after each drain
   int    seg_delivered_hits;
@@ -170,6 +173,12 @@ module tb_eoc;
       seg_overflow_packets += int'(overflow_packets_inc);
       seg_overflow_hits    += int'(overflow_hits_inc);
       upsets               += int'(upset);
+    end
+  end
+
+  always @(posedge per_clk) begin
+    if (per_rst_n) begin
+      rd_upsets += int'(rd_upset);
     end
   end
 
@@ -388,6 +397,7 @@ module tb_eoc;
         fail($sformatf("upset reported in %0d cycles, expected one", upsets - count_start));
       end
     end else begin
+      count_start = rd_upsets;
       @(posedge per_clk);
       #1;
       upset_value = u_dut.u_fifo.u_read.u_ptr.copy0_r ^ PTR_W'(1 << $urandom_range(PTR_W - 1));
@@ -395,6 +405,10 @@ module tb_eoc;
       @(negedge per_clk);
       release u_dut.u_fifo.u_read.u_ptr.copy0_r;
       repeat (3) @(posedge bx_clk);
+      if (rd_upsets - count_start != 1) begin
+        fail($sformatf("read-side upset reported in %0d cycles, expected one",
+                       rd_upsets - count_start));
+      end
     end
   endtask
 
@@ -434,6 +448,9 @@ module tb_eoc;
     run(100);
     drain("peak rate");
     if (upsets != 0) fail($sformatf("%0d upsets reported without injection", upsets));
+    if (rd_upsets != 0) begin
+      fail($sformatf("%0d read-side upsets reported without injection", rd_upsets));
+    end
 
     // Overflow, then drain while packets are due
     for (int round = 0; round < 6; round++) begin

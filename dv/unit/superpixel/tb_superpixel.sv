@@ -12,8 +12,10 @@ module tb_superpixel;
   localparam int TP_FIRST = SP_PIXELS - 3;
   localparam int TP_SECOND = SP_PIXELS - 2;
 
-  // Two-bit state of each slot, the older-slot bit and the waiting flag
-  localparam int CONTROL_W = 6;
+  // Two-bit state and five-bit timer of each slot, the older-slot bit and the
+  // waiting flag
+  localparam int CONTROL_W = 16;
+  localparam int SLOT_TIMEOUT = TOT_MAX + 4;
   localparam int PIXEL_STATE_W = 2;
 
   // ---------------------------------------------------------------------------
@@ -29,10 +31,11 @@ module tb_superpixel;
   logic           [2*SP_PIXELS-1:0] cfg_data;
   logic           [2*SP_PIXELS-1:0] cfg_rdata;
   logic                             cfg_mismatch;
+  logic                             state_mismatch;
   logic                             request;
   logic                             grant;
   oq_bus_packet_t                   packet;
-  logic           [     HITS_W-1:0] lost_hits;
+  logic           [       HITS_W:0] lost_hits;
 
   initial clk = 1'b0;
   always #5 clk = ~clk;
@@ -47,6 +50,7 @@ module tb_superpixel;
       .i_cfg_data     (cfg_data),
       .o_cfg_data     (cfg_rdata),
       .o_cfg_mismatch (cfg_mismatch),
+      .o_state_mismatch(state_mismatch),
       .o_request      (request),
       .i_grant        (grant),
       .o_packet       (packet),
@@ -88,6 +92,8 @@ module tb_superpixel;
   int                               rises;
   int                               delivered;
   int                               lost_total;
+  int                               state_upsets;
+  bit                               model_checks;
 
   // Packets seen on grants
   oq_bus_packet_t                   received        [        $];
@@ -103,6 +109,7 @@ module tb_superpixel;
 
   function automatic void check_outputs();
     oq_bus_packet_t expected;
+    if (!model_checks) return;
     if (request !== model.request()) begin
       fail($sformatf("crossing %0d: request %b, model %b", crossing, request, model.request()));
     end
@@ -131,6 +138,7 @@ module tb_superpixel;
 
     check_outputs();
     lost_total += int'(lost_hits);
+    state_upsets += int'(state_mismatch);
 
     for (int p = 0; p < SP_PIXELS; p++) begin
       next_discriminator[p] = (high_left[p] > 0);
@@ -225,6 +233,8 @@ module tb_superpixel;
       gap[p]              = 0;
     end
     received.delete();
+    model_checks = 1'b1;
+    state_upsets = 0;
     rises      = 0;
     delivered  = 0;
     lost_total = 0;
@@ -499,6 +509,7 @@ module tb_superpixel;
 
     expect_count(delivered + lost_total, rises, "random: delivered plus lost against rising edges");
     if (upsets == 0) fail("random: no upset was injected");
+    expect_count(state_upsets, upsets, "random: state upsets reported");
     waited      = model.count_waited - waited;
     groups_lost = model.count_lost_group - groups_lost;
     busy_lost   = model.count_lost_busy - busy_lost;
@@ -517,6 +528,140 @@ module tb_superpixel;
     end
     $display("tb_superpixel: %0d rises, %0d delivered, %0d lost, %0d packets, %0d waits, %0d lost",
              rises, delivered, lost_total, received.size(), waited, groups_lost);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Hitmap upsets
+  // ---------------------------------------------------------------------------
+
+  // A flipped hitmap bit is packet data: the model no longer applies, and the
+  // checks are that no slot or pixel is held and every rising edge is either
+  // delivered or counted lost
+  logic [1:0][HITMAP_W-1:0] slot_hitmap_upset;
+  logic      [HITMAP_W-1:0] waiting_hitmap_upset;
+
+  task automatic flip_slot_hitmap(int slot, int pixel);
+    slot_hitmap_upset = dut.slot_hitmap_r;
+    if (pixel < 0) slot_hitmap_upset[slot] = '0;
+    else slot_hitmap_upset[slot][pixel] = ~slot_hitmap_upset[slot][pixel];
+    force dut.slot_hitmap_r = slot_hitmap_upset;
+    #1;
+    release dut.slot_hitmap_r;
+  endtask
+
+  task automatic flip_waiting_hitmap(int pixel);
+    waiting_hitmap_upset = dut.waiting_hitmap_r;
+    waiting_hitmap_upset[pixel] = ~waiting_hitmap_upset[pixel];
+    force dut.waiting_hitmap_r = waiting_hitmap_upset;
+    #1;
+    release dut.waiting_hitmap_r;
+  endtask
+
+  // Grants until the super-pixel has been idle for a while
+  task automatic drain_unchecked(string label);
+    int guard;
+    grant_percent = 100;
+    guard = 0;
+    ticks(SLOT_TIMEOUT + 20);
+    while (request) begin
+      tick();
+      guard++;
+      if (guard > 100) begin
+        fail($sformatf("%s: buffer did not drain", label));
+        break;
+      end
+    end
+    if (dut.control.slot != '0 || dut.control.waiting || dut.done != '0) begin
+      fail($sformatf("%s: slot, waiting group or pixel still held", label));
+    end
+    expect_count(delivered + lost_total, rises, {label, ": delivered plus lost"});
+  endtask
+
+  task automatic case_hitmap_upsets();
+    int start;
+    int waited;
+
+    // Spurious bit of an idle pixel in a filling slot: the slot times out
+    apply_reset();
+    model_checks = 1'b0;
+    ticks(2);
+    start = int'(crossing);
+    high_left[0] = 10;
+    ticks(3);
+    flip_slot_hitmap(0, 5);
+    waited = 0;
+    while (!request && waited < 40) begin
+      tick();
+      waited++;
+    end
+    if (waited < 8 || waited > SLOT_TIMEOUT) begin
+      fail($sformatf("spurious slot bit: packet after %0d crossings", waited));
+    end
+    tick();
+    high_left[5] = 2;
+    drain_unchecked("spurious slot bit");
+    expect_count(received.size(), 2, "spurious slot bit: packets");
+    expect_packet(0, start, HITMAP_W'(1), {10}, "spurious slot bit");
+    expect_count(lost_total, 0, "spurious slot bit: losses");
+
+    // Cleared bit of a counting pixel: that pixel becomes an orphan
+    apply_reset();
+    model_checks = 1'b0;
+    ticks(2);
+    start = int'(crossing);
+    high_left[0] = 3;
+    high_left[1] = 3;
+    ticks(2);
+    flip_slot_hitmap(0, 1);
+    ticks(10);
+    high_left[1] = 2;
+    drain_unchecked("cleared slot bit");
+    expect_count(received.size(), 2, "cleared slot bit: packets");
+    expect_packet(0, start, HITMAP_W'(1), {3}, "cleared slot bit");
+    expect_count(lost_total, 1, "cleared slot bit: losses");
+
+    // Empty hitmap: the slot frees without a packet
+    apply_reset();
+    model_checks = 1'b0;
+    ticks(2);
+    high_left[2] = 5;
+    ticks(2);
+    flip_slot_hitmap(0, -1);
+    ticks(10);
+    start = int'(crossing);
+    high_left[2] = 1;
+    drain_unchecked("empty slot hitmap");
+    expect_count(received.size(), 1, "empty slot hitmap: packets");
+    expect_packet(0, start, HITMAP_W'(4), {1}, "empty slot hitmap");
+    expect_count(lost_total, 1, "empty slot hitmap: losses");
+
+    // Spurious and cleared bits in the waiting group
+    for (int cleared = 0; cleared < 2; cleared++) begin
+      int time_c;
+      apply_reset();
+      model_checks  = 1'b0;
+      grant_percent = 0;
+      ticks(2);
+      high_left[0] = 2;
+      ticks(3);
+      high_left[1] = 1;
+      ticks(3);
+      time_c = int'(crossing);
+      high_left[3] = 2;
+      high_left[4] = 3;
+      ticks(2);
+      if (!dut.control.waiting) fail("waiting hitmap: no waiting group");
+      flip_waiting_hitmap(cleared ? 4 : 9);
+      ticks(4);
+      grant_percent = 100;
+      ticks(SLOT_TIMEOUT + 10);
+      high_left[4] = 2;
+      drain_unchecked(cleared ? "cleared waiting bit" : "spurious waiting bit");
+      expect_count(received.size(), 4, "waiting hitmap: packets");
+      expect_packet(2, time_c, HITMAP_W'(cleared ? 8 : 8 | 16), cleared ? {2} : {2, 3},
+                    "waiting hitmap: waiting group");
+      expect_count(lost_total, cleared, "waiting hitmap: losses");
+    end
   endtask
 
   // Reset with pulses in flight, then a write and a hit as early as they can be
@@ -568,6 +713,7 @@ module tb_superpixel;
     case_mask_and_test_pulse();
     case_random();
     case_reset_in_traffic();
+    case_hitmap_upsets();
 
     if (errors == 0) begin
       $display("TEST PASSED");
