@@ -466,8 +466,8 @@ own domain change a counter.
 
 A read of a low half (address bit 0 clear) returns bits 15:0 of the counter
 and copies bits 31:16, sampled in the same cycle, into the high-half latch. A
-read of any high half (address bit 0 set) returns the latch and does not read
-the counter. A 32-bit value is therefore read atomically by reading its low
+read of the high half of any listed counter (address bit 0 set) returns the
+latch and does not read the counter. A 32-bit value is therefore read atomically by reading its low
 half and then its high half. The bank has one latch for all counters, so the
 high half must be read before the low half of another counter.
 
@@ -558,7 +558,8 @@ can be cleared.
 Timing
 ------
 
-The counter bank answers every access with one acknowledge. An access
+The counter bank answers every access with one acknowledge, and the next
+request may follow in the cycle after the acknowledge. An access
 requested in bx cycle R is acknowledged in cycle R + 3 when it reads a bx
 counter, a high half, an unlisted address or clears only bx counters. An
 access to a periphery counter, and a clear of the periphery counters, is
@@ -572,6 +573,59 @@ For the periphery counters, an event at least 8 periphery cycles before the
 rising bx edge that samples the request is counted or removed, and an event
 after the acknowledge is not. A clear and an increment in the same cycle leave
 the counter holding that increment.
+
+Counter bank ports
+------------------
+
+The counter bank (``oq_seu``) takes its increments as ports, one per event
+kind, and counts every cycle's value. Its ports are listed below. Widths in
+``N_SP_COLS`` are one entry per super-pixel column, and the bx ports are
+synchronous to ``i_bx_clk``, the periphery ports to ``i_per_clk``.
+
+=========================== ====== ============================ ====================================
+Port                        Dir    Width                        Increment or meaning
+=========================== ====== ============================ ====================================
+``o_scrub_station``         out    ``STATION_W``                station scrubbed in this cycle
+``i_hits_inc``              in     ``N_SP_COLS`` x 5            ``HITS`` of each column
+``i_lost_hits_inc``         in     ``N_SP_COLS`` x ``LOST_W``   ``LOST_HITS`` of each column
+``i_overflow_packets_inc``  in     ``N_SP_COLS`` x 1            ``OVERFLOW_PACKETS`` of each column
+``i_overflow_hits_inc``     in     ``N_SP_COLS`` x 5            ``OVERFLOW_HITS`` of each column
+``i_column_upset_inc``      in     ``N_SP_COLS`` x ``UPSET_W``  ``UPSETS`` of each column
+``i_eoc_upset``             in     ``N_SP_COLS`` x 1            ``UPSETS`` of each column, added to
+                                                                the above
+``i_bx_upset``              in     one bit per source           ``BX_UPSETS``, one per set bit
+``i_fast_corrected``        in     1                            ``FAST_CORRECTED``
+``i_fast_dropped``          in     1                            ``FAST_DROPPED``
+``i_fast_trigger``          in     1                            ``FAST_TRIGGERS``
+``i_fast_bcr``              in     1                            ``FAST_BCRS``
+``i_fast_ecr``              in     1                            ``FAST_ECRS``
+``i_fast_cal``              in     1                            ``FAST_CALS``
+``i_cnt_req``               in     1                            access request, one-cycle pulse
+``i_cnt_write``             in     1                            write (only ``COUNTER_CLEAR`` acts)
+``i_cnt_addr``              in     13                           register address minus 0x2000
+``i_cnt_wdata``             in     16                           write data
+``o_cnt_ack``               out    1                            one-cycle pulse, one per request
+``o_cnt_rdata``             out    16                           read data, valid with ``o_cnt_ack``
+``i_late_inc``              in     1                            ``LATE_PACKETS`` of ``i_late_column``
+``i_late_column``           in     ``COL_W``                    column of the late packet
+``i_loss_inc``              in     1                            ``PER_LOST_PACKETS`` and
+                                                                ``PER_LOST_HITS`` take the two
+                                                                fields below when set
+``i_loss_packets``          in     16                           packets of a discarded store
+``i_loss_hits``             in     16                           hits of a discarded store
+``i_sorter_upset_inc``      in     2                            ``PER_UPSETS``
+``i_eoc_rd_upset``          in     ``N_SP_COLS`` x 1            ``PER_UPSETS``, one per set bit
+``i_per_upset``             in     one bit per source           ``PER_UPSETS``, one per set bit
+``i_trigger_accepted_inc``  in     1                            ``TRIGGERS_ACCEPTED``
+``i_trigger_refused_inc``   in     1                            ``TRIGGERS_REFUSED``
+``i_unmatched_inc``         in     1                            ``UNMATCHED_PACKETS``
+``i_truncated_inc``         in     1                            ``TRUNCATED_EVENTS``
+=========================== ====== ============================ ====================================
+
+``LOST_W`` and ``UPSET_W`` are parameters of the bank, set at the top from the
+column's widths. The bank's own upsets (scrub position, the voted access
+control and the bx sides of its access FIFOs) go to ``BX_UPSETS``, and the
+periphery sides of its access FIFOs to ``PER_UPSETS``.
 
 Upsets
 ------
@@ -634,8 +688,8 @@ Super-pixel recovery
 Slot and waiting-group hitmaps are packet data and are not triplicated.
 Two rules keep an upset there from holding a slot or a pixel:
 
-* A slot that has been filling for 19 crossings (``TOT_MAX`` + 4) completes
-  at once. It packs and releases only the pixels of its hitmap that are done,
+* A slot still filling 19 crossings (``TOT_MAX`` + 4) after the first
+  crossing in which it filled completes at once. It packs and releases only the pixels of its hitmap that are done,
   and a slot left with no done pixel is freed without a packet. Without an
   upset every pixel of a group is done within 15 crossings, so this rule
   never acts.
