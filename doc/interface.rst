@@ -523,7 +523,8 @@ counted again, because its packets were counted when they were dropped. For
 every column, the hits delivered on the lanes plus ``LOST_HITS``,
 ``OVERFLOW_HITS`` and the hits of late packets discarded in the
 trigger-matched mode equal the hits on unmasked pixels, as long as no upset
-hit packet data, no counter saturated and the sorter kept its store.
+hit packet data, no counter saturated, the sorter kept its store and no
+periphery reset dropped the packets that the periphery held.
 
 The chip-wide counters are listed below. The address is given for the low
 half, and the high half follows it.
