@@ -7,7 +7,8 @@ module fv_column
 #(
     localparam int N_STATIONS = 8,
     localparam int N_INPUTS   = N_STATIONS * SP_PIXELS,
-    localparam int LOST_W     = $clog2(N_INPUTS + 1),
+    localparam int LOST_W     = $clog2(2 * N_INPUTS + 1),
+    localparam int UPSET_W    = $clog2(N_STATIONS + 2),
     localparam int WAIT_W     = $clog2(N_STATIONS) + 1
 ) (
     input logic                       i_clk,
@@ -18,6 +19,7 @@ module fv_column
     input logic                       i_cfg_we,
     input logic     [  STATION_W-1:0] i_cfg_station,
     input logic     [2*SP_PIXELS-1:0] i_cfg_data,
+    input logic     [  STATION_W-1:0] i_scrub_station,
     input logic     [ N_STATIONS-1:0] i_free_request
 );
 
@@ -25,7 +27,7 @@ module fv_column
   logic                             bus_valid;
   oq_bus_packet_t                   bus_packet;
   logic           [     LOST_W-1:0] lost_hits;
-  logic                             upset;
+  logic           [    UPSET_W-1:0] upset_inc;
 
   oq_column #(
       .N_STATIONS(N_STATIONS)
@@ -39,10 +41,11 @@ module fv_column
       .i_cfg_station  (i_cfg_station),
       .i_cfg_data     (i_cfg_data),
       .o_cfg_rdata    (cfg_rdata),
+      .i_scrub_station(i_scrub_station),
       .o_bus_valid    (bus_valid),
       .o_bus_packet   (bus_packet),
       .o_lost_hits    (lost_hits),
-      .o_upset        (upset)
+      .o_upset_inc    (upset_inc)
   );
 
   // The same ring alone, with requests that follow no super-pixel rule
@@ -69,6 +72,7 @@ module fv_column
     if (first_r) begin
       assume (!i_rst_n);
     end
+    assume (int'(i_scrub_station) < N_STATIONS);
   end
 
   // ---------------------------------------------------------------------------
