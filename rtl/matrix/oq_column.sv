@@ -47,20 +47,20 @@ module oq_column #(
 
   for (genvar s = 0; s < N_STATIONS; s++) begin : g_station
     oq_superpixel u_superpixel (
-        .i_clk          (i_clk),
-        .i_rst_n        (i_rst_n),
-        .i_crossing     (i_crossing),
-        .i_discriminator(i_discriminator[s*SP_PIXELS+:SP_PIXELS]),
-        .i_test_pulse   (i_test_pulse),
-        .i_cfg_we       (station_cfg_we[s]),
-        .i_cfg_data     (station_cfg_wdata[s]),
-        .o_cfg_data     (station_cfg_rdata[s]),
-        .o_cfg_mismatch (station_cfg_mismatch[s]),
+        .i_clk           (i_clk),
+        .i_rst_n         (i_rst_n),
+        .i_crossing      (i_crossing),
+        .i_discriminator (i_discriminator[s*SP_PIXELS+:SP_PIXELS]),
+        .i_test_pulse    (i_test_pulse),
+        .i_cfg_we        (station_cfg_we[s]),
+        .i_cfg_data      (station_cfg_wdata[s]),
+        .o_cfg_data      (station_cfg_rdata[s]),
+        .o_cfg_mismatch  (station_cfg_mismatch[s]),
         .o_state_mismatch(station_state_mismatch[s]),
-        .o_request      (request[s]),
-        .i_grant        (grant[s]),
-        .o_packet       (station_packet[s]),
-        .o_lost_hits    (station_lost[s])
+        .o_request       (request[s]),
+        .i_grant         (grant[s]),
+        .o_packet        (station_packet[s]),
+        .o_lost_hits     (station_lost[s])
     );
   end
 
@@ -150,7 +150,7 @@ module oq_column #(
 
   assign station_upset = station_state_mismatch | (station_cfg_mismatch & station_cfg_we);
 
-  assign o_upset_inc = UPSET_W'($countones(station_upset)) + UPSET_W'(token_mismatch);
+  assign o_upset_inc   = UPSET_W'($countones(station_upset)) + UPSET_W'(token_mismatch);
 
   // ---------------------------------------------------------------------------
   // Assertions
@@ -188,8 +188,7 @@ module oq_column #(
   else $error("oq_column: scrub station %0d out of range", i_scrub_station);
 
   a_one_rewrite_per_source :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    $countones(station_cfg_we) <= 2)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $countones(station_cfg_we) <= 2)
   else $error("oq_column: %0d stations rewritten in one cycle", $countones(station_cfg_we));
 `endif
 

@@ -18,7 +18,7 @@ module oq_superpixel
     output logic                             o_request,
     input  logic                             i_grant,
     output oq_bus_packet_t                   o_packet,
-    output logic           [     HITS_W:0] o_lost_hits
+    output logic           [       HITS_W:0] o_lost_hits
 );
 
   localparam int N_SLOTS = 2;
@@ -27,7 +27,7 @@ module oq_superpixel
   // done. Every pixel is done 15 crossings after its hit, so only an upset in
   // a hitmap can make a slot wait that long.
   localparam int SLOT_TIMEOUT = TOT_MAX + 4;
-  localparam int TIMER_W      = $clog2(SLOT_TIMEOUT + 1);
+  localparam int TIMER_W = $clog2(SLOT_TIMEOUT + 1);
 
   typedef logic [TIMER_W-1:0] timer_t;
 
@@ -60,22 +60,22 @@ module oq_superpixel
 
   for (genvar p = 0; p < SP_PIXELS; p++) begin : g_pixel
     oq_pixel u_pixel (
-        .i_clk          (i_clk),
-        .i_rst_n        (i_rst_n),
-        .i_discriminator(i_discriminator[p]),
-        .i_test_pulse   (i_test_pulse),
-        .i_cfg_we       (i_cfg_we),
-        .i_cfg_mask     (i_cfg_data[2*p]),
-        .i_cfg_tp_enable(i_cfg_data[2*p+1]),
-        .o_cfg_mask     (o_cfg_data[2*p]),
-        .o_cfg_tp_enable(o_cfg_data[2*p+1]),
-        .o_cfg_mismatch (pixel_mismatch[p]),
+        .i_clk           (i_clk),
+        .i_rst_n         (i_rst_n),
+        .i_discriminator (i_discriminator[p]),
+        .i_test_pulse    (i_test_pulse),
+        .i_cfg_we        (i_cfg_we),
+        .i_cfg_mask      (i_cfg_data[2*p]),
+        .i_cfg_tp_enable (i_cfg_data[2*p+1]),
+        .o_cfg_mask      (o_cfg_data[2*p]),
+        .o_cfg_tp_enable (o_cfg_data[2*p+1]),
+        .o_cfg_mismatch  (pixel_mismatch[p]),
         .o_state_mismatch(pixel_state_mismatch[p]),
-        .o_hit          (hit[p]),
-        .o_done         (done[p]),
-        .o_tot          (pixel_tot[p]),
-        .i_release      (release_pixel[p]),
-        .o_lost         (lost[p])
+        .o_hit           (hit[p]),
+        .o_done          (done[p]),
+        .o_tot           (pixel_tot[p]),
+        .i_release       (release_pixel[p]),
+        .o_lost          (lost[p])
     );
   end
 
@@ -172,10 +172,9 @@ module oq_superpixel
 
   always_comb begin
     for (int i = 0; i < N_SLOTS; i++) begin
-      slot_filling[i]  = (control.slot[i] == SLOT_FILLING);
-      slot_timeout[i]  = (control.timer[i] >= timer_t'(SLOT_TIMEOUT));
-      slot_complete[i] = slot_filling[i]
-                      && (((slot_hitmap_r[i] & ~done) == '0) || slot_timeout[i]);
+      slot_filling[i] = (control.slot[i] == SLOT_FILLING);
+      slot_timeout[i] = (control.timer[i] >= timer_t'(SLOT_TIMEOUT));
+      slot_complete[i] = slot_filling[i] && (((slot_hitmap_r[i] & ~done) == '0) || slot_timeout[i]);
     end
   end
 
@@ -350,8 +349,11 @@ module oq_superpixel
 
   // A pixel can be an orphan and see a rising edge in the same crossing, which
   // loses two hits
-  assign o_lost_hits = (HITS_W + 1)'(hit_count(lost | (lose_new ? hit : '0)))
-                     + (HITS_W + 1)'(hit_count(orphan));
+  assign o_lost_hits = (HITS_W + 1)'(hit_count(
+      lost | (lose_new ? hit : '0)
+  )) + (HITS_W + 1)'(hit_count(
+      orphan
+  ));
 
   // ---------------------------------------------------------------------------
   // Assertions
@@ -394,8 +396,9 @@ module oq_superpixel
   end
 
   a_orphan_released :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (orphan != '0) |=> ((done & $past(orphan)) == '0))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (orphan != '0) |=> ((done & $past(
+      orphan
+  )) == '0))
   else $error("oq_superpixel: orphan pixel still done after its release");
 
   a_slots_disjoint :

@@ -6,44 +6,44 @@ module oq_seu_access
   import oq_pkg::CNT_ADDR_W;
   import oq_seu_pkg::*;
 #(
-  parameter int N_COLUMNS = oq_pkg::N_SP_COLS
+    parameter int N_COLUMNS = oq_pkg::N_SP_COLS
 ) (
-  input  logic                  i_bx_clk,
-  input  logic                  i_bx_rst_n,
+    input logic i_bx_clk,
+    input logic i_bx_rst_n,
 
-  // Access port
-  input  logic                  i_cnt_req,
-  input  logic                  i_cnt_write,
-  input  logic [CNT_ADDR_W-1:0] i_cnt_addr,
-  input  logic [HALF_W-1:0]     i_cnt_wdata,
-  output logic                  o_cnt_ack,
-  output logic [HALF_W-1:0]     o_cnt_rdata,
+    // Access port
+    input  logic                  i_cnt_req,
+    input  logic                  i_cnt_write,
+    input  logic [CNT_ADDR_W-1:0] i_cnt_addr,
+    input  logic [    HALF_W-1:0] i_cnt_wdata,
+    output logic                  o_cnt_ack,
+    output logic [    HALF_W-1:0] o_cnt_rdata,
 
-  // bx bank
-  output logic                  o_bx_clear,
-  output logic                  o_bx_read,
-  output logic                  o_bx_read_chip,
-  output logic [INDEX_W-1:0]    o_bx_read_index,
-  output logic [KIND_W-1:0]     o_bx_read_kind,
-  input  oq_count_t             i_bx_value,
-  output logic                  o_bx_mismatch,
+    // bx bank
+    output logic                    o_bx_clear,
+    output logic                    o_bx_read,
+    output logic                    o_bx_read_chip,
+    output logic      [INDEX_W-1:0] o_bx_read_index,
+    output logic      [ KIND_W-1:0] o_bx_read_kind,
+    input  oq_count_t               i_bx_value,
+    output logic                    o_bx_mismatch,
 
-  // Periphery bank
-  input  logic                  i_per_clk,
-  input  logic                  i_per_rst_n,
-  output logic                  o_per_req_valid,
-  output oq_cnt_request_t       o_per_req,
-  input  logic                  i_per_req_ready,
-  input  logic                  i_per_resp_valid,
-  input  oq_cnt_response_t      i_per_resp,
-  output logic                  o_per_resp_ready,
-  output logic                  o_per_mismatch
+    // Periphery bank
+    input  logic             i_per_clk,
+    input  logic             i_per_rst_n,
+    output logic             o_per_req_valid,
+    output oq_cnt_request_t  o_per_req,
+    input  logic             i_per_req_ready,
+    input  logic             i_per_resp_valid,
+    input  oq_cnt_response_t i_per_resp,
+    output logic             o_per_resp_ready,
+    output logic             o_per_mismatch
 );
 
-  localparam int REQUEST_W    = $bits(oq_cnt_request_t);
-  localparam int RESPONSE_W   = $bits(oq_cnt_response_t);
-  localparam int FIFO_DEPTH   = 2;
-  localparam int WAIT_W       = 3;
+  localparam int REQUEST_W = $bits(oq_cnt_request_t);
+  localparam int RESPONSE_W = $bits(oq_cnt_response_t);
+  localparam int FIFO_DEPTH = 2;
+  localparam int WAIT_W = 3;
   localparam int LOCAL_STAGES = 3;
 
   // An answer still missing in the seventh cycle after the request becomes 0
@@ -54,7 +54,7 @@ module oq_seu_access
   // ---------------------------------------------------------------------------
 
   logic               high;
-  logic [KIND_W-1:0]  kind;
+  logic [ KIND_W-1:0] kind;
   logic [INDEX_W-1:0] index;
   logic               chip_wide;
   logic               column_ok;
@@ -68,66 +68,66 @@ module oq_seu_access
   logic               clear_per;
   logic               per_access;
 
-  assign high      = i_cnt_addr[0];
-  assign kind      = i_cnt_addr[KIND_W:1];
-  assign index     = i_cnt_addr[OFFSET_CHIP_BIT-1:KIND_W+1];
+  assign high = i_cnt_addr[0];
+  assign kind = i_cnt_addr[KIND_W:1];
+  assign index = i_cnt_addr[OFFSET_CHIP_BIT-1:KIND_W+1];
   assign chip_wide = i_cnt_addr[OFFSET_CHIP_BIT];
 
-  assign column_ok   = !chip_wide && (int'(index) < N_COLUMNS);
+  assign column_ok = !chip_wide && (int'(index) < N_COLUMNS);
   assign bx_counter  = (column_ok && (int'(kind) < COLUMN_BX_COUNTERS))
                     || (chip_wide && (index == PAGE_BX) && (int'(kind) < BX_COUNTERS));
   assign per_counter = (column_ok && (kind == COL_LATE_PACKETS))
                     || (chip_wide && (index == PAGE_PER) && (int'(kind) < PER_COUNTERS));
 
-  assign bx_read     = !i_cnt_write && !high && bx_counter;
-  assign per_read    = !i_cnt_write && !high && per_counter;
-  assign high_read   = !i_cnt_write && high && (bx_counter || per_counter);
+  assign bx_read = !i_cnt_write && !high && bx_counter;
+  assign per_read = !i_cnt_write && !high && per_counter;
+  assign high_read = !i_cnt_write && high && (bx_counter || per_counter);
   assign clear_write = i_cnt_write && (i_cnt_addr == OFFSET_CLEAR);
-  assign clear_bx    = clear_write && i_cnt_wdata[CLEAR_BX_BIT];
-  assign clear_per   = clear_write && i_cnt_wdata[CLEAR_PER_BIT];
-  assign per_access  = per_read || clear_per;
+  assign clear_bx = clear_write && i_cnt_wdata[CLEAR_BX_BIT];
+  assign clear_per = clear_write && i_cnt_wdata[CLEAR_PER_BIT];
+  assign per_access = per_read || clear_per;
 
   // ---------------------------------------------------------------------------
   // Periphery request and response
   // ---------------------------------------------------------------------------
 
-  logic             request_ready;
-  logic             send;
-  logic [TAG_W-1:0] tag_r;
-  oq_cnt_request_t  request;
+  logic                        request_ready;
+  logic                        send;
+  logic            [TAG_W-1:0] tag_r;
+  oq_cnt_request_t             request;
 
-  assign send    = i_cnt_req && per_access && request_ready;
+  assign send = i_cnt_req && per_access && request_ready;
   assign request = '{
-    tag:       tag_r + TAG_W'(1),
-    clear:     clear_per,
-    chip_wide: chip_wide,
-    index:     chip_wide ? INDEX_W'(kind) : index
-  };
+          tag: tag_r + TAG_W'(1),
+          clear: clear_per,
+          chip_wide: chip_wide,
+          index: chip_wide ? INDEX_W'(kind) : index
+      };
 
-  logic             request_wr_mismatch;
-  logic             request_rd_mismatch;
+  logic request_wr_mismatch;
+  logic request_rd_mismatch;
 
   /* verilator lint_off PINCONNECTEMPTY */
   // Closure is seen through ready and open, restarts need no action
   oq_cdc_fifo #(
-    .WIDTH(REQUEST_W),
-    .DEPTH(FIFO_DEPTH)
+      .WIDTH(REQUEST_W),
+      .DEPTH(FIFO_DEPTH)
   ) u_request_fifo (
-    .i_wr_clk     (i_bx_clk),
-    .i_wr_rst_n   (i_bx_rst_n),
-    .i_wr_valid   (send),
-    .i_wr_data    (request),
-    .o_wr_ready   (request_ready),
-    .o_wr_open    (),
-    .o_wr_restart (),
-    .o_wr_mismatch(request_wr_mismatch),
-    .i_rd_clk     (i_per_clk),
-    .i_rd_rst_n   (i_per_rst_n),
-    .o_rd_valid   (o_per_req_valid),
-    .o_rd_data    (o_per_req),
-    .i_rd_ready   (i_per_req_ready),
-    .o_rd_open    (),
-    .o_rd_mismatch(request_rd_mismatch)
+      .i_wr_clk     (i_bx_clk),
+      .i_wr_rst_n   (i_bx_rst_n),
+      .i_wr_valid   (send),
+      .i_wr_data    (request),
+      .o_wr_ready   (request_ready),
+      .o_wr_open    (),
+      .o_wr_restart (),
+      .o_wr_mismatch(request_wr_mismatch),
+      .i_rd_clk     (i_per_clk),
+      .i_rd_rst_n   (i_per_rst_n),
+      .o_rd_valid   (o_per_req_valid),
+      .o_rd_data    (o_per_req),
+      .i_rd_ready   (i_per_req_ready),
+      .o_rd_open    (),
+      .o_rd_mismatch(request_rd_mismatch)
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
@@ -140,24 +140,24 @@ module oq_seu_access
 
   /* verilator lint_off PINCONNECTEMPTY */
   oq_cdc_fifo #(
-    .WIDTH(RESPONSE_W),
-    .DEPTH(FIFO_DEPTH)
+      .WIDTH(RESPONSE_W),
+      .DEPTH(FIFO_DEPTH)
   ) u_response_fifo (
-    .i_wr_clk     (i_per_clk),
-    .i_wr_rst_n   (i_per_rst_n),
-    .i_wr_valid   (i_per_resp_valid),
-    .i_wr_data    (i_per_resp),
-    .o_wr_ready   (response_wr_ready),
-    .o_wr_open    (),
-    .o_wr_restart (),
-    .o_wr_mismatch(response_wr_mismatch),
-    .i_rd_clk     (i_bx_clk),
-    .i_rd_rst_n   (i_bx_rst_n),
-    .o_rd_valid   (response_valid),
-    .o_rd_data    (response),
-    .i_rd_ready   (1'b1),
-    .o_rd_open    (response_open),
-    .o_rd_mismatch(response_rd_mismatch)
+      .i_wr_clk     (i_per_clk),
+      .i_wr_rst_n   (i_per_rst_n),
+      .i_wr_valid   (i_per_resp_valid),
+      .i_wr_data    (i_per_resp),
+      .o_wr_ready   (response_wr_ready),
+      .o_wr_open    (),
+      .o_wr_restart (),
+      .o_wr_mismatch(response_wr_mismatch),
+      .i_rd_clk     (i_bx_clk),
+      .i_rd_rst_n   (i_bx_rst_n),
+      .o_rd_valid   (response_valid),
+      .o_rd_data    (response),
+      .i_rd_ready   (1'b1),
+      .o_rd_open    (response_open),
+      .o_rd_mismatch(response_rd_mismatch)
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
@@ -186,20 +186,20 @@ module oq_seu_access
     logic                    per_low;
   } control_t;
 
-  control_t          control;
-  control_t          control_nxt;
-  logic              control_mismatch;
-  logic              response_match;
-  oq_count_t         per_value_r;
-  logic [HALF_W-1:0] latch_r;
+  control_t               control;
+  control_t               control_nxt;
+  logic                   control_mismatch;
+  logic                   response_match;
+  oq_count_t              per_value_r;
+  logic      [HALF_W-1:0] latch_r;
 
   assign response_match = control.pending && response_valid && (response.tag == control.tag);
   assign tag_r          = control.tag;
 
   always_comb begin
-    control_nxt                  = control;
-    control_nxt.local_stage      = {control.local_stage[LOCAL_STAGES-2:0], 1'b0};
-    control_nxt.per_done         = 1'b0;
+    control_nxt             = control;
+    control_nxt.local_stage = {control.local_stage[LOCAL_STAGES-2:0], 1'b0};
+    control_nxt.per_done    = 1'b0;
 
     if (i_cnt_req && !send) begin
       control_nxt.local_stage[0] = 1'b1;
@@ -223,16 +223,16 @@ module oq_seu_access
   end
 
   oq_tmr_reg #(
-    .WIDTH       ($bits(control_t)),
-    .RESET_VALUE ('0),
-    .SELF_CORRECT(1'b1)
+      .WIDTH       ($bits(control_t)),
+      .RESET_VALUE ('0),
+      .SELF_CORRECT(1'b1)
   ) u_control (
-    .i_clk     (i_bx_clk),
-    .i_rst_n   (i_bx_rst_n),
-    .i_load    (1'b1),
-    .i_d       (control_nxt),
-    .o_q       (control),
-    .o_mismatch(control_mismatch)
+      .i_clk     (i_bx_clk),
+      .i_rst_n   (i_bx_rst_n),
+      .i_load    (1'b1),
+      .i_d       (control_nxt),
+      .o_q       (control),
+      .o_mismatch(control_mismatch)
   );
 
   always_ff @(posedge i_bx_clk) begin
@@ -249,7 +249,7 @@ module oq_seu_access
   logic               bx_clear_r;
   logic               bx_chip_r;
   logic [INDEX_W-1:0] bx_index_r;
-  logic [KIND_W-1:0]  bx_kind_r;
+  logic [ KIND_W-1:0] bx_kind_r;
 
   always_ff @(posedge i_bx_clk) begin
     if (!i_bx_rst_n) begin
@@ -263,17 +263,17 @@ module oq_seu_access
 
   always_ff @(posedge i_bx_clk) begin
     if (i_cnt_req) begin
-      bx_chip_r <= chip_wide;
-      bx_index_r  <= index;
-      bx_kind_r   <= kind;
+      bx_chip_r  <= chip_wide;
+      bx_index_r <= index;
+      bx_kind_r  <= kind;
     end
   end
 
-  assign o_bx_read        = bx_read_r;
-  assign o_bx_clear       = bx_clear_r;
-  assign o_bx_read_chip = bx_chip_r;
-  assign o_bx_read_index  = bx_index_r;
-  assign o_bx_read_kind   = bx_kind_r;
+  assign o_bx_read       = bx_read_r;
+  assign o_bx_clear      = bx_clear_r;
+  assign o_bx_read_chip  = bx_chip_r;
+  assign o_bx_read_index = bx_index_r;
+  assign o_bx_read_kind  = bx_kind_r;
 
   // ---------------------------------------------------------------------------
   // Acknowledge and high-half latch
@@ -307,7 +307,7 @@ module oq_seu_access
     end
   end
 
-  assign o_cnt_ack   = local_ack || control.per_done;
+  assign o_cnt_ack = local_ack || control.per_done;
   assign o_cnt_rdata = (local_ack && (control.local_answer == ANSWER_HIGH)) ? latch_r
                      : answer_value[HALF_W-1:0];
 
@@ -324,13 +324,11 @@ module oq_seu_access
   else $error("oq_seu_access: request before the previous acknowledge");
 
   a_ack_bound :
-  assert property (@(posedge i_bx_clk) disable iff (!i_bx_rst_n)
-    i_cnt_req |-> ##[1:8] o_cnt_ack)
+  assert property (@(posedge i_bx_clk) disable iff (!i_bx_rst_n) i_cnt_req |-> ##[1:8] o_cnt_ack)
   else $error("oq_seu_access: no acknowledge within 8 cycles");
 
   a_ack_single :
-  assert property (@(posedge i_bx_clk) disable iff (!i_bx_rst_n)
-    !(local_ack && control.per_done))
+  assert property (@(posedge i_bx_clk) disable iff (!i_bx_rst_n) !(local_ack && control.per_done))
   else $error("oq_seu_access: two acknowledges in one cycle");
 
   a_local_timing :

@@ -5,57 +5,57 @@
 module oq_seu_bx_bank
   import oq_seu_pkg::*;
 #(
-  parameter int N_COLUMNS     = oq_pkg::N_SP_COLS,
-  parameter int HITS_W        = oq_pkg::HITS_W,
-  parameter int LOST_W        = 1,
-  parameter int UPSET_W       = 1,
-  parameter int UPSET_SOURCES = 1
+    parameter int N_COLUMNS     = oq_pkg::N_SP_COLS,
+    parameter int HITS_W        = oq_pkg::HITS_W,
+    parameter int LOST_W        = 1,
+    parameter int UPSET_W       = 1,
+    parameter int UPSET_SOURCES = 1
 ) (
-  input  logic                                i_clk,
-  input  logic                                i_rst_n,
+    input logic i_clk,
+    input logic i_rst_n,
 
-  // Column increments
-  input  logic [N_COLUMNS-1:0][HITS_W-1:0]    i_hits_inc,
-  input  logic [N_COLUMNS-1:0][LOST_W-1:0]    i_lost_hits_inc,
-  input  logic [N_COLUMNS-1:0]                i_overflow_packets_inc,
-  input  logic [N_COLUMNS-1:0][HITS_W-1:0]    i_overflow_hits_inc,
-  input  logic [N_COLUMNS-1:0][UPSET_W-1:0]   i_column_upset_inc,
-  input  logic [N_COLUMNS-1:0]                i_eoc_upset,
+    // Column increments
+    input logic [N_COLUMNS-1:0][ HITS_W-1:0] i_hits_inc,
+    input logic [N_COLUMNS-1:0][ LOST_W-1:0] i_lost_hits_inc,
+    input logic [N_COLUMNS-1:0]              i_overflow_packets_inc,
+    input logic [N_COLUMNS-1:0][ HITS_W-1:0] i_overflow_hits_inc,
+    input logic [N_COLUMNS-1:0][UPSET_W-1:0] i_column_upset_inc,
+    input logic [N_COLUMNS-1:0]              i_eoc_upset,
 
-  // Chip-wide increments
-  input  logic [UPSET_SOURCES-1:0]            i_upset,
-  input  logic                                i_fast_corrected,
-  input  logic                                i_fast_dropped,
-  input  logic                                i_fast_trigger,
-  input  logic                                i_fast_bcr,
-  input  logic                                i_fast_ecr,
-  input  logic                                i_fast_cal,
+    // Chip-wide increments
+    input logic [UPSET_SOURCES-1:0] i_upset,
+    input logic                     i_fast_corrected,
+    input logic                     i_fast_dropped,
+    input logic                     i_fast_trigger,
+    input logic                     i_fast_bcr,
+    input logic                     i_fast_ecr,
+    input logic                     i_fast_cal,
 
-  // Access
-  input  logic                                i_clear,
-  input  logic                                i_read,
-  input  logic                                i_read_chip,
-  input  logic [INDEX_W-1:0]                  i_read_index,
-  input  logic [KIND_W-1:0]                   i_read_kind,
-  output oq_count_t                           o_value
+    // Access
+    input  logic                    i_clear,
+    input  logic                    i_read,
+    input  logic                    i_read_chip,
+    input  logic      [INDEX_W-1:0] i_read_index,
+    input  logic      [ KIND_W-1:0] i_read_kind,
+    output oq_count_t               o_value
 );
 
-  localparam int GROUPS         = (N_COLUMNS + MUX_WAYS - 1) / MUX_WAYS;
+  localparam int GROUPS = (N_COLUMNS + MUX_WAYS - 1) / MUX_WAYS;
   localparam int COLUMN_UPSET_W = UPSET_W + 1;
-  localparam int CHIP_UPSET_W   = $clog2(UPSET_SOURCES + 1);
-  localparam int WAY_W          = $clog2(MUX_WAYS);
+  localparam int CHIP_UPSET_W = $clog2(UPSET_SOURCES + 1);
+  localparam int WAY_W = $clog2(MUX_WAYS);
 
   // ---------------------------------------------------------------------------
   // Input registers
   // ---------------------------------------------------------------------------
 
-  logic [N_COLUMNS-1:0][HITS_W-1:0]         hits_r;
-  logic [N_COLUMNS-1:0][LOST_W-1:0]         lost_hits_r;
-  logic [N_COLUMNS-1:0]                     overflow_packets_r;
-  logic [N_COLUMNS-1:0][HITS_W-1:0]         overflow_hits_r;
-  logic [N_COLUMNS-1:0][COLUMN_UPSET_W-1:0] column_upsets_r;
-  logic [CHIP_UPSET_W-1:0]                  chip_upsets_r;
-  logic [BX_COUNTERS-1:1]                   fast_r;
+  logic [   N_COLUMNS-1:0][        HITS_W-1:0] hits_r;
+  logic [   N_COLUMNS-1:0][        LOST_W-1:0] lost_hits_r;
+  logic [   N_COLUMNS-1:0]                     overflow_packets_r;
+  logic [   N_COLUMNS-1:0][        HITS_W-1:0] overflow_hits_r;
+  logic [   N_COLUMNS-1:0][COLUMN_UPSET_W-1:0] column_upsets_r;
+  logic [CHIP_UPSET_W-1:0]                     chip_upsets_r;
+  logic [ BX_COUNTERS-1:1]                     fast_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -75,13 +75,13 @@ module oq_seu_bx_bank
         column_upsets_r[c] <= COLUMN_UPSET_W'(i_column_upset_inc[c])
                             + COLUMN_UPSET_W'(i_eoc_upset[c]);
       end
-      chip_upsets_r            <= CHIP_UPSET_W'($countones(i_upset));
-      fast_r[FAST_CORRECTED]   <= i_fast_corrected;
-      fast_r[FAST_DROPPED]     <= i_fast_dropped;
-      fast_r[FAST_TRIGGERS]    <= i_fast_trigger;
-      fast_r[FAST_BCRS]        <= i_fast_bcr;
-      fast_r[FAST_ECRS]        <= i_fast_ecr;
-      fast_r[FAST_CALS]        <= i_fast_cal;
+      chip_upsets_r          <= CHIP_UPSET_W'($countones(i_upset));
+      fast_r[FAST_CORRECTED] <= i_fast_corrected;
+      fast_r[FAST_DROPPED]   <= i_fast_dropped;
+      fast_r[FAST_TRIGGERS]  <= i_fast_trigger;
+      fast_r[FAST_BCRS]      <= i_fast_bcr;
+      fast_r[FAST_ECRS]      <= i_fast_ecr;
+      fast_r[FAST_CALS]      <= i_fast_cal;
     end
   end
 
@@ -93,53 +93,53 @@ module oq_seu_bx_bank
 
   for (genvar c = 0; c < N_COLUMNS; c++) begin : g_column
     oq_seu_counter #(
-      .INC_W(HITS_W)
+        .INC_W(HITS_W)
     ) u_hits (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_clear(i_clear),
-      .i_inc  (hits_r[c]),
-      .o_count(column_count[c][COL_HITS])
+        .i_clk  (i_clk),
+        .i_rst_n(i_rst_n),
+        .i_clear(i_clear),
+        .i_inc  (hits_r[c]),
+        .o_count(column_count[c][COL_HITS])
     );
 
     oq_seu_counter #(
-      .INC_W(LOST_W)
+        .INC_W(LOST_W)
     ) u_lost_hits (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_clear(i_clear),
-      .i_inc  (lost_hits_r[c]),
-      .o_count(column_count[c][COL_LOST_HITS])
+        .i_clk  (i_clk),
+        .i_rst_n(i_rst_n),
+        .i_clear(i_clear),
+        .i_inc  (lost_hits_r[c]),
+        .o_count(column_count[c][COL_LOST_HITS])
     );
 
     oq_seu_counter #(
-      .INC_W(1)
+        .INC_W(1)
     ) u_overflow_packets (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_clear(i_clear),
-      .i_inc  (overflow_packets_r[c]),
-      .o_count(column_count[c][COL_OVERFLOW_PACKETS])
+        .i_clk  (i_clk),
+        .i_rst_n(i_rst_n),
+        .i_clear(i_clear),
+        .i_inc  (overflow_packets_r[c]),
+        .o_count(column_count[c][COL_OVERFLOW_PACKETS])
     );
 
     oq_seu_counter #(
-      .INC_W(HITS_W)
+        .INC_W(HITS_W)
     ) u_overflow_hits (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_clear(i_clear),
-      .i_inc  (overflow_hits_r[c]),
-      .o_count(column_count[c][COL_OVERFLOW_HITS])
+        .i_clk  (i_clk),
+        .i_rst_n(i_rst_n),
+        .i_clear(i_clear),
+        .i_inc  (overflow_hits_r[c]),
+        .o_count(column_count[c][COL_OVERFLOW_HITS])
     );
 
     oq_seu_counter #(
-      .INC_W(COLUMN_UPSET_W)
+        .INC_W(COLUMN_UPSET_W)
     ) u_upsets (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_clear(i_clear),
-      .i_inc  (column_upsets_r[c]),
-      .o_count(column_count[c][COL_UPSETS])
+        .i_clk  (i_clk),
+        .i_rst_n(i_rst_n),
+        .i_clear(i_clear),
+        .i_inc  (column_upsets_r[c]),
+        .o_count(column_count[c][COL_UPSETS])
     );
   end
 
@@ -150,24 +150,24 @@ module oq_seu_bx_bank
   oq_count_t chip_count[BX_COUNTERS];
 
   oq_seu_counter #(
-    .INC_W(CHIP_UPSET_W)
+      .INC_W(CHIP_UPSET_W)
   ) u_upsets (
-    .i_clk  (i_clk),
-    .i_rst_n(i_rst_n),
-    .i_clear(i_clear),
-    .i_inc  (chip_upsets_r),
-    .o_count(chip_count[BX_UPSETS])
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_clear(i_clear),
+      .i_inc  (chip_upsets_r),
+      .o_count(chip_count[BX_UPSETS])
   );
 
   for (genvar k = 1; k < BX_COUNTERS; k++) begin : g_fast
     oq_seu_counter #(
-      .INC_W(1)
+        .INC_W(1)
     ) u_fast (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_clear(i_clear),
-      .i_inc  (fast_r[k]),
-      .o_count(chip_count[k])
+        .i_clk  (i_clk),
+        .i_rst_n(i_rst_n),
+        .i_clear(i_clear),
+        .i_inc  (fast_r[k]),
+        .o_count(chip_count[k])
     );
   end
 
@@ -177,12 +177,12 @@ module oq_seu_bx_bank
 
   // Two registered levels: sixteen columns per group, then the groups. The
   // counters are sampled in the cycle of i_read.
-  oq_count_t        column_value[GROUPS*MUX_WAYS];
-  oq_count_t        group_value_r[GROUPS];
-  oq_count_t        chip_value_r;
-  logic             chip_r;
-  logic [WAY_W-1:0] group_r;
-  oq_count_t        value_r;
+  oq_count_t             column_value [GROUPS*MUX_WAYS];
+  oq_count_t             group_value_r[         GROUPS];
+  oq_count_t             chip_value_r;
+  logic                  chip_r;
+  logic      [WAY_W-1:0] group_r;
+  oq_count_t             value_r;
 
   always_comb begin
     for (int c = 0; c < GROUPS * MUX_WAYS; c++) begin
@@ -208,8 +208,8 @@ module oq_seu_bx_bank
           chip_value_r <= chip_count[k];
         end
       end
-      chip_r <= i_read_chip;
-      group_r  <= i_read_index[INDEX_W-1:WAY_W];
+      chip_r  <= i_read_chip;
+      group_r <= i_read_index[INDEX_W-1:WAY_W];
     end
   end
 

@@ -5,13 +5,13 @@
 module oq_seu_counter
   import oq_seu_pkg::*;
 #(
-  parameter int INC_W = 1
+    parameter int INC_W = 1
 ) (
-  input  logic             i_clk,
-  input  logic             i_rst_n,
-  input  logic             i_clear,
-  input  logic [INC_W-1:0] i_inc,
-  output oq_count_t        o_count
+    input  logic                  i_clk,
+    input  logic                  i_rst_n,
+    input  logic                  i_clear,
+    input  logic      [INC_W-1:0] i_inc,
+    output oq_count_t             o_count
 );
 
   oq_count_t count_r;
@@ -41,8 +41,7 @@ module oq_seu_counter
   end
 
   a_monotonic :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    !i_clear |=> count_r >= $past(count_r))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_clear |=> count_r >= $past(count_r))
   else $error("oq_seu_counter: counter went down without a clear");
 
   a_saturated :

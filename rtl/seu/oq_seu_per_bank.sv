@@ -5,55 +5,55 @@
 module oq_seu_per_bank
   import oq_seu_pkg::*;
 #(
-  parameter  int N_COLUMNS     = oq_pkg::N_SP_COLS,
-  parameter  int UPSET_SOURCES = 1,
-  localparam int COL_W         = oq_pkg::COL_W,
-  localparam int LOSS_W        = oq_pkg::GAP_COUNT_W
+    parameter  int N_COLUMNS     = oq_pkg::N_SP_COLS,
+    parameter  int UPSET_SOURCES = 1,
+    localparam int COL_W         = oq_pkg::COL_W,
+    localparam int LOSS_W        = oq_pkg::GAP_COUNT_W
 ) (
-  input  logic                     i_clk,
-  input  logic                     i_rst_n,
+    input logic i_clk,
+    input logic i_rst_n,
 
-  // Increments
-  input  logic                     i_late_inc,
-  input  logic [COL_W-1:0]         i_late_column,
-  input  logic                     i_loss_inc,
-  input  logic [LOSS_W-1:0]        i_loss_packets,
-  input  logic [LOSS_W-1:0]        i_loss_hits,
-  input  logic [1:0]               i_sorter_upset_inc,
-  input  logic [N_COLUMNS-1:0]     i_eoc_upset,
-  input  logic [UPSET_SOURCES-1:0] i_upset,
-  input  logic                     i_trigger_accepted_inc,
-  input  logic                     i_trigger_refused_inc,
-  input  logic                     i_unmatched_inc,
-  input  logic                     i_truncated_inc,
+    // Increments
+    input logic                     i_late_inc,
+    input logic [        COL_W-1:0] i_late_column,
+    input logic                     i_loss_inc,
+    input logic [       LOSS_W-1:0] i_loss_packets,
+    input logic [       LOSS_W-1:0] i_loss_hits,
+    input logic [              1:0] i_sorter_upset_inc,
+    input logic [    N_COLUMNS-1:0] i_eoc_upset,
+    input logic [UPSET_SOURCES-1:0] i_upset,
+    input logic                     i_trigger_accepted_inc,
+    input logic                     i_trigger_refused_inc,
+    input logic                     i_unmatched_inc,
+    input logic                     i_truncated_inc,
 
-  // Requests from the bx domain
-  input  logic                     i_req_valid,
-  input  oq_cnt_request_t          i_req,
-  output logic                     o_req_ready,
-  output logic                     o_resp_valid,
-  output oq_cnt_response_t         o_resp,
-  input  logic                     i_resp_ready
+    // Requests from the bx domain
+    input  logic             i_req_valid,
+    input  oq_cnt_request_t  i_req,
+    output logic             o_req_ready,
+    output logic             o_resp_valid,
+    output oq_cnt_response_t o_resp,
+    input  logic             i_resp_ready
 );
 
-  localparam int UPSET_BITS   = N_COLUMNS + UPSET_SOURCES;
+  localparam int UPSET_BITS = N_COLUMNS + UPSET_SOURCES;
   localparam int UPSET_BITS_W = $clog2(UPSET_BITS + 1);
-  localparam int UPSET_W      = UPSET_BITS_W + 1;
-  localparam int GROUPS       = (N_COLUMNS + MUX_WAYS - 1) / MUX_WAYS;
-  localparam int WAY_W        = $clog2(MUX_WAYS);
+  localparam int UPSET_W = UPSET_BITS_W + 1;
+  localparam int GROUPS = (N_COLUMNS + MUX_WAYS - 1) / MUX_WAYS;
+  localparam int WAY_W = $clog2(MUX_WAYS);
 
   // ---------------------------------------------------------------------------
   // Input registers
   // ---------------------------------------------------------------------------
 
   logic              late_r;
-  logic [COL_W-1:0]  late_column_r;
+  logic [ COL_W-1:0] late_column_r;
   logic              loss_r;
   logic [LOSS_W-1:0] loss_packets_r;
   logic [LOSS_W-1:0] loss_hits_r;
-  logic [1:0]        sorter_upsets_r;
-  logic [1:0]        sorter_upsets_late_r;
-  logic [3:0]        trigger_r;
+  logic [       1:0] sorter_upsets_r;
+  logic [       1:0] sorter_upsets_late_r;
+  logic [       3:0] trigger_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -66,30 +66,31 @@ module oq_seu_per_bank
       sorter_upsets_late_r <= '0;
       trigger_r            <= '0;
     end else begin
-      late_r               <= i_late_inc;
-      late_column_r        <= i_late_column;
-      loss_r               <= i_loss_inc;
-      loss_packets_r       <= i_loss_packets;
-      loss_hits_r          <= i_loss_hits;
-      sorter_upsets_r      <= i_sorter_upset_inc;
+      late_r <= i_late_inc;
+      late_column_r <= i_late_column;
+      loss_r <= i_loss_inc;
+      loss_packets_r <= i_loss_packets;
+      loss_hits_r <= i_loss_hits;
+      sorter_upsets_r <= i_sorter_upset_inc;
       sorter_upsets_late_r <= sorter_upsets_r;
-      trigger_r            <= {i_truncated_inc, i_unmatched_inc, i_trigger_refused_inc,
-                               i_trigger_accepted_inc};
+      trigger_r <= {
+        i_truncated_inc, i_unmatched_inc, i_trigger_refused_inc, i_trigger_accepted_inc
+      };
     end
   end
 
   // Upset flags of the ends of column and other units, counted in two
   // stages and joined by the sorter's count delayed to match
   logic [UPSET_BITS_W-1:0] flag_upsets;
-  logic [UPSET_W-1:0]      upsets;
+  logic [     UPSET_W-1:0] upsets;
 
   oq_seu_popcount #(
-    .N(UPSET_BITS)
+      .N(UPSET_BITS)
   ) u_upset_count (
-    .i_clk  (i_clk),
-    .i_rst_n(i_rst_n),
-    .i_bits ({i_upset, i_eoc_upset}),
-    .o_count(flag_upsets)
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_bits ({i_upset, i_eoc_upset}),
+      .o_count(flag_upsets)
   );
 
   assign upsets = UPSET_W'(flag_upsets) + UPSET_W'(sorter_upsets_late_r);
@@ -99,60 +100,60 @@ module oq_seu_per_bank
   // ---------------------------------------------------------------------------
 
   logic      clear;
-  oq_count_t late_count[N_COLUMNS];
+  oq_count_t late_count[   N_COLUMNS];
   oq_count_t chip_count[PER_COUNTERS];
 
   for (genvar c = 0; c < N_COLUMNS; c++) begin : g_late
     oq_seu_counter #(
-      .INC_W(1)
+        .INC_W(1)
     ) u_late (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_clear(clear),
-      .i_inc  (late_r && (late_column_r == COL_W'(c))),
-      .o_count(late_count[c])
+        .i_clk  (i_clk),
+        .i_rst_n(i_rst_n),
+        .i_clear(clear),
+        .i_inc  (late_r && (late_column_r == COL_W'(c))),
+        .o_count(late_count[c])
     );
   end
 
   oq_seu_counter #(
-    .INC_W(UPSET_W)
+      .INC_W(UPSET_W)
   ) u_upsets (
-    .i_clk  (i_clk),
-    .i_rst_n(i_rst_n),
-    .i_clear(clear),
-    .i_inc  (upsets),
-    .o_count(chip_count[PER_UPSETS])
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_clear(clear),
+      .i_inc  (upsets),
+      .o_count(chip_count[PER_UPSETS])
   );
 
   oq_seu_counter #(
-    .INC_W(LOSS_W)
+      .INC_W(LOSS_W)
   ) u_lost_packets (
-    .i_clk  (i_clk),
-    .i_rst_n(i_rst_n),
-    .i_clear(clear),
-    .i_inc  (loss_r ? loss_packets_r : '0),
-    .o_count(chip_count[PER_LOST_PACKETS])
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_clear(clear),
+      .i_inc  (loss_r ? loss_packets_r : '0),
+      .o_count(chip_count[PER_LOST_PACKETS])
   );
 
   oq_seu_counter #(
-    .INC_W(LOSS_W)
+      .INC_W(LOSS_W)
   ) u_lost_hits (
-    .i_clk  (i_clk),
-    .i_rst_n(i_rst_n),
-    .i_clear(clear),
-    .i_inc  (loss_r ? loss_hits_r : '0),
-    .o_count(chip_count[PER_LOST_HITS])
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_clear(clear),
+      .i_inc  (loss_r ? loss_hits_r : '0),
+      .o_count(chip_count[PER_LOST_HITS])
   );
 
   for (genvar k = 0; k < 4; k++) begin : g_trigger
     oq_seu_counter #(
-      .INC_W(1)
+        .INC_W(1)
     ) u_trigger (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_clear(clear),
-      .i_inc  (trigger_r[k]),
-      .o_count(chip_count[int'(TRIGGERS_ACCEPTED)+k])
+        .i_clk  (i_clk),
+        .i_rst_n(i_rst_n),
+        .i_clear(clear),
+        .i_inc  (trigger_r[k]),
+        .o_count(chip_count[int'(TRIGGERS_ACCEPTED)+k])
     );
   end
 
@@ -194,14 +195,14 @@ module oq_seu_per_bank
     end
   end
 
-  oq_count_t        late_value[GROUPS*MUX_WAYS];
-  oq_count_t        group_value_r[GROUPS];
-  oq_count_t        chip_value_r;
-  oq_count_t        value_r;
+  oq_count_t late_value   [GROUPS*MUX_WAYS];
+  oq_count_t group_value_r[         GROUPS];
+  oq_count_t chip_value_r;
+  oq_count_t value_r;
 
   always_comb begin
     for (int c = 0; c < GROUPS * MUX_WAYS; c++) begin
-      late_value[c] = (c < N_COLUMNS) ? late_count[c % N_COLUMNS] : '0;
+      late_value[c] = (c < N_COLUMNS) ? late_count[c%N_COLUMNS] : '0;
     end
   end
 

@@ -10,12 +10,12 @@ package oq_seu_pkg;
   // Counters
   // ---------------------------------------------------------------------------
 
-  localparam int COUNT_W     = 32;
-  localparam int HALF_W      = 16;
-  localparam int INDEX_W     = 8;
-  localparam int KIND_W      = 3;
+  localparam int COUNT_W = 32;
+  localparam int HALF_W = 16;
+  localparam int INDEX_W = 8;
+  localparam int KIND_W = 3;
   localparam int COLUMNS_MAX = 1 << INDEX_W;
-  localparam int MUX_WAYS    = 16;
+  localparam int MUX_WAYS = 16;
 
   typedef logic [COUNT_W-1:0] oq_count_t;
 
@@ -65,11 +65,11 @@ package oq_seu_pkg;
 
   // Column C, counter K, half H at 16 C + 2 K + H below 0x1000
   localparam int OFFSET_CHIP_BIT = 12;
-  localparam logic [INDEX_W-1:0] PAGE_BX  = 8'h00;
+  localparam logic [INDEX_W-1:0] PAGE_BX = 8'h00;
   localparam logic [INDEX_W-1:0] PAGE_PER = 8'h10;
   localparam oq_cnt_offset_t OFFSET_CLEAR = 13'h1F00;
 
-  localparam int CLEAR_BX_BIT  = 0;
+  localparam int CLEAR_BX_BIT = 0;
   localparam int CLEAR_PER_BIT = 1;
 
   // ---------------------------------------------------------------------------

@@ -3,22 +3,22 @@
 // =============================================================================
 
 module oq_seu_popcount #(
-  parameter  int N       = 16,
-  localparam int COUNT_W = $clog2(N + 1)
+    parameter  int N       = 16,
+    localparam int COUNT_W = $clog2(N + 1)
 ) (
-  input  logic               i_clk,
-  input  logic               i_rst_n,
-  input  logic [N-1:0]       i_bits,
-  output logic [COUNT_W-1:0] o_count
+    input  logic               i_clk,
+    input  logic               i_rst_n,
+    input  logic [      N-1:0] i_bits,
+    output logic [COUNT_W-1:0] o_count
 );
 
-  localparam int WAYS    = 16;
-  localparam int GROUPS  = (N + WAYS - 1) / WAYS;
+  localparam int WAYS = 16;
+  localparam int GROUPS = (N + WAYS - 1) / WAYS;
   localparam int GROUP_W = $clog2(WAYS + 1);
 
-  logic [GROUPS*WAYS-1:0]           padded;
-  logic [GROUPS-1:0][GROUP_W-1:0]   group_count_r;
-  logic [COUNT_W-1:0]               count_r;
+  logic [GROUPS*WAYS-1:0]              padded;
+  logic [     GROUPS-1:0][GROUP_W-1:0] group_count_r;
+  logic [    COUNT_W-1:0]              count_r;
 
   assign padded = (GROUPS * WAYS)'(i_bits);
 
@@ -56,8 +56,9 @@ module oq_seu_popcount #(
   end
 
   a_count :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    ##2 o_count == COUNT_W'($countones($past(i_bits, 2))))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ##2 o_count == COUNT_W'($countones(
+      $past(i_bits, 2)
+  )))
   else $error("oq_seu_popcount: count %0d differs from the input", o_count);
 `endif
 

@@ -3,13 +3,13 @@
 // =============================================================================
 
 module oq_seu_scrubber #(
-  parameter  int N_STATIONS = oq_pkg::N_STATIONS,
-  localparam int STATION_W  = oq_pkg::STATION_W
+    parameter  int N_STATIONS = oq_pkg::N_STATIONS,
+    localparam int STATION_W  = oq_pkg::STATION_W
 ) (
-  input  logic                 i_clk,
-  input  logic                 i_rst_n,
-  output logic [STATION_W-1:0] o_station,
-  output logic                 o_mismatch
+    input  logic                 i_clk,
+    input  logic                 i_rst_n,
+    output logic [STATION_W-1:0] o_station,
+    output logic                 o_mismatch
 );
 
   localparam logic [STATION_W-1:0] LAST = STATION_W'(N_STATIONS - 1);
@@ -20,16 +20,16 @@ module oq_seu_scrubber #(
   assign station_nxt = (station >= LAST) ? '0 : station + STATION_W'(1);
 
   oq_tmr_reg #(
-    .WIDTH       (STATION_W),
-    .RESET_VALUE ('0),
-    .SELF_CORRECT(1'b1)
+      .WIDTH       (STATION_W),
+      .RESET_VALUE ('0),
+      .SELF_CORRECT(1'b1)
   ) u_station (
-    .i_clk     (i_clk),
-    .i_rst_n   (i_rst_n),
-    .i_load    (1'b1),
-    .i_d       (station_nxt),
-    .o_q       (station),
-    .o_mismatch(o_mismatch)
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_load    (1'b1),
+      .i_d       (station_nxt),
+      .o_q       (station),
+      .o_mismatch(o_mismatch)
   );
 
   assign o_station = station;
@@ -49,8 +49,9 @@ module oq_seu_scrubber #(
   else $error("oq_seu_scrubber: position %0d out of range", station);
 
   a_walk :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    !o_mismatch |=> station == $past(station_nxt))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !o_mismatch |=> station == $past(
+      station_nxt
+  ))
   else $error("oq_seu_scrubber: position skipped a station");
 `endif
 
