@@ -508,9 +508,9 @@ K     Name                 Domain    Counts
                                      while another waits, and hits of a done
                                      pixel released as an orphan (see
                                      `Super-pixel recovery`_)
-2     ``OVERFLOW_PACKETS`` bx        packets dropped at a full end of column,
-                                     and packets flushed from it by a periphery
-                                     reset
+2     ``OVERFLOW_PACKETS`` bx        packets dropped at a full end of column or
+                                     one closed by a periphery reset, and
+                                     packets flushed from it by that reset
 3     ``OVERFLOW_HITS``    bx        hits of those packets
 4     ``UPSETS``           bx        upsets corrected in the column and its end
                                      of column (see `Upsets`_)
