@@ -50,20 +50,21 @@ module oq_seu
     // Periphery
     // ---------------------------------------------------------------------------
 
-    input logic                         i_per_clk,
-    input logic                         i_per_rst_n,
-    input logic                         i_late_inc,
-    input logic [            COL_W-1:0] i_late_column,
-    input logic                         i_loss_inc,
-    input logic [      GAP_COUNT_W-1:0] i_loss_packets,
-    input logic [      GAP_COUNT_W-1:0] i_loss_hits,
-    input logic [                  1:0] i_sorter_upset_inc,
-    input logic [        N_SP_COLS-1:0] i_eoc_rd_upset,
-    input logic [PER_UPSET_SOURCES-1:0] i_per_upset,
-    input logic                         i_trigger_accepted_inc,
-    input logic                         i_trigger_refused_inc,
-    input logic                         i_unmatched_inc,
-    input logic                         i_truncated_inc
+    input logic                              i_per_clk,
+    input logic                              i_per_rst_n,
+    input logic                              i_late_inc,
+    input logic [                 COL_W-1:0] i_late_column,
+    input logic                              i_loss_inc,
+    input logic [           GAP_COUNT_W-1:0] i_loss_packets,
+    input logic [           GAP_COUNT_W-1:0] i_loss_hits,
+    input logic [                       1:0] i_sorter_upset_inc,
+    input logic [             N_SP_COLS-1:0] i_eoc_rd_upset,
+    input logic [     PER_UPSET_SOURCES-1:0] i_per_upset,
+    input logic                              i_trigger_accepted_inc,
+    input logic [$clog2(TRIG_PENDING+1)-1:0] i_trigger_refused_inc,
+    input logic                              i_unmatched_inc,
+    input logic [                 COL_W-1:0] i_unmatched_column,
+    input logic                              i_truncated_inc
 );
 
   // ---------------------------------------------------------------------------
@@ -180,6 +181,7 @@ module oq_seu
       .i_trigger_accepted_inc(i_trigger_accepted_inc),
       .i_trigger_refused_inc (i_trigger_refused_inc),
       .i_unmatched_inc       (i_unmatched_inc),
+      .i_unmatched_column    (i_unmatched_column),
       .i_truncated_inc       (i_truncated_inc),
       .i_req_valid           (per_req_valid),
       .i_req                 (per_req),

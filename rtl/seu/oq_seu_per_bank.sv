@@ -8,7 +8,8 @@ module oq_seu_per_bank
     parameter  int N_COLUMNS     = oq_pkg::N_SP_COLS,
     parameter  int UPSET_SOURCES = 1,
     localparam int COL_W         = oq_pkg::COL_W,
-    localparam int LOSS_W        = oq_pkg::GAP_COUNT_W
+    localparam int LOSS_W        = oq_pkg::GAP_COUNT_W,
+    localparam int REFUSED_W     = $clog2(oq_pkg::TRIG_PENDING + 1)
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -23,8 +24,9 @@ module oq_seu_per_bank
     input logic [    N_COLUMNS-1:0] i_eoc_upset,
     input logic [UPSET_SOURCES-1:0] i_upset,
     input logic                     i_trigger_accepted_inc,
-    input logic                     i_trigger_refused_inc,
+    input logic [    REFUSED_W-1:0] i_trigger_refused_inc,
     input logic                     i_unmatched_inc,
+    input logic [        COL_W-1:0] i_unmatched_column,
     input logic                     i_truncated_inc,
 
     // Requests from the bx domain
@@ -46,14 +48,18 @@ module oq_seu_per_bank
   // Input registers
   // ---------------------------------------------------------------------------
 
-  logic              late_r;
-  logic [ COL_W-1:0] late_column_r;
-  logic              loss_r;
-  logic [LOSS_W-1:0] loss_packets_r;
-  logic [LOSS_W-1:0] loss_hits_r;
-  logic [       1:0] sorter_upsets_r;
-  logic [       1:0] sorter_upsets_late_r;
-  logic [       3:0] trigger_r;
+  logic                 late_r;
+  logic [    COL_W-1:0] late_column_r;
+  logic                 loss_r;
+  logic [   LOSS_W-1:0] loss_packets_r;
+  logic [   LOSS_W-1:0] loss_hits_r;
+  logic [          1:0] sorter_upsets_r;
+  logic [          1:0] sorter_upsets_late_r;
+  logic                 accepted_r;
+  logic [REFUSED_W-1:0] refused_r;
+  logic                 unmatched_r;
+  logic [    COL_W-1:0] unmatched_column_r;
+  logic                 truncated_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -64,7 +70,11 @@ module oq_seu_per_bank
       loss_hits_r          <= '0;
       sorter_upsets_r      <= '0;
       sorter_upsets_late_r <= '0;
-      trigger_r            <= '0;
+      accepted_r           <= 1'b0;
+      refused_r            <= '0;
+      unmatched_r          <= 1'b0;
+      unmatched_column_r   <= '0;
+      truncated_r          <= 1'b0;
     end else begin
       late_r <= i_late_inc;
       late_column_r <= i_late_column;
@@ -73,9 +83,11 @@ module oq_seu_per_bank
       loss_hits_r <= i_loss_hits;
       sorter_upsets_r <= i_sorter_upset_inc;
       sorter_upsets_late_r <= sorter_upsets_r;
-      trigger_r <= {
-        i_truncated_inc, i_unmatched_inc, i_trigger_refused_inc, i_trigger_accepted_inc
-      };
+      accepted_r <= i_trigger_accepted_inc;
+      refused_r <= i_trigger_refused_inc;
+      unmatched_r <= i_unmatched_inc;
+      unmatched_column_r <= i_unmatched_column;
+      truncated_r <= i_truncated_inc;
     end
   end
 
@@ -100,8 +112,9 @@ module oq_seu_per_bank
   // ---------------------------------------------------------------------------
 
   logic      clear;
-  oq_count_t late_count[   N_COLUMNS];
-  oq_count_t chip_count[PER_COUNTERS];
+  oq_count_t late_count     [   N_COLUMNS];
+  oq_count_t unmatched_count[   N_COLUMNS];
+  oq_count_t chip_count     [PER_COUNTERS];
 
   for (genvar c = 0; c < N_COLUMNS; c++) begin : g_late
     oq_seu_counter #(
@@ -112,6 +125,16 @@ module oq_seu_per_bank
         .i_clear(clear),
         .i_inc  (late_r && (late_column_r == COL_W'(c))),
         .o_count(late_count[c])
+    );
+
+    oq_seu_counter #(
+        .INC_W(1)
+    ) u_unmatched (
+        .i_clk  (i_clk),
+        .i_rst_n(i_rst_n),
+        .i_clear(clear),
+        .i_inc  (unmatched_r && (unmatched_column_r == COL_W'(c))),
+        .o_count(unmatched_count[c])
     );
   end
 
@@ -145,17 +168,45 @@ module oq_seu_per_bank
       .o_count(chip_count[PER_LOST_HITS])
   );
 
-  for (genvar k = 0; k < 4; k++) begin : g_trigger
-    oq_seu_counter #(
-        .INC_W(1)
-    ) u_trigger (
-        .i_clk  (i_clk),
-        .i_rst_n(i_rst_n),
-        .i_clear(clear),
-        .i_inc  (trigger_r[k]),
-        .o_count(chip_count[int'(TRIGGERS_ACCEPTED)+k])
-    );
-  end
+  oq_seu_counter #(
+      .INC_W(1)
+  ) u_accepted (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_clear(clear),
+      .i_inc  (accepted_r),
+      .o_count(chip_count[TRIGGERS_ACCEPTED])
+  );
+
+  oq_seu_counter #(
+      .INC_W(REFUSED_W)
+  ) u_refused (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_clear(clear),
+      .i_inc  (refused_r),
+      .o_count(chip_count[TRIGGERS_REFUSED])
+  );
+
+  oq_seu_counter #(
+      .INC_W(1)
+  ) u_unmatched (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_clear(clear),
+      .i_inc  (unmatched_r),
+      .o_count(chip_count[UNMATCHED_PACKETS])
+  );
+
+  oq_seu_counter #(
+      .INC_W(1)
+  ) u_truncated (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_clear(clear),
+      .i_inc  (truncated_r),
+      .o_count(chip_count[TRUNCATED_EVENTS])
+  );
 
   // ---------------------------------------------------------------------------
   // Access service
@@ -195,21 +246,24 @@ module oq_seu_per_bank
     end
   end
 
-  oq_count_t late_value   [GROUPS*MUX_WAYS];
+  oq_count_t column_value [GROUPS*MUX_WAYS];
   oq_count_t group_value_r[         GROUPS];
   oq_count_t chip_value_r;
   oq_count_t value_r;
 
   always_comb begin
     for (int c = 0; c < GROUPS * MUX_WAYS; c++) begin
-      late_value[c] = (c < N_COLUMNS) ? late_count[c%N_COLUMNS] : '0;
+      column_value[c] = '0;
+      if (c < N_COLUMNS) begin
+        column_value[c] = request_r.unmatched ? unmatched_count[c%N_COLUMNS] : late_count[c%N_COLUMNS];
+      end
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (sample_r) begin
       for (int g = 0; g < GROUPS; g++) begin
-        group_value_r[g] <= late_value[g*MUX_WAYS+int'(request_r.index[WAY_W-1:0])];
+        group_value_r[g] <= column_value[g*MUX_WAYS+int'(request_r.index[WAY_W-1:0])];
       end
       chip_value_r <= '0;
       for (int k = 0; k < PER_COUNTERS; k++) begin

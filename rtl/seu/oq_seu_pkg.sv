@@ -21,12 +21,13 @@ package oq_seu_pkg;
 
   // Counter index K inside a column
   typedef enum logic [KIND_W-1:0] {
-    COL_HITS             = 3'd0,
-    COL_LOST_HITS        = 3'd1,
-    COL_OVERFLOW_PACKETS = 3'd2,
-    COL_OVERFLOW_HITS    = 3'd3,
-    COL_UPSETS           = 3'd4,
-    COL_LATE_PACKETS     = 3'd5
+    COL_HITS              = 3'd0,
+    COL_LOST_HITS         = 3'd1,
+    COL_OVERFLOW_PACKETS  = 3'd2,
+    COL_OVERFLOW_HITS     = 3'd3,
+    COL_UPSETS            = 3'd4,
+    COL_LATE_PACKETS      = 3'd5,
+    COL_UNMATCHED_PACKETS = 3'd6
   } oq_column_counter_e;
 
   localparam int COLUMN_BX_COUNTERS = 5;
@@ -82,6 +83,7 @@ package oq_seu_pkg;
     logic [TAG_W-1:0]   tag;
     logic               clear;
     logic               chip_wide;
+    logic               unmatched;
     logic [INDEX_W-1:0] index;
   } oq_cnt_request_t;
 

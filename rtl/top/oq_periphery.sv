@@ -1,5 +1,5 @@
 // =============================================================================
-// oq_periphery.sv : periphery domain with merge, sorter and framer
+// oq_periphery.sv : periphery with merge, sorter, trigger matcher and framer
 // =============================================================================
 
 module oq_periphery
@@ -19,21 +19,23 @@ module oq_periphery
   output logic                   o_xing_ready,
 
   // Register image
-  /* verilator lint_off UNUSEDSIGNAL */
-  // The trigger latency and window wait for the trigger matcher
   input  oq_per_cfg_t            i_cfg,
-  /* verilator lint_on UNUSEDSIGNAL */
   input  logic                   i_cfg_valid,
 
   output logic [LANE_W-1:0]      o_lane_data[N_LANES],
 
   // Counter increments
-  output logic                   o_late_inc,
-  output logic [COL_W-1:0]       o_late_column,
-  output logic                   o_loss_inc,
-  output logic [GAP_COUNT_W-1:0] o_loss_packets,
-  output logic [GAP_COUNT_W-1:0] o_loss_hits,
-  output logic [1:0]             o_upset_inc
+  output logic                                o_late_inc,
+  output logic [COL_W-1:0]                    o_late_column,
+  output logic                                o_loss_inc,
+  output logic [GAP_COUNT_W-1:0]              o_loss_packets,
+  output logic [GAP_COUNT_W-1:0]              o_loss_hits,
+  output logic [1:0]                          o_upset_inc,
+  output logic                                o_trigger_accepted_inc,
+  output logic [$clog2(TRIG_PENDING + 1)-1:0] o_trigger_refused_inc,
+  output logic                                o_unmatched_inc,
+  output logic [COL_W-1:0]                    o_unmatched_column,
+  output logic                                o_truncated_inc
 );
 
   // ---------------------------------------------------------------------------
@@ -165,6 +167,44 @@ module oq_periphery
   /* verilator lint_on PINCONNECTEMPTY */
 
   // ---------------------------------------------------------------------------
+  // Trigger matcher
+  // ---------------------------------------------------------------------------
+
+  logic     out_valid;
+  oq_out_t  out_data;
+  logic     out_ready;
+  oq_time_t out_released;
+  logic     out_released_valid;
+  logic     out_released_restart;
+
+  oq_trigger u_trigger (
+    .i_clk             (i_clk),
+    .i_rst_n           (run_rst_n_r),
+    .i_trigger_mode    (i_cfg.trigger_mode),
+    .i_latency         (i_cfg.trigger_latency),
+    .i_window          (i_cfg.trigger_window),
+    .i_xing_valid      (xing_valid_r),
+    .i_xing            (xing_r),
+    .i_valid           (sorted_valid),
+    .i_data            (sorted_data),
+    .o_ready           (sorted_ready),
+    .i_released        (released),
+    .i_released_valid  (released_valid),
+    .i_released_restart(released_restart),
+    .o_valid           (out_valid),
+    .o_data            (out_data),
+    .i_ready           (out_ready),
+    .o_released        (out_released),
+    .o_released_valid  (out_released_valid),
+    .o_released_restart(out_released_restart),
+    .o_accepted_inc    (o_trigger_accepted_inc),
+    .o_refused_inc     (o_trigger_refused_inc),
+    .o_unmatched_inc   (o_unmatched_inc),
+    .o_unmatched_column(o_unmatched_column),
+    .o_truncated_inc   (o_truncated_inc)
+  );
+
+  // ---------------------------------------------------------------------------
   // Framer
   // ---------------------------------------------------------------------------
 
@@ -175,12 +215,12 @@ module oq_periphery
     .i_rst_n           (run_rst_n_r),
     .i_lanes           (i_cfg.lanes),
     .i_trigger_mode    (i_cfg.trigger_mode),
-    .i_valid           (sorted_valid),
-    .i_data            (sorted_data),
-    .o_ready           (sorted_ready),
-    .i_released        (released),
-    .i_released_valid  (released_valid),
-    .i_released_restart(released_restart),
+    .i_valid           (out_valid),
+    .i_data            (out_data),
+    .o_ready           (out_ready),
+    .i_released        (out_released),
+    .i_released_valid  (out_released_valid),
+    .i_released_restart(out_released_restart),
     .i_xing_valid      (xing_valid_r),
     .i_xing            (xing_r),
     .o_lane_data       (o_lane_data),

@@ -235,32 +235,44 @@ module oq_top
   // Periphery
   // ---------------------------------------------------------------------------
 
-  logic [LANE_W-1:0]      lane_data[N_LANES];
-  logic                   late_inc;
-  logic [COL_W-1:0]       late_column;
-  logic                   loss_inc;
-  logic [GAP_COUNT_W-1:0] loss_packets;
-  logic [GAP_COUNT_W-1:0] loss_hits;
-  logic [1:0]             sorter_upset_inc;
+  localparam int REFUSED_INC_W = $clog2(TRIG_PENDING + 1);
+
+  logic [LANE_W-1:0]        lane_data[N_LANES];
+  logic                     late_inc;
+  logic [COL_W-1:0]         late_column;
+  logic                     loss_inc;
+  logic [GAP_COUNT_W-1:0]   loss_packets;
+  logic [GAP_COUNT_W-1:0]   loss_hits;
+  logic [1:0]               sorter_upset_inc;
+  logic                     trigger_accepted_inc;
+  logic [REFUSED_INC_W-1:0] trigger_refused_inc;
+  logic                     unmatched_inc;
+  logic [COL_W-1:0]         unmatched_column;
+  logic                     truncated_inc;
 
   oq_periphery u_periphery (
-    .i_clk       (i_per_clk),
-    .i_rst_n     (i_per_rst_n),
-    .i_eoc_valid (eoc_valid),
-    .i_eoc_record(eoc_record),
-    .o_eoc_ready (eoc_ready),
-    .i_xing_valid(per_xing_valid),
-    .i_xing      (per_xing),
-    .o_xing_ready(per_xing_ready),
-    .i_cfg       (per_cfg),
-    .i_cfg_valid (per_cfg_valid),
-    .o_lane_data   (lane_data),
-    .o_late_inc    (late_inc),
-    .o_late_column (late_column),
-    .o_loss_inc    (loss_inc),
-    .o_loss_packets(loss_packets),
-    .o_loss_hits   (loss_hits),
-    .o_upset_inc   (sorter_upset_inc)
+    .i_clk                 (i_per_clk),
+    .i_rst_n               (i_per_rst_n),
+    .i_eoc_valid           (eoc_valid),
+    .i_eoc_record          (eoc_record),
+    .o_eoc_ready           (eoc_ready),
+    .i_xing_valid          (per_xing_valid),
+    .i_xing                (per_xing),
+    .o_xing_ready          (per_xing_ready),
+    .i_cfg                 (per_cfg),
+    .i_cfg_valid           (per_cfg_valid),
+    .o_lane_data           (lane_data),
+    .o_late_inc            (late_inc),
+    .o_late_column         (late_column),
+    .o_loss_inc            (loss_inc),
+    .o_loss_packets        (loss_packets),
+    .o_loss_hits           (loss_hits),
+    .o_upset_inc           (sorter_upset_inc),
+    .o_trigger_accepted_inc(trigger_accepted_inc),
+    .o_trigger_refused_inc (trigger_refused_inc),
+    .o_unmatched_inc       (unmatched_inc),
+    .o_unmatched_column    (unmatched_column),
+    .o_truncated_inc       (truncated_inc)
   );
 
   for (genvar lane = 0; lane < N_LANES; lane++) begin : g_lane
@@ -287,8 +299,7 @@ module oq_top
   end
 
   /* verilator lint_off PINCONNECTEMPTY */
-  // The access port waits for the register interface of the slow control,
-  // and the trigger counts for the trigger matcher
+  // The access port waits for the register interface of the slow control
   oq_seu #(
     .LOST_W           (LOST_W),
     .UPSET_W          (UPSET_W),
@@ -327,10 +338,11 @@ module oq_top
     .i_sorter_upset_inc    (sorter_upset_inc),
     .i_eoc_rd_upset        (eoc_rd_upset),
     .i_per_upset           (xing_rd_upset),
-    .i_trigger_accepted_inc(1'b0),
-    .i_trigger_refused_inc (1'b0),
-    .i_unmatched_inc       (1'b0),
-    .i_truncated_inc       (1'b0)
+    .i_trigger_accepted_inc(trigger_accepted_inc),
+    .i_trigger_refused_inc (trigger_refused_inc),
+    .i_unmatched_inc       (unmatched_inc),
+    .i_unmatched_column    (unmatched_column),
+    .i_truncated_inc       (truncated_inc)
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
