@@ -720,9 +720,10 @@ own domain change a counter.
 A read of a low half (address bit 0 clear) returns bits 15:0 of the counter
 and copies bits 31:16, sampled in the same cycle, into the high-half latch. A
 read of the high half of any listed counter (address bit 0 set) returns the
-latch and does not read the counter. A 32-bit value is therefore read atomically by reading its low
-half and then its high half. The bank has one latch for all counters, so the
-high half must be read before the low half of another counter.
+latch and does not read the counter. A 32-bit value is therefore read
+atomically by reading its low half and then its high half. The bank has one
+latch for all counters, so the high half must be read before the low half of
+another counter.
 
 A write of 1 to a bit of ``COUNTER_CLEAR`` clears the counters of that
 domain. Bit 0 clears every bx counter and bit 1 every periphery counter.
@@ -775,9 +776,8 @@ again in ``OVERFLOW_HITS``. A gap record flushed by a periphery reset is not
 counted again, because its packets were counted when they were dropped. In
 triggerless mode, for every column, the hits delivered on the lanes plus
 ``LOST_HITS`` and ``OVERFLOW_HITS`` equal the hits on unmasked pixels, as long
-as no upset
-hit packet data, no counter saturated, the sorter kept its store and no
-periphery reset dropped the packets that the periphery held.
+as no upset hit packet data, no counter saturated, the sorter kept its store
+and no periphery reset dropped the packets that the periphery held.
 
 The chip-wide counters are listed below. The address is given for the low
 half, and the high half follows it.
@@ -815,13 +815,12 @@ Timing
 ------
 
 The counter bank answers every access with one acknowledge, and the next
-request may follow in the cycle after the acknowledge. An access
-requested in bx cycle R is acknowledged in cycle R + 3 when it reads a bx
-counter, a high half, an unlisted address or clears only bx counters. An
-access to a periphery counter, and a clear of the periphery counters, is
-acknowledged within R + 8 in every case. While the periphery or its access
-path is in reset, such a read returns 0 and loads 0 into the high-half latch,
-and such a clear is dropped.
+request may follow in the cycle after the acknowledge. An access requested in
+bx cycle R is acknowledged in cycle R + 3 when it reads a bx counter, a high
+half, an unlisted address or clears only bx counters. An access to a periphery
+counter, and a clear of the periphery counters, is acknowledged within R + 8
+in every case. While the periphery or its access path is in reset, such a read
+returns 0 and loads 0 into the high-half latch, and such a clear is dropped.
 
 An event whose increment reaches the bank in bx cycle T is counted by a
 low-half read or removed by a clear requested in cycle R exactly when T < R.
@@ -842,10 +841,10 @@ synchronous to ``i_bx_clk``, the periphery ports to ``i_per_clk``.
 Port                        Dir    Width                        Increment or meaning
 =========================== ====== ============================ ====================================
 ``o_scrub_station``         out    ``STATION_W``                station scrubbed in this cycle
-``i_hits_inc``              in     ``N_SP_COLS`` x 5            ``HITS`` of each column
+``i_hits_inc``              in     ``N_SP_COLS`` x ``HITS_W``   ``HITS`` of each column
 ``i_lost_hits_inc``         in     ``N_SP_COLS`` x ``LOST_W``   ``LOST_HITS`` of each column
 ``i_overflow_packets_inc``  in     ``N_SP_COLS`` x 1            ``OVERFLOW_PACKETS`` of each column
-``i_overflow_hits_inc``     in     ``N_SP_COLS`` x 5            ``OVERFLOW_HITS`` of each column
+``i_overflow_hits_inc``     in     ``N_SP_COLS`` x ``HITS_W``   ``OVERFLOW_HITS`` of each column
 ``i_column_upset_inc``      in     ``N_SP_COLS`` x ``UPSET_W``  ``UPSETS`` of each column
 ``i_eoc_upset``             in     ``N_SP_COLS`` x 1            ``UPSETS`` of each column, added to
                                                                 the above
