@@ -1,0 +1,2 @@
+dv/formal/chain/chain_sva.sv
+dv/unit/chain/tb_chain.sv
