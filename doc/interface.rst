@@ -916,6 +916,9 @@ periphery sides of the crossing FIFO and of the     ``PER_UPSETS``
 counter access path
 =================================================== ===========================
 
+The merge, the trigger matcher, the framer and the register bridge correct
+their upsets in the same way but do not count them yet.
+
 In one cycle each of these adds one: every super-pixel station whose pixel
 states, control or rewritten configuration disagree, the token ring, the bx
 side of an end of column, the periphery side of an end of column, and each
