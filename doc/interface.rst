@@ -882,8 +882,9 @@ Port                        Dir    Width                        Increment or mea
 
 ``LOST_W`` and ``UPSET_W`` are parameters of the bank, set at the top from the
 column's widths. The bank's own upsets (scrub position, the voted access
-control and the bx sides of its access FIFOs) go to ``BX_UPSETS``, and the
-periphery sides of its access FIFOs to ``PER_UPSETS``.
+control and the bx sides of its access FIFOs) go to ``BX_UPSETS``, and those
+of its periphery access service and the periphery sides of its access FIFOs
+to ``PER_UPSETS``.
 
 Upsets
 ------

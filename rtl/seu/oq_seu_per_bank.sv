@@ -38,7 +38,7 @@ module oq_seu_per_bank
     input  logic             i_resp_ready
 );
 
-  localparam int UPSET_BITS = N_COLUMNS + UPSET_SOURCES;
+  localparam int UPSET_BITS = N_COLUMNS + UPSET_SOURCES + 1;
   localparam int UPSET_BITS_W = $clog2(UPSET_BITS + 1);
   localparam int UPSET_W = UPSET_BITS_W + 1;
   localparam int GROUPS = (N_COLUMNS + MUX_WAYS - 1) / MUX_WAYS;
@@ -91,8 +91,9 @@ module oq_seu_per_bank
     end
   end
 
-  // Upset flags of the ends of column and other units, counted in two
-  // stages and joined by the sorter's count delayed to match
+  // Upset flags of the ends of column, other units and the access service,
+  // counted in two stages and joined by the sorter's count delayed to match
+  logic                    service_mismatch;
   logic [UPSET_BITS_W-1:0] flag_upsets;
   logic [     UPSET_W-1:0] upsets;
 
@@ -101,7 +102,7 @@ module oq_seu_per_bank
   ) u_upset_count (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
-      .i_bits ({i_upset, i_eoc_upset}),
+      .i_bits ({service_mismatch, i_upset, i_eoc_upset}),
       .o_count(flag_upsets)
   );
 
@@ -213,6 +214,15 @@ module oq_seu_per_bank
   // ---------------------------------------------------------------------------
 
   // One request at a time: take, sample and group, select, answer
+  typedef struct packed {
+    logic busy;
+    logic sample;
+    logic select;
+    logic answer;
+  } service_t;
+
+  service_t        service;
+  service_t        service_nxt;
   logic            busy_r;
   logic            sample_r;
   logic            select_r;
@@ -221,24 +231,34 @@ module oq_seu_per_bank
   logic            take;
   logic            answered;
 
+  assign busy_r = service.busy;
+  assign sample_r = service.sample;
+  assign select_r = service.select;
+  assign answer_r = service.answer;
   assign o_req_ready = !busy_r;
-  assign take        = i_req_valid && o_req_ready;
-  assign answered    = answer_r && i_resp_ready;
-  assign clear       = sample_r && request_r.clear;
+  assign take = i_req_valid && o_req_ready;
+  assign answered = answer_r && i_resp_ready;
+  assign clear = sample_r && request_r.clear;
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      busy_r   <= 1'b0;
-      sample_r <= 1'b0;
-      select_r <= 1'b0;
-      answer_r <= 1'b0;
-    end else begin
-      busy_r   <= (busy_r && !answered) || take;
-      sample_r <= take;
-      select_r <= sample_r;
-      answer_r <= (answer_r && !i_resp_ready) || select_r;
-    end
-  end
+  assign service_nxt = '{
+          busy: (busy_r && !answered) || take,
+          sample : take,
+          select: sample_r,
+          answer: (answer_r && !i_resp_ready) || select_r
+      };
+
+  oq_tmr_reg #(
+      .WIDTH       ($bits(service_t)),
+      .RESET_VALUE ('0),
+      .SELF_CORRECT(1'b1)
+  ) u_service (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_load    (1'b1),
+      .i_d       (service_nxt),
+      .o_q       (service),
+      .o_mismatch(service_mismatch)
+  );
 
   always_ff @(posedge i_clk) begin
     if (take) begin

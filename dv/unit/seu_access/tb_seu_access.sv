@@ -117,6 +117,9 @@ module tb_seu_access;
   bit     per_traffic = 1'b0;
   int     bx_cycle   = 0;
   int     per_latency_max = 0;
+  logic [3:0]           service_upset;
+  logic [63:0]          control_upset;
+  logic [STATION_W-1:0] station_upset;
 
   task automatic fail(string message);
     errors++;
@@ -397,6 +400,36 @@ module tb_seu_access;
       read_per(column_address(c, COL_LATE_PACKETS), late_model[c], "late after bx reset", 1'b1);
     end
     read_per(32'h3100, per_model[PER_UPSETS], "periphery upsets after bx reset");
+
+    // One copy of each triplicated control register flipped for one cycle:
+    // the periphery service counts in PER_UPSETS, the access control and
+    // the scrub position in BX_UPSETS
+    per_traffic = 1'b0;
+    bx_traffic  = 1'b0;
+    repeat (4) @(posedge bx_clk);
+    @(posedge per_clk);
+    #1;
+    service_upset = ~u_dut.u_per_bank.u_service.copy1_r;
+    force u_dut.u_per_bank.u_service.copy1_r = service_upset;
+    @(negedge per_clk);
+    release u_dut.u_per_bank.u_service.copy1_r;
+    per_model[PER_UPSETS]++;
+    @(posedge bx_clk);
+    #1;
+    control_upset = u_dut.u_access.u_control.copy2_r ^ 1'b1;
+    force u_dut.u_access.u_control.copy2_r = control_upset;
+    @(negedge bx_clk);
+    release u_dut.u_access.u_control.copy2_r;
+    @(posedge bx_clk);
+    #1;
+    station_upset = u_dut.u_scrubber.u_station.copy0_r ^ 1'b1;
+    force u_dut.u_scrubber.u_station.copy0_r = station_upset;
+    @(negedge bx_clk);
+    release u_dut.u_scrubber.u_station.copy0_r;
+    chip_model[BX_UPSETS] += 2;
+    repeat (4) @(posedge bx_clk);
+    read_per(32'h3100, per_model[PER_UPSETS], "periphery upsets after injection");
+    read_bx(32'h3000, chip_model[BX_UPSETS], "bx upsets after injection");
 
     repeat (10) @(posedge bx_clk);
     $display("%0d checks, longest periphery acknowledge %0d cycles", checks, per_latency_max);
