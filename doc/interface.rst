@@ -832,8 +832,8 @@ its crossing at that moment.
 Losses
 ======
 
-Every lost hit is counted where it is lost. The hit and loss counters will be
-readable in the reserved counter range, which is not built yet.
+Every lost hit is counted where it is lost, in the counters of `Counters and
+upsets`_.
 
 ================================================ ===============================
 Condition                                        Action
@@ -848,3 +848,267 @@ crossing that the framer cannot label            record dropped, counted
 single-bit fast-command error                    corrected, counted
 double-bit error or command while unlocked       dropped, counted
 ================================================ ===============================
+
+Counters and upsets
+===================
+
+The counter bank keeps every loss, overflow, late and upset count of the
+block, together with the hit, fast-command and trigger counts. Counters of
+the bx domain count in the bx domain and counters of the periphery count in
+the periphery, and both are read over I2C in the counter range 0x2000 to
+0x3FFF.
+
+Counting rules
+--------------
+
+Every counter is 32 bits wide, unsigned and saturating: it stops at
+0xFFFFFFFF and ignores later increments. All increments that reach one counter
+in the same clock cycle are added together, so no increment is lost when two
+sources or two events meet. Only increments, a clear and the reset of its
+own domain change a counter.
+
+A read of a low half (address bit 0 clear) returns bits 15:0 of the counter
+and copies bits 31:16, sampled in the same cycle, into the high-half latch. A
+read of the high half of any listed counter (address bit 0 set) returns the
+latch and does not read the counter. A 32-bit value is therefore read
+atomically by reading its low half and then its high half. The bank has one
+latch for all counters, so the high half must be read before the low half of
+another counter.
+
+A write of 1 to a bit of ``COUNTER_CLEAR`` clears the counters of that
+domain. Bit 0 clears every bx counter and bit 1 every periphery counter.
+Writes to other addresses of the counter range are acknowledged and ignored,
+and reads of unlisted addresses return 0.
+
+The outcome of a reset is given below.
+
+================================== =============================================
+Reset                              Outcome
+================================== =============================================
+bx reset (``i_bx_rst_n``)          clears every bx counter and the high-half
+                                   latch
+periphery reset (``i_per_rst_n``)  clears every periphery counter
+either reset alone                 leaves the counters of the other domain as
+                                   they are, and they go on counting
+================================== =============================================
+
+The internal reset that holds the periphery until the register image has
+arrived clears no counter.
+
+Counter map
+-----------
+
+The counters of super-pixel column C are at 0x2000 + 16 C + 2 K + H, where K
+is the counter index in the table below and H is 0 for the low half and 1 for
+the high half. Index 7, and columns from ``N_SP_COLS`` up to 255, read 0.
+
+===== ==================== ========= ==========================================
+K     Name                 Domain    Counts
+===== ==================== ========= ==========================================
+0     ``HITS``             bx        hits in packets written into the end of
+                                     column
+1     ``LOST_HITS``        bx        hits lost on a busy pixel, in a group lost
+                                     while another waits, and hits of a done
+                                     pixel released as an orphan (see
+                                     `Super-pixel recovery`_)
+2     ``OVERFLOW_PACKETS`` bx        packets dropped at a full end of column or
+                                     one closed by a periphery reset, and
+                                     packets flushed from it by that reset
+3     ``OVERFLOW_HITS``    bx        hits of those packets
+4     ``UPSETS``           bx        upsets corrected in the column and its end
+                                     of column (see `Upsets`_)
+5     ``LATE_PACKETS``     periphery late packets of this column at the sorter
+6     ``UNMATCHED``        periphery packets of this column in no trigger window
+===== ==================== ========= ==========================================
+
+A hit counted in ``HITS`` and then flushed by a periphery reset is counted
+again in ``OVERFLOW_HITS``. A gap record flushed by a periphery reset is not
+counted again, because its packets were counted when they were dropped. In
+triggerless mode, for every column, the hits delivered on the lanes plus
+``LOST_HITS`` and ``OVERFLOW_HITS`` equal the hits on unmasked pixels, as long
+as no upset hit packet data, no counter saturated, the sorter kept its store
+and no periphery reset dropped the packets that the periphery held.
+
+The chip-wide counters are listed below. The address is given for the low
+half, and the high half follows it.
+
+======= ======================== ========= =====================================
+Address Name                     Domain    Counts
+======= ======================== ========= =====================================
+0x3000  ``BX_UPSETS``            bx        upsets corrected in the bx domain
+                                           outside the columns
+0x3002  ``FAST_CORRECTED``       bx        fast-command symbols corrected
+0x3004  ``FAST_DROPPED``         bx        fast-command symbols dropped
+0x3006  ``FAST_TRIGGERS``        bx        TRIGGER commands that acted
+0x3008  ``FAST_BCRS``            bx        BCR commands that acted
+0x300A  ``FAST_ECRS``            bx        ECR commands that acted
+0x300C  ``FAST_CALS``            bx        CAL commands that acted
+0x3100  ``PER_UPSETS``           periphery upsets corrected in the periphery
+0x3102  ``PER_LOST_PACKETS``     periphery packets of a sorter store discarded
+                                           after an uncorrectable pointer error
+0x3104  ``PER_LOST_HITS``        periphery hits of those packets
+0x3106  ``TRIGGERS_ACCEPTED``    periphery triggers queued by the matcher
+0x3108  ``TRIGGERS_REFUSED``     periphery triggers refused with 32 pending or
+                                           dropped by a bx reset
+0x310A  ``UNMATCHED_PACKETS``    periphery packets in no trigger window, all
+                                           columns
+0x310C  ``TRUNCATED_EVENTS``     periphery events marked truncated
+0x3F00  ``COUNTER_CLEAR``        --        write only: [0] clear bx counters,
+                                           [1] clear periphery counters
+======= ======================== ========= =====================================
+
+``FAST_CORRECTED`` and ``FAST_DROPPED`` count the same symbols as
+``CORRECTED`` and ``DROPPED`` in the register file, but they saturate and
+can be cleared.
+
+Timing
+------
+
+The counter bank answers every access with one acknowledge, and the next
+request may follow in the cycle after the acknowledge. An access requested in
+bx cycle R is acknowledged in cycle R + 3 when it reads a bx counter, a high
+half, an unlisted address or clears only bx counters. An access to a periphery
+counter, and a clear of the periphery counters, is acknowledged within R + 8
+in every case. While the periphery or its access path is in reset, such a read
+returns 0 and loads 0 into the high-half latch, and such a clear is dropped.
+
+An event whose increment reaches the bank in bx cycle T is counted by a
+low-half read or removed by a clear requested in cycle R exactly when T < R.
+For the periphery counters, an event at least 8 periphery cycles before the
+rising bx edge that samples the request is counted or removed, and an event
+after the acknowledge is not. A clear and an increment in the same cycle leave
+the counter holding that increment.
+
+Counter bank ports
+------------------
+
+The counter bank (``oq_seu``) takes its increments as ports, one per event
+kind, and counts every cycle's value. Its ports are listed below. Widths in
+``N_SP_COLS`` are one entry per super-pixel column, and the bx ports are
+synchronous to ``i_bx_clk``, the periphery ports to ``i_per_clk``.
+
+=========================== ====== ============================ ====================================
+Port                        Dir    Width                        Increment or meaning
+=========================== ====== ============================ ====================================
+``o_scrub_station``         out    ``STATION_W``                station scrubbed in this cycle
+``i_hits_inc``              in     ``N_SP_COLS`` x ``HITS_W``   ``HITS`` of each column
+``i_lost_hits_inc``         in     ``N_SP_COLS`` x ``LOST_W``   ``LOST_HITS`` of each column
+``i_overflow_packets_inc``  in     ``N_SP_COLS`` x 1            ``OVERFLOW_PACKETS`` of each column
+``i_overflow_hits_inc``     in     ``N_SP_COLS`` x ``HITS_W``   ``OVERFLOW_HITS`` of each column
+``i_column_upset_inc``      in     ``N_SP_COLS`` x ``UPSET_W``  ``UPSETS`` of each column
+``i_eoc_upset``             in     ``N_SP_COLS`` x 1            ``UPSETS`` of each column, added to
+                                                                the above
+``i_bx_upset``              in     one bit per source           ``BX_UPSETS``, one per set bit
+``i_fast_corrected``        in     1                            ``FAST_CORRECTED``
+``i_fast_dropped``          in     1                            ``FAST_DROPPED``
+``i_fast_trigger``          in     1                            ``FAST_TRIGGERS``
+``i_fast_bcr``              in     1                            ``FAST_BCRS``
+``i_fast_ecr``              in     1                            ``FAST_ECRS``
+``i_fast_cal``              in     1                            ``FAST_CALS``
+``i_cnt_req``               in     1                            access request, one-cycle pulse
+``i_cnt_write``             in     1                            write (only ``COUNTER_CLEAR`` acts)
+``i_cnt_addr``              in     13                           register address minus 0x2000
+``i_cnt_wdata``             in     16                           write data
+``o_cnt_ack``               out    1                            one-cycle pulse, one per request
+``o_cnt_rdata``             out    16                           read data, valid with ``o_cnt_ack``
+``i_late_inc``              in     1                            ``LATE_PACKETS`` of ``i_late_column``
+``i_late_column``           in     ``COL_W``                    column of the late packet
+``i_loss_inc``              in     1                            ``PER_LOST_PACKETS`` and
+                                                                ``PER_LOST_HITS`` take the two
+                                                                fields below when set
+``i_loss_packets``          in     16                           packets of a discarded store
+``i_loss_hits``             in     16                           hits of a discarded store
+``i_sorter_upset_inc``      in     2                            ``PER_UPSETS``
+``i_eoc_rd_upset``          in     ``N_SP_COLS`` x 1            ``PER_UPSETS``, one per set bit
+``i_per_upset``             in     one bit per source           ``PER_UPSETS``, one per set bit
+``i_trigger_accepted_inc``  in     1                            ``TRIGGERS_ACCEPTED``
+``i_trigger_refused_inc``   in     6                            ``TRIGGERS_REFUSED``
+``i_unmatched_inc``         in     1                            ``UNMATCHED`` of
+                                                                ``i_unmatched_column`` and
+                                                                ``UNMATCHED_PACKETS``
+``i_unmatched_column``      in     ``COL_W``                    column of the unmatched packet
+``i_truncated_inc``         in     1                            ``TRUNCATED_EVENTS``
+=========================== ====== ============================ ====================================
+
+``LOST_W`` and ``UPSET_W`` are parameters of the bank, set at the top from the
+column's widths. The bank's own upsets (scrub position, the voted access
+control and the bx sides of its access FIFOs) go to ``BX_UPSETS``, and those
+of its periphery access service and the periphery sides of its access FIFOs
+to ``PER_UPSETS``.
+
+Upsets
+------
+
+Every triplicated register is voted. A state register or pointer reloads all
+three copies with the voted value in every cycle, so a single upset lasts one
+cycle and is counted once. The pixel configuration keeps its copies until the
+scrubber or a configuration write rewrites them, and a disagreement there is
+counted once, at the rewrite. Copies voted after synchronizers are masked and
+never counted, because copies captured one cycle apart are normal.
+
+The registers and the counter that each one's upsets go to are listed below.
+
+=================================================== ===========================
+Registers                                           Counter
+=================================================== ===========================
+pixel configuration (mask, test-pulse enable)       ``UPSETS`` of the column
+pixel state, super-pixel control and slot timers    ``UPSETS`` of the column
+token ring position                                 ``UPSETS`` of the column
+end of column, bx side: write pointer, reset        ``UPSETS`` of the column
+handshake, flush walk
+end of column, periphery side: read pointer and     ``PER_UPSETS``
+reset handshake
+scrubber position, register file, I2C target,       ``BX_UPSETS``
+fast-command decoder, bx sides of the crossing
+FIFO and of the counter access path
+sorter state, and SECDED corrections of its         ``PER_UPSETS``
+pointers (at most three per cycle)
+periphery sides of the crossing FIFO and of the     ``PER_UPSETS``
+counter access path
+=================================================== ===========================
+
+The merge, the trigger matcher, the framer and the register bridge correct
+their upsets in the same way but do not count them yet.
+
+In one cycle each of these adds one: every super-pixel station whose pixel
+states, control or rewritten configuration disagree, the token ring, the bx
+side of an end of column, the periphery side of an end of column, and each
+other unit in the table. The sorter adds its own count. A peak-load run with
+no injected upset leaves every upset counter at 0.
+
+Scrubber
+--------
+
+The scrubber walks the pixel configuration one station row at a time. After
+a bx reset it is at station 0, and it moves to the next station in every bx
+cycle, returning to 0 after station ``N_STATIONS - 1``. In every cycle, each
+column rewrites all three copies of the configuration of every pixel in the
+scrubbed station with their voted value, so an upset in one copy is
+corrected and counted within ``N_STATIONS`` bx cycles. The global registers
+reload their voted value in every cycle.
+
+The scrubber and the configuration bus share the pixels' configuration write
+port. A configuration write to another station of the column takes place in
+the same cycle as the scrub. When both meet on one station, the write wins:
+the station takes the written value in all three copies, a disagreement of
+its old copies is counted once, and the scrubber moves on to the next
+station as usual.
+
+Super-pixel recovery
+--------------------
+
+Slot and waiting-group hitmaps are packet data and are not triplicated.
+Two rules keep an upset there from holding a slot or a pixel:
+
+* A slot still filling 19 crossings (``TOT_MAX`` + 4) after the first
+  crossing in which it filled completes at once. It packs and releases only the pixels of its hitmap that are done,
+  and a slot left with no done pixel is freed without a packet. Without an
+  upset every pixel of a group is done within 15 crossings, so this rule
+  never acts.
+* A pixel that is done and belongs to no filling slot and to no waiting group
+  is released at once and counted in ``LOST_HITS``. Without an upset no such
+  pixel exists.
+
+An upset in a hitmap can therefore lose hits or move them into another
+packet, but every slot frees within 19 crossings of opening, and a done pixel
+that no slot or waiting group holds is released in the next crossing.

@@ -6,3 +6,4 @@
 
 // The package holds constants for every unit and build, and one unit uses few
 lint_off -rule UNUSEDPARAM -file "*oq_pkg.sv"
+lint_off -rule UNUSEDPARAM -file "*oq_seu_pkg.sv"

@@ -22,7 +22,20 @@ module oq_periphery
   input  oq_per_cfg_t            i_cfg,
   input  logic                   i_cfg_valid,
 
-  output logic [LANE_W-1:0]      o_lane_data[N_LANES]
+  output logic [LANE_W-1:0]      o_lane_data[N_LANES],
+
+  // Counter increments
+  output logic                                o_late_inc,
+  output logic [COL_W-1:0]                    o_late_column,
+  output logic                                o_loss_inc,
+  output logic [GAP_COUNT_W-1:0]              o_loss_packets,
+  output logic [GAP_COUNT_W-1:0]              o_loss_hits,
+  output logic [1:0]                          o_upset_inc,
+  output logic                                o_trigger_accepted_inc,
+  output logic [$clog2(TRIG_PENDING + 1)-1:0] o_trigger_refused_inc,
+  output logic                                o_unmatched_inc,
+  output logic [COL_W-1:0]                    o_unmatched_column,
+  output logic                                o_truncated_inc
 );
 
   // ---------------------------------------------------------------------------
@@ -123,7 +136,7 @@ module oq_periphery
   logic       released_restart;
 
   /* verilator lint_off PINCONNECTEMPTY */
-  // Counter outputs stay open until the counter bank is built
+  // The stall flag is for the testbench's statistics only
   oq_sorter #(
     .SORT_WINDOW(SORT_WINDOW),
     .STORE_DEPTH(STORE_DEPTH)
@@ -143,12 +156,12 @@ module oq_periphery
     .o_released        (released),
     .o_released_valid  (released_valid),
     .o_released_restart(released_restart),
-    .o_late_inc        (),
-    .o_late_column     (),
-    .o_upset_inc       (),
-    .o_loss_inc        (),
-    .o_loss_packets    (),
-    .o_loss_hits       (),
+    .o_late_inc        (o_late_inc),
+    .o_late_column     (o_late_column),
+    .o_upset_inc       (o_upset_inc),
+    .o_loss_inc        (o_loss_inc),
+    .o_loss_packets    (o_loss_packets),
+    .o_loss_hits       (o_loss_hits),
     .o_stall           ()
   );
   /* verilator lint_on PINCONNECTEMPTY */
@@ -163,15 +176,6 @@ module oq_periphery
   oq_time_t out_released;
   logic     out_released_valid;
   logic     out_released_restart;
-
-  /* verilator lint_off UNUSEDSIGNAL */
-  // The counter bank takes the trigger count increments
-  logic                                trigger_accepted_inc;
-  logic [$clog2(TRIG_PENDING + 1)-1:0] trigger_refused_inc;
-  logic                                trigger_unmatched_inc;
-  logic [COL_W-1:0]                    trigger_unmatched_column;
-  logic                                trigger_truncated_inc;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   oq_trigger u_trigger (
     .i_clk             (i_clk),
@@ -193,11 +197,11 @@ module oq_periphery
     .o_released        (out_released),
     .o_released_valid  (out_released_valid),
     .o_released_restart(out_released_restart),
-    .o_accepted_inc    (trigger_accepted_inc),
-    .o_refused_inc     (trigger_refused_inc),
-    .o_unmatched_inc   (trigger_unmatched_inc),
-    .o_unmatched_column(trigger_unmatched_column),
-    .o_truncated_inc   (trigger_truncated_inc)
+    .o_accepted_inc    (o_trigger_accepted_inc),
+    .o_refused_inc     (o_trigger_refused_inc),
+    .o_unmatched_inc   (o_unmatched_inc),
+    .o_unmatched_column(o_unmatched_column),
+    .o_truncated_inc   (o_truncated_inc)
   );
 
   // ---------------------------------------------------------------------------
