@@ -209,6 +209,13 @@ address write continues from the current register address. A transfer to
 another address is ignored until the next START or STOP. The target does not
 acknowledge anything while the bx domain is in reset.
 
+A read fetches a word only when it sends it, the first at the address byte
+with R and each later one once the controller has acknowledged the word
+before it. The target drives every data bit it sends within 250 ns of the SCL
+fall before it, for every register, including words that take the longest to
+fetch, such as counters. That leaves margin to the 450 ns that fast-mode plus
+allows.
+
 The target takes the bus as idle at the first edge at which ``i_bx_rst_n`` is
 sampled high, so an SDA fall sampled at that edge while SCL is high is a
 START. A reset released while SCL is high and SDA is low is also taken as a
@@ -240,6 +247,21 @@ Address Name                Access Reset        Fields
 0x0021  CORRECTED_HI        RO     0            [15:0] corrected symbols, high half
 0x0022  DROPPED_LO          RO     0            [15:0] dropped symbols, low half
 0x0023  DROPPED_HI          RO     0            [15:0] dropped symbols, high half
+0x0200  PULSE_DELAY         RW     0            [15:0] crossings from the start to the first
+                                                pulse
+0x0201  PULSE_COUNT         RW     1            [15:0] pulses in a sequence
+0x0202  PULSE_WIDTH         RW     4            [7:0] crossings each pulse is high, 0 acts
+                                                as 1
+0x0203  PULSE_PERIOD        RW     128          [15:0] crossings from the start of one pulse
+                                                to the next, values below width + 1 act as
+                                                width + 1
+0x0204  PULSE_CONTROL       WO     --           [0] START, [1] STOP, reads 0
+0x0205  PULSE_STATUS        RO     0            [0] BUSY
+0x1000  MATRIX_COLUMN       RW     0            [7:0] super-pixel column of the window
+0x1001  MATRIX_STATION      RW     0            [6:0] station of the window
+0x1002  MATRIX_MASK         RW     0            [``SP_PIXELS``-1:0] mask of pixel p at bit p
+0x1003  MATRIX_TP_ENABLE    RW     0            [``SP_PIXELS``-1:0] test-pulse enable of pixel
+                                                p at bit p
 ======= =================== ====== ============ =============================================
 
 Periphery ready (STATUS bit 1) is cleared by a reset of either domain and set
@@ -248,13 +270,100 @@ that reset.
 
 Reading the low half of a 32-bit counter latches its high half, so the pair
 is read atomically when the low half is read first. The address ranges 0x0100
-to 0x01FF (trigger), 0x0200 to 0x02FF (test pulses), 0x1000 to 0x1FFF (matrix
-configuration) and 0x2000 to 0x3FFF (counters) are reserved.
+to 0x01FF (trigger) and 0x2000 to 0x3FFF (counters) are reserved. Addresses of
+the test-pulse and matrix ranges that are not listed read 0 and ignore writes.
 
 The periphery registers (MODE, LANES, AGE_LIMIT, TRIGGER_LATENCY and
 TRIGGER_WINDOW) are copied into the periphery as a complete image after every
 change. The periphery applies a new image at once, and the framer applies a
 new lane count at the next crossing boundary.
+
+Matrix configuration
+--------------------
+
+Every pixel holds two configuration bits. A set mask bit stops the pixel from
+giving hits or losses, from its discriminator and from test pulses alike. A set
+test-pulse enable ORs the test pulse into the pixel's sampled discriminator.
+Both bits are cleared by the bx reset, so every pixel starts unmasked and
+without test pulses.
+
+The configuration is reached one station at a time through a window.
+MATRIX_COLUMN selects the super-pixel column and MATRIX_STATION the station
+in it. MATRIX_MASK and MATRIX_TP_ENABLE then hold the mask and test-pulse
+enable bits of the ``SP_PIXELS`` pixels of that station, with the bit of pixel
+p at bit p of the word. The pixel (row R, column C) is found at column
+``C / SP_COLS``, station ``R / 4`` and bit
+``p = (R mod 4) * SP_COLS + (C mod SP_COLS)``, as in `Pixel hits`_. Bits from
+``SP_PIXELS`` upward read 0 and ignore writes.
+
+A write to MATRIX_MASK or MATRIX_TP_ENABLE changes that half of the selected
+station and leaves the other half as it was. A read returns the half as the
+pixels hold it, read back through the configuration bus. A column at or above
+``N_SP_COLS`` or a station at or above ``N_STATIONS`` selects nothing. Window
+writes are then ignored and window reads return 0. The select registers keep
+the value written in every case.
+
+A station is written in one transfer to MATRIX_STATION, MATRIX_MASK and
+MATRIX_TP_ENABLE (register address 0x1001, three data words), which is 9 bytes
+after the START. The selected column stays until it is written again.
+
+The configuration bus takes one station access per bx cycle, and each window
+access keeps it for 4 bx cycles. An I2C data word lasts 18 SCL periods, at
+least 720 bx cycles at 1 MHz, so no access waits for another. A window write
+taken at the bx edge of crossing E reaches the pixels at the edge of crossing
+E + 4. The new mask applies to hits of crossing E + 4 and later, and the new
+test-pulse enable to samples of crossing E + 5 and later. The configuration
+bus shares the pixels' write port with the scrubber, and the write wins when
+both meet on one station.
+
+Test pulses
+-----------
+
+The test-pulse sequencer drives one test-pulse line to every pixel of the
+matrix. A pixel that is unmasked and has its test-pulse enable set sees the
+pulse ORed into its sampled discriminator, and other pixels ignore it.
+
+A sequence is started by a CAL command or by a write of 1 to START
+(PULSE_CONTROL bit 0). It takes PULSE_DELAY, PULSE_COUNT, PULSE_WIDTH and
+PULSE_PERIOD when it starts, so writes to them during a sequence apply to the
+next one. With DELAY D, COUNT N, the width W (PULSE_WIDTH, 0 acting as 1) and
+the period P (PULSE_PERIOD, at least W + 1), pulse k for k = 0 to N - 1 is
+high in crossings ``S + k * P`` to ``S + k * P + W - 1``. The first pulse
+crossing S is given below.
+
+===================================================== ========================
+Start                                                 First pulse crossing S
+===================================================== ========================
+CAL that acts at crossing T (see `Alignment`_)        T + 3 + D
+write to START taken at the bx edge of crossing E     E + 1 + D
+===================================================== ========================
+
+A write is taken at the fifth or sixth bx edge after the SCL fall that ends
+the last bit of its data word, because SCL passes a two-stage synchronizer
+and a three-cycle filter.
+
+A pulse of W crossings gives a hit at crossing ``S + k * P`` with a ToT of W,
+saturating at 15, on every unmasked pixel with its test-pulse enable set and
+its discriminator low from crossing ``S + k * P - 1`` to ``S + k * P + W``.
+A pixel that is still busy takes the pulse as a lost hit, counted like any
+other. With a period of at least ``W + N_STATIONS + 2`` crossings, the packet of
+a pulse has left its super-pixel before the next pulse, so no pulse finds its
+pixel busy. The ends of column and the merge carry test-pulse packets like any
+others, so a pulse on many stations of many columns at once can fill an end
+of column, and the dropped packets are counted in its gap.
+
+BUSY (PULSE_STATUS bit 0) is set from the start edge to the end of the last
+period, the edge of crossing ``S + N * P - 1``. A CAL or START that comes while
+BUSY is set is ignored, so a CAL that acts at crossing ``S + N * P - 2`` or
+later is the first that starts a new sequence. A start with COUNT 0 is
+ignored and leaves BUSY clear. A CAL and a START taken at the same edge start
+one sequence, which the formulas above time alike.
+
+A write of 1 to STOP (PULSE_CONTROL bit 1) taken at the edge of crossing E
+ends the sequence. The pulse is low from crossing E + 1, so a pulse cut short
+gives a shorter ToT, and BUSY clears. STOP wins over a CAL or START at the
+same edge. The bx reset ends the sequence, drives the pulse low, and returns
+the pulse registers to their reset values.
 
 Lane format
 ===========
@@ -382,6 +491,8 @@ Where two requests meet on one resource the outcomes are these:
   crossing in round-robin order.
 * A configuration write and the scrubber on the same pixel in the same
   crossing: the write wins.
+* A CAL or START while a test-pulse sequence runs: ignored. A STOP with a
+  CAL or START at the same edge: the STOP wins and nothing starts.
 * A gap record and a packet due in the same crossing at the end of column: the
   packet is written and the gap waits for a crossing with no packet due.
 * An I2C write and the periphery copy of the same register: the copy that

@@ -33,7 +33,21 @@
 #define OQ_REG_DROPPED_LO       0x0022u
 #define OQ_REG_DROPPED_HI       0x0023u
 
-// Reserved for registers not built yet
+// Test pulses
+#define OQ_REG_PULSE_DELAY      0x0200u
+#define OQ_REG_PULSE_COUNT      0x0201u
+#define OQ_REG_PULSE_WIDTH      0x0202u
+#define OQ_REG_PULSE_PERIOD     0x0203u
+#define OQ_REG_PULSE_CONTROL    0x0204u
+#define OQ_REG_PULSE_STATUS     0x0205u
+
+// Matrix configuration window
+#define OQ_REG_MATRIX_COLUMN    0x1000u
+#define OQ_REG_MATRIX_STATION   0x1001u
+#define OQ_REG_MATRIX_MASK      0x1002u
+#define OQ_REG_MATRIX_TP_ENABLE 0x1003u
+
+// Address ranges
 #define OQ_RANGE_TRIGGER_FIRST  0x0100u
 #define OQ_RANGE_TRIGGER_LAST   0x01FFu
 #define OQ_RANGE_PULSE_FIRST    0x0200u
@@ -65,6 +79,24 @@
 #define OQ_STATUS_LOCKED_MASK         0x0001u
 #define OQ_STATUS_PER_READY_MASK      0x0002u
 
+#define OQ_PULSE_DELAY_MASK           0xFFFFu
+#define OQ_PULSE_COUNT_MASK           0xFFFFu
+#define OQ_PULSE_WIDTH_MASK           0x00FFu
+#define OQ_PULSE_PERIOD_MASK          0xFFFFu
+#define OQ_PULSE_CONTROL_START        0x0001u
+#define OQ_PULSE_CONTROL_STOP         0x0002u
+#define OQ_PULSE_STATUS_BUSY_MASK     0x0001u
+
+#define OQ_MATRIX_COLUMN_MASK         0x00FFu
+#define OQ_MATRIX_STATION_MASK        0x007Fu
+
+// Window bit of pixel (row, column) for a super-pixel SP_COLS wide and 4 high
+#define OQ_MATRIX_SP_ROWS             4u
+#define OQ_MATRIX_SP_COLUMN(col, sp_cols)  ((col) / (sp_cols))
+#define OQ_MATRIX_STATION(row)             ((row) / OQ_MATRIX_SP_ROWS)
+#define OQ_MATRIX_BIT(row, col, sp_cols)   \
+  (((row) % OQ_MATRIX_SP_ROWS) * (sp_cols) + ((col) % (sp_cols)))
+
 // -----------------------------------------------------------------------------
 // Reset values
 // -----------------------------------------------------------------------------
@@ -82,5 +114,11 @@
 #define OQ_UNLOCK_COUNT_RESET         4u
 #define OQ_TRIGGER_LATENCY_RESET      400u
 #define OQ_TRIGGER_WINDOW_RESET       3u
+#define OQ_PULSE_DELAY_RESET          0u
+#define OQ_PULSE_COUNT_RESET          1u
+#define OQ_PULSE_WIDTH_RESET          4u
+#define OQ_PULSE_PERIOD_RESET         128u
+#define OQ_MATRIX_COLUMN_RESET        0u
+#define OQ_MATRIX_STATION_RESET       0u
 
 #endif
