@@ -15,6 +15,7 @@ module oq_i2c_target
     output logic               o_rd_en,
     output oq_reg_addr_t       o_addr,
     output oq_reg_data_t       o_wdata,
+    input  logic               i_rd_valid,
     input  oq_reg_data_t       i_rdata,
     output logic               o_mismatch
 );
@@ -63,6 +64,7 @@ module oq_i2c_target
     logic [FILTER_W-1:0]    scl_count;
     logic [FILTER_W-1:0]    sda_count;
     logic                   sda_low;
+    logic                   word_ready;
   } target_t;
 
   localparam target_t TARGET_RESET = '{
@@ -186,6 +188,11 @@ module oq_i2c_target
   // Protocol
   // ---------------------------------------------------------------------------
 
+  // A read word is requested one bit time ahead: the first at the address
+  // byte, later ones at the SCL rise that samples the acknowledge of the word
+  // before. Its answer may come several cycles later, so the first bit of a
+  // word goes out once the word is ready, while SCL is still low.
+
   logic         [       6:0] own_address;
   logic         [BYTE_W-1:0] tx_byte;
   logic         [       2:0] tx_bit;
@@ -203,14 +210,19 @@ module oq_i2c_target
     target_nxt.scl_count = scl_count_next;
     target_nxt.sda_count = sda_count_next;
 
-    shift_nxt   = shift_r;
-    high_nxt    = high_r;
-    tx_word_nxt = tx_word_r;
-    acked_nxt   = acked_r;
-    o_wr_en     = 1'b0;
-    o_rd_en     = 1'b0;
-    o_addr      = target_q.reg_addr;
-    o_wdata     = {high_r, shift_r};
+    shift_nxt            = shift_r;
+    high_nxt             = high_r;
+    tx_word_nxt          = tx_word_r;
+    acked_nxt            = acked_r;
+    o_wr_en              = 1'b0;
+    o_rd_en              = 1'b0;
+    o_addr               = target_q.reg_addr;
+    o_wdata              = {high_r, shift_r};
+
+    if (i_rd_valid) begin
+      tx_word_nxt           = i_rdata;
+      target_nxt.word_ready = 1'b1;
+    end
 
     if (start_seen) begin
       target_nxt.state     = ST_ADDRESS;
@@ -228,6 +240,11 @@ module oq_i2c_target
         end
         ST_READ_ACK: begin
           acked_nxt = !sda_next;
+          if (!sda_next && (target_q.phase == PH_DATA_LO)) begin
+            o_rd_en               = 1'b1;
+            o_addr                = addr_plus_one;
+            target_nxt.word_ready = 1'b0;
+          end
         end
         default: ;
       endcase
@@ -239,6 +256,10 @@ module oq_i2c_target
               target_nxt.state   = ST_ADDRESS_ACK;
               target_nxt.read    = shift_r[0];
               target_nxt.sda_low = 1'b1;
+              if (shift_r[0]) begin
+                o_rd_en               = 1'b1;
+                target_nxt.word_ready = 1'b0;
+              end
             end else begin
               target_nxt.state = ST_IDLE;
             end
@@ -248,11 +269,9 @@ module oq_i2c_target
         ST_ADDRESS_ACK: begin
           target_nxt.bit_count = '0;
           if (target_q.read) begin
-            o_rd_en            = 1'b1;
-            tx_word_nxt        = i_rdata;
             target_nxt.state   = ST_READ;
             target_nxt.phase   = PH_DATA_HI;
-            target_nxt.sda_low = !i_rdata[15];
+            target_nxt.sda_low = target_q.word_ready && !tx_word_r[15];
           end else begin
             target_nxt.state   = ST_WRITE;
             target_nxt.phase   = PH_ADDR_HI;
@@ -313,19 +332,18 @@ module oq_i2c_target
             target_nxt.phase   = PH_DATA_LO;
             target_nxt.sda_low = !tx_word_r[7];
           end else begin
-            // Fetch the next word now, so a counter low half latches its high
-            // half only when that word is really being read
-            o_rd_en            = 1'b1;
-            o_addr             = addr_plus_one;
-            tx_word_nxt        = i_rdata;
             target_nxt.state   = ST_READ;
             target_nxt.phase   = PH_DATA_HI;
-            target_nxt.sda_low = !i_rdata[15];
+            target_nxt.sda_low = target_q.word_ready && !tx_word_r[15];
           end
         end
 
         default: ;
       endcase
+    end else if ((target_q.state == ST_READ) && (target_q.phase == PH_DATA_HI)
+                 && (target_q.bit_count == '0) && !target_q.scl && target_q.word_ready) begin
+      // First bit of a word that was answered after the SCL fall
+      target_nxt.sda_low = !tx_word_r[15];
     end
   end
 
@@ -337,7 +355,8 @@ module oq_i2c_target
 
 `ifndef SYNTHESIS
   property p_sda_changes_with_scl_low;
-    @(posedge i_clk) disable iff (!i_rst_n) (target_nxt.sda_low != target_q.sda_low) |-> scl_fall;
+    @(posedge i_clk) disable iff (!i_rst_n)
+      (target_nxt.sda_low != target_q.sda_low) |-> scl_fall || (!target_q.scl && !scl_next);
   endproperty
   a_sda_changes_with_scl_low :
   assert property (p_sda_changes_with_scl_low)
@@ -363,6 +382,15 @@ module oq_i2c_target
   a_idle_released :
   assert property (p_idle_released)
   else $error("oq_i2c_target: SDA held low while idle");
+
+  property p_word_in_time;
+    @(posedge i_clk) disable iff (!i_rst_n)
+      scl_rise && (target_q.state == ST_READ) && (target_q.phase == PH_DATA_HI)
+      && (target_q.bit_count == '0) |-> target_q.word_ready;
+  endproperty
+  a_word_in_time :
+  assert property (p_word_in_time)
+  else $error("oq_i2c_target: read word not ready when SCL rose for its first bit");
 `endif
 
 endmodule

@@ -5,26 +5,32 @@
 module oq_regfile
   import oq_pkg::*;
 (
-    input  logic                       i_clk,
-    input  logic                       i_rst_n,
-    input  logic                       i_wr_en,
-    input  logic                       i_rd_en,
-    input  oq_reg_addr_t               i_addr,
-    /* verilator lint_off UNUSEDSIGNAL */
-    // No register is wider than 14 bits, so the top data bits are never stored
-    input  oq_reg_data_t               i_wdata,
-    /* verilator lint_on UNUSEDSIGNAL */
-    output oq_reg_data_t               o_rdata,
-    input  logic         [        3:0] i_chip_id,
-    input  logic                       i_locked,
-    input  logic                       i_per_ready,
-    input  logic         [       31:0] i_corrected_count,
-    input  logic         [       31:0] i_dropped_count,
-    output logic         [        7:0] o_lock_count,
-    output logic         [        7:0] o_unlock_count,
-    output logic         [LABEL_W-1:0] o_bcr_value,
-    output oq_per_cfg_t                o_per_cfg,
-    output logic                       o_mismatch
+    input  logic                                i_clk,
+    input  logic                                i_rst_n,
+    input  logic                                i_wr_en,
+    input  logic                                i_rd_en,
+    input  oq_reg_addr_t                        i_addr,
+    input  oq_reg_data_t                        i_wdata,
+    output oq_reg_data_t                        o_rdata,
+    input  logic         [                 3:0] i_chip_id,
+    input  logic                                i_locked,
+    input  logic                                i_per_ready,
+    input  logic         [                31:0] i_corrected_count,
+    input  logic         [                31:0] i_dropped_count,
+    output logic         [                 7:0] o_lock_count,
+    output logic         [                 7:0] o_unlock_count,
+    output logic         [         LABEL_W-1:0] o_bcr_value,
+    output oq_per_cfg_t                         o_per_cfg,
+    output logic         [   PULSE_COUNT_W-1:0] o_pulse_delay,
+    output logic         [   PULSE_COUNT_W-1:0] o_pulse_count,
+    output logic         [   PULSE_WIDTH_W-1:0] o_pulse_width,
+    output logic         [   PULSE_COUNT_W-1:0] o_pulse_period,
+    output logic                                o_pulse_start,
+    output logic                                o_pulse_stop,
+    input  logic                                i_pulse_busy,
+    output logic         [ MATRIX_COLUMN_W-1:0] o_matrix_column,
+    output logic         [MATRIX_STATION_W-1:0] o_matrix_station,
+    output logic                                o_mismatch
 );
 
   // ---------------------------------------------------------------------------
@@ -32,7 +38,7 @@ module oq_regfile
   // ---------------------------------------------------------------------------
 
   localparam int COUNT_W = 8;
-  localparam int N_REGS = 8;
+  localparam int N_REGS = 14;
 
   typedef enum int {
     R_MODE            = 0,
@@ -42,7 +48,13 @@ module oq_regfile
     R_LOCK_COUNT      = 4,
     R_UNLOCK_COUNT    = 5,
     R_TRIGGER_LATENCY = 6,
-    R_TRIGGER_WINDOW  = 7
+    R_TRIGGER_WINDOW  = 7,
+    R_PULSE_DELAY     = 8,
+    R_PULSE_COUNT     = 9,
+    R_PULSE_WIDTH     = 10,
+    R_PULSE_PERIOD    = 11,
+    R_MATRIX_COLUMN   = 12,
+    R_MATRIX_STATION  = 13
   } reg_index_e;
 
   localparam oq_reg_addr_t REG_ADDRESS[N_REGS] = '{
@@ -53,7 +65,13 @@ module oq_regfile
       REG_LOCK_COUNT,
       REG_UNLOCK_COUNT,
       REG_TRIGGER_LATENCY,
-      REG_TRIGGER_WINDOW
+      REG_TRIGGER_WINDOW,
+      REG_PULSE_DELAY,
+      REG_PULSE_COUNT,
+      REG_PULSE_WIDTH,
+      REG_PULSE_PERIOD,
+      REG_MATRIX_COLUMN,
+      REG_MATRIX_STATION
   };
 
   localparam int REG_WIDTH[N_REGS] = '{
@@ -64,7 +82,13 @@ module oq_regfile
       COUNT_W,
       COUNT_W,
       LATENCY_W,
-      WINDOW_W
+      WINDOW_W,
+      PULSE_COUNT_W,
+      PULSE_COUNT_W,
+      PULSE_WIDTH_W,
+      PULSE_COUNT_W,
+      MATRIX_COLUMN_W,
+      MATRIX_STATION_W
   };
 
   localparam oq_reg_data_t REG_RESET[N_REGS] = '{
@@ -75,7 +99,13 @@ module oq_regfile
       REG_DATA_W'(LOCK_COUNT_RESET),
       REG_DATA_W'(UNLOCK_COUNT_RESET),
       REG_DATA_W'(LATENCY_RESET),
-      REG_DATA_W'(WINDOW_RESET)
+      REG_DATA_W'(WINDOW_RESET),
+      REG_DATA_W'(PULSE_DELAY_RESET),
+      REG_DATA_W'(PULSE_COUNT_RESET),
+      REG_DATA_W'(PULSE_WIDTH_RESET),
+      REG_DATA_W'(PULSE_PERIOD_RESET),
+      '0,
+      '0
   };
 
   // ---------------------------------------------------------------------------
@@ -154,6 +184,13 @@ module oq_regfile
       REG_CORRECTED_HI:    o_rdata = corrected_high_r;
       REG_DROPPED_LO:      o_rdata = i_dropped_count[15:0];
       REG_DROPPED_HI:      o_rdata = dropped_high_r;
+      REG_PULSE_DELAY:     o_rdata = value[R_PULSE_DELAY];
+      REG_PULSE_COUNT:     o_rdata = value[R_PULSE_COUNT];
+      REG_PULSE_WIDTH:     o_rdata = value[R_PULSE_WIDTH];
+      REG_PULSE_PERIOD:    o_rdata = value[R_PULSE_PERIOD];
+      REG_PULSE_STATUS:    o_rdata[PULSE_BUSY_BIT] = i_pulse_busy;
+      REG_MATRIX_COLUMN:   o_rdata = value[R_MATRIX_COLUMN];
+      REG_MATRIX_STATION:  o_rdata = value[R_MATRIX_STATION];
       default:             o_rdata = '0;
     endcase
   end
@@ -162,15 +199,26 @@ module oq_regfile
   // Outputs
   // ---------------------------------------------------------------------------
 
-  assign o_lock_count              = value[R_LOCK_COUNT][COUNT_W-1:0];
-  assign o_unlock_count            = value[R_UNLOCK_COUNT][COUNT_W-1:0];
-  assign o_bcr_value               = value[R_BCR_VALUE][LABEL_W-1:0];
+  assign o_lock_count = value[R_LOCK_COUNT][COUNT_W-1:0];
+  assign o_unlock_count = value[R_UNLOCK_COUNT][COUNT_W-1:0];
+  assign o_bcr_value = value[R_BCR_VALUE][LABEL_W-1:0];
 
-  assign o_per_cfg.trigger_mode    = value[R_MODE][0];
-  assign o_per_cfg.lanes           = value[R_LANES][LANES_W-1:0];
-  assign o_per_cfg.age_limit       = value[R_AGE_LIMIT][AGE_LIMIT_W-1:0];
+  assign o_per_cfg.trigger_mode = value[R_MODE][0];
+  assign o_per_cfg.lanes = value[R_LANES][LANES_W-1:0];
+  assign o_per_cfg.age_limit = value[R_AGE_LIMIT][AGE_LIMIT_W-1:0];
   assign o_per_cfg.trigger_latency = value[R_TRIGGER_LATENCY][LATENCY_W-1:0];
-  assign o_per_cfg.trigger_window  = value[R_TRIGGER_WINDOW][WINDOW_W-1:0];
+  assign o_per_cfg.trigger_window = value[R_TRIGGER_WINDOW][WINDOW_W-1:0];
+
+  assign o_pulse_delay = value[R_PULSE_DELAY][PULSE_COUNT_W-1:0];
+  assign o_pulse_count = value[R_PULSE_COUNT][PULSE_COUNT_W-1:0];
+  assign o_pulse_width = value[R_PULSE_WIDTH][PULSE_WIDTH_W-1:0];
+  assign o_pulse_period = value[R_PULSE_PERIOD][PULSE_COUNT_W-1:0];
+  assign o_matrix_column = value[R_MATRIX_COLUMN][MATRIX_COLUMN_W-1:0];
+  assign o_matrix_station = value[R_MATRIX_STATION][MATRIX_STATION_W-1:0];
+
+  // Commands
+  assign o_pulse_start = i_wr_en && (i_addr == REG_PULSE_CONTROL) && i_wdata[PULSE_START_BIT];
+  assign o_pulse_stop = i_wr_en && (i_addr == REG_PULSE_CONTROL) && i_wdata[PULSE_STOP_BIT];
 
   // ---------------------------------------------------------------------------
   // Assertions

@@ -274,6 +274,32 @@ package oq_pkg;
   localparam oq_reg_addr_t REG_COUNTER_LAST = 16'h3FFF;
   localparam int           CNT_ADDR_W       = 13;
 
+  localparam oq_reg_addr_t REG_PULSE_DELAY      = 16'h0200;
+  localparam oq_reg_addr_t REG_PULSE_COUNT      = 16'h0201;
+  localparam oq_reg_addr_t REG_PULSE_WIDTH      = 16'h0202;
+  localparam oq_reg_addr_t REG_PULSE_PERIOD     = 16'h0203;
+  localparam oq_reg_addr_t REG_PULSE_CONTROL    = 16'h0204;
+  localparam oq_reg_addr_t REG_PULSE_STATUS     = 16'h0205;
+  localparam oq_reg_addr_t REG_MATRIX_COLUMN    = 16'h1000;
+  localparam oq_reg_addr_t REG_MATRIX_STATION   = 16'h1001;
+  localparam oq_reg_addr_t REG_MATRIX_MASK      = 16'h1002;
+  localparam oq_reg_addr_t REG_MATRIX_TP_ENABLE = 16'h1003;
+
+  // Test-pulse sequencer and matrix window fields
+  localparam int PULSE_COUNT_W    = 16;
+  localparam int PULSE_WIDTH_W    = 8;
+  localparam int MATRIX_COLUMN_W  = 8;
+  localparam int MATRIX_STATION_W = 7;
+  localparam int PULSE_START_BIT  = 0;
+  localparam int PULSE_STOP_BIT   = 1;
+  localparam int PULSE_BUSY_BIT   = 0;
+  localparam int STATION_CFG_W    = 2 * SP_PIXELS;
+
+  localparam logic [PULSE_COUNT_W-1:0] PULSE_DELAY_RESET  = 16'd0;
+  localparam logic [PULSE_COUNT_W-1:0] PULSE_COUNT_RESET  = 16'd1;
+  localparam logic [PULSE_WIDTH_W-1:0] PULSE_WIDTH_RESET  = 8'd4;
+  localparam logic [PULSE_COUNT_W-1:0] PULSE_PERIOD_RESET = 16'd128;
+
   localparam logic [7:0] CHIP_VERSION = 8'h01;
 
   localparam logic [LANES_W-1:0]     LANES_RESET        = LANES_W'(N_LANES);

@@ -34,9 +34,10 @@ module oq_top
   logic            fastcmd_locked;
   logic [31:0]     corrected_count;
   logic [31:0]     dropped_count;
+  logic            cal;
 
   /* verilator lint_off PINCONNECTEMPTY */
-  // CAL and the upset flag wait for the test-pulse sequencer and counter bank
+  // The upset flag waits for the counter bank
   oq_fastcmd u_fastcmd (
     .i_clk            (i_bx_clk),
     .i_rst_n          (i_bx_rst_n),
@@ -48,7 +49,7 @@ module oq_top
     .o_xing_valid     (xing_valid),
     .o_xing           (xing),
     .o_locked         (fastcmd_locked),
-    .o_cal            (),
+    .o_cal            (cal),
     .o_corrected_count(corrected_count),
     .o_dropped_count  (dropped_count),
     .o_upset          ()
@@ -121,6 +122,21 @@ module oq_top
   oq_per_cfg_t per_cfg;
   logic        per_cfg_valid;
   logic        bx_per_ready;
+  logic        test_pulse;
+
+  logic [N_SP_COLS-1:0]            cfg_we;
+  logic [STATION_W-1:0]            cfg_station;
+  logic [STATION_CFG_W-1:0]                cfg_data;
+  logic [N_SP_COLS-1:0][STATION_CFG_W-1:0] cfg_rdata;
+
+  logic                  cnt_req;
+  /* verilator lint_off UNUSEDSIGNAL */  // read by the counter bank once it is connected
+  logic                  cnt_write;
+  logic [CNT_ADDR_W-1:0] cnt_addr;
+  oq_reg_data_t          cnt_wdata;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                  cnt_ack;
+  oq_reg_data_t          cnt_rdata;
 
   /* verilator lint_off PINCONNECTEMPTY */
   // Register upsets join the counter bank later
@@ -139,9 +155,32 @@ module oq_top
     .i_per_ready      (bx_per_ready),
     .i_corrected_count(corrected_count),
     .i_dropped_count  (dropped_count),
+    .i_cal            (cal),
+    .o_test_pulse     (test_pulse),
+    .o_cfg_we         (cfg_we),
+    .o_cfg_station    (cfg_station),
+    .o_cfg_data       (cfg_data),
+    .i_cfg_rdata      (cfg_rdata),
+    .o_cnt_req        (cnt_req),
+    .o_cnt_write      (cnt_write),
+    .o_cnt_addr       (cnt_addr),
+    .o_cnt_wdata      (cnt_wdata),
+    .i_cnt_ack        (cnt_ack),
+    .i_cnt_rdata      (cnt_rdata),
     .o_upset          ()
   );
   /* verilator lint_on PINCONNECTEMPTY */
+
+  // The counter range answers 0 until the counter bank takes this handshake
+  always_ff @(posedge i_bx_clk) begin
+    if (!i_bx_rst_n) begin
+      cnt_ack <= 1'b0;
+    end else begin
+      cnt_ack <= cnt_req;
+    end
+  end
+
+  assign cnt_rdata = '0;
 
   oq_bridge u_bridge (
     .i_bx_clk       (i_bx_clk),
@@ -178,8 +217,7 @@ module oq_top
     end
 
     /* verilator lint_off PINCONNECTEMPTY */
-    // The configuration bus, test pulses and column counters are tied off
-    // until matrix configuration and the counter bank are built
+    // The column counters wait for the counter bank
     oq_column #(
       .N_STATIONS(N_STATIONS)
     ) u_column (
@@ -187,11 +225,11 @@ module oq_top
       .i_rst_n        (i_bx_rst_n),
       .i_crossing     (crossing),
       .i_discriminator(discriminator),
-      .i_test_pulse   (1'b0),
-      .i_cfg_we       (1'b0),
-      .i_cfg_station  ('0),
-      .i_cfg_data     ('0),
-      .o_cfg_rdata    (),
+      .i_test_pulse   (test_pulse),
+      .i_cfg_we       (cfg_we[column]),
+      .i_cfg_station  (cfg_station),
+      .i_cfg_data     (cfg_data),
+      .o_cfg_rdata    (cfg_rdata[column]),
       .o_bus_valid    (bus_valid),
       .o_bus_packet   (bus_packet),
       .o_lost_hits    (),
