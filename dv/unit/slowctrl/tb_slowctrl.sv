@@ -437,27 +437,33 @@ module tb_slowctrl;
 
   realtime last_scl_fall;
   real     sda_delay_max;
-  int      edges_since_fall;
   int      write_edge_least;
   int      write_edge_most;
 
   always @(negedge scl_bus) begin
     if (!spiking) begin
-      last_scl_fall    = $realtime;
-      edges_since_fall = 0;
+      last_scl_fall = $realtime;
     end
   end
 
   // A write is taken at the fifth or sixth edge after the SCL fall that ends
-  // its last data bit
+  // its last data bit. Edges are counted from the times, because an edge at
+  // the very time of the fall may sample either level, and then the write may
+  // come one edge earlier.
   always @(posedge clk) begin
-    edges_since_fall++;
+    longint first_after;
+    longint this_edge;
+    bit     on_edge;
+    int     edge_index;
     if (rst_n && taken_write) begin
-      write_edge_least = (edges_since_fall < write_edge_least) ? edges_since_fall
-                       : write_edge_least;
-      write_edge_most = (edges_since_fall > write_edge_most) ? edges_since_fall : write_edge_most;
-      if (edges_since_fall < 5 || edges_since_fall > 6) begin
-        fail($sformatf("write taken at edge %0d after the SCL fall", edges_since_fall));
+      first_after      = longint'($floor((last_scl_fall - CLK_PERIOD / 2) / CLK_PERIOD)) + 1;
+      this_edge        = longint'(($realtime - CLK_PERIOD / 2) / CLK_PERIOD);
+      on_edge          = (first_after - 1) * CLK_PERIOD + CLK_PERIOD / 2 == last_scl_fall;
+      edge_index       = int'(this_edge - first_after) + 1;
+      write_edge_least = (edge_index < write_edge_least) ? edge_index : write_edge_least;
+      write_edge_most  = (edge_index > write_edge_most) ? edge_index : write_edge_most;
+      if (!(edge_index inside {5, 6}) && !(on_edge && edge_index == 4)) begin
+        fail($sformatf("write taken at edge %0d after the SCL fall", edge_index));
       end
     end
   end
