@@ -247,8 +247,8 @@ Address Name                Access Reset        Fields
 0x0021  CORRECTED_HI        RO     0            [15:0] corrected symbols, high half
 0x0022  DROPPED_LO          RO     0            [15:0] dropped symbols, low half
 0x0023  DROPPED_HI          RO     0            [15:0] dropped symbols, high half
-0x0200  PULSE_DELAY         RW     0            [15:0] crossings from the start to the first
-                                                pulse
+0x0200  PULSE_DELAY         RW     0            [15:0] delay before the first pulse, in
+                                                crossings
 0x0201  PULSE_COUNT         RW     1            [15:0] pulses in a sequence
 0x0202  PULSE_WIDTH         RW     4            [7:0] crossings each pulse is high, 0 acts
                                                 as 1
@@ -338,9 +338,9 @@ CAL that acts at crossing T (see `Alignment`_)        T + 3 + D
 write to START taken at the bx edge of crossing E     E + 1 + D
 ===================================================== ========================
 
-A write is taken at the fifth or sixth bx edge after the SCL fall that ends
-the last bit of its data word, because SCL passes a two-stage synchronizer
-and a three-cycle filter.
+A write is taken at the fifth or sixth bx edge at or after the SCL fall that
+ends the last bit of its data word, because SCL passes a two-stage
+synchronizer and a three-cycle filter.
 
 A pulse of W crossings gives a hit at crossing ``S + k * P`` with a ToT of W,
 saturating at 15, on every unmasked pixel with its test-pulse enable set and

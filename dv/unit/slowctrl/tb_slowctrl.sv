@@ -446,24 +446,21 @@ module tb_slowctrl;
     end
   end
 
-  // A write is taken at the fifth or sixth edge after the SCL fall that ends
-  // its last data bit. Edges are counted from the times, because an edge at
-  // the very time of the fall may sample either level, and then the write may
-  // come one edge earlier.
+  // A write is taken at the fifth or sixth edge at or after the SCL fall that
+  // ends its last data bit. Edges are counted from the times, because the
+  // simulators order an edge at the very time of the fall differently.
   always @(posedge clk) begin
-    longint first_after;
+    longint first_edge;
     longint this_edge;
-    bit     on_edge;
     int     edge_index;
     if (rst_n && taken_write) begin
-      first_after      = longint'($floor((last_scl_fall - CLK_PERIOD / 2) / CLK_PERIOD)) + 1;
-      this_edge        = longint'(($realtime - CLK_PERIOD / 2) / CLK_PERIOD);
-      on_edge          = (first_after - 1) * CLK_PERIOD + CLK_PERIOD / 2 == last_scl_fall;
-      edge_index       = int'(this_edge - first_after) + 1;
+      first_edge = longint'($ceil((last_scl_fall - CLK_PERIOD / 2) / CLK_PERIOD));
+      this_edge = longint'(($realtime - CLK_PERIOD / 2) / CLK_PERIOD);
+      edge_index = int'(this_edge - first_edge) + 1;
       write_edge_least = (edge_index < write_edge_least) ? edge_index : write_edge_least;
-      write_edge_most  = (edge_index > write_edge_most) ? edge_index : write_edge_most;
-      if (!(edge_index inside {5, 6}) && !(on_edge && edge_index == 4)) begin
-        fail($sformatf("write taken at edge %0d after the SCL fall", edge_index));
+      write_edge_most = (edge_index > write_edge_most) ? edge_index : write_edge_most;
+      if (!(edge_index inside {5, 6})) begin
+        fail($sformatf("write taken at edge %0d at or after the SCL fall", edge_index));
       end
     end
   end
@@ -1456,7 +1453,8 @@ module tb_slowctrl;
     $display("sequences %0d, starts ignored %0d, stops %0d, pulse crossings %0d",
              sequences_started, starts_ignored, stops_applied, pulse_crossings);
     $display("latest SDA change after an SCL fall %0.1f ns", sda_delay_max);
-    $display("writes taken %0d to %0d edges after the SCL fall", write_edge_least, write_edge_most);
+    $display("writes taken at edge %0d to %0d at or after the SCL fall", write_edge_least,
+             write_edge_most);
     if (spikes_injected == 0 || atomic_reads == 0 || upsets_injected == 0 ||
         window_writes_timed == 0 || cnt_slowest != CNT_LATENCY_MAX || sequences_started == 0 ||
         starts_ignored == 0 || stops_applied == 0 || pulse_crossings == 0) begin
