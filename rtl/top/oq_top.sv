@@ -124,6 +124,19 @@ module oq_top
   oq_per_cfg_t per_cfg;
   logic        per_cfg_valid;
   logic        bx_per_ready;
+  logic        test_pulse;
+
+  logic [N_SP_COLS-1:0]            cfg_we;
+  logic [STATION_W-1:0]            cfg_station;
+  logic [STATION_CFG_W-1:0]                cfg_data;
+  logic [N_SP_COLS-1:0][STATION_CFG_W-1:0] cfg_rdata;
+
+  logic                  cnt_req;
+  logic                  cnt_write;
+  logic [CNT_ADDR_W-1:0] cnt_addr;
+  oq_reg_data_t          cnt_wdata;
+  logic                  cnt_ack;
+  oq_reg_data_t          cnt_rdata;
 
   logic        slowctrl_upset;
 
@@ -142,6 +155,18 @@ module oq_top
     .i_per_ready      (bx_per_ready),
     .i_corrected_count(corrected_count),
     .i_dropped_count  (dropped_count),
+    .i_cal            (fastcmd_cal),
+    .o_test_pulse     (test_pulse),
+    .o_cfg_we         (cfg_we),
+    .o_cfg_station    (cfg_station),
+    .o_cfg_data       (cfg_data),
+    .i_cfg_rdata      (cfg_rdata),
+    .o_cnt_req        (cnt_req),
+    .o_cnt_write      (cnt_write),
+    .o_cnt_addr       (cnt_addr),
+    .o_cnt_wdata      (cnt_wdata),
+    .i_cnt_ack        (cnt_ack),
+    .i_cnt_rdata      (cnt_rdata),
     .o_upset          (slowctrl_upset)
   );
 
@@ -189,8 +214,7 @@ module oq_top
     end
 
     /* verilator lint_off PINCONNECTEMPTY */
-    // The configuration bus and test pulses are tied off until matrix
-    // configuration is built
+    // The column loss and upset counts go to the counter bank
     oq_column #(
       .N_STATIONS(N_STATIONS)
     ) u_column (
@@ -198,11 +222,11 @@ module oq_top
       .i_rst_n        (i_bx_rst_n),
       .i_crossing     (crossing),
       .i_discriminator(discriminator),
-      .i_test_pulse   (1'b0),
-      .i_cfg_we       (1'b0),
-      .i_cfg_station  ('0),
-      .i_cfg_data     ('0),
-      .o_cfg_rdata    (),
+      .i_test_pulse   (test_pulse),
+      .i_cfg_we       (cfg_we[column]),
+      .i_cfg_station  (cfg_station),
+      .i_cfg_data     (cfg_data),
+      .o_cfg_rdata    (cfg_rdata[column]),
       .i_scrub_station(scrub_station),
       .o_bus_valid    (bus_valid),
       .o_bus_packet   (bus_packet),
@@ -322,12 +346,12 @@ module oq_top
     .i_fast_bcr            (xing_valid && xing.bcr),
     .i_fast_ecr            (xing_valid && xing.ecr),
     .i_fast_cal            (fastcmd_cal),
-    .i_cnt_req             (1'b0),
-    .i_cnt_write           (1'b0),
-    .i_cnt_addr            ('0),
-    .i_cnt_wdata           ('0),
-    .o_cnt_ack             (),
-    .o_cnt_rdata           (),
+    .i_cnt_req             (cnt_req),
+    .i_cnt_write           (cnt_write),
+    .i_cnt_addr            (cnt_addr),
+    .i_cnt_wdata           (cnt_wdata),
+    .o_cnt_ack             (cnt_ack),
+    .o_cnt_rdata           (cnt_rdata),
     .i_per_clk             (i_per_clk),
     .i_per_rst_n           (i_per_rst_n),
     .i_late_inc            (late_inc),
