@@ -1,0 +1,702 @@
+// =============================================================================
+// tb_trigger.sv : trigger matcher unit testbench
+// =============================================================================
+
+`timescale 1ns / 1ps
+
+module tb_trigger;
+  import oq_pkg::*;
+  import trigger_model_pkg::*;
+
+  // ---------------------------------------------------------------------------
+  // Settings
+  // ---------------------------------------------------------------------------
+
+`ifdef TB_TRIG_DEPTH
+  localparam int DEPTH = `TB_TRIG_DEPTH;
+`else
+  localparam int DEPTH = TRIG_DEPTH;
+`endif
+  localparam int CROSSING_CYCLES = 10;
+  localparam int RESET_CYCLES    = 8;
+
+  string scenario;
+  int    crossings;
+  int    mode_trigger;
+  int    latency;
+  int    window;
+  int    release_delay;
+  int    packets_mean;
+  int    empty_percent;
+  int    gap_percent;
+  int    late_percent;
+  int    trigger_period;
+  int    trigger_percent;
+  int    out_percent;
+  int    start_time;
+  int    lag_at;
+  int    lag_length;
+  int    trigger_at[$];
+  int    ecr_at[$];
+  int    per_reset_at[$];
+  int    restart_at[$];
+  int    watchdog;
+  bit    full_rate;
+  bit    expect_truncation;
+  bit    expect_refusal;
+  bit    exact_unmatched;
+
+  // ---------------------------------------------------------------------------
+  // Clock, reset and design
+  // ---------------------------------------------------------------------------
+
+  logic                   clk;
+  logic                   rst_n;
+  oq_per_cfg_t            cfg;
+  logic                   xing_valid;
+  oq_xing_t               xing;
+  logic                   in_valid;
+  oq_sorted_t             in_data;
+  logic                   in_ready;
+  oq_time_t               in_released;
+  logic                   in_released_valid;
+  logic                   in_released_restart;
+  logic                   out_valid;
+  oq_out_t                out_data;
+  logic                   out_ready;
+  oq_time_t               out_released;
+  logic                   out_released_valid;
+  logic                   out_released_restart;
+  logic                   accepted_inc;
+  logic [5:0]             refused_inc;
+  logic                   unmatched_inc;
+  logic [COL_W-1:0]       unmatched_column;
+  logic                   truncated_inc;
+
+  initial clk = 1'b0;
+  always #1.3 clk = ~clk;
+
+  oq_trigger #(
+      .TRIG_DEPTH(DEPTH)
+  ) dut (
+      .i_clk               (clk),
+      .i_rst_n             (rst_n),
+      .i_trigger_mode      (cfg.trigger_mode),
+      .i_latency           (cfg.trigger_latency),
+      .i_window            (cfg.trigger_window),
+      .i_xing_valid        (xing_valid),
+      .i_xing              (xing),
+      .i_valid             (in_valid),
+      .i_data              (in_data),
+      .o_ready             (in_ready),
+      .i_released          (in_released),
+      .i_released_valid    (in_released_valid),
+      .i_released_restart  (in_released_restart),
+      .o_valid             (out_valid),
+      .o_data              (out_data),
+      .i_ready             (out_ready),
+      .o_released          (out_released),
+      .o_released_valid    (out_released_valid),
+      .o_released_restart  (out_released_restart),
+      .o_accepted_inc      (accepted_inc),
+      .o_refused_inc       (refused_inc),
+      .o_unmatched_inc     (unmatched_inc),
+      .o_unmatched_column  (unmatched_column),
+      .o_truncated_inc     (truncated_inc)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Model and error count
+  // ---------------------------------------------------------------------------
+
+  trigger_model model;
+  int           errors;
+  int           cycle;
+
+  function automatic void fail(string message);
+    errors++;
+    $error("tb_trigger: %s", message);
+  endfunction
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > watchdog) begin
+      $display("TEST FAILED: watchdog after %0d cycles", cycle);
+      $fatal(1, "watchdog");
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Scenarios
+  // ---------------------------------------------------------------------------
+
+  function automatic void set_scenario();
+    crossings         = 3000;
+    mode_trigger      = 1;
+    latency           = 400;
+    window            = 3;
+    release_delay     = 512;
+    packets_mean      = 4;
+    empty_percent     = 20;
+    gap_percent       = 2;
+    late_percent      = 0;
+    trigger_period    = 0;
+    trigger_percent   = 3;
+    out_percent       = 100;
+    start_time        = $urandom_range(0, TIME_MOD - 1);
+    lag_at            = -1;
+    lag_length        = 0;
+    full_rate         = 0;
+    expect_truncation = 0;
+    expect_refusal    = 0;
+    exact_unmatched   = 1;
+
+    case (scenario)
+      "passthrough": begin
+        mode_trigger  = 0;
+        out_percent   = 100;
+        late_percent  = 3;
+        full_rate     = 1;
+        packets_mean  = 12;
+        empty_percent = 0;
+        release_delay = 64;
+      end
+      "passthrough_bp": begin
+        mode_trigger = 0;
+        late_percent = 3;
+        out_percent  = 60;
+      end
+      "overlap": begin
+        window = 8;
+        for (int n = 450; n < crossings - 600; n += 37) begin
+          for (int k = 0; k < 6; k++) trigger_at.push_back(n + k);
+        end
+        trigger_percent = 0;
+      end
+      "pending": begin
+        latency = 100;
+        window  = 2;
+        trigger_percent = 0;
+        for (int k = 0; k < TRIG_PENDING + 1; k++) trigger_at.push_back(600 + k);
+        for (int k = 0; k < 4; k++) trigger_at.push_back(1400 + 40 * k);
+        expect_refusal = 1;
+      end
+      "latency1_w1": begin
+        latency = 1;
+        window  = 1;
+        trigger_percent = 3;
+      end
+      "latency1_w8": begin
+        latency = 1;
+        window  = 8;
+        trigger_percent = 5;
+        release_delay = 64;
+      end
+      "latency500": begin
+        latency       = 500;
+        window        = 8;
+        release_delay = 64;
+        packets_mean  = 2;
+      end
+      "wrap": begin
+        start_time    = TIME_MOD - 300;
+        latency       = 450;
+        window        = 5;
+        release_delay = 64;
+        packets_mean  = 2;
+      end
+      "full": begin
+        latency           = 500;
+        window            = 8;
+        release_delay     = 64;
+        packets_mean      = 9;
+        empty_percent     = 0;
+        trigger_percent   = 2;
+        expect_truncation = 1;
+      end
+      "empty": begin
+        packets_mean   = 0;
+        empty_percent  = 100;
+        gap_percent    = 0;
+        trigger_percent = 0;
+        trigger_period = 40;
+      end
+      "backpressure": begin
+        window         = 8;
+        out_percent    = 25;
+        trigger_percent = 4;
+      end
+      "lag": begin
+        release_delay = 600;
+        lag_at        = 700;
+        lag_length    = 1500;
+        crossings     = 4000;
+        empty_percent = 70;
+        packets_mean  = 2;
+        trigger_percent = 3;
+      end
+      "per_reset": begin
+        crossings = 4000;
+        window    = 8;
+        trigger_percent = 5;
+        per_reset_at = '{1300, 2500};
+        exact_unmatched = 0;
+      end
+      "restart": begin
+        crossings = 4000;
+        window    = 8;
+        trigger_percent = 5;
+        restart_at = '{1300, 2600};
+        exact_unmatched = 0;
+      end
+      "random": begin
+        latency       = $urandom_range(1, TRIG_LATENCY_MAX);
+        window        = $urandom_range(1, TRIG_WINDOW_MAX);
+        release_delay = (latency > 64 && $urandom_range(0, 1)) ? 64 : 512;
+        out_percent   = $urandom_range(40, 100);
+        trigger_percent = $urandom_range(1, 5);
+        packets_mean  = $urandom_range(1, 4);
+        for (int n = 100; n < crossings; n += $urandom_range(300, 900)) ecr_at.push_back(n);
+      end
+      default: fail($sformatf("unknown scenario %s", scenario));
+    endcase
+    void'($value$plusargs("crossings=%d", crossings));
+    watchdog = (crossings + release_delay + lag_length + 2000) * CROSSING_CYCLES * 4;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Crossing records
+  // ---------------------------------------------------------------------------
+
+  // Crossing n of the run; labels jump by nothing here, since the matcher
+  // copies them from the crossing record
+  int                 now_n;
+  int                 event_count;
+  bit                 generating;
+  int                 trigger_crossings[int];
+  int                 ecr_crossings[int];
+  int                 restart_crossings[int];
+  int                 per_reset_crossings[int];
+
+  // Triggers start once the whole window lies in crossings that the sorter
+  // stand-in produced after the latest reset or restart
+  int quiet_until;
+
+  function automatic oq_xing_t crossing_record(int n);
+    oq_xing_t record;
+    record              = '0;
+    if (restart_crossings.exists(n)) begin
+      model.restart_n.push_back(n);
+      event_count = 0;
+      quiet_until = n + latency + 1;
+    end
+    record.crossing     = model.time_of(n);
+    record.label        = oq_label_t'((7 * n + 1000) % (1 << LABEL_W));
+    record.ecr          = ecr_crossings.exists(n);
+    record.restart      = restart_crossings.exists(n);
+    if (record.ecr) event_count = 0;
+    record.trigger      = trigger_crossings.exists(n)
+                          || (trigger_period > 0 && n % trigger_period == 0)
+                          || (trigger_percent > 0 && $urandom_range(0, 99) < trigger_percent);
+    if (n < quiet_until || n >= crossings) record.trigger = 1'b0;
+    record.event_number = EVENT_W'(event_count);
+    if (record.trigger) event_count++;
+    return record;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Sorter stand-in
+  // ---------------------------------------------------------------------------
+
+  // Crossing n is released release_delay crossings after it, one record per
+  // cycle, and the released-through value steps over it one cycle after its
+  // last record. Gap records leave between crossings.
+  typedef struct {
+    int n;
+    int first;
+    int count;
+  } batch_t;
+
+  batch_t     batches[$];
+  oq_sorted_t items[$];
+  oq_sorted_t gap_items[$];
+  int         next_id;
+  int         emit_index;
+  bit         emitting;
+  int         released_n;
+  int         in_cycles[$];
+
+  function automatic oq_record_t new_packet(int n);
+    oq_record_t rec;
+    rec          = '0;
+    rec.kind     = REC_PACKET;
+    rec.column   = COL_W'($urandom_range(0, N_SP_COLS - 1));
+    rec.station  = STATION_W'($urandom);
+    rec.crossing = model.time_of(n);
+    rec.hitmap   = HITMAP_W'($urandom) | HITMAP_W'(1);
+    rec.tot      = TOT_W'({$urandom, $urandom});
+    rec.tot[ID_W-1:0] = ID_W'(next_id);
+    rec.tot[GAP_MARK_BIT] = 1'b0;
+    next_id++;
+    return rec;
+  endfunction
+
+  function automatic void make_crossing(int n);
+    batch_t     batch;
+    oq_sorted_t item;
+    int         count;
+    count = 0;
+    if (n < crossings && $urandom_range(0, 99) >= empty_percent && packets_mean > 0) begin
+      count = full_rate ? packets_mean : $urandom_range(0, 2 * packets_mean);
+    end
+    batch.n     = n;
+    batch.first = items.size();
+    batch.count = count;
+    for (int i = 0; i < count; i++) begin
+      item                = '0;
+      item.record         = new_packet(n);
+      item.crossing_start = (i == 0);
+      item.crossing_end   = (i == count - 1);
+      items.push_back(item);
+    end
+    batches.push_back(batch);
+
+    // Gap and late records leave at once, between crossings
+    if (n >= crossings) return;
+    if ($urandom_range(0, 99) < gap_percent) begin
+      item                = '0;
+      item.record         = make_gap(COL_W'($urandom_range(0, N_SP_COLS - 1)), model.time_of(n),
+                                     GAP_COUNT_W'($urandom_range(1, 40)), GAP_COUNT_W'($urandom_range(1, 90)));
+      item.record.tot[GAP_MARK_BIT] = 1'b1;
+      item.record.tot[ID_W-1:0]     = ID_W'(next_id);
+      next_id++;
+      item.crossing_start = 1'b1;
+      item.crossing_end   = 1'b1;
+      gap_items.push_back(item);
+    end
+    if (!mode_trigger && $urandom_range(0, 99) < late_percent) begin
+      item                = '0;
+      item.record         = new_packet(n - release_delay - $urandom_range(1, 100));
+      item.crossing_start = 1'b1;
+      item.crossing_end   = 1'b1;
+      item.late           = 1'b1;
+      gap_items.push_back(item);
+    end
+  endfunction
+
+  function automatic bit lagging();
+    return lag_at >= 0 && now_n >= lag_at && now_n < lag_at + lag_length;
+  endfunction
+
+  // After a restart the stand-in sends every crossing of the old time base
+  // at once, then shows the restart with a released-through value one sort
+  // window behind the new time
+  int  drain_before;
+  bit  restart_due;
+
+  function automatic bit due(batch_t batch);
+    if (batch.n < drain_before) return 1;
+    return batch.n + release_delay <= now_n && !lagging();
+  endfunction
+
+  // One step of the sorter stand-in after the transfer of this edge
+  function automatic void sorter_step();
+    batch_t batch;
+    in_valid            <= 1'b0;
+    in_released_restart <= 1'b0;
+    if (emitting) begin
+      batch = batches[0];
+      if (emit_index < batch.count) begin
+        in_valid <= 1'b1;
+        in_data  <= items[batch.first + emit_index];
+        return;
+      end
+      // Whole crossing sent, released-through steps over it
+      emitting = 0;
+      void'(batches.pop_front());
+      released_n = batch.n;
+      in_released       <= model.time_of(batch.n);
+      in_released_valid <= 1'b1;
+      return;
+    end
+    if (gap_items.size() > 0) begin
+      in_valid <= 1'b1;
+      in_data  <= gap_items[0];
+      return;
+    end
+    if (restart_due && (batches.size() == 0 || batches[0].n >= drain_before)) begin
+      restart_due = 0;
+      released_n  = now_n - release_delay;
+      in_released         <= model.time_of(released_n);
+      in_released_valid   <= 1'b1;
+      in_released_restart <= 1'b1;
+      return;
+    end
+    if (batches.size() > 0 && due(batches[0])) begin
+      emitting   = 1;
+      emit_index = 0;
+      if (batches[0].count > 0) begin
+        in_valid <= 1'b1;
+        in_data  <= items[batches[0].first];
+      end else begin
+        emitting   = 0;
+        released_n = batches[0].n;
+        in_released       <= model.time_of(batches[0].n);
+        in_released_valid <= 1'b1;
+        void'(batches.pop_front());
+      end
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Stimulus
+  // ---------------------------------------------------------------------------
+
+  int crossing_phase;
+  bit reset_due;
+
+  always @(posedge clk) begin
+    xing_valid <= 1'b0;
+
+    // Crossing records go on during a periphery reset, and are ignored
+    if (generating) begin
+      crossing_phase++;
+      if (crossing_phase >= CROSSING_CYCLES) begin
+        crossing_phase = 0;
+        now_n++;
+        if (per_reset_crossings.exists(now_n)) reset_due = 1;
+        if (restart_crossings.exists(now_n)) begin
+          drain_before = now_n;
+          restart_due  = 1;
+        end
+        xing       <= crossing_record(now_n);
+        xing_valid <= 1'b1;
+        if (rst_n) make_crossing(now_n);
+      end
+    end
+
+    if (!rst_n) begin
+      in_valid          <= 1'b0;
+      in_released_valid <= 1'b0;
+      in_released_restart <= 1'b0;
+      emitting = 0;
+    end else begin
+      // Transfer of this edge
+      if (in_valid && in_ready) begin
+        model.take_input(in_data, in_data.record.kind == REC_GAP || in_data.late ? -1 :
+                                  batches[0].n);
+        in_cycles.push_back(cycle);
+        if (in_data.record.kind == REC_GAP || in_data.late) begin
+          void'(gap_items.pop_front());
+        end else begin
+          emit_index++;
+        end
+      end
+      if (in_released_valid) model.take_released(released_n);
+
+      if (!(in_valid && !in_ready)) sorter_step();
+    end
+  end
+
+
+  // Output backpressure
+  always @(posedge clk) begin
+    if (!rst_n) out_ready <= 1'b0;
+    else out_ready <= ($urandom_range(0, 99) < out_percent);
+  end
+
+  // ---------------------------------------------------------------------------
+  // Output checks
+  // ---------------------------------------------------------------------------
+
+  int out_cycles[$];
+  int out_records;
+  int in_stalls;
+  int reset_edges;
+  int oldest_trigger_n;
+  int out_released_n;
+  bit out_released_seen;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      if (reset_edges > 0 && (out_valid === 1'b1 || in_ready === 1'b1)) fail("port open during reset");
+      reset_edges++;
+    end else begin
+      reset_edges = 0;
+      if (accepted_inc) model.count_accepted++;
+      model.count_refused += int'(refused_inc);
+      if (truncated_inc) model.count_truncated++;
+      if (unmatched_inc) begin
+        if (!model.count_unmatched.exists(int'(unmatched_column))) model.count_unmatched[int'(unmatched_column)] = 0;
+        model.count_unmatched[int'(unmatched_column)]++;
+      end
+
+      if (in_valid && !in_ready) in_stalls++;
+      if (out_valid && out_ready) begin
+        out_cycles.push_back(cycle);
+        out_records++;
+        if (mode_trigger) model.take_event_item(out_data);
+        else model.take_passed(out_data);
+      end
+
+      // The model sees a crossing record when the design does
+      if (xing_valid) begin
+        if (xing.restart) model.restart();
+        void'(model.take_crossing(now_n, xing.trigger, xing.label, int'(xing.event_number)));
+      end
+
+      // Released-through never moves back. In trigger mode it stays behind
+      // the oldest event that has not left and at or before the newest
+      // crossing record.
+      if (out_released_valid && restart_crossings.size() == 0) begin
+        if (out_released_seen && model.n_of(out_released, now_n) < out_released_n) begin
+          fail($sformatf("released-through moved back to %0d", out_released));
+        end
+        out_released_n    = model.n_of(out_released, now_n);
+        out_released_seen = 1;
+        if (mode_trigger) begin
+          oldest_trigger_n = model.in_event ? model.current.trigger_n :
+                             (model.events.size() > 0) ? model.events[0].trigger_n : now_n + 1;
+          if (out_released_n >= oldest_trigger_n) begin
+            fail($sformatf("released-through %0d with the event of trigger crossing %0d not sent",
+                           out_released, model.time_of(oldest_trigger_n)));
+          end
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Run
+  // ---------------------------------------------------------------------------
+
+  // Periphery reset: the sorter stand-in is reset with the matcher
+  task automatic reset_all(int cycles_low);
+    $display("tb_trigger: periphery reset of %0d cycles at crossing %0d, %0d events sent, in an event %0b",
+             cycles_low, now_n, model.events_out, model.in_event);
+    rst_n <= 1'b0;
+    repeat (cycles_low) @(posedge clk);
+    model.periphery_reset();
+    batches.delete();
+    items.delete();
+    gap_items.delete();
+    emitting = 0;
+    out_released_seen = 0;
+    rst_n <= 1'b1;
+  endtask
+
+  initial begin
+    int last_final;
+    int unmatched_by_column[int];
+    int unmatched_total;
+    int counted_unmatched;
+
+    if (!$value$plusargs("scenario=%s", scenario)) scenario = "random";
+    model = new("trigger model");
+    set_scenario();
+    foreach (trigger_at[i]) trigger_crossings[trigger_at[i]] = 1;
+    foreach (ecr_at[i]) ecr_crossings[ecr_at[i]] = 1;
+    foreach (restart_at[i]) restart_crossings[restart_at[i]] = 1;
+    foreach (per_reset_at[i]) per_reset_crossings[per_reset_at[i]] = 1;
+    quiet_until = latency + 1;
+
+    model.trigger_mode = mode_trigger;
+    model.latency      = latency;
+    model.window       = window;
+    model.start_time   = start_time;
+    cfg                        = '0;
+    cfg.trigger_mode           = mode_trigger;
+    cfg.trigger_latency        = LATENCY_W'(latency);
+    cfg.trigger_window         = WINDOW_W'(window);
+    cfg.lanes                  = LANES_W'(N_LANES);
+    cfg.age_limit              = AGE_LIMIT_RESET;
+    $display("tb_trigger: scenario %s, %0d crossings, mode %0d, latency %0d, window %0d, release %0d, depth %0d, start %0d",
+             scenario, crossings, mode_trigger, latency, window, release_delay, DEPTH, start_time);
+
+    rst_n      = 1'b0;
+    xing_valid = 1'b0;
+    in_valid   = 1'b0;
+    out_ready  = 1'b0;
+    now_n      = -1;
+    generating = 0;
+    drain_before = -1000000;
+    restart_due  = 0;
+    reset_due    = 0;
+    repeat (RESET_CYCLES) @(posedge clk);
+    rst_n <= 1'b1;
+    @(posedge clk);
+    generating = 1;
+
+    // Run the crossings, then enough more for every window to close
+    while (now_n < crossings + latency + release_delay + lag_length + 20) begin
+      @(posedge clk);
+      if (reset_due) begin
+        reset_due = 0;
+        reset_all($urandom_range(1, 6));
+        quiet_until = now_n + latency + 1;
+      end
+    end
+    // The stand-in may still hold a backlog, and its crossings are sent first
+    while (batches.size() > 0 && batches[0].n < crossings + latency + 8 || gap_items.size() > 0) begin
+      @(posedge clk);
+    end
+    generating = 0;
+    repeat (2000) @(posedge clk);
+
+    // Accounting
+    if (model.in_event) fail("run ended inside an event");
+    if (model.events.size() != 0) fail($sformatf("%0d accepted triggers without an event", model.events.size()));
+    if (mode_trigger && model.gaps.size() != 0) fail($sformatf("%0d gap records not forwarded", model.gaps.size()));
+    if (!mode_trigger && model.passed.size() != 0)
+      fail($sformatf("%0d records not passed, the first of crossing %0d (id %0d)", model.passed.size(),
+                     model.passed[0].record.crossing, record_id(model.passed[0].record)));
+    if (model.count_accepted != model.accepted) fail($sformatf("accepted count %0d, expected %0d", model.count_accepted, model.accepted));
+    if (model.count_refused != model.refused_total) fail($sformatf("refused count %0d, expected %0d", model.count_refused, model.refused_total));
+    if (model.count_truncated != model.events_truncated) fail($sformatf("truncated count %0d, %0d events marked", model.count_truncated, model.events_truncated));
+    if (expect_truncation && model.events_truncated == 0) fail("the full buffer truncated no event");
+    if (expect_refusal && model.refused_total == 0) fail("no trigger was refused");
+    if (!expect_truncation && model.events_truncated != 0) fail($sformatf("%0d events truncated", model.events_truncated));
+
+    // One record per cycle with no bubble: every input transfer leaves after
+    // the same number of cycles, and the input never waits
+    if (full_rate) begin
+      if (in_stalls != 0) fail($sformatf("input held for %0d cycles with the output always ready", in_stalls));
+      if (out_cycles.size() != in_cycles.size()) begin
+        fail($sformatf("%0d records in, %0d out", in_cycles.size(), out_cycles.size()));
+      end else if (in_cycles.size() > 0) begin
+        foreach (in_cycles[i]) begin
+          if (out_cycles[i] - in_cycles[i] != out_cycles[0] - in_cycles[0]) begin
+            fail($sformatf("record %0d took %0d cycles, the first took %0d", i, out_cycles[i] - in_cycles[i],
+                           out_cycles[0] - in_cycles[0]));
+            break;
+          end
+        end
+        $display("tb_trigger: %0d records passed, each after %0d cycles", in_cycles.size(),
+                 out_cycles[0] - in_cycles[0]);
+      end
+    end
+
+    if (mode_trigger && !expect_truncation && exact_unmatched) begin
+      last_final = now_n - latency - 1;
+      model.unmatched_expected(last_final, unmatched_by_column, unmatched_total);
+      counted_unmatched = 0;
+      foreach (model.count_unmatched[c]) counted_unmatched += model.count_unmatched[c];
+      foreach (unmatched_by_column[c]) begin
+        if (!model.count_unmatched.exists(c) || model.count_unmatched[c] != unmatched_by_column[c])
+          fail($sformatf("column %0d: %0d unmatched counted, expected %0d", c,
+                         model.count_unmatched.exists(c) ? model.count_unmatched[c] : 0, unmatched_by_column[c]));
+      end
+      if (counted_unmatched != unmatched_total)
+        fail($sformatf("%0d unmatched counted, expected %0d", counted_unmatched, unmatched_total));
+    end
+
+    $display("tb_trigger: %0d triggers accepted, %0d refused, %0d events (%0d empty, %0d truncated), %0d records, %0d copies, %0d gaps, pending up to %0d",
+             model.accepted, model.refused_total, model.events_out, model.events_empty,
+             model.events_truncated, model.records_out, model.copies_out, model.gaps_out, model.max_pending);
+    errors += model.errors;
+    if (errors == 0) $display("TEST PASSED");
+    else $display("TEST FAILED: %0d errors", errors);
+    $finish;
+  end
+
+endmodule

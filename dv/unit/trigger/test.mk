@@ -1,0 +1,18 @@
+TRIGGER_FILES := rtl/pkg/pkg.f rtl/common/common.f rtl/periphery/trigger.f dv/unit/trigger/trigger_tb.f
+
+# Scenario name and seeds; each run starts from its own random state
+TRIGGER_CASES := passthrough:1 passthrough_bp:1 overlap:1,2 pending:1 latency1_w1:1 latency1_w8:1 \
+                 latency500:1 wrap:1 full:1 empty:1 backpressure:1 lag:1 per_reset:1,2 \
+                 restart:1,2 random:1,2,3,4
+
+define trigger_case
+TESTS += trigger_$(1)
+trigger_$(1)_FILES := $(TRIGGER_FILES)
+trigger_$(1)_TOP   := tb_trigger
+trigger_$(1)_SEEDS := $(subst $(comma), ,$(2))
+trigger_$(1)_DUT   := oq_trigger
+trigger_$(1)_ARGS  := +scenario=$(1)
+endef
+
+comma := ,
+$(foreach case,$(TRIGGER_CASES),$(eval $(call trigger_case,$(word 1,$(subst :, ,$(case))),$(word 2,$(subst :, ,$(case))))))
