@@ -11,6 +11,7 @@ package oq_tb_env_pkg;
   localparam int TOT_MAX     = 15;
   localparam int EOC_DEPTH   = 16;
   localparam int NO_CROSSING = -1;
+  localparam int CMD_TRIGGER = 2;
   localparam int CMD_BCR     = 4;
   localparam int CMD_ECR     = 6;
 
@@ -340,6 +341,11 @@ package oq_tb_env_pkg;
     // Measurement window
     bit      measuring;
 
+    // Triggers that acted, with their event numbers
+    int      trigger_crossings[$];
+    int      trigger_numbers[$];
+    int      event_counter;
+
     function new(oq_tb_config cfg);
       this.cfg             = cfg;
       next_crossing        = 0;
@@ -352,6 +358,7 @@ package oq_tb_env_pkg;
       periphery_timed      = 0;
       last_hit_crossing    = NO_CROSSING;
       measuring            = 0;
+      event_counter        = 0;
       bx_reset_crossing    = NO_CROSSING;
     endfunction
 
@@ -462,6 +469,11 @@ package oq_tb_env_pkg;
         epoch = (epoch + 1) % EPOCH_MOD;
       end else if (command == CMD_ECR) begin
         epoch = (epoch + 1) % EPOCH_MOD;
+        event_counter = 0;
+      end else if (command == CMD_TRIGGER) begin
+        trigger_crossings.push_back(next_crossing);
+        trigger_numbers.push_back(event_counter);
+        event_counter = (event_counter + 1) % (1 << 16);
       end
 
       entry                      = new();
@@ -497,6 +509,7 @@ package oq_tb_env_pkg;
       next_internal = 0;
       label_valid   = 0;
       bcr_value     = 0;
+      event_counter = 0;
     endfunction
 
     // The periphery drops what it holds, so no undelivered hit is sure to

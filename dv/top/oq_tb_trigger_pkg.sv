@@ -1,0 +1,377 @@
+// =============================================================================
+// oq_tb_trigger_pkg.sv : expected events and their scoreboard
+// =============================================================================
+
+package oq_tb_trigger_pkg;
+
+  import oq_lane_pkg::*;
+  import oq_tb_env_pkg::*;
+
+  localparam int TRIGGERS_PENDING = 32;
+  localparam int REFUSED_MAX      = 255;
+
+  // How sure the model is that a trigger gives an event
+  typedef enum int {
+    TRIG_REQUIRED,
+    TRIG_MAY_REFUSE,
+    TRIG_MAY_SKIP
+  } oq_trig_need_e;
+
+  // ===========================================================================
+  // One trigger seen at the fast-command decoder
+  // ===========================================================================
+
+  class oq_trig_expect;
+    int            crossing;
+    int            number;
+    int            first;
+    int            width;
+    oq_trig_need_e need;
+    bit            may_truncate;
+    bit            got;
+    bit            truncated;
+    int            lane;
+    int            refused_seen;
+    int            index;
+  endclass
+
+  // One event as the lane receiver gives it
+  class oq_trig_event;
+    int          lane;
+    int          epoch;
+    int          label;
+    int          number;
+    int          refused;
+    bit          truncated;
+    oq_rx_packet packets[$];
+    int          offsets[$];
+  endclass
+
+  // ===========================================================================
+  // Expected events and scoreboard
+  // ===========================================================================
+
+  class oq_trigger_board;
+    oq_tb_config  cfg;
+    oq_ref_model  model;
+    oq_scoreboard scoreboard;
+
+    // Settings the test has written, and crossings in which they are not
+    // yet sure to be in force
+    bit trigger_mode;
+    int latency;
+    int window;
+    int unsure_until;
+    bit latency_raised;
+
+    // Triggers in the order they acted
+    oq_trig_expect triggers[$];
+    int            by_crossing[int];
+    int            taken;
+    int            outstanding;
+    int            lane_last[int];
+
+    // Events that hold each hit, by hit key
+    bit     copies[longint][int];
+    longint events_received;
+    longint events_empty;
+    longint events_truncated;
+    longint packets_delivered;
+    longint hits_in_events;
+
+    function new(oq_tb_config cfg, oq_ref_model model, oq_scoreboard scoreboard);
+      this.cfg        = cfg;
+      this.model      = model;
+      this.scoreboard = scoreboard;
+      trigger_mode    = 0;
+      latency         = 400;
+      window          = 3;
+      unsure_until    = NO_CROSSING;
+      latency_raised  = 0;
+      taken           = 0;
+      outstanding     = 0;
+    endfunction
+
+    function longint hit_key(oq_hit hit);
+      return (longint'(hit.crossing) << 24) | longint'(hit.pixel);
+    endfunction
+
+    function void fail(string message);
+      scoreboard.fail($sformatf("trigger: %s", message));
+    endfunction
+
+    // Register values in use, as the specification limits them
+    function int latency_in_use(int value);
+      return (value < 1) ? 1 : (value > 500) ? 500 : value;
+    endfunction
+
+    function int window_in_use(int value);
+      return (value < 1) ? 1 : (value > 8) ? 8 : value;
+    endfunction
+
+    // A change written from now on is sure to act once the write and the
+    // register image have arrived, which the test bounds with its settle time
+    function void set_unsure(int settle);
+      unsure_until = model.next_crossing + settle;
+    endfunction
+
+    // -------------------------------------------------------------------------
+    // Triggers
+    // -------------------------------------------------------------------------
+
+    // Takes the triggers the decoder model has seen since the last call
+    function void update();
+      oq_trig_expect entry;
+      while (taken < model.trigger_crossings.size()) begin
+        entry          = new();
+        entry.crossing = model.trigger_crossings[taken];
+        entry.number   = model.trigger_numbers[taken];
+        entry.first    = entry.crossing - latency;
+        entry.width    = window;
+        entry.index    = triggers.size();
+        entry.got      = 0;
+        entry.may_truncate = latency_raised;
+        if (entry.crossing <= unsure_until) begin
+          entry.need         = TRIG_MAY_SKIP;
+          entry.may_truncate = 1;
+        end else if (!trigger_mode) begin
+          entry.need = TRIG_MAY_SKIP;
+        end else if (outstanding >= TRIGGERS_PENDING) begin
+          entry.need = TRIG_MAY_REFUSE;
+        end else begin
+          entry.need = TRIG_REQUIRED;
+        end
+        if (trigger_mode || entry.need != TRIG_MAY_SKIP) outstanding++;
+        by_crossing[entry.crossing] = entry.index;
+        triggers.push_back(entry);
+        taken++;
+      end
+    endfunction
+
+    // A periphery reset drops every pending trigger, so those still owed an
+    // event may give none, and those after it until recovery may too
+    function void periphery_reset(int settle);
+      foreach (triggers[i]) begin
+        if (!triggers[i].got) begin
+          triggers[i].need         = TRIG_MAY_SKIP;
+          triggers[i].may_truncate = 1;
+        end
+      end
+      outstanding = 0;
+      set_unsure(settle);
+    endfunction
+
+    // -------------------------------------------------------------------------
+    // Events
+    // -------------------------------------------------------------------------
+
+    function void take_event(oq_trig_event event_seen);
+      int            crossing;
+      int            index;
+      int            refused;
+      oq_trig_expect entry;
+      string         where;
+
+      events_received++;
+      crossing = model.crossing_of(event_seen.epoch, event_seen.label, 0);
+      where = $sformatf("lane %0d event %0d (epoch %0d label %0d)", event_seen.lane,
+                        event_seen.number, event_seen.epoch, event_seen.label);
+      if (crossing == NO_CROSSING || !by_crossing.exists(crossing)) begin
+        fail($sformatf("%s: no trigger acted at that crossing", where));
+        return;
+      end
+      index = by_crossing[crossing];
+      entry = triggers[index];
+      if (entry.got) begin
+        fail($sformatf("%s: second event for the trigger at crossing %0d", where, crossing));
+        return;
+      end
+      entry.got       = 1;
+      entry.lane      = event_seen.lane;
+      entry.truncated = event_seen.truncated;
+      if (outstanding > 0) outstanding--;
+      if (event_seen.number != entry.number % (1 << 16)) begin
+        fail($sformatf("%s: event number %0d, expected %0d", where, event_seen.number, entry.number));
+      end
+      if (event_seen.truncated) events_truncated++;
+      if (event_seen.truncated && !entry.may_truncate) begin
+        fail($sformatf("%s: marked truncated", where));
+      end
+
+      // Events leave in trigger order, and each lane keeps that order
+      if (lane_last.exists(event_seen.lane) && lane_last[event_seen.lane] >= crossing) begin
+        fail($sformatf("%s: after the event of crossing %0d on the same lane", where,
+                       lane_last[event_seen.lane]));
+      end
+      lane_last[event_seen.lane] = crossing;
+
+      // Refused triggers since the previous event that arrived; triggers
+      // that may have been refused count only when they gave no event
+      refused = 0;
+      for (int i = index - 1; i >= 0 && !triggers[i].got; i--) begin
+        if (triggers[i].need == TRIG_MAY_REFUSE) refused++;
+      end
+      entry.refused_seen = event_seen.refused;
+      if (event_seen.refused != ((refused > REFUSED_MAX) ? REFUSED_MAX : refused)
+          && !(refused == 0 && unsure_before(index))) begin
+        fail($sformatf("%s: %0d refused triggers reported, expected %0d", where, event_seen.refused,
+                       refused));
+      end
+
+      foreach (event_seen.packets[i]) take_packet(event_seen, entry, event_seen.packets[i],
+                                                  event_seen.offsets[i], where);
+      if (event_seen.packets.size() == 0) events_empty++;
+    endfunction
+
+    function bit unsure_before(int index);
+      for (int i = index - 1; i >= 0 && !triggers[i].got; i--) begin
+        if (triggers[i].need == TRIG_MAY_SKIP) return 1;
+      end
+      return 0;
+    endfunction
+
+    function void take_packet(oq_trig_event event_seen, oq_trig_expect entry, oq_rx_packet packet,
+                              int offset, string where);
+      int      crossing;
+      int      sp;
+      int      pixel;
+      int      row;
+      int      col;
+      int      tot_index;
+      longint  key;
+      oq_hit   hit;
+      oq_group group;
+
+      packets_delivered++;
+      if (offset >= entry.width) begin
+        fail($sformatf("%s: offset %0d beyond the window of %0d", where, offset, entry.width));
+        return;
+      end
+      crossing = entry.first + offset;
+      where = $sformatf("%s offset %0d (crossing %0d) column %0d station %0d", where, offset,
+                        crossing, packet.column, packet.station);
+      if (packet.column >= cfg.n_sp_cols || packet.station >= cfg.n_stations) begin
+        fail($sformatf("%s: address beyond the matrix", where));
+        return;
+      end
+      if (packet.tot.size() != $countones(packet.hitmap)) begin
+        fail($sformatf("%s: %0d ToT nibbles for hitmap %h", where, packet.tot.size(), packet.hitmap));
+        return;
+      end
+      sp  = packet.station * cfg.n_sp_cols + packet.column;
+      key = model.group_key(sp, crossing);
+      if (!model.groups.exists(key)) begin
+        fail($sformatf("%s: no hit in this super-pixel and crossing", where));
+        return;
+      end
+      group     = model.groups[key];
+      tot_index = 0;
+      for (int p = 0; p < cfg.sp_pixels; p++) begin
+        if (!packet.hitmap[p]) continue;
+        row   = packet.station * 4 + p / cfg.sp_cols;
+        col   = packet.column * cfg.sp_cols + p % cfg.sp_cols;
+        pixel = cfg.pixel_index(row, col);
+        hit   = model.find_hit(pixel, crossing);
+        if (hit == null) begin
+          fail($sformatf("%s: pixel (row %0d, col %0d) was not hit", where, row, col));
+        end else if (copies.exists(hit_key(hit)) && copies[hit_key(hit)].exists(entry.index)) begin
+          fail($sformatf("%s: pixel (row %0d, col %0d) twice in one event", where, row, col));
+        end else begin
+          copies[hit_key(hit)][entry.index] = 1;
+          hits_in_events++;
+          if (!model.tot_known(hit)) begin
+            fail($sformatf("%s: pixel (row %0d, col %0d) sent before its ToT ended", where, row, col));
+          end else if (hit.tot != packet.tot[tot_index]) begin
+            fail($sformatf("%s: pixel (row %0d, col %0d) ToT %0d, expected %0d", where, row, col,
+                           packet.tot[tot_index], hit.tot));
+          end
+        end
+        tot_index++;
+      end
+    endfunction
+
+    // -------------------------------------------------------------------------
+    // Final accounting
+    // -------------------------------------------------------------------------
+
+    // Every required trigger gave an event, and every hit of a window is in
+    // each event of that window unless the event is truncated or a busy rule
+    // explains the loss. Returns the number of unexplained misses.
+    function longint account(int due, ref longint window_hits, ref longint delivered,
+                             ref longint missing_at_risk, ref longint missing_sure,
+                             ref longint required_missing);
+      oq_trig_expect entry;
+      oq_hit         hit;
+      longint        key;
+      int            printed;
+
+      window_hits      = 0;
+      delivered        = 0;
+      missing_at_risk  = 0;
+      missing_sure     = 0;
+      required_missing = 0;
+      printed          = 0;
+      foreach (triggers[i]) begin
+        entry = triggers[i];
+        if (entry.crossing > due) continue;
+        if (!entry.got) begin
+          if (entry.need == TRIG_REQUIRED) begin
+            required_missing++;
+            if (printed < 10) begin
+              printed++;
+              fail($sformatf("no event for the trigger at crossing %0d (event %0d)", entry.crossing,
+                             entry.number));
+            end
+          end
+          continue;
+        end
+        for (int k = 0; k < entry.width; k++) begin
+          for (int sp = 0; sp < cfg.n_sp_cols * cfg.n_stations; sp++) begin
+            key = model.group_key(sp, entry.first + k);
+            if (!model.groups.exists(key)) continue;
+            foreach (model.groups[key].members[m]) begin
+              hit = model.groups[key].members[m];
+              window_hits++;
+              if (copies.exists(hit_key(hit)) && copies[hit_key(hit)].exists(entry.index)) begin
+                delivered++;
+              end else if (hit.at_risk) begin
+                missing_at_risk++;
+              end else if (!entry.truncated) begin
+                missing_sure++;
+                if (printed < 10) begin
+                  printed++;
+                  fail($sformatf("event of the trigger at crossing %0d lacks %s", entry.crossing,
+                                 hit.sprint(cfg)));
+                end
+              end
+            end
+          end
+        end
+      end
+      return missing_sure + required_missing;
+    endfunction
+
+    // Hits delivered in an event but in no window cannot occur, because each
+    // delivered hit is looked up in its event's window; this counts the hits
+    // in no window of an event that arrived, for the printout
+    function longint hits_outside(int due);
+      longint outside;
+      bit     in_window;
+      outside = 0;
+      foreach (model.hits[i]) begin
+        if (model.hits[i].crossing > due) continue;
+        in_window = 0;
+        foreach (triggers[t]) begin
+          if (model.hits[i].crossing >= triggers[t].first
+              && model.hits[i].crossing < triggers[t].first + triggers[t].width) begin
+            in_window = 1;
+            break;
+          end
+        end
+        if (!in_window) outside++;
+      end
+      return outside;
+    endfunction
+  endclass
+
+endpackage

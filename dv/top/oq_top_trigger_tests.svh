@@ -1,0 +1,354 @@
+// =============================================================================
+// oq_top_trigger_tests.svh : trigger-matched mode tests of the top level
+// =============================================================================
+
+localparam logic [15:0] TRIG_ADDR_MODE    = 16'h0001;
+localparam logic [15:0] TRIG_ADDR_LANES   = 16'h0002;
+localparam logic [15:0] TRIG_ADDR_LATENCY = 16'h0007;
+
+// Crossings after the end of a register write until the periphery is sure to
+// use it: the bridge copy with a wide margin
+localparam int TRIG_SETTLE = 200;
+
+// Bx cycles to wait for the events still owed at the end of a test
+localparam int TRIG_DRAIN = 4 * `OQ_SORT_WINDOW + 3000;
+
+// =============================================================================
+// State
+// =============================================================================
+
+oq_trigger_board trig_board;
+int              trig_period;
+int              trig_sent;
+int              trig_events_taken[N_LANES];
+
+// Triggers are queued a symbol ahead of the driver, so they act exactly
+// trig_period crossings apart
+always @(posedge bx_clk) begin
+  if (env_ready && trig_period > 0 && fastcmd.queued_bits() < 8) begin
+    fastcmd.send(FC_TRIGGER);
+    fastcmd.send_idle(trig_period - 1);
+    trig_sent++;
+  end
+end
+
+always @(posedge bx_clk) begin
+  if (trig_board != null) begin
+    trig_board.update();
+    trig_collect();
+  end
+end
+
+// =============================================================================
+// Helpers
+// =============================================================================
+
+// Events deframed by the lane receivers go to the trigger scoreboard
+function automatic void trig_collect();
+  oq_trig_event event_seen;
+  for (int l = 0; l < N_LANES; l++) begin
+    while (trig_events_taken[l] < rx[l].events.size()) begin
+      event_seen = trig_convert(rx[l].events[trig_events_taken[l]]);
+      trig_board.take_event(event_seen);
+      trig_events_taken[l]++;
+    end
+  end
+endfunction
+
+function automatic oq_trig_event trig_convert(oq_rx_event rx_event);
+  oq_trig_event converted;
+  converted           = new();
+  converted.lane      = rx_event.lane;
+  converted.epoch     = rx_event.epoch;
+  converted.label     = rx_event.label;
+  converted.number    = rx_event.number;
+  converted.refused   = rx_event.refused;
+  converted.truncated = rx_event.truncated;
+  foreach (rx_event.packets[i]) begin
+    converted.packets.push_back(rx_event.packets[i]);
+    converted.offsets.push_back(rx_event.offsets[i]);
+  end
+  return converted;
+endfunction
+
+task automatic trig_write(logic [15:0] address, logic [15:0] data);
+  i2c_write(address, data);
+  if (!i2c_ok) harness_fail($sformatf("trigger: write of %h to register %h not acknowledged", data, address));
+endtask
+
+// The change acts somewhere inside the write, so triggers during it and
+// shortly after may meet either setting
+task automatic trig_set_mode(bit trigger_mode);
+  trig_board.set_unsure(1000000);
+  trig_write(TRIG_ADDR_MODE, 16'(trigger_mode));
+  trig_board.trigger_mode = trigger_mode;
+  trig_board.set_unsure(TRIG_SETTLE);
+endtask
+
+task automatic trig_set_latency(int latency, int window);
+  logic [15:0] words[$];
+  trig_board.set_unsure(1000000);
+  words.push_back(16'(latency));
+  words.push_back(16'(window));
+  i2c.write_words(i2c.chip_address(chip_id), TRIG_ADDR_LATENCY, words, i2c_ok);
+  if (!i2c_ok) harness_fail("trigger: latency and window write not acknowledged");
+  if (trig_board.latency_in_use(latency) > trig_board.latency) trig_board.latency_raised = 1;
+  trig_board.latency = trig_board.latency_in_use(latency);
+  trig_board.window  = trig_board.window_in_use(window);
+  trig_board.set_unsure(TRIG_SETTLE);
+endtask
+
+task automatic trig_start(int crossings);
+  set_watchdog(crossings + TRIG_DRAIN + 4000);
+  trig_board = new(cfg, model, scoreboard);
+  power_up();
+endtask
+
+// Waits for every owed event, then prints the accounting; returns the
+// unexplained misses
+task automatic trig_finish(string what, output longint unexplained);
+  int     waited;
+  int     due;
+  longint window_hits;
+  longint delivered;
+  longint at_risk;
+  longint sure;
+  longint required_missing;
+
+  trig_period = 0;
+  stop_tracks();
+  waited = 0;
+  while (trig_owed() > 0 && waited < TRIG_DRAIN) begin
+    wait_bx(10);
+    waited += 10;
+  end
+  wait_bx(200);
+  merge.flush(rx);
+  while (merge.merged.size() > 0) scoreboard.take_merged(merge.merged.pop_front());
+  trig_collect();
+
+  for (int l = 0; l < N_LANES; l++) begin
+    if (rx[l].header_errors != 0 || rx[l].format_errors != 0) begin
+      scoreboard.fail($sformatf("lane %0d: %0d header errors, %0d format errors", l,
+                                rx[l].header_errors, rx[l].format_errors));
+    end
+  end
+  if (merge.order_errors != 0) scoreboard.fail($sformatf("%0d lane merge order errors", merge.order_errors));
+
+  due = model.next_crossing;
+  unexplained = trig_board.account(due, window_hits, delivered, at_risk, sure, required_missing);
+  $display("%s: %0d triggers acted, %0d events received (%0d empty, %0d truncated), %0d owed events missing",
+           what, trig_board.triggers.size(), trig_board.events_received, trig_board.events_empty,
+           trig_board.events_truncated, required_missing);
+  $display("%s: %0d hit copies in the windows of received events, %0d delivered, %0d missing after a busy-pixel risk, %0d missing otherwise",
+           what, window_hits, delivered, at_risk, sure);
+  $display("%s: %0d crossings outside events (%0d late, %0d gap), %0d hits in them",
+           what, scoreboard.normal_crossings + scoreboard.late_crossings, scoreboard.late_crossings,
+           scoreboard.gap_crossings, scoreboard.delivered_hits);
+  final_checked = 1;
+  final_not_due = 0;
+endtask
+
+function automatic int trig_owed();
+  int owed;
+  owed = 0;
+  foreach (trig_board.triggers[i]) begin
+    if (!trig_board.triggers[i].got && trig_board.triggers[i].need == TRIG_REQUIRED) owed++;
+  end
+  return owed;
+endfunction
+
+// Hits of crossings first to last that were not delivered outside events and
+// carry no busy-pixel risk
+function automatic longint trig_undelivered(int first, int last);
+  longint count;
+  count = 0;
+  foreach (model.hits[i]) begin
+    if (model.hits[i].crossing < first || model.hits[i].crossing > last) continue;
+    if (!model.hits[i].delivered && !model.hits[i].at_risk) count++;
+  end
+  return count;
+endfunction
+
+function automatic longint trig_delivered(int first, int last);
+  longint count;
+  count = 0;
+  foreach (model.hits[i]) begin
+    if (model.hits[i].crossing < first || model.hits[i].crossing > last) continue;
+    if (model.hits[i].delivered) count++;
+  end
+  return count;
+endfunction
+
+// =============================================================================
+// Tests
+// =============================================================================
+
+// Trigger target of the requirements: half the peak load, a trigger every 40
+// crossings, latency 400 and window 3 over 10,000 crossings
+task automatic trig_target();
+  longint unexplained;
+  longint outside;
+  longint hits_before;
+  trig_start(10000);
+  trig_set_latency(400, 3);
+  trig_set_mode(1);
+  wait_bx(TRIG_SETTLE);
+  hits_before = scoreboard.delivered_hits;
+
+  model.measuring = 1;
+  start_random_tracks(0.11);
+  trig_period = 40;
+  wait_bx(10000);
+  model.measuring = 0;
+  trig_finish("trigger_target", unexplained);
+
+  outside = trig_board.hits_outside(model.next_crossing - TRIG_DRAIN);
+  $display("Trigger-mode target measured by make test (top_trigger_target)");
+  $display("  hits in a window delivered in each of its events: %s (%0d unexplained misses)",
+           (unexplained == 0) ? "met" : "MISSED", unexplained);
+  $display("  hits outside every window delivered: %0d of %0d, %s",
+           scoreboard.delivered_hits - hits_before, outside,
+           (scoreboard.delivered_hits == hits_before) ? "met" : "MISSED");
+  if (unexplained != 0 || scoreboard.delivered_hits != hits_before) harness_fail("trigger-mode target missed");
+  if (trig_board.events_received < 200) harness_fail($sformatf("only %0d events", trig_board.events_received));
+endtask
+
+// No hits: every event is sent, empty
+task automatic trig_empty();
+  longint unexplained;
+  trig_start(2000);
+  trig_set_mode(1);
+  wait_bx(TRIG_SETTLE);
+  trig_period = 40;
+  wait_bx(2000);
+  trig_finish("trigger_empty", unexplained);
+  if (trig_board.events_empty != trig_board.events_received)
+    harness_fail($sformatf("%0d events not empty", trig_board.events_received - trig_board.events_empty));
+  if (trig_board.events_received < 45) harness_fail($sformatf("only %0d events", trig_board.events_received));
+  if (unexplained != 0) harness_fail("events missing");
+endtask
+
+// Latency 500 with the 64-crossing sort window at peak, which the latency
+// buffer must hold without truncation
+task automatic trig_latency_buffer(int crossings);
+  longint unexplained;
+  trig_start(crossings);
+  trig_set_latency(500, 3);
+  trig_set_mode(1);
+  wait_bx(TRIG_SETTLE);
+  start_random_tracks(0.22);
+  trig_period = 40;
+  wait_bx(crossings);
+  trig_finish("trigger_latency_buffer", unexplained);
+  if (unexplained != 0) harness_fail($sformatf("%0d hits or events missing", unexplained));
+  if (trig_board.events_truncated != 0) harness_fail($sformatf("%0d events truncated", trig_board.events_truncated));
+endtask
+
+// Periphery reset alone in trigger mode, with triggers during the recovery
+task automatic trig_per_reset();
+  longint unexplained;
+  trig_start(3000);
+  trig_set_latency(100, 3);
+  trig_set_mode(1);
+  wait_bx(TRIG_SETTLE);
+  start_random_tracks(0.1);
+  trig_period = 20;
+  wait_bx(700);
+  trig_board.periphery_reset(1000000);
+  per_reset(5);
+  trig_board.periphery_reset(TRIG_SETTLE + 400);
+  wait_bx(1500);
+  trig_finish("trigger_per_reset", unexplained);
+  if (unexplained != 0) harness_fail($sformatf("%0d hits or events missing", unexplained));
+endtask
+
+// Mode changes under traffic: hits are sent as crossings in triggerless mode
+// and only in events in trigger mode
+task automatic trig_mode_change();
+  longint unexplained;
+  int     start;
+  int     on_first[2];
+  int     on_last[2];
+  int     off_first;
+  int     off_last;
+  longint count;
+
+  trig_start(5000);
+  trig_set_latency(100, 4);
+  start_random_tracks(0.08);
+  trig_period = 30;
+  start = model.next_crossing;
+  wait_bx(900);
+  for (int round = 0; round < 2; round++) begin
+    if (round == 1) begin
+      off_first = model.next_crossing;
+      trig_set_mode(0);
+      off_last = model.next_crossing;
+      wait_bx(1500);
+    end
+    on_first[round] = model.next_crossing;
+    trig_set_mode(1);
+    on_last[round] = model.next_crossing;
+    wait_bx(1200);
+  end
+  trig_finish("trigger_mode_change", unexplained);
+  if (unexplained != 0) harness_fail($sformatf("%0d hits or events missing", unexplained));
+
+  // Crossings released before each change to trigger mode, and those of the
+  // triggerless stretch once its last event has left, go out as crossings
+  count = trig_undelivered(start, on_first[0] - `OQ_SORT_WINDOW - 50);
+  if (count != 0) harness_fail($sformatf("%0d hits before the first change not sent as crossings", count));
+  count = trig_undelivered(off_last + 300, on_first[1] - `OQ_SORT_WINDOW - 50);
+  if (count != 0) harness_fail($sformatf("%0d hits of the triggerless stretch not sent as crossings", count));
+  count = trig_delivered(on_last[0] + 50, off_first - 50);
+  if (count != 0) harness_fail($sformatf("%0d hits sent as crossings in trigger mode", count));
+  count = trig_delivered(on_last[1] + 50, model.next_crossing);
+  if (count != 0) harness_fail($sformatf("%0d hits sent as crossings after the second change", count));
+endtask
+
+// One lane and a burst of full columns under overlapping windows, so that
+// the release lags far behind the crossing records, then empty crossings
+task automatic trig_release_lag();
+  longint unexplained;
+  int     station;
+  trig_start(3000);
+  trig_write(TRIG_ADDR_LANES, 16'd1);
+  trig_set_latency(400, 8);
+  trig_set_mode(1);
+  wait_bx(TRIG_SETTLE + 200);
+  trig_period = 4;
+  for (int i = 0; i < 300; i++) begin
+    station = i % N_STATIONS;
+    for (int column = 0; column < N_COLS / SP_COLS; column++) begin
+      add_hit(4 * station + i % 4, column * SP_COLS + i % SP_COLS, model.next_internal + 20 + i, 2);
+    end
+  end
+  wait_bx(340);
+  trig_period = 40;
+  wait_bx(1500);
+  trig_finish("trigger_release_lag", unexplained);
+  if (unexplained != 0) harness_fail($sformatf("%0d hits or events missing", unexplained));
+  if (trig_board.events_truncated != 0) harness_fail($sformatf("%0d events truncated", trig_board.events_truncated));
+endtask
+
+// =============================================================================
+// Dispatch
+// =============================================================================
+
+function automatic bit trig_test_known(string name);
+  return name inside {"trigger_target", "trigger_empty", "trigger_latency_buffer",
+                      "trigger_per_reset", "trigger_mode_change", "trigger_release_lag"};
+endfunction
+
+task automatic run_trigger_test(string name);
+  case (name)
+    "trigger_target":         trig_target();
+    "trigger_empty":          trig_empty();
+    "trigger_latency_buffer": trig_latency_buffer(2000);
+    "trigger_per_reset":      trig_per_reset();
+    "trigger_mode_change":    trig_mode_change();
+    "trigger_release_lag":    trig_release_lag();
+    default:                  harness_fail($sformatf("unknown test %s", name));
+  endcase
+endtask
