@@ -77,7 +77,7 @@ module tb_trigger;
   always #1.3 clk = ~clk;
 
   oq_trigger #(
-      .TRIG_DEPTH(DEPTH)
+      .DEPTH(DEPTH)
   ) dut (
       .i_clk               (clk),
       .i_rst_n             (rst_n),
