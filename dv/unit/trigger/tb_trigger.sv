@@ -45,6 +45,9 @@ module tb_trigger;
   bit    expect_truncation;
   bit    expect_refusal;
   bit    exact_unmatched;
+  int    big_at;
+  int    big_count;
+  int    big_packets;
 
   // ---------------------------------------------------------------------------
   // Clock, reset and design
@@ -150,6 +153,9 @@ module tb_trigger;
     expect_truncation = 0;
     expect_refusal    = 0;
     exact_unmatched   = 1;
+    big_at            = -1;
+    big_count         = 0;
+    big_packets       = 0;
 
     case (scenario)
       "passthrough": begin
@@ -206,13 +212,17 @@ module tb_trigger;
         packets_mean  = 2;
       end
       "full": begin
-        latency           = 500;
+        latency           = 100;
         window            = 8;
         release_delay     = 64;
-        packets_mean      = 9;
-        empty_percent     = 0;
+        packets_mean      = 3;
         trigger_percent   = 2;
+        big_at            = 1000;
+        big_count         = 4;
+        big_packets       = 700;
+        for (int k = 0; k < 8; k++) trigger_at.push_back(1100 + k);
         expect_truncation = 1;
+        exact_unmatched   = 0;
       end
       "empty": begin
         packets_mean   = 0;
@@ -240,6 +250,7 @@ module tb_trigger;
         window    = 8;
         trigger_percent = 5;
         per_reset_at = '{1300, 2500};
+        out_percent  = 40;
         exact_unmatched = 0;
       end
       "restart": begin
@@ -247,6 +258,7 @@ module tb_trigger;
         window    = 8;
         trigger_percent = 5;
         restart_at = '{1300, 2600};
+        out_percent  = 40;
         exact_unmatched = 0;
       end
       "random": begin
@@ -276,7 +288,8 @@ module tb_trigger;
   int                 trigger_crossings[int];
   int                 ecr_crossings[int];
   int                 restart_crossings[int];
-  int                 per_reset_crossings[int];
+  int                 restart_index;
+  int                 reset_index;
 
   // Triggers start once the whole window lies in crossings that the sorter
   // stand-in produced after the latest reset or restart
@@ -349,6 +362,7 @@ module tb_trigger;
     if (n < crossings && $urandom_range(0, 99) >= empty_percent && packets_mean > 0) begin
       count = full_rate ? packets_mean : $urandom_range(0, 2 * packets_mean);
     end
+    if (big_at >= 0 && n >= big_at && n < big_at + big_count) count = big_packets;
     batch.n     = n;
     batch.first = items.size();
     batch.count = count;
@@ -363,17 +377,7 @@ module tb_trigger;
 
     // Gap and late records leave at once, between crossings
     if (n >= crossings) return;
-    if ($urandom_range(0, 99) < gap_percent) begin
-      item                = '0;
-      item.record         = make_gap(COL_W'($urandom_range(0, N_SP_COLS - 1)), model.time_of(n),
-                                     GAP_COUNT_W'($urandom_range(1, 40)), GAP_COUNT_W'($urandom_range(1, 90)));
-      item.record.tot[GAP_MARK_BIT] = 1'b1;
-      item.record.tot[ID_W-1:0]     = ID_W'(next_id);
-      next_id++;
-      item.crossing_start = 1'b1;
-      item.crossing_end   = 1'b1;
-      gap_items.push_back(item);
-    end
+    if ($urandom_range(0, 99) < gap_percent) offer_gap(n);
     if (!mode_trigger && $urandom_range(0, 99) < late_percent) begin
       item                = '0;
       item.record         = new_packet(n - release_delay - $urandom_range(1, 100));
@@ -382,6 +386,19 @@ module tb_trigger;
       item.late           = 1'b1;
       gap_items.push_back(item);
     end
+  endfunction
+
+  function automatic void offer_gap(int n);
+    oq_sorted_t item;
+    item        = '0;
+    item.record = make_gap(COL_W'($urandom_range(0, N_SP_COLS - 1)), model.time_of(n),
+                           GAP_COUNT_W'($urandom_range(1, 40)), GAP_COUNT_W'($urandom_range(1, 90)));
+    item.record.tot[GAP_MARK_BIT] = 1'b1;
+    item.record.tot[ID_W-1:0]     = ID_W'(next_id);
+    next_id++;
+    item.crossing_start = 1'b1;
+    item.crossing_end   = 1'b1;
+    gap_items.push_back(item);
   endfunction
 
   function automatic bit lagging();
@@ -427,7 +444,9 @@ module tb_trigger;
     if (restart_due && (batches.size() == 0 || batches[0].n >= drain_before)) begin
       restart_due = 0;
       released_n  = now_n - release_delay;
-      in_released         <= model.time_of(released_n);
+      $display("tb_trigger: restart shown at crossing %0d (time %0d), released-through time %0d", now_n,
+               model.time_of(now_n), oq_time_t'(model.time_of(now_n) - release_delay));
+      in_released         <= oq_time_t'(model.time_of(now_n) - release_delay);
       in_released_valid   <= 1'b1;
       in_released_restart <= 1'b1;
       return;
@@ -453,7 +472,6 @@ module tb_trigger;
   // ---------------------------------------------------------------------------
 
   int crossing_phase;
-  bit reset_due;
 
   always @(posedge clk) begin
     xing_valid <= 1'b0;
@@ -464,7 +482,15 @@ module tb_trigger;
       if (crossing_phase >= CROSSING_CYCLES) begin
         crossing_phase = 0;
         now_n++;
-        if (per_reset_crossings.exists(now_n)) reset_due = 1;
+
+        // Each restart waits for an event being sent, for a while
+        if (restart_index < restart_at.size() && now_n >= restart_at[restart_index]
+            && (model.in_event || now_n >= restart_at[restart_index] + 300)) begin
+          $display("tb_trigger: restart at crossing %0d, %0d events sent, in an event %0b", now_n,
+                   model.events_out, model.in_event);
+          restart_crossings[now_n] = 1;
+          restart_index++;
+        end
         if (restart_crossings.exists(now_n)) begin
           drain_before = now_n;
           restart_due  = 1;
@@ -548,7 +574,7 @@ module tb_trigger;
       // Released-through never moves back. In trigger mode it stays behind
       // the oldest event that has not left and at or before the newest
       // crossing record.
-      if (out_released_valid && restart_crossings.size() == 0) begin
+      if (out_released_valid && restart_at.size() == 0) begin
         if (out_released_seen && model.n_of(out_released, now_n) < out_released_n) begin
           fail($sformatf("released-through moved back to %0d", out_released));
         end
@@ -582,6 +608,9 @@ module tb_trigger;
     gap_items.delete();
     emitting = 0;
     out_released_seen = 0;
+
+    // A gap record is offered in the first cycle after the reset
+    offer_gap(now_n);
     rst_n <= 1'b1;
   endtask
 
@@ -596,14 +625,15 @@ module tb_trigger;
     set_scenario();
     foreach (trigger_at[i]) trigger_crossings[trigger_at[i]] = 1;
     foreach (ecr_at[i]) ecr_crossings[ecr_at[i]] = 1;
-    foreach (restart_at[i]) restart_crossings[restart_at[i]] = 1;
-    foreach (per_reset_at[i]) per_reset_crossings[per_reset_at[i]] = 1;
+    restart_index = 0;
+    reset_index   = 0;
     quiet_until = latency + 1;
 
     model.trigger_mode = mode_trigger;
     model.latency      = latency;
     model.window       = window;
     model.start_time   = start_time;
+    model.truncation_allowed = expect_truncation;
     cfg                        = '0;
     cfg.trigger_mode           = mode_trigger;
     cfg.trigger_latency        = LATENCY_W'(latency);
@@ -621,7 +651,6 @@ module tb_trigger;
     generating = 0;
     drain_before = -1000000;
     restart_due  = 0;
-    reset_due    = 0;
     repeat (RESET_CYCLES) @(posedge clk);
     rst_n <= 1'b1;
     @(posedge clk);
@@ -630,8 +659,11 @@ module tb_trigger;
     // Run the crossings, then enough more for every window to close
     while (now_n < crossings + latency + release_delay + lag_length + 20) begin
       @(posedge clk);
-      if (reset_due) begin
-        reset_due = 0;
+
+      // Each periphery reset waits for an event being sent, for a while
+      if (reset_index < per_reset_at.size() && now_n >= per_reset_at[reset_index]
+          && (model.in_event || now_n >= per_reset_at[reset_index] + 300)) begin
+        reset_index++;
         reset_all($urandom_range(1, 6));
         quiet_until = now_n + latency + 1;
       end

@@ -377,8 +377,8 @@ package trigger_model_pkg;
       events_out++;
       if (head_truncated) events_truncated++;
       if (head_truncated && !truncation_allowed) begin
-        fail($sformatf("event %0d (trigger crossing %0d) marked truncated", current.event_number,
-                       current.trigger_time));
+        fail($sformatf("event %0d (trigger crossing %0d, window from %0d) marked truncated",
+                       current.event_number, current.trigger_time, time_of(current.first_n)));
       end
 
       expected_count = 0;
