@@ -45,6 +45,8 @@ module tb_trigger;
   bit    expect_truncation;
   bit    expect_refusal;
   bit    exact_unmatched;
+  int    latency_at[$];
+  int    latency_to[$];
   int    big_at;
   int    big_count;
   int    big_packets;
@@ -261,6 +263,23 @@ module tb_trigger;
         out_percent  = 40;
         exact_unmatched = 0;
       end
+      "refused_saturation": begin
+        latency = 100;
+        window  = 2;
+        trigger_percent = 0;
+        for (int k = 0; k < 300; k++) trigger_at.push_back(600 + k);
+        for (int k = 0; k < 10; k++) trigger_at.push_back(1300 + 40 * k);
+        expect_refusal = 1;
+      end
+      "latency_change": begin
+        window = 5;
+        trigger_percent = 4;
+        release_delay = 64;
+        packets_mean  = 2;
+        latency_at    = '{900, 1700, 2400};
+        latency_to    = '{150, 480, 300};
+        exact_unmatched = 0;
+      end
       "random": begin
         latency       = $urandom_range(1, TRIG_LATENCY_MAX);
         window        = $urandom_range(1, TRIG_WINDOW_MAX);
@@ -472,9 +491,21 @@ module tb_trigger;
   // ---------------------------------------------------------------------------
 
   int crossing_phase;
+  int latency_pending;
 
   always @(posedge clk) begin
     xing_valid <= 1'b0;
+
+    // Register changes fall between crossing records
+    if (generating && crossing_phase == CROSSING_CYCLES / 2) begin
+      foreach (latency_at[i]) begin
+        if (latency_at[i] == now_n) begin
+          $display("tb_trigger: latency %0d after crossing %0d", latency_to[i], now_n);
+          cfg.trigger_latency <= LATENCY_W'(latency_to[i]);
+          latency_pending = latency_to[i];
+        end
+      end
+    end
 
     // Crossing records go on during a periphery reset, and are ignored
     if (generating) begin
@@ -558,6 +589,11 @@ module tb_trigger;
       end
 
       if (in_valid && !in_ready) in_stalls++;
+      if (!mode_trigger && (out_released_valid !== in_released_valid
+                            || out_released_restart !== in_released_restart
+                            || (in_released_valid && out_released !== in_released))) begin
+        fail("released-through differs from the sorter's in triggerless mode");
+      end
       if (out_valid && out_ready) begin
         out_cycles.push_back(cycle);
         out_records++;
@@ -565,7 +601,12 @@ module tb_trigger;
         else model.take_passed(out_data);
       end
 
-      // The model sees a crossing record when the design does
+      // The model sees a crossing record and a register change when the
+      // design does
+      if (latency_pending > 0) begin
+        model.set_latency(latency_pending);
+        latency_pending = 0;
+      end
       if (xing_valid) begin
         if (xing.restart) model.restart();
         void'(model.take_crossing(now_n, xing.trigger, xing.label, int'(xing.event_number)));
@@ -687,7 +728,6 @@ module tb_trigger;
     if (model.count_truncated != model.events_truncated) fail($sformatf("truncated count %0d, %0d events marked", model.count_truncated, model.events_truncated));
     if (expect_truncation && model.events_truncated == 0) fail("the full buffer truncated no event");
     if (expect_refusal && model.refused_total == 0) fail("no trigger was refused");
-    if (!expect_truncation && model.events_truncated != 0) fail($sformatf("%0d events truncated", model.events_truncated));
 
     // One record per cycle with no bubble: every input transfer leaves after
     // the same number of cycles, and the input never waits
@@ -705,6 +745,7 @@ module tb_trigger;
         end
         $display("tb_trigger: %0d records passed, each after %0d cycles", in_cycles.size(),
                  out_cycles[0] - in_cycles[0]);
+        if (out_cycles[0] != in_cycles[0]) fail("triggerless mode adds latency");
       end
     end
 

@@ -29,6 +29,7 @@ package trigger_model_pkg;
     int        first_n;
     int        width;
     int        refused;
+    bit        may_truncate;
   endclass
 
   // ===========================================================================
@@ -52,6 +53,8 @@ package trigger_model_pkg;
     int         now_n;
     oq_record_t records[int][$];
     oq_record_t gaps[$];
+    int         gap_starts[$];
+    int         starts;
     oq_sorted_t passed[$];
     int         released_n;
 
@@ -78,6 +81,7 @@ package trigger_model_pkg;
 
     // Results
     bit truncation_allowed;
+    int truncate_through_n;
     int events_out;
     int events_empty;
     int events_truncated;
@@ -114,12 +118,21 @@ package trigger_model_pkg;
       released_n         = -1000000;
       now_n              = -1;
       pending_full_seen  = 0;
+      truncate_through_n = -1000000;
+    endfunction
+
+    // A raised latency cannot bring back crossings already discarded as
+    // final, so windows reaching them may be truncated
+    function void set_latency(int value);
+      if (value > latency) truncate_through_n = now_n - latency;
+      latency = value;
     endfunction
 
     // A periphery reset: nothing held is counted, and nothing is pending
     function void periphery_reset();
       records.delete();
       gaps.delete();
+      gap_starts.delete();
       passed.delete();
       events.delete();
       in_event           = 0;
@@ -181,6 +194,7 @@ package trigger_model_pkg;
       entry.first_n       = n - latency;
       entry.width         = window;
       entry.refused       = (refused_unreported > 255) ? 255 : refused_unreported;
+      entry.may_truncate  = entry.first_n <= truncate_through_n;
       refused_unreported  = 0;
       events.push_back(entry);
       all_events.push_back(entry);
@@ -193,6 +207,7 @@ package trigger_model_pkg;
       passed.push_back(item);
       if (item.record.kind == REC_GAP) begin
         gaps.push_back(item.record);
+        gap_starts.push_back(starts);
       end else if (!item.late) begin
         records[n].push_back(item.record);
       end
@@ -220,7 +235,10 @@ package trigger_model_pkg;
       end
       expected = passed.pop_front();
       if (item.sorted.record.kind == REC_GAP) gaps_out++;
-      if (expected.record.kind == REC_GAP) void'(gaps.pop_front());
+      if (expected.record.kind == REC_GAP) begin
+        void'(gaps.pop_front());
+        void'(gap_starts.pop_front());
+      end
       if (item.sorted !== expected) begin
         fail($sformatf("passed record %0d (crossing %0d), expected record %0d (crossing %0d)",
                        record_id(item.sorted.record), item.sorted.record.crossing,
@@ -264,11 +282,17 @@ package trigger_model_pkg;
         return;
       end
       if (item.sorted.record !== gaps[0]) fail("gap record changed or out of order");
+      if (starts - gap_starts[0] > 1) begin
+        fail($sformatf("gap record %0d waited for %0d event starts", record_id(gaps[0]),
+                       starts - gap_starts[0]));
+      end
       void'(gaps.pop_front());
+      void'(gap_starts.pop_front());
       gaps_out++;
     endfunction
 
     function void start_event(oq_event_head_t head);
+      starts++;
       if (in_event) fail("event start inside an event");
       if (events.size() == 0) begin
         fail($sformatf("event %0d of trigger crossing %0d was not expected", head.event_number,
@@ -376,7 +400,7 @@ package trigger_model_pkg;
       ended++;
       events_out++;
       if (head_truncated) events_truncated++;
-      if (head_truncated && !truncation_allowed) begin
+      if (head_truncated && !truncation_allowed && !current.may_truncate) begin
         fail($sformatf("event %0d (trigger crossing %0d, window from %0d) marked truncated",
                        current.event_number, current.trigger_time, time_of(current.first_n)));
       end
