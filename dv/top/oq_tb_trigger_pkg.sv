@@ -62,7 +62,7 @@ package oq_tb_trigger_pkg;
     int latency;
     int window;
     int unsure_until;
-    bit latency_raised;
+    int truncate_through;
 
     // Triggers in the order they acted
     oq_trig_expect triggers[$];
@@ -87,7 +87,7 @@ package oq_tb_trigger_pkg;
       latency         = 400;
       window          = 3;
       unsure_until    = NO_CROSSING;
-      latency_raised  = 0;
+      truncate_through = NO_CROSSING;
       taken           = 0;
       outstanding     = 0;
     endfunction
@@ -107,6 +107,12 @@ package oq_tb_trigger_pkg;
 
     function int window_in_use(int value);
       return (value < 1) ? 1 : (value > 8) ? 8 : value;
+    endfunction
+
+    // Crossings already discarded as final under a lower latency do not come
+    // back, so windows that reach them may be truncated
+    function void raise_latency(int value);
+      if (trigger_mode && value > latency) truncate_through = model.next_crossing - latency;
     endfunction
 
     // A change written from now on is sure to act once the write and the
@@ -130,7 +136,7 @@ package oq_tb_trigger_pkg;
         entry.width    = window;
         entry.index    = triggers.size();
         entry.got      = 0;
-        entry.may_truncate = latency_raised;
+        entry.may_truncate = entry.first <= truncate_through;
         if (entry.crossing <= unsure_until) begin
           entry.need         = TRIG_MAY_SKIP;
           entry.may_truncate = 1;
@@ -159,6 +165,7 @@ package oq_tb_trigger_pkg;
       end
       outstanding = 0;
       set_unsure(settle);
+      truncate_through = unsure_until;
     endfunction
 
     // -------------------------------------------------------------------------

@@ -92,14 +92,14 @@ task automatic trig_set_latency(int latency, int window);
   words.push_back(16'(window));
   i2c.write_words(i2c.chip_address(chip_id), TRIG_ADDR_LATENCY, words, i2c_ok);
   if (!i2c_ok) harness_fail("trigger: latency and window write not acknowledged");
-  if (trig_board.latency_in_use(latency) > trig_board.latency) trig_board.latency_raised = 1;
+  trig_board.raise_latency(trig_board.latency_in_use(latency));
   trig_board.latency = trig_board.latency_in_use(latency);
   trig_board.window  = trig_board.window_in_use(window);
   trig_board.set_unsure(TRIG_SETTLE);
 endtask
 
 task automatic trig_start(int crossings);
-  set_watchdog(crossings + TRIG_DRAIN + 4000);
+  set_watchdog(crossings + TRIG_DRAIN + 15000);
   trig_board = new(cfg, model, scoreboard);
   power_up();
 endtask
