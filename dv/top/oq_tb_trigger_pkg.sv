@@ -14,7 +14,8 @@ package oq_tb_trigger_pkg;
   typedef enum int {
     TRIG_REQUIRED,
     TRIG_MAY_REFUSE,
-    TRIG_MAY_SKIP
+    TRIG_MAY_SKIP,
+    TRIG_FORBIDDEN
   } oq_trig_need_e;
 
   // ===========================================================================
@@ -141,13 +142,13 @@ package oq_tb_trigger_pkg;
           entry.need         = TRIG_MAY_SKIP;
           entry.may_truncate = 1;
         end else if (!trigger_mode) begin
-          entry.need = TRIG_MAY_SKIP;
+          entry.need = TRIG_FORBIDDEN;
         end else if (outstanding >= TRIGGERS_PENDING) begin
           entry.need = TRIG_MAY_REFUSE;
         end else begin
           entry.need = TRIG_REQUIRED;
         end
-        if (trigger_mode || entry.need != TRIG_MAY_SKIP) outstanding++;
+        if (entry.need != TRIG_FORBIDDEN) outstanding++;
         by_crossing[entry.crossing] = entry.index;
         triggers.push_back(entry);
         taken++;
@@ -193,6 +194,7 @@ package oq_tb_trigger_pkg;
         fail($sformatf("%s: second event for the trigger at crossing %0d", where, crossing));
         return;
       end
+      if (entry.need == TRIG_FORBIDDEN) fail($sformatf("%s: event for a trigger in triggerless mode", where));
       entry.got       = 1;
       entry.lane      = event_seen.lane;
       entry.truncated = event_seen.truncated;
