@@ -45,6 +45,7 @@ module tb_trigger;
   bit    expect_truncation;
   bit    expect_refusal;
   bit    exact_unmatched;
+  int    reset_cycles;
   int    latency_at[$];
   int    latency_to[$];
   int    big_at;
@@ -155,6 +156,7 @@ module tb_trigger;
     expect_truncation = 0;
     expect_refusal    = 0;
     exact_unmatched   = 1;
+    reset_cycles      = 0;
     big_at            = -1;
     big_count         = 0;
     big_packets       = 0;
@@ -253,6 +255,15 @@ module tb_trigger;
         trigger_percent = 5;
         per_reset_at = '{1300, 2500};
         out_percent  = 40;
+        exact_unmatched = 0;
+      end
+      "per_reset_one": begin
+        crossings    = 4000;
+        window       = 8;
+        trigger_percent = 5;
+        per_reset_at = '{1000, 1600, 2200, 2800};
+        out_percent  = 30;
+        reset_cycles = 1;
         exact_unmatched = 0;
       end
       "restart": begin
@@ -705,7 +716,7 @@ module tb_trigger;
       if (reset_index < per_reset_at.size() && now_n >= per_reset_at[reset_index]
           && (model.in_event || now_n >= per_reset_at[reset_index] + 300)) begin
         reset_index++;
-        reset_all($urandom_range(1, 6));
+        reset_all((reset_cycles > 0) ? reset_cycles : $urandom_range(1, 6));
         quiet_until = now_n + latency + 1;
       end
     end
