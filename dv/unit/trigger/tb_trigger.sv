@@ -581,12 +581,14 @@ module tb_trigger;
   int out_records;
   int in_stalls;
   int reset_edges;
+  bit xing_taken;
   int oldest_trigger_n;
   int out_released_n;
   bit out_released_seen;
 
   always @(posedge clk) begin
     if (!rst_n) begin
+      xing_taken = 0;
       if (reset_edges > 0 && (out_valid === 1'b1 || in_ready === 1'b1)) fail("port open during reset");
       reset_edges++;
     end else begin
@@ -618,7 +620,11 @@ module tb_trigger;
         model.set_latency(latency_pending);
         latency_pending = 0;
       end
+      if (mode_trigger && !xing_taken && out_released_valid) begin
+        fail("released-through valid before the first crossing record");
+      end
       if (xing_valid) begin
+        xing_taken = 1;
         if (xing.restart) model.restart();
         void'(model.take_crossing(now_n, xing.trigger, xing.label, int'(xing.event_number)));
       end
@@ -738,6 +744,13 @@ module tb_trigger;
     if (model.count_refused != model.refused_total) fail($sformatf("refused count %0d, expected %0d", model.count_refused, model.refused_total));
     if (model.count_truncated != model.events_truncated) fail($sformatf("truncated count %0d, %0d events marked", model.count_truncated, model.events_truncated));
     if (expect_truncation && model.events_truncated == 0) fail("the full buffer truncated no event");
+
+    // With no trigger pending the released-through crossing is the newest
+    // crossing record
+    if (mode_trigger && (!out_released_valid || out_released != model.time_of(now_n))) begin
+      fail($sformatf("released-through %0d (valid %0b) at the end, newest crossing record %0d", out_released,
+                     out_released_valid, model.time_of(now_n)));
+    end
     if (expect_refusal && model.refused_total == 0) fail("no trigger was refused");
 
     // One record per cycle with no bubble: every input transfer leaves after
