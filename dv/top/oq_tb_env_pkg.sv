@@ -565,6 +565,11 @@ package oq_tb_env_pkg;
   // Scoreboard
   // ===========================================================================
 
+  // Events of the trigger-matched mode go to a scoreboard of their own
+  virtual class oq_event_sink;
+    pure virtual function void take_event(oq_rx_crossing rx);
+  endclass
+
   class oq_scoreboard;
     oq_tb_config cfg;
     oq_ref_model model;
@@ -583,6 +588,7 @@ package oq_tb_env_pkg;
     int      lane_last[int];
     int      seen_crossing[int];
     int      merged_last;
+    oq_event_sink event_sink;
 
     function new(oq_tb_config cfg, oq_ref_model model);
       this.cfg          = cfg;
@@ -614,6 +620,12 @@ package oq_tb_env_pkg;
       int crossing;
       oq_crossing_info entry;
       bit label_only;
+
+      if (rx.is_event) begin
+        if (event_sink == null) fail($sformatf("lane %0d: event outside the trigger-matched mode", rx.lane));
+        else event_sink.take_event(rx);
+        return;
+      end
 
       if (rx.gap) begin
         gap_crossings++;
@@ -736,7 +748,7 @@ package oq_tb_env_pkg;
     // Merged crossings of all lanes must ascend in time
     function void take_merged(oq_rx_crossing rx);
       int crossing;
-      if (rx.late || rx.gap) return;
+      if (rx.late || rx.gap || rx.is_event) return;
       crossing = model.crossing_of(rx.epoch, rx.label, 0);
       if (crossing == NO_CROSSING) return;
       if (merged_last != NO_CROSSING && crossing <= merged_last) begin

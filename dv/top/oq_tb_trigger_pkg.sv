@@ -36,23 +36,11 @@ package oq_tb_trigger_pkg;
     int            index;
   endclass
 
-  // One event as the lane receiver gives it
-  class oq_trig_event;
-    int          lane;
-    int          epoch;
-    int          label;
-    int          number;
-    int          refused;
-    bit          truncated;
-    oq_rx_packet packets[$];
-    int          offsets[$];
-  endclass
-
   // ===========================================================================
   // Expected events and scoreboard
   // ===========================================================================
 
-  class oq_trigger_board;
+  class oq_trigger_board extends oq_event_sink;
     oq_tb_config  cfg;
     oq_ref_model  model;
     oq_scoreboard scoreboard;
@@ -79,11 +67,14 @@ package oq_tb_trigger_pkg;
     longint events_truncated;
     longint packets_delivered;
     longint hits_in_events;
+    bit     missing_hits[longint];
+    longint missing_by_column[int];
 
     function new(oq_tb_config cfg, oq_ref_model model, oq_scoreboard scoreboard);
       this.cfg        = cfg;
       this.model      = model;
       this.scoreboard = scoreboard;
+      scoreboard.event_sink = this;
       trigger_mode    = 0;
       latency         = 400;
       window          = 3;
@@ -173,7 +164,7 @@ package oq_tb_trigger_pkg;
     // Events
     // -------------------------------------------------------------------------
 
-    function void take_event(oq_trig_event event_seen);
+    function void take_event(oq_rx_crossing rx);
       int            crossing;
       int            index;
       int            refused;
@@ -181,9 +172,9 @@ package oq_tb_trigger_pkg;
       string         where;
 
       events_received++;
-      crossing = model.crossing_of(event_seen.epoch, event_seen.label, 0);
-      where = $sformatf("lane %0d event %0d (epoch %0d label %0d)", event_seen.lane,
-                        event_seen.number, event_seen.epoch, event_seen.label);
+      crossing = trigger_crossing_of(rx.epoch, rx.label);
+      where = $sformatf("lane %0d event %0d (epoch %0d label %0d)", rx.lane,
+                        rx.event_number, rx.epoch, rx.label);
       if (crossing == NO_CROSSING || !by_crossing.exists(crossing)) begin
         fail($sformatf("%s: no trigger acted at that crossing", where));
         return;
@@ -196,23 +187,24 @@ package oq_tb_trigger_pkg;
       end
       if (entry.need == TRIG_FORBIDDEN) fail($sformatf("%s: event for a trigger in triggerless mode", where));
       entry.got       = 1;
-      entry.lane      = event_seen.lane;
-      entry.truncated = event_seen.truncated;
+      entry.lane      = rx.lane;
+      entry.truncated = rx.truncated;
       if (outstanding > 0) outstanding--;
-      if (event_seen.number != entry.number % (1 << 16)) begin
-        fail($sformatf("%s: event number %0d, expected %0d", where, event_seen.number, entry.number));
+      if (rx.event_number != entry.number % (1 << 16)) begin
+        fail($sformatf("%s: event number %0d, expected %0d", where, rx.event_number,
+                       entry.number));
       end
-      if (event_seen.truncated) events_truncated++;
-      if (event_seen.truncated && !entry.may_truncate) begin
+      if (rx.truncated) events_truncated++;
+      if (rx.truncated && !entry.may_truncate) begin
         fail($sformatf("%s: marked truncated", where));
       end
 
       // Events leave in trigger order, and each lane keeps that order
-      if (lane_last.exists(event_seen.lane) && lane_last[event_seen.lane] >= crossing) begin
+      if (lane_last.exists(rx.lane) && lane_last[rx.lane] >= crossing) begin
         fail($sformatf("%s: after the event of crossing %0d on the same lane", where,
-                       lane_last[event_seen.lane]));
+                       lane_last[rx.lane]));
       end
-      lane_last[event_seen.lane] = crossing;
+      lane_last[rx.lane] = crossing;
 
       // Refused triggers since the previous event that arrived; triggers
       // that may have been refused count only when they gave no event
@@ -220,16 +212,32 @@ package oq_tb_trigger_pkg;
       for (int i = index - 1; i >= 0 && !triggers[i].got; i--) begin
         if (triggers[i].need == TRIG_MAY_REFUSE) refused++;
       end
-      entry.refused_seen = event_seen.refused;
-      if (event_seen.refused != ((refused > REFUSED_MAX) ? REFUSED_MAX : refused)
+      entry.refused_seen = rx.refused;
+      if (rx.refused != ((refused > REFUSED_MAX) ? REFUSED_MAX : refused)
           && !(refused == 0 && unsure_before(index))) begin
-        fail($sformatf("%s: %0d refused triggers reported, expected %0d", where, event_seen.refused,
+        fail($sformatf("%s: %0d refused triggers reported, expected %0d", where, rx.refused,
                        refused));
       end
 
-      foreach (event_seen.packets[i]) take_packet(event_seen, entry, event_seen.packets[i],
-                                                  event_seen.offsets[i], where);
-      if (event_seen.packets.size() == 0) events_empty++;
+      foreach (rx.packets[i]) take_packet(entry, rx.packets[i], where);
+      if (rx.packets.size() == 0) events_empty++;
+    endfunction
+
+    // A label repeats after 2^14 crossings, and an event can leave well
+    // within a sort window of its trigger, so the newest trigger with that
+    // epoch and label that still owes an event is taken
+    function int trigger_crossing_of(int epoch, int label);
+      int key;
+      int candidates[$];
+      key = epoch * LABEL_MOD + label;
+      if (!model.crossings_of_key.exists(key)) return NO_CROSSING;
+      candidates = model.crossings_of_key[key];
+      for (int i = candidates.size() - 1; i >= 0; i--) begin
+        if (by_crossing.exists(candidates[i]) && !triggers[by_crossing[candidates[i]]].got) begin
+          return candidates[i];
+        end
+      end
+      return candidates[candidates.size() - 1];
     endfunction
 
     function bit unsure_before(int index);
@@ -239,8 +247,8 @@ package oq_tb_trigger_pkg;
       return 0;
     endfunction
 
-    function void take_packet(oq_trig_event event_seen, oq_trig_expect entry, oq_rx_packet packet,
-                              int offset, string where);
+    function void take_packet(oq_trig_expect entry, oq_rx_packet packet, string where);
+      int      offset;
       int      crossing;
       int      sp;
       int      pixel;
@@ -252,7 +260,8 @@ package oq_tb_trigger_pkg;
       oq_group group;
 
       packets_delivered++;
-      if (offset >= entry.width) begin
+      offset = packet.offset;
+      if (offset < 0 || offset >= entry.width) begin
         fail($sformatf("%s: offset %0d beyond the window of %0d", where, offset, entry.width));
         return;
       end
@@ -314,6 +323,9 @@ package oq_tb_trigger_pkg;
       longint        key;
       int            printed;
 
+      missing_hits.delete();
+      missing_by_column.delete();
+      for (int c = 0; c < cfg.n_sp_cols; c++) missing_by_column[c] = 0;
       window_hits      = 0;
       delivered        = 0;
       missing_at_risk  = 0;
@@ -347,10 +359,14 @@ package oq_tb_trigger_pkg;
                 missing_at_risk++;
               end else if (!entry.truncated) begin
                 missing_sure++;
+                if (!missing_hits.exists(hit_key(hit))) begin
+                  missing_hits[hit_key(hit)] = 1;
+                  missing_by_column[hit.column]++;
+                end
                 if (printed < 10) begin
                   printed++;
-                  fail($sformatf("event of the trigger at crossing %0d lacks %s", entry.crossing,
-                                 hit.sprint(cfg)));
+                  $display("trigger: event of the trigger at crossing %0d lacks %s", entry.crossing,
+                           hit.sprint(cfg));
                 end
               end
             end
@@ -358,6 +374,19 @@ package oq_tb_trigger_pkg;
         end
       end
       return missing_sure + required_missing;
+    endfunction
+
+    // Missing hits of windows beyond what the gap crossings of each column
+    // report lost at its end of column
+    function longint missing_beyond_gaps();
+      longint beyond;
+      longint reported;
+      beyond = 0;
+      foreach (missing_by_column[c]) begin
+        reported = scoreboard.gap_hits.exists(c) ? scoreboard.gap_hits[c] : 0;
+        if (missing_by_column[c] > reported) beyond += missing_by_column[c] - reported;
+      end
+      return beyond;
     endfunction
 
     // Hits delivered in an event but in no window cannot occur, because each

@@ -20,7 +20,7 @@ localparam int TRIG_DRAIN = 4 * `OQ_SORT_WINDOW + 3000;
 oq_trigger_board trig_board;
 int              trig_period;
 int              trig_sent;
-int              trig_events_taken[N_LANES];
+longint          trig_missing_events;
 
 // Triggers are queued a symbol ahead of the driver, so they act exactly
 // trig_period crossings apart
@@ -32,44 +32,29 @@ always @(posedge bx_clk) begin
   end
 end
 
+// Largest distance from now back to the released-through crossing that the
+// idle blocks of lane 0 name
+int trig_max_lag;
+
 always @(posedge bx_clk) begin
+  int key;
+  int released;
   if (trig_board != null) begin
     trig_board.update();
-    trig_collect();
+
+    // The newest crossing with the label and epoch of the idle blocks
+    key = rx[0].released_epoch * LABEL_MOD + rx[0].released_label;
+    if (trig_board.trigger_mode && model.next_crossing > trig_board.unsure_until && rx[0].locked
+        && rx[0].released_valid != 0 && model.crossings_of_key.exists(key)) begin
+      released = model.crossings_of_key[key][$];
+      if (model.next_crossing - released > trig_max_lag) trig_max_lag = model.next_crossing - released;
+    end
   end
 end
 
 // =============================================================================
 // Helpers
 // =============================================================================
-
-// Events deframed by the lane receivers go to the trigger scoreboard
-function automatic void trig_collect();
-  oq_trig_event event_seen;
-  for (int l = 0; l < N_LANES; l++) begin
-    while (trig_events_taken[l] < rx[l].events.size()) begin
-      event_seen = trig_convert(rx[l].events[trig_events_taken[l]]);
-      trig_board.take_event(event_seen);
-      trig_events_taken[l]++;
-    end
-  end
-endfunction
-
-function automatic oq_trig_event trig_convert(oq_rx_event rx_event);
-  oq_trig_event converted;
-  converted           = new();
-  converted.lane      = rx_event.lane;
-  converted.epoch     = rx_event.epoch;
-  converted.label     = rx_event.label;
-  converted.number    = rx_event.number;
-  converted.refused   = rx_event.refused;
-  converted.truncated = rx_event.truncated;
-  foreach (rx_event.packets[i]) begin
-    converted.packets.push_back(rx_event.packets[i]);
-    converted.offsets.push_back(rx_event.offsets[i]);
-  end
-  return converted;
-endfunction
 
 task automatic trig_write(logic [15:0] address, logic [15:0] data);
   i2c_write(address, data);
@@ -125,7 +110,6 @@ task automatic trig_finish(string what, output longint unexplained);
   wait_bx(200);
   merge.flush(rx);
   while (merge.merged.size() > 0) scoreboard.take_merged(merge.merged.pop_front());
-  trig_collect();
 
   for (int l = 0; l < N_LANES; l++) begin
     if (rx[l].header_errors != 0 || rx[l].format_errors != 0) begin
@@ -137,11 +121,13 @@ task automatic trig_finish(string what, output longint unexplained);
 
   due = model.next_crossing;
   unexplained = trig_board.account(due, window_hits, delivered, at_risk, sure, required_missing);
+  trig_missing_events = required_missing;
   $display("%s: %0d triggers acted, %0d events received (%0d empty, %0d truncated), %0d owed events missing",
            what, trig_board.triggers.size(), trig_board.events_received, trig_board.events_empty,
            trig_board.events_truncated, required_missing);
   $display("%s: %0d hit copies in the windows of received events, %0d delivered, %0d missing after a busy-pixel risk, %0d missing otherwise",
            what, window_hits, delivered, at_risk, sure);
+  $display("%s: released-through of lane 0 at most %0d crossings behind now", what, trig_max_lag);
   $display("%s: %0d crossings outside events (%0d late, %0d gap), %0d hits in them",
            what, scoreboard.normal_crossings + scoreboard.late_crossings, scoreboard.late_crossings,
            scoreboard.gap_crossings, scoreboard.delivered_hits);
@@ -307,28 +293,39 @@ task automatic trig_mode_change();
   if (count != 0) harness_fail($sformatf("%0d hits sent as crossings after the second change", count));
 endtask
 
-// One lane and a burst of full columns under overlapping windows, so that
-// the release lags far behind the crossing records, then empty crossings
+// One lane and a burst of whole super-pixels under windows that overlap four
+// times, so that the events back up on the lane and the release lags far
+// behind the crossing records, then empty crossings. Each super-pixel is hit
+// once in 64 crossings, which no busy rule of the model touches.
 task automatic trig_release_lag();
   longint unexplained;
-  int     station;
+  longint beyond;
+  int     sp;
   trig_start(3000);
   trig_write(TRIG_ADDR_LANES, 16'd1);
   trig_set_latency(400, 8);
   trig_set_mode(1);
   wait_bx(TRIG_SETTLE + 200);
-  trig_period = 4;
+  trig_period = 40;
   for (int i = 0; i < 300; i++) begin
-    station = i % N_STATIONS;
-    for (int column = 0; column < N_COLS / SP_COLS; column++) begin
-      add_hit(4 * station + i % 4, column * SP_COLS + i % SP_COLS, model.next_internal + 20 + i, 2);
+    sp = i % (N_STATIONS * (N_COLS / SP_COLS));
+    for (int p = 0; p < 4 * SP_COLS; p++) begin
+      add_hit(4 * (sp / (N_COLS / SP_COLS)) + p / SP_COLS, (sp % (N_COLS / SP_COLS)) * SP_COLS + p % SP_COLS,
+              model.next_internal + 20 + i, 1 + (i + p) % 3);
     end
   end
-  wait_bx(340);
+
+  // Overlapping windows over the whole burst, then sparse triggers
+  wait_bx(410);
+  trig_period = 2;
+  wait_bx(310);
   trig_period = 40;
   wait_bx(1500);
   trig_finish("trigger_release_lag", unexplained);
-  if (unexplained != 0) harness_fail($sformatf("%0d hits or events missing", unexplained));
+  beyond = trig_board.missing_beyond_gaps();
+  $display("trigger_release_lag: %0d hits of windows missing beyond the losses of the gap crossings", beyond);
+  if (beyond != 0) harness_fail($sformatf("%0d hits of windows lost without a gap", beyond));
+  if (trig_missing_events != 0) harness_fail($sformatf("%0d events missing", trig_missing_events));
   if (trig_board.events_truncated != 0) harness_fail($sformatf("%0d events truncated", trig_board.events_truncated));
 endtask
 

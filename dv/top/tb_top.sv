@@ -11,6 +11,7 @@ module tb_top;
   import oq_lane_pkg::*;
   import oq_tb_ctrl_pkg::*;
   import oq_tb_env_pkg::*;
+  import oq_tb_trigger_pkg::*;
 
   // ===========================================================================
   // Sizes and clocks
@@ -543,6 +544,7 @@ module tb_top;
   // ===========================================================================
 
   `include "oq_top_tests.svh"
+  `include "oq_top_trigger_tests.svh"
 
   // Own tests bound their run by the traffic, the drain limit and power-up
   function automatic void set_watchdog(int crossings);
@@ -608,6 +610,8 @@ module tb_top;
       run_peak();
     end else if (name == "smoke") begin
       run_smoke();
+    end else if (trig_test_known(name)) begin
+      run_trigger_test(name);
     end else begin
       run_named_test(name);
       own = !final_checked;

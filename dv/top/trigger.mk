@@ -1,0 +1,27 @@
+# =============================================================================
+# trigger.mk : trigger-matched mode tests of the top level
+# =============================================================================
+
+# Test name, build and wall-clock limit in seconds. The target runs on the
+# default build over 10,000 crossings, the latency buffer test on the
+# 64-crossing sort window, and the rest on the 32 x 32 build.
+TRIGGER_TOP_TESTS := \
+  trigger_target:default:3600 \
+  trigger_latency_buffer:win64:2400 \
+  trigger_empty:m32:900 \
+  trigger_per_reset:m32:900 \
+  trigger_mode_change:m32:900 \
+  trigger_release_lag:m32:900
+
+define top_trigger_test
+TESTS += top_$(1)
+top_$(1)_FILES   := rtl/pkg/pkg.f rtl/oq.f dv/top/tb_top.f
+top_$(1)_TOP     := tb_top
+top_$(1)_SEEDS   := 1
+top_$(1)_DUT     := oq_top
+top_$(1)_BUILD   := $(2)
+top_$(1)_ARGS    := +TEST=$(1)
+top_$(1)_TIMEOUT := $(3)
+endef
+
+$(foreach entry,$(TRIGGER_TOP_TESTS),$(eval $(call top_trigger_test,$(word 1,$(subst :, ,$(entry))),$(word 2,$(subst :, ,$(entry))),$(word 3,$(subst :, ,$(entry))))))
