@@ -57,7 +57,7 @@ package oq_tb_trigger_pkg;
     oq_trig_expect triggers[$];
     int            by_crossing[int];
     int            taken;
-    int            outstanding;
+    int            newest_got;
     int            lane_last[int];
 
     // Events that hold each hit, by hit key
@@ -81,7 +81,7 @@ package oq_tb_trigger_pkg;
       unsure_until    = NO_CROSSING;
       truncate_through = NO_CROSSING;
       taken           = 0;
-      outstanding     = 0;
+      newest_got      = NO_CROSSING;
     endfunction
 
     function longint hit_key(oq_hit hit);
@@ -105,6 +105,25 @@ package oq_tb_trigger_pkg;
     // back, so windows that reach them may be truncated
     function void raise_latency(int value);
       if (trigger_mode && value > latency) truncate_through = model.next_crossing - latency;
+    endfunction
+
+    // A register write takes many crossings, but its value only changes near
+    // the end of the transfer. Triggers before that point get the old mode,
+    // and those after it stay unsure until the settle time has passed.
+    function void settle_change(int write_start, int change_from, bit old_mode, int settle);
+      foreach (triggers[i]) begin
+        if (triggers[i].crossing < write_start || triggers[i].crossing >= change_from) continue;
+        if (triggers[i].need != TRIG_MAY_SKIP) continue;
+        triggers[i].may_truncate = triggers[i].first <= truncate_through;
+        if (old_mode) begin
+          triggers[i].need = TRIG_REQUIRED;
+        end else begin
+          triggers[i].need = TRIG_FORBIDDEN;
+          if (triggers[i].got) fail($sformatf("event for the trigger at crossing %0d in triggerless mode",
+                                              triggers[i].crossing));
+        end
+      end
+      set_unsure(settle);
     endfunction
 
     // A change written from now on is sure to act once the write and the
@@ -134,16 +153,27 @@ package oq_tb_trigger_pkg;
           entry.may_truncate = 1;
         end else if (!trigger_mode) begin
           entry.need = TRIG_FORBIDDEN;
-        end else if (outstanding >= TRIGGERS_PENDING) begin
+        end else if (outstanding_now() >= TRIGGERS_PENDING) begin
           entry.need = TRIG_MAY_REFUSE;
         end else begin
           entry.need = TRIG_REQUIRED;
         end
-        if (entry.need != TRIG_FORBIDDEN) outstanding++;
         by_crossing[entry.crossing] = entry.index;
         triggers.push_back(entry);
         taken++;
       end
+    endfunction
+
+    // Events leave the matcher in trigger order, so a trigger older than the
+    // newest event received is no longer pending there. This bounds the
+    // pending count from above.
+    function int outstanding_now();
+      int count;
+      count = 0;
+      for (int i = triggers.size() - 1; i >= 0 && triggers[i].crossing > newest_got; i--) begin
+        if (!triggers[i].got && triggers[i].need != TRIG_FORBIDDEN) count++;
+      end
+      return count;
     endfunction
 
     // A periphery reset drops every pending trigger, so those still owed an
@@ -155,7 +185,7 @@ package oq_tb_trigger_pkg;
           triggers[i].may_truncate = 1;
         end
       end
-      outstanding = 0;
+      newest_got = model.next_crossing;
       set_unsure(settle);
       truncate_through = unsure_until;
     endfunction
@@ -189,7 +219,7 @@ package oq_tb_trigger_pkg;
       entry.got       = 1;
       entry.lane      = rx.lane;
       entry.truncated = rx.truncated;
-      if (outstanding > 0) outstanding--;
+      if (crossing > newest_got) newest_got = crossing;
       if (rx.event_number != entry.number % (1 << 16)) begin
         fail($sformatf("%s: event number %0d, expected %0d", where, rx.event_number,
                        entry.number));
@@ -374,6 +404,26 @@ package oq_tb_trigger_pkg;
         end
       end
       return missing_sure + required_missing;
+    endfunction
+
+    function void print_needs(string what);
+      int total[oq_trig_need_e];
+      int got[oq_trig_need_e];
+      foreach (triggers[i]) begin
+        if (!total.exists(triggers[i].need)) begin
+          total[triggers[i].need] = 0;
+          got[triggers[i].need]   = 0;
+        end
+        total[triggers[i].need]++;
+        if (triggers[i].got) got[triggers[i].need]++;
+      end
+      foreach (total[need]) begin
+        $display("%s: %0d triggers %s, %0d gave an event", what, total[need],
+                 (need == TRIG_REQUIRED) ? "owed an event" :
+                 (need == TRIG_MAY_REFUSE) ? "with 32 or more outstanding" :
+                 (need == TRIG_MAY_SKIP) ? "during a change or a recovery" : "in triggerless mode",
+                 got[need]);
+      end
     endfunction
 
     // Missing hits of windows beyond what the gap crossings of each column

@@ -10,6 +10,11 @@ localparam logic [15:0] TRIG_ADDR_LATENCY = 16'h0007;
 // use it: the bridge copy with a wide margin
 localparam int TRIG_SETTLE = 200;
 
+// Crossings before the end of a register write in which the register can
+// change: the last data byte, its acknowledge and the stop condition, ten
+// bit times of 40 crossings at 1 MHz
+localparam int TRIG_WRITE_TAIL = 400;
+
 // Bx cycles to wait for the events still owed at the end of a test
 localparam int TRIG_DRAIN = 4 * `OQ_SORT_WINDOW + 3000;
 
@@ -64,10 +69,14 @@ endtask
 // The change acts somewhere inside the write, so triggers during it and
 // shortly after may meet either setting
 task automatic trig_set_mode(bit trigger_mode);
+  int start;
+  bit old_mode;
+  start    = model.next_crossing;
+  old_mode = trig_board.trigger_mode;
   trig_board.set_unsure(1000000);
   trig_write(TRIG_ADDR_MODE, 16'(trigger_mode));
   trig_board.trigger_mode = trigger_mode;
-  trig_board.set_unsure(TRIG_SETTLE);
+  trig_board.settle_change(start, model.next_crossing - TRIG_WRITE_TAIL, old_mode, TRIG_SETTLE);
 endtask
 
 task automatic trig_set_latency(int latency, int window);
@@ -87,6 +96,7 @@ task automatic trig_start(int crossings);
   set_watchdog(crossings + TRIG_DRAIN + 15000);
   trig_board = new(cfg, model, scoreboard);
   power_up();
+  i2c.set_rate(1000);
 endtask
 
 // Waits for every owed event, then prints the accounting; returns the
@@ -127,6 +137,7 @@ task automatic trig_finish(string what, output longint unexplained);
            trig_board.events_truncated, required_missing);
   $display("%s: %0d hit copies in the windows of received events, %0d delivered, %0d missing after a busy-pixel risk, %0d missing otherwise",
            what, window_hits, delivered, at_risk, sure);
+  trig_board.print_needs(what);
   $display("%s: released-through of lane 0 at most %0d crossings behind now", what, trig_max_lag);
   $display("%s: %0d crossings outside events (%0d late, %0d gap), %0d hits in them",
            what, scoreboard.normal_crossings + scoreboard.late_crossings, scoreboard.late_crossings,
