@@ -12,11 +12,7 @@ module tb_trigger;
   // Settings
   // ---------------------------------------------------------------------------
 
-`ifdef TB_TRIG_DEPTH
-  localparam int DEPTH = `TB_TRIG_DEPTH;
-`else
-  localparam int DEPTH = TRIG_DEPTH;
-`endif
+  localparam int DEPTH           = TRIG_DEPTH;
   localparam int CROSSING_CYCLES = 10;
   localparam int RESET_CYCLES    = 8;
 
@@ -310,8 +306,8 @@ module tb_trigger;
   // Crossing records
   // ---------------------------------------------------------------------------
 
-  // Crossing n of the run; labels jump by nothing here, since the matcher
-  // copies them from the crossing record
+  // Crossing n of the run. Labels differ from times on purpose, because the
+  // matcher must copy them from the crossing record.
   int                 now_n;
   int                 event_count;
   bit                 generating;
