@@ -26,6 +26,9 @@ oq_trigger_board trig_board;
 int              trig_period;
 int              trig_sent;
 longint          trig_missing_events;
+longint          trig_window_hits;
+longint          trig_delivered_copies;
+longint          trig_at_risk;
 
 // Triggers are queued a symbol ahead of the driver, so they act exactly
 // trig_period crossings apart
@@ -131,7 +134,10 @@ task automatic trig_finish(string what, output longint unexplained);
 
   due = model.next_crossing;
   unexplained = trig_board.account(due, window_hits, delivered, at_risk, sure, required_missing);
-  trig_missing_events = required_missing;
+  trig_missing_events   = required_missing;
+  trig_window_hits      = window_hits;
+  trig_delivered_copies = delivered;
+  trig_at_risk          = at_risk;
   $display("%s: %0d triggers acted, %0d events received (%0d empty, %0d truncated), %0d owed events missing",
            what, trig_board.triggers.size(), trig_board.events_received, trig_board.events_empty,
            trig_board.events_truncated, required_missing);
@@ -202,8 +208,10 @@ task automatic trig_target();
 
   outside = trig_board.hits_outside(model.next_crossing - TRIG_DRAIN);
   $display("Trigger-mode target measured by make test (top_trigger_target)");
-  $display("  hits in a window delivered in each of its events: %s (%0d unexplained misses)",
-           (unexplained == 0) ? "met" : "MISSED", unexplained);
+  $display("  hit copies in windows: %0d, delivered %0d, missing %0d (%0d of them on a pixel that an earlier hit may have kept busy)",
+           trig_window_hits, trig_delivered_copies, trig_window_hits - trig_delivered_copies, trig_at_risk);
+  $display("  every hit in a window delivered in each of its events: %s (%0d misses without a busy pixel, %0d events missing)",
+           (unexplained == 0) ? "met" : "MISSED", unexplained - trig_missing_events, trig_missing_events);
   $display("  hits outside every window delivered: %0d of %0d, %s",
            scoreboard.delivered_hits - hits_before, outside,
            (scoreboard.delivered_hits == hits_before) ? "met" : "MISSED");
