@@ -194,7 +194,9 @@ task automatic trig_target();
   longint outside;
   longint hits_before;
   trig_start(10000);
-  trig_set_latency(400, 3);
+
+  // Latency 400 and window 3 are the reset values, so only the mode is
+  // written, which keeps the setup of the full-size build short
   trig_set_mode(1);
   wait_bx(TRIG_SETTLE);
   hits_before = scoreboard.delivered_hits;
