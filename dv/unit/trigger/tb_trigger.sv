@@ -108,6 +108,46 @@ module tb_trigger;
   );
 
   // ---------------------------------------------------------------------------
+  // Matching properties
+  // ---------------------------------------------------------------------------
+
+  // The properties of the matching proof watch one accepted trigger and one
+  // record. The record is picked inside the watched window when it reaches
+  // the matcher after the trigger, and at random otherwise. They need a
+  // constant latency and no restart, so other scenarios hold them in reset.
+  int   watch_trigger;
+  int   watch_record;
+  bit   watch_record_set;
+  int   watch_first_n;
+  int   accepted_since_reset;
+  int   transfers_since_reset;
+  logic sva_rst_n;
+
+  assign sva_rst_n = rst_n && mode_trigger && latency_at.size() == 0 && restart_at.size() == 0;
+
+  trigger_match_sva u_match (
+      .i_clk          (clk),
+      .i_rst_n        (sva_rst_n),
+      .i_latency      (cfg.trigger_latency),
+      .i_window       (cfg.trigger_window),
+      .i_xing_valid   (xing_valid),
+      .i_xing         (xing),
+      .i_accepted     (accepted_inc),
+      .i_in_valid     (in_valid),
+      .i_in_data      (in_data),
+      .i_in_ready     (in_ready),
+      .i_valid        (out_valid),
+      .i_data         (out_data),
+      .i_ready        (out_ready),
+      .i_full_wait    (dut.write_waiting),
+      .i_floor_load   (dut.floor_load),
+      .i_floor_valid  (in_released_valid),
+      .i_floor        (in_released),
+      .i_watch_record (16'(watch_record)),
+      .i_watch_trigger(16'(watch_trigger))
+  );
+
+  // ---------------------------------------------------------------------------
   // Model and error count
   // ---------------------------------------------------------------------------
 
@@ -481,6 +521,11 @@ module tb_trigger;
       emitting   = 1;
       emit_index = 0;
       if (batches[0].count > 0) begin
+        if (!watch_record_set && watch_first_n >= 0 && batches[0].n >= watch_first_n
+            && batches[0].n < watch_first_n + window) begin
+          watch_record     = transfers_since_reset + $urandom_range(0, batches[0].count - 1);
+          watch_record_set = 1;
+        end
         in_valid <= 1'b1;
         in_data  <= items[batches[0].first];
       end else begin
@@ -540,6 +585,7 @@ module tb_trigger;
     end
 
     if (!rst_n) begin
+      transfers_since_reset = 0;
       in_valid          <= 1'b0;
       in_released_valid <= 1'b0;
       in_released_restart <= 1'b0;
@@ -547,6 +593,7 @@ module tb_trigger;
     end else begin
       // Transfer of this edge
       if (in_valid && in_ready) begin
+        transfers_since_reset++;
         model.take_input(in_data, in_data.record.kind == REC_GAP || in_data.late ? -1 :
                                   batches[0].n);
         in_cycles.push_back(cycle);
@@ -585,11 +632,16 @@ module tb_trigger;
   always @(posedge clk) begin
     if (!rst_n) begin
       xing_taken = 0;
+      accepted_since_reset = 0;
       if (reset_edges > 0 && (out_valid === 1'b1 || in_ready === 1'b1)) fail("port open during reset");
       reset_edges++;
     end else begin
       reset_edges = 0;
-      if (accepted_inc) model.count_accepted++;
+      if (accepted_inc) begin
+        if (accepted_since_reset == watch_trigger) watch_first_n = now_n - latency;
+        accepted_since_reset++;
+        model.count_accepted++;
+      end
       model.count_refused += int'(refused_inc);
       if (truncated_inc) model.count_truncated++;
       if (unmatched_inc) begin
@@ -677,6 +729,10 @@ module tb_trigger;
     if (!$value$plusargs("scenario=%s", scenario)) scenario = "random";
     model = new("trigger model");
     set_scenario();
+    watch_trigger    = $urandom_range(2, 20);
+    watch_record     = $urandom_range(0, 3000);
+    watch_record_set = 0;
+    watch_first_n    = -1;
     foreach (trigger_at[i]) trigger_crossings[trigger_at[i]] = 1;
     foreach (ecr_at[i]) ecr_crossings[ecr_at[i]] = 1;
     restart_index = 0;
@@ -786,6 +842,9 @@ module tb_trigger;
     $display("tb_trigger: %0d triggers accepted, %0d refused, %0d events (%0d empty, %0d truncated), %0d records, %0d copies, %0d gaps, pending up to %0d",
              model.accepted, model.refused_total, model.events_out, model.events_empty,
              model.events_truncated, model.records_out, model.copies_out, model.gaps_out, model.max_pending);
+    $display("tb_trigger: matching properties %s, watching accepted trigger %0d and input record %0d%s",
+             (mode_trigger && latency_at.size() == 0 && restart_at.size() == 0) ? "on" : "off",
+             watch_trigger, watch_record, watch_record_set ? " of its window" : "");
     errors += model.errors;
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED: %0d errors", errors);

@@ -1,2 +1,3 @@
 dv/unit/trigger/trigger_model_pkg.sv
+dv/formal/trigger/trigger_match_sva.sv
 dv/unit/trigger/tb_trigger.sv
