@@ -350,13 +350,35 @@ task automatic trig_release_lag();
   if (trig_board.events_truncated != 0) harness_fail($sformatf("%0d events truncated", trig_board.events_truncated));
 endtask
 
+// BCR and ECR between triggers and their windows: labels and epochs change,
+// event numbers restart at each ECR, and the windows stay in internal time
+task automatic trig_bcr_ecr();
+  longint unexplained;
+  trig_start(3000);
+  trig_write(16'h0003, 16'd3000);
+  trig_set_latency(100, 8);
+  trig_set_mode(1);
+  wait_bx(TRIG_SETTLE);
+  start_random_tracks(0.1);
+  trig_period = 25;
+  for (int i = 0; i < 6; i++) begin
+    wait_bx(330);
+    fastcmd.send((i % 2 == 0) ? FC_ECR : FC_BCR);
+  end
+  wait_bx(600);
+  if (model.epoch != 6 % 4) harness_fail($sformatf("epoch %0d after six BCR and ECR commands", model.epoch));
+  trig_finish("trigger_bcr_ecr", unexplained);
+  if (unexplained != 0) harness_fail($sformatf("%0d hits or events missing", unexplained));
+endtask
+
 // =============================================================================
 // Dispatch
 // =============================================================================
 
 function automatic bit trig_test_known(string name);
   return name inside {"trigger_target", "trigger_empty", "trigger_latency_buffer",
-                      "trigger_per_reset", "trigger_mode_change", "trigger_release_lag"};
+                      "trigger_per_reset", "trigger_mode_change", "trigger_release_lag",
+                      "trigger_bcr_ecr"};
 endfunction
 
 task automatic run_trigger_test(string name);
@@ -367,6 +389,7 @@ task automatic run_trigger_test(string name);
     "trigger_per_reset":      trig_per_reset();
     "trigger_mode_change":    trig_mode_change();
     "trigger_release_lag":    trig_release_lag();
+    "trigger_bcr_ecr":        trig_bcr_ecr();
     default:                  harness_fail($sformatf("unknown test %s", name));
   endcase
 endtask

@@ -11,7 +11,8 @@ TRIGGER_TOP_TESTS := \
   trigger_empty:m32:900 \
   trigger_per_reset:m32:900 \
   trigger_mode_change:m32:900 \
-  trigger_release_lag:m32:900
+  trigger_release_lag:m32:900 \
+  trigger_bcr_ecr:m32:900
 
 define top_trigger_test
 TESTS += top_$(1)
