@@ -11,6 +11,7 @@ package oq_tb_env_pkg;
   localparam int TOT_MAX     = 15;
   localparam int EOC_DEPTH   = 16;
   localparam int NO_CROSSING = -1;
+  localparam int CMD_TRIGGER = 2;
   localparam int CMD_BCR     = 4;
   localparam int CMD_ECR     = 6;
 
@@ -340,6 +341,11 @@ package oq_tb_env_pkg;
     // Measurement window
     bit      measuring;
 
+    // Triggers that acted, with their event numbers
+    int      trigger_crossings[$];
+    int      trigger_numbers[$];
+    int      event_counter;
+
     function new(oq_tb_config cfg);
       this.cfg             = cfg;
       next_crossing        = 0;
@@ -352,6 +358,7 @@ package oq_tb_env_pkg;
       periphery_timed      = 0;
       last_hit_crossing    = NO_CROSSING;
       measuring            = 0;
+      event_counter        = 0;
       bx_reset_crossing    = NO_CROSSING;
     endfunction
 
@@ -462,6 +469,11 @@ package oq_tb_env_pkg;
         epoch = (epoch + 1) % EPOCH_MOD;
       end else if (command == CMD_ECR) begin
         epoch = (epoch + 1) % EPOCH_MOD;
+        event_counter = 0;
+      end else if (command == CMD_TRIGGER) begin
+        trigger_crossings.push_back(next_crossing);
+        trigger_numbers.push_back(event_counter);
+        event_counter = (event_counter + 1) % (1 << 16);
       end
 
       entry                      = new();
@@ -497,6 +509,7 @@ package oq_tb_env_pkg;
       next_internal = 0;
       label_valid   = 0;
       bcr_value     = 0;
+      event_counter = 0;
     endfunction
 
     // The periphery drops what it holds, so no undelivered hit is sure to
@@ -552,6 +565,11 @@ package oq_tb_env_pkg;
   // Scoreboard
   // ===========================================================================
 
+  // Events of the trigger-matched mode go to a scoreboard of their own
+  virtual class oq_event_sink;
+    pure virtual function void take_event(oq_rx_crossing rx);
+  endclass
+
   class oq_scoreboard;
     oq_tb_config cfg;
     oq_ref_model model;
@@ -570,6 +588,7 @@ package oq_tb_env_pkg;
     int      lane_last[int];
     int      seen_crossing[int];
     int      merged_last;
+    oq_event_sink event_sink;
 
     function new(oq_tb_config cfg, oq_ref_model model);
       this.cfg          = cfg;
@@ -601,6 +620,12 @@ package oq_tb_env_pkg;
       int crossing;
       oq_crossing_info entry;
       bit label_only;
+
+      if (rx.is_event) begin
+        if (event_sink == null) fail($sformatf("lane %0d: event outside the trigger-matched mode", rx.lane));
+        else event_sink.take_event(rx);
+        return;
+      end
 
       if (rx.gap) begin
         gap_crossings++;
@@ -723,7 +748,7 @@ package oq_tb_env_pkg;
     // Merged crossings of all lanes must ascend in time
     function void take_merged(oq_rx_crossing rx);
       int crossing;
-      if (rx.late || rx.gap) return;
+      if (rx.late || rx.gap || rx.is_event) return;
       crossing = model.crossing_of(rx.epoch, rx.label, 0);
       if (crossing == NO_CROSSING) return;
       if (merged_last != NO_CROSSING && crossing <= merged_last) begin
