@@ -21,13 +21,17 @@ DIRECTED_TESTS := \
   per_reset_alone:m32:200000 \
   per_reset_after_bcr:m32:200000 \
   bx_reset_in_flight:m32:200000 \
+  bx_reset_peak:m32:200000 \
   lane_change:m32:200000
+
+# Random-traffic cases run on more seeds
+top_bx_reset_peak_seeds := 1 2 3 4 5 6 7 8
 
 define top_directed_test
 TESTS += top_$(1)
 top_$(1)_FILES   := rtl/pkg/pkg.f rtl/oq.f dv/top/tb_top.f
 top_$(1)_TOP     := tb_top
-top_$(1)_SEEDS   := 1
+top_$(1)_SEEDS   := $(or $(top_$(1)_seeds),1)
 top_$(1)_DUT     := oq_top
 top_$(1)_BUILD   := $(2)
 top_$(1)_ARGS    := +TEST=$(1) +WATCHDOG=$(3)

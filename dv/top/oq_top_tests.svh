@@ -268,8 +268,10 @@ endfunction
 
 // Every directed hit must arrive once with the label and epoch of its
 // crossing. Random traffic can also hit a directed pixel, so only exclusive
-// tests treat an unmatched delivery of a directed pixel as wrong.
-function automatic void test_check_hits(string what);
+// tests treat an unmatched delivery of a directed pixel as wrong. Where a
+// test lets full ends of column drop hits, a missing hit passes if the gap
+// crossings of its column and time base account for it.
+function automatic void test_check_hits(string what, bit gaps_allowed = 0);
   int         row;
   int         col;
   int         tot_index;
@@ -313,6 +315,10 @@ function automatic void test_check_hits(string what);
       end
     end
   end
+  if (gaps_allowed) begin
+    test_check_gaps(what);
+    return;
+  end
   foreach (test_hits[h]) begin
     if (!test_hits[h].must || test_hits[h].seen != 0) continue;
     key = test_key(test_hits[h].generation, test_hits[h].crossing);
@@ -320,6 +326,112 @@ function automatic void test_check_hits(string what);
     test_fail($sformatf("%s: pixel (%0d,%0d) of crossing %0d (epoch %0d label %0d) not delivered",
                         what, test_hits[h].row, test_hits[h].col, test_hits[h].crossing,
                         time_of.epoch, time_of.label));
+  end
+endfunction
+
+// Time base and crossing named by a label and epoch seen on a lane, newest
+// first; false if none
+function automatic bit test_crossing_of(int epoch, int label, output int generation,
+                                        output int crossing);
+  bit found;
+  found = 0;
+  foreach (test_times[key]) begin
+    if (test_times[key].label != label || test_times[key].epoch != epoch) continue;
+    generation = int'(key >> 32);
+    crossing   = int'(key & 64'hFFFF_FFFF);
+    found      = 1;
+  end
+  return found;
+endfunction
+
+// Gap accounting per column and time base: the gaps report at least the
+// missing hits and packets that had to arrive, at most every missing one,
+// and no missing hit is older than the first loss a gap names.
+function automatic void test_check_gaps(string what);
+  longint gap_hits[longint];
+  longint gap_packets[longint];
+  int     gap_first[longint];
+  longint must_hits[longint];
+  longint all_hits[longint];
+  int     must_groups[longint];
+  int     all_groups[longint];
+  int     must_first[longint];
+  bit     group_seen[string];
+  bit     group_must[string];
+  longint slot;
+  string  group;
+  int     generation;
+  int     crossing;
+  oq_rx_crossing rx_crossing;
+
+  foreach (rx[lane]) begin
+    foreach (rx[lane].done[i]) begin
+      rx_crossing = rx[lane].done[i];
+      if (!rx_crossing.gap) continue;
+      if (!test_crossing_of(rx_crossing.epoch, rx_crossing.label, generation, crossing)) begin
+        test_fail($sformatf("%s: gap crossing epoch %0d label %0d on lane %0d names no crossing", what,
+                            rx_crossing.epoch, rx_crossing.label, lane));
+        continue;
+      end
+      slot = test_key(generation, rx_crossing.gap_column);
+      if (!gap_hits.exists(slot)) begin
+        gap_hits[slot]    = 0;
+        gap_packets[slot] = 0;
+        gap_first[slot]   = crossing;
+      end
+      gap_hits[slot]    += rx_crossing.gap_hits;
+      gap_packets[slot] += rx_crossing.gap_packets;
+      if (crossing < gap_first[slot]) gap_first[slot] = crossing;
+    end
+  end
+
+  foreach (test_hits[h]) begin
+    if (test_hits[h].seen != 0) continue;
+    slot  = test_key(test_hits[h].generation, test_hits[h].col / TEST_SP_COLS);
+    group = $sformatf("%0d/%0d/%0d/%0d", test_hits[h].generation, test_hits[h].col / TEST_SP_COLS,
+                      test_hits[h].row / 4, test_hits[h].crossing);
+    if (!all_hits.exists(slot)) begin
+      all_hits[slot]    = 0;
+      must_hits[slot]   = 0;
+      all_groups[slot]  = 0;
+      must_groups[slot] = 0;
+      must_first[slot]  = -1;
+    end
+    all_hits[slot]++;
+    if (!group_seen.exists(group)) all_groups[slot]++;
+    group_seen[group] = 1;
+    if (!test_hits[h].must) continue;
+    must_hits[slot]++;
+    if (!group_must.exists(group)) must_groups[slot]++;
+    group_must[group] = 1;
+    if (must_first[slot] < 0 || test_hits[h].crossing < must_first[slot])
+      must_first[slot] = test_hits[h].crossing;
+  end
+
+  foreach (gap_hits[slot]) begin
+    if (!all_hits.exists(slot) || gap_hits[slot] > all_hits[slot] || gap_packets[slot] > all_groups[slot])
+      test_fail($sformatf("%s: time base %0d column %0d: gaps report %0d hits in %0d packets, %0d hits in %0d packets missing",
+                          what, int'(slot >> 32), int'(slot & 64'hFFFF_FFFF), gap_hits[slot], gap_packets[slot],
+                          all_hits.exists(slot) ? all_hits[slot] : 0, all_hits.exists(slot) ? all_groups[slot] : 0));
+  end
+  foreach (must_hits[slot]) begin
+    if (must_hits[slot] == 0) continue;
+    if (!gap_hits.exists(slot)) begin
+      test_fail($sformatf("%s: time base %0d column %0d: %0d hits of %0d packets missing, first at crossing %0d, and no gap",
+                          what, int'(slot >> 32), int'(slot & 64'hFFFF_FFFF), must_hits[slot],
+                          must_groups[slot], must_first[slot]));
+    end else if (must_hits[slot] > gap_hits[slot] || must_groups[slot] > gap_packets[slot] ||
+                 must_first[slot] < gap_first[slot]) begin
+      test_fail($sformatf("%s: time base %0d column %0d: %0d hits of %0d packets missing from crossing %0d, gaps report %0d hits of %0d packets from crossing %0d",
+                          what, int'(slot >> 32), int'(slot & 64'hFFFF_FFFF), must_hits[slot],
+                          must_groups[slot], must_first[slot], gap_hits[slot], gap_packets[slot],
+                          gap_first[slot]));
+    end
+  end
+  foreach (gap_hits[slot]) begin
+    $display("%s: time base %0d column %0d: gaps report %0d hits in %0d packets from crossing %0d",
+             what, int'(slot >> 32), int'(slot & 64'hFFFF_FFFF), gap_hits[slot], gap_packets[slot],
+             gap_first[slot]);
   end
 endfunction
 
@@ -331,9 +443,9 @@ function automatic int test_lanes_used();
 endfunction
 
 // The harness runs the scoreboard check and gives the verdict afterwards.
-task automatic test_finish(string what);
+task automatic test_finish(string what, bit gaps_allowed = 0);
   drain();
-  test_check_hits(what);
+  test_check_hits(what, gaps_allowed);
   $display("directed %s: %0d directed hits, %0d own check errors", what, test_hits.size(), test_errors);
 endtask
 
@@ -813,7 +925,9 @@ endtask
 
 // Bx reset in the middle of a burst on several lanes: older crossings are
 // delivered first with the old epoch, and the new time base follows with the
-// epoch stepped once.
+// epoch stepped once. The new burst runs at five times the peak rate while
+// the periphery still sends the old crossings, so the ends of column may
+// drop part of it, and every such hit must be in a gap crossing's count.
 task automatic test_bx_reset_in_flight();
   int first;
   test_start();
@@ -826,9 +940,25 @@ task automatic test_bx_reset_in_flight();
   @(posedge dut.i_bx_rst_n);
   fastcmd.send_sync(8);
   test_burst(4, 60);
-  test_finish("bx_reset_in_flight");
+  test_finish("bx_reset_in_flight", 1);
   if (test_lanes_used() < 2)
     test_fail($sformatf("bx_reset_in_flight: crossings used %0d lane, the case needs several", test_lanes_used()));
+endtask
+
+// Bx reset under peak traffic with a full sort window held. The drain of
+// the old crossings must be short enough that no end of column fills, so
+// nothing goes to a gap and every hit without a busy cause arrives.
+task automatic test_bx_reset_peak();
+  test_start();
+  start_random_tracks(0.22);
+  wait_bx(TEST_WINDOW + 200);
+  fastcmd.send_sync(8);
+  bx_reset(5);
+  wait_bx(TEST_WINDOW + 200);
+  test_finish("bx_reset_peak");
+  if (scoreboard.gap_crossings != 0)
+    test_fail($sformatf("bx_reset_peak: %0d gap crossings, none expected", scoreboard.gap_crossings));
+  if (scoreboard.delivered_hits == 0) test_fail("bx_reset_peak: no hit delivered");
 endtask
 
 // =============================================================================
@@ -875,6 +1005,7 @@ task automatic run_named_test(input string name);
     "per_reset_alone":     test_per_reset_alone(0);
     "per_reset_after_bcr": test_per_reset_alone(1);
     "bx_reset_in_flight":  test_bx_reset_in_flight();
+    "bx_reset_peak":       test_bx_reset_peak();
     "lane_change":         test_lane_change();
     default:               harness_fail($sformatf("unknown test %s", name));
   endcase
