@@ -209,6 +209,13 @@ address write continues from the current register address. A transfer to
 another address is ignored until the next START or STOP. The target does not
 acknowledge anything while the bx domain is in reset.
 
+A read fetches a word only when it sends it, the first at the address byte
+with R and each later one once the controller has acknowledged the word
+before it. The target drives every data bit it sends within 250 ns of the SCL
+fall before it, for every register, including words that take the longest to
+fetch, such as counters. That leaves margin to the 450 ns that fast-mode plus
+allows.
+
 The target takes the bus as idle at the first edge at which ``i_bx_rst_n`` is
 sampled high, so an SDA fall sampled at that edge while SCL is high is a
 START. A reset released while SCL is high and SDA is low is also taken as a
@@ -240,6 +247,21 @@ Address Name                Access Reset        Fields
 0x0021  CORRECTED_HI        RO     0            [15:0] corrected symbols, high half
 0x0022  DROPPED_LO          RO     0            [15:0] dropped symbols, low half
 0x0023  DROPPED_HI          RO     0            [15:0] dropped symbols, high half
+0x0200  PULSE_DELAY         RW     0            [15:0] crossings from the start to the first
+                                                pulse
+0x0201  PULSE_COUNT         RW     1            [15:0] pulses in a sequence
+0x0202  PULSE_WIDTH         RW     4            [7:0] crossings each pulse is high, 0 acts
+                                                as 1
+0x0203  PULSE_PERIOD        RW     128          [15:0] crossings from the start of one pulse
+                                                to the next, values below width + 1 act as
+                                                width + 1
+0x0204  PULSE_CONTROL       WO     --           [0] START, [1] STOP, reads 0
+0x0205  PULSE_STATUS        RO     0            [0] BUSY
+0x1000  MATRIX_COLUMN       RW     0            [7:0] super-pixel column of the window
+0x1001  MATRIX_STATION      RW     0            [6:0] station of the window
+0x1002  MATRIX_MASK         RW     0            [``SP_PIXELS``-1:0] mask of pixel p at bit p
+0x1003  MATRIX_TP_ENABLE    RW     0            [``SP_PIXELS``-1:0] test-pulse enable of pixel
+                                                p at bit p
 ======= =================== ====== ============ =============================================
 
 Periphery ready (STATUS bit 1) is cleared by a reset of either domain and set
@@ -248,13 +270,100 @@ that reset.
 
 Reading the low half of a 32-bit counter latches its high half, so the pair
 is read atomically when the low half is read first. The address ranges 0x0100
-to 0x01FF (trigger), 0x0200 to 0x02FF (test pulses), 0x1000 to 0x1FFF (matrix
-configuration) and 0x2000 to 0x3FFF (counters) are reserved.
+to 0x01FF (trigger) and 0x2000 to 0x3FFF (counters) are reserved. Addresses of
+the test-pulse and matrix ranges that are not listed read 0 and ignore writes.
 
 The periphery registers (MODE, LANES, AGE_LIMIT, TRIGGER_LATENCY and
 TRIGGER_WINDOW) are copied into the periphery as a complete image after every
 change. The periphery applies a new image at once, and the framer applies a
 new lane count at the next crossing boundary.
+
+Matrix configuration
+--------------------
+
+Every pixel holds two configuration bits. A set mask bit stops the pixel from
+giving hits or losses, from its discriminator and from test pulses alike. A set
+test-pulse enable ORs the test pulse into the pixel's sampled discriminator.
+Both bits are cleared by the bx reset, so every pixel starts unmasked and
+without test pulses.
+
+The configuration is reached one station at a time through a window.
+MATRIX_COLUMN selects the super-pixel column and MATRIX_STATION the station
+in it. MATRIX_MASK and MATRIX_TP_ENABLE then hold the mask and test-pulse
+enable bits of the ``SP_PIXELS`` pixels of that station, with the bit of pixel
+p at bit p of the word. The pixel (row R, column C) is found at column
+``C / SP_COLS``, station ``R / 4`` and bit
+``p = (R mod 4) * SP_COLS + (C mod SP_COLS)``, as in `Pixel hits`_. Bits from
+``SP_PIXELS`` upward read 0 and ignore writes.
+
+A write to MATRIX_MASK or MATRIX_TP_ENABLE changes that half of the selected
+station and leaves the other half as it was. A read returns the half as the
+pixels hold it, read back through the configuration bus. A column at or above
+``N_SP_COLS`` or a station at or above ``N_STATIONS`` selects nothing. Window
+writes are then ignored and window reads return 0. The select registers keep
+the value written in every case.
+
+A station is written in one transfer to MATRIX_STATION, MATRIX_MASK and
+MATRIX_TP_ENABLE (register address 0x1001, three data words), which is 9 bytes
+after the START. The selected column stays until it is written again.
+
+The configuration bus takes one station access per bx cycle, and each window
+access keeps it for 4 bx cycles. An I2C data word lasts 18 SCL periods, at
+least 720 bx cycles at 1 MHz, so no access waits for another. A window write
+taken at the bx edge of crossing E reaches the pixels at the edge of crossing
+E + 4. The new mask applies to hits of crossing E + 4 and later, and the new
+test-pulse enable to samples of crossing E + 5 and later. The configuration
+bus shares the pixels' write port with the scrubber, and the write wins when
+both meet on one station.
+
+Test pulses
+-----------
+
+The test-pulse sequencer drives one test-pulse line to every pixel of the
+matrix. A pixel that is unmasked and has its test-pulse enable set sees the
+pulse ORed into its sampled discriminator, and other pixels ignore it.
+
+A sequence is started by a CAL command or by a write of 1 to START
+(PULSE_CONTROL bit 0). It takes PULSE_DELAY, PULSE_COUNT, PULSE_WIDTH and
+PULSE_PERIOD when it starts, so writes to them during a sequence apply to the
+next one. With DELAY D, COUNT N, the width W (PULSE_WIDTH, 0 acting as 1) and
+the period P (PULSE_PERIOD, at least W + 1), pulse k for k = 0 to N - 1 is
+high in crossings ``S + k * P`` to ``S + k * P + W - 1``. The first pulse
+crossing S is given below.
+
+===================================================== ========================
+Start                                                 First pulse crossing S
+===================================================== ========================
+CAL that acts at crossing T (see `Alignment`_)        T + 3 + D
+write to START taken at the bx edge of crossing E     E + 1 + D
+===================================================== ========================
+
+A write is taken at the fifth or sixth bx edge after the SCL fall that ends
+the last bit of its data word, because SCL passes a two-stage synchronizer
+and a three-cycle filter.
+
+A pulse of W crossings gives a hit at crossing ``S + k * P`` with a ToT of W,
+saturating at 15, on every unmasked pixel with its test-pulse enable set and
+its discriminator low from crossing ``S + k * P - 1`` to ``S + k * P + W``.
+A pixel that is still busy takes the pulse as a lost hit, counted like any
+other. With a period of at least ``W + N_STATIONS + 2`` crossings, the packet of
+a pulse has left its super-pixel before the next pulse, so no pulse finds its
+pixel busy. The ends of column and the merge carry test-pulse packets like any
+others, so a pulse on many stations of many columns at once can fill an end
+of column, and the dropped packets are counted in its gap.
+
+BUSY (PULSE_STATUS bit 0) is set from the start edge to the end of the last
+period, the edge of crossing ``S + N * P - 1``. A CAL or START that comes while
+BUSY is set is ignored, so a CAL that acts at crossing ``S + N * P - 2`` or
+later is the first that starts a new sequence. A start with COUNT 0 is
+ignored and leaves BUSY clear. A CAL and a START taken at the same edge start
+one sequence, which the formulas above time alike.
+
+A write of 1 to STOP (PULSE_CONTROL bit 1) taken at the edge of crossing E
+ends the sequence. The pulse is low from crossing E + 1, so a pulse cut short
+gives a shorter ToT, and BUSY clears. STOP wins over a CAL or START at the
+same edge. The bx reset ends the sequence, drives the pulse low, and returns
+the pulse registers to their reset values.
 
 Lane format
 ===========
@@ -382,6 +491,8 @@ Where two requests meet on one resource the outcomes are these:
   crossing in round-robin order.
 * A configuration write and the scrubber on the same pixel in the same
   crossing: the write wins.
+* A CAL or START while a test-pulse sequence runs: ignored. A STOP with a
+  CAL or START at the same edge: the STOP wins and nothing starts.
 * A gap record and a packet due in the same crossing at the end of column: the
   packet is written and the gap waits for a crossing with no packet due.
 * An I2C write and the periphery copy of the same register: the copy that
@@ -430,8 +541,8 @@ crossings of each time base before those of the next.
 Losses
 ======
 
-Every lost hit is counted where it is lost. The hit and loss counters will be
-readable in the reserved counter range, which is not built yet.
+Every lost hit is counted where it is lost, in the counters of `Counters and
+upsets`_.
 
 ================================================ ===============================
 Condition                                        Action
@@ -445,3 +556,204 @@ uncorrectable sorter pointer error               store discarded, gap crossing
 single-bit fast-command error                    corrected, counted
 double-bit error or command while unlocked       dropped, counted
 ================================================ ===============================
+
+Counters and upsets
+===================
+
+The counter bank keeps every loss, overflow, late and upset count of the
+block, together with the hit, fast-command and trigger counts. Counters of
+the bx domain count in the bx domain and counters of the periphery count in
+the periphery, and both are read over I2C in the counter range 0x2000 to
+0x3FFF.
+
+Counting rules
+--------------
+
+Every counter is 32 bits wide, unsigned and saturating: it stops at
+0xFFFFFFFF and ignores later increments. All increments that reach one counter
+in the same clock cycle are added together, so no increment is lost when two
+sources or two events meet. Only increments, a clear and the reset of its
+own domain change a counter.
+
+A read of a low half (address bit 0 clear) returns bits 15:0 of the counter
+and copies bits 31:16, sampled in the same cycle, into the high-half latch. A
+read of any high half (address bit 0 set) returns the latch and does not read
+the counter. A 32-bit value is therefore read atomically by reading its low
+half and then its high half. The bank has one latch for all counters, so the
+high half must be read before the low half of another counter.
+
+A write of 1 to a bit of ``COUNTER_CLEAR`` clears the counters of that
+domain. Bit 0 clears every bx counter and bit 1 every periphery counter.
+Writes to other addresses of the counter range are acknowledged and ignored,
+and reads of unlisted addresses return 0.
+
+The outcome of a reset is given below.
+
+================================== =============================================
+Reset                              Outcome
+================================== =============================================
+bx reset (``i_bx_rst_n``)          clears every bx counter and the high-half
+                                   latch
+periphery reset (``i_per_rst_n``)  clears every periphery counter
+either reset alone                 leaves the counters of the other domain as
+                                   they are, and they go on counting
+================================== =============================================
+
+The internal reset that holds the periphery until the register image has
+arrived clears no counter.
+
+Counter map
+-----------
+
+The counters of super-pixel column C are at 0x2000 + 16 C + 2 K + H, where K
+is the counter index in the table below and H is 0 for the low half and 1 for
+the high half. Indices 6 and 7, and columns from ``N_SP_COLS`` up to 255,
+read 0.
+
+===== ==================== ========= ==========================================
+K     Name                 Domain    Counts
+===== ==================== ========= ==========================================
+0     ``HITS``             bx        hits in packets written into the end of
+                                     column
+1     ``LOST_HITS``        bx        hits lost on a busy pixel, in a group lost
+                                     while another waits, and hits of a done
+                                     pixel released as an orphan (see
+                                     `Super-pixel recovery`_)
+2     ``OVERFLOW_PACKETS`` bx        packets dropped at a full end of column,
+                                     and packets flushed from it by a periphery
+                                     reset
+3     ``OVERFLOW_HITS``    bx        hits of those packets
+4     ``UPSETS``           bx        upsets corrected in the column and its end
+                                     of column (see `Upsets`_)
+5     ``LATE_PACKETS``     periphery late packets of this column at the sorter
+===== ==================== ========= ==========================================
+
+A hit counted in ``HITS`` and then flushed by a periphery reset is counted
+again in ``OVERFLOW_HITS``. A gap record flushed by a periphery reset is not
+counted again, because its packets were counted when they were dropped. For
+every column, the hits delivered on the lanes plus ``LOST_HITS``,
+``OVERFLOW_HITS`` and the hits of late packets discarded in the
+trigger-matched mode equal the hits on unmasked pixels, as long as no upset
+hit packet data, no counter saturated and the sorter kept its store.
+
+The chip-wide counters are listed below. The address is given for the low
+half, and the high half follows it.
+
+======= ======================== ========= =====================================
+Address Name                     Domain    Counts
+======= ======================== ========= =====================================
+0x3000  ``BX_UPSETS``            bx        upsets corrected in the bx domain
+                                           outside the columns
+0x3002  ``FAST_CORRECTED``       bx        fast-command symbols corrected
+0x3004  ``FAST_DROPPED``         bx        fast-command symbols dropped
+0x3006  ``FAST_TRIGGERS``        bx        TRIGGER commands that acted
+0x3008  ``FAST_BCRS``            bx        BCR commands that acted
+0x300A  ``FAST_ECRS``            bx        ECR commands that acted
+0x300C  ``FAST_CALS``            bx        CAL commands that acted
+0x3100  ``PER_UPSETS``           periphery upsets corrected in the periphery
+0x3102  ``PER_LOST_PACKETS``     periphery packets of a sorter store discarded
+                                           after an uncorrectable pointer error
+0x3104  ``PER_LOST_HITS``        periphery hits of those packets
+0x3106  ``TRIGGERS_ACCEPTED``    periphery triggers queued by the matcher
+0x3108  ``TRIGGERS_REFUSED``     periphery triggers refused with 32 pending
+0x310A  ``UNMATCHED_PACKETS``    periphery packets in no trigger window
+0x310C  ``TRUNCATED_EVENTS``     periphery events marked truncated
+0x3F00  ``COUNTER_CLEAR``        --        write only: [0] clear bx counters,
+                                           [1] clear periphery counters
+======= ======================== ========= =====================================
+
+``FAST_CORRECTED`` and ``FAST_DROPPED`` count the same symbols as
+``CORRECTED`` and ``DROPPED`` in the register file, but they saturate and
+can be cleared.
+
+Timing
+------
+
+The counter bank answers every access with one acknowledge. An access
+requested in bx cycle R is acknowledged in cycle R + 3 when it reads a bx
+counter, a high half, an unlisted address or clears only bx counters. An
+access to a periphery counter, and a clear of the periphery counters, is
+acknowledged within R + 8 in every case. While the periphery or its access
+path is in reset, such a read returns 0 and loads 0 into the high-half latch,
+and such a clear is dropped.
+
+An event whose increment reaches the bank in bx cycle T is counted by a
+low-half read or removed by a clear requested in cycle R exactly when T < R.
+For the periphery counters, an event at least 8 periphery cycles before the
+rising bx edge that samples the request is counted or removed, and an event
+after the acknowledge is not. A clear and an increment in the same cycle leave
+the counter holding that increment.
+
+Upsets
+------
+
+Every triplicated register is voted. A state register or pointer reloads all
+three copies with the voted value in every cycle, so a single upset lasts one
+cycle and is counted once. The pixel configuration keeps its copies until the
+scrubber or a configuration write rewrites them, and a disagreement there is
+counted once, at the rewrite. Copies voted after synchronizers are masked and
+never counted, because copies captured one cycle apart are normal.
+
+The registers and the counter that each one's upsets go to are listed below.
+
+=================================================== ===========================
+Registers                                           Counter
+=================================================== ===========================
+pixel configuration (mask, test-pulse enable)       ``UPSETS`` of the column
+pixel state, super-pixel control and slot timers    ``UPSETS`` of the column
+token ring position                                 ``UPSETS`` of the column
+end of column, bx side: write pointer, reset        ``UPSETS`` of the column
+handshake, flush walk
+end of column, periphery side: read pointer and     ``PER_UPSETS``
+reset handshake
+scrubber position, register file, I2C target,       ``BX_UPSETS``
+fast-command decoder, bx sides of the crossing
+FIFO and of the counter access path
+sorter state, and SECDED corrections of its         ``PER_UPSETS``
+pointers (at most three per cycle)
+periphery sides of the crossing FIFO and of the     ``PER_UPSETS``
+counter access path
+=================================================== ===========================
+
+In one cycle each of these adds one: every super-pixel station whose pixel
+states, control or rewritten configuration disagree, the token ring, the bx
+side of an end of column, the periphery side of an end of column, and each
+other unit in the table. The sorter adds its own count. A peak-load run with
+no injected upset leaves every upset counter at 0.
+
+Scrubber
+--------
+
+The scrubber walks the pixel configuration one station row at a time. After
+a bx reset it is at station 0, and it moves to the next station in every bx
+cycle, returning to 0 after station ``N_STATIONS - 1``. In every cycle, each
+column rewrites all three copies of the configuration of every pixel in the
+scrubbed station with their voted value, so an upset in one copy is
+corrected and counted within ``N_STATIONS`` bx cycles. The global registers
+reload their voted value in every cycle.
+
+The scrubber and the configuration bus share the pixels' configuration write
+port. A configuration write to another station of the column takes place in
+the same cycle as the scrub. When both meet on one station, the write wins:
+the station takes the written value in all three copies, a disagreement of
+its old copies is counted once, and the scrubber moves on to the next
+station as usual.
+
+Super-pixel recovery
+--------------------
+
+Slot and waiting-group hitmaps are packet data and are not triplicated.
+Two rules keep an upset there from holding a slot or a pixel:
+
+* A slot that has been filling for 19 crossings (``TOT_MAX`` + 4) completes
+  at once. It packs and releases only the pixels of its hitmap that are done,
+  and a slot left with no done pixel is freed without a packet. Without an
+  upset every pixel of a group is done within 15 crossings, so this rule
+  never acts.
+* A pixel that is done and belongs to no filling slot and to no waiting group
+  is released at once and counted in ``LOST_HITS``. Without an upset no such
+  pixel exists.
+
+An upset in a hitmap can therefore lose hits or move them into another
+packet, but every slot frees within 19 crossings of opening, and a done pixel
+that no slot or waiting group holds is released in the next crossing.

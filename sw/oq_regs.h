@@ -33,7 +33,21 @@
 #define OQ_REG_DROPPED_LO       0x0022u
 #define OQ_REG_DROPPED_HI       0x0023u
 
-// Reserved for registers not built yet
+// Test pulses
+#define OQ_REG_PULSE_DELAY      0x0200u
+#define OQ_REG_PULSE_COUNT      0x0201u
+#define OQ_REG_PULSE_WIDTH      0x0202u
+#define OQ_REG_PULSE_PERIOD     0x0203u
+#define OQ_REG_PULSE_CONTROL    0x0204u
+#define OQ_REG_PULSE_STATUS     0x0205u
+
+// Matrix configuration window
+#define OQ_REG_MATRIX_COLUMN    0x1000u
+#define OQ_REG_MATRIX_STATION   0x1001u
+#define OQ_REG_MATRIX_MASK      0x1002u
+#define OQ_REG_MATRIX_TP_ENABLE 0x1003u
+
+// Address ranges
 #define OQ_RANGE_TRIGGER_FIRST  0x0100u
 #define OQ_RANGE_TRIGGER_LAST   0x01FFu
 #define OQ_RANGE_PULSE_FIRST    0x0200u
@@ -65,6 +79,24 @@
 #define OQ_STATUS_LOCKED_MASK         0x0001u
 #define OQ_STATUS_PER_READY_MASK      0x0002u
 
+#define OQ_PULSE_DELAY_MASK           0xFFFFu
+#define OQ_PULSE_COUNT_MASK           0xFFFFu
+#define OQ_PULSE_WIDTH_MASK           0x00FFu
+#define OQ_PULSE_PERIOD_MASK          0xFFFFu
+#define OQ_PULSE_CONTROL_START        0x0001u
+#define OQ_PULSE_CONTROL_STOP         0x0002u
+#define OQ_PULSE_STATUS_BUSY_MASK     0x0001u
+
+#define OQ_MATRIX_COLUMN_MASK         0x00FFu
+#define OQ_MATRIX_STATION_MASK        0x007Fu
+
+// Window bit of pixel (row, column) for a super-pixel SP_COLS wide and 4 high
+#define OQ_MATRIX_SP_ROWS             4u
+#define OQ_MATRIX_SP_COLUMN(col, sp_cols)  ((col) / (sp_cols))
+#define OQ_MATRIX_STATION(row)             ((row) / OQ_MATRIX_SP_ROWS)
+#define OQ_MATRIX_BIT(row, col, sp_cols)   \
+  (((row) % OQ_MATRIX_SP_ROWS) * (sp_cols) + ((col) % (sp_cols)))
+
 // -----------------------------------------------------------------------------
 // Reset values
 // -----------------------------------------------------------------------------
@@ -72,6 +104,44 @@
 // The lane count resets to the number of lanes of the build
 #ifndef OQ_N_LANES
 #define OQ_N_LANES                    4u
+// -----------------------------------------------------------------------------
+// Counters
+// -----------------------------------------------------------------------------
+
+// Counter K of super-pixel column C, low half; the high half is at +1. Reading
+// the low half latches the high half for the next high-half read.
+#define OQ_CNT_COLUMN(c, k)           (0x2000u + 16u * (c) + 2u * (k))
+#define OQ_CNT_HITS                   0u
+#define OQ_CNT_LOST_HITS              1u
+#define OQ_CNT_OVERFLOW_PACKETS       2u
+#define OQ_CNT_OVERFLOW_HITS          3u
+#define OQ_CNT_UPSETS                 4u
+#define OQ_CNT_LATE_PACKETS           5u
+#define OQ_CNT_COLUMN_MAX             256u
+
+// Chip-wide counters, low halves
+#define OQ_CNT_BX_UPSETS              0x3000u
+#define OQ_CNT_FAST_CORRECTED         0x3002u
+#define OQ_CNT_FAST_DROPPED           0x3004u
+#define OQ_CNT_FAST_TRIGGERS          0x3006u
+#define OQ_CNT_FAST_BCRS              0x3008u
+#define OQ_CNT_FAST_ECRS              0x300Au
+#define OQ_CNT_FAST_CALS              0x300Cu
+#define OQ_CNT_PER_UPSETS             0x3100u
+#define OQ_CNT_PER_LOST_PACKETS       0x3102u
+#define OQ_CNT_PER_LOST_HITS          0x3104u
+#define OQ_CNT_TRIGGERS_ACCEPTED      0x3106u
+#define OQ_CNT_TRIGGERS_REFUSED       0x3108u
+#define OQ_CNT_UNMATCHED_PACKETS      0x310Au
+#define OQ_CNT_TRUNCATED_EVENTS       0x310Cu
+
+#define OQ_CNT_HIGH(addr)             ((addr) + 1u)
+
+// Write only
+#define OQ_CNT_CLEAR                  0x3F00u
+#define OQ_CNT_CLEAR_BX_MASK          0x0001u
+#define OQ_CNT_CLEAR_PER_MASK         0x0002u
+
 #endif
 
 #define OQ_MODE_RESET                 0x0000u
@@ -82,5 +152,49 @@
 #define OQ_UNLOCK_COUNT_RESET         4u
 #define OQ_TRIGGER_LATENCY_RESET      400u
 #define OQ_TRIGGER_WINDOW_RESET       3u
+#define OQ_PULSE_DELAY_RESET          0u
+#define OQ_PULSE_COUNT_RESET          1u
+#define OQ_PULSE_WIDTH_RESET          4u
+#define OQ_PULSE_PERIOD_RESET         128u
+#define OQ_MATRIX_COLUMN_RESET        0u
+#define OQ_MATRIX_STATION_RESET       0u
+
+// -----------------------------------------------------------------------------
+// Counters
+// -----------------------------------------------------------------------------
+
+// Counter K of super-pixel column C, low half; the high half is at +1. Reading
+// the low half latches the high half for the next high-half read.
+#define OQ_CNT_COLUMN(c, k)           (0x2000u + 16u * (c) + 2u * (k))
+#define OQ_CNT_HITS                   0u
+#define OQ_CNT_LOST_HITS              1u
+#define OQ_CNT_OVERFLOW_PACKETS       2u
+#define OQ_CNT_OVERFLOW_HITS          3u
+#define OQ_CNT_UPSETS                 4u
+#define OQ_CNT_LATE_PACKETS           5u
+#define OQ_CNT_COLUMN_MAX             256u
+
+// Chip-wide counters, low halves
+#define OQ_CNT_BX_UPSETS              0x3000u
+#define OQ_CNT_FAST_CORRECTED         0x3002u
+#define OQ_CNT_FAST_DROPPED           0x3004u
+#define OQ_CNT_FAST_TRIGGERS          0x3006u
+#define OQ_CNT_FAST_BCRS              0x3008u
+#define OQ_CNT_FAST_ECRS              0x300Au
+#define OQ_CNT_FAST_CALS              0x300Cu
+#define OQ_CNT_PER_UPSETS             0x3100u
+#define OQ_CNT_PER_LOST_PACKETS       0x3102u
+#define OQ_CNT_PER_LOST_HITS          0x3104u
+#define OQ_CNT_TRIGGERS_ACCEPTED      0x3106u
+#define OQ_CNT_TRIGGERS_REFUSED       0x3108u
+#define OQ_CNT_UNMATCHED_PACKETS      0x310Au
+#define OQ_CNT_TRUNCATED_EVENTS       0x310Cu
+
+#define OQ_CNT_HIGH(addr)             ((addr) + 1u)
+
+// Write only
+#define OQ_CNT_CLEAR                  0x3F00u
+#define OQ_CNT_CLEAR_BX_MASK          0x0001u
+#define OQ_CNT_CLEAR_PER_MASK         0x0002u
 
 #endif
