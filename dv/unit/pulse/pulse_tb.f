@@ -1,0 +1,2 @@
+-f dv/common/upset.f
+dv/unit/pulse/tb_pulse_seq.sv
