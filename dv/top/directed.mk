@@ -21,11 +21,12 @@ DIRECTED_TESTS := \
   per_reset_alone:m32:200000 \
   per_reset_after_bcr:m32:200000 \
   bx_reset_in_flight:m32:200000 \
-  bx_reset_peak:m32:200000 \
+  bx_reset_peak:default:200000 \
+  bx_reset_peak_m32:m32:200000 \
   lane_change:m32:200000
 
 # Random-traffic cases run on more seeds
-top_bx_reset_peak_seeds := 1 2 3 4 5 6 7 8
+top_bx_reset_peak_m32_seeds := 1 2 3 4 5 6 7 8
 
 define top_directed_test
 TESTS += top_$(1)

@@ -340,6 +340,9 @@ package oq_tb_env_pkg;
     // Measurement window
     bit      measuring;
 
+    // Masked pixels give no hits and no losses
+    bit      masked[int];
+
     function new(oq_tb_config cfg);
       this.cfg             = cfg;
       next_crossing        = 0;
@@ -374,6 +377,7 @@ package oq_tb_env_pkg;
 
       // Not armed until a low sample after the bx reset
       if (next_internal == 0) return;
+      if (masked.exists(pixel)) return;
 
       sp             = cfg.sp_index(pixel);
       hit            = new();
@@ -418,6 +422,49 @@ package oq_tb_env_pkg;
       pixel_hits[pixel].push_back(hit);
       open_hit[pixel]   = hit;
       last_hit_crossing = next_crossing;
+    endfunction
+
+    // A hit made inside the matrix (a test pulse) at any crossing, with its
+    // ToT known from the start
+    function void add_internal_hit(int pixel, int crossing, int tot, bit at_risk);
+      oq_hit   hit;
+      oq_group group;
+      longint  key;
+      int      sp;
+      int      place;
+
+      sp            = cfg.sp_index(pixel);
+      hit           = new();
+      hit.pixel     = pixel;
+      hit.crossing  = crossing;
+      hit.tot       = (tot > TOT_MAX) ? TOT_MAX : tot;
+      hit.tot_final = 1;
+      hit.at_risk   = at_risk;
+      hit.sp        = sp;
+      hit.column    = cfg.sp_column_of(pixel);
+      hit.measured  = measuring;
+
+      key = group_key(sp, crossing);
+      if (!groups.exists(key)) begin
+        group          = new();
+        group.sp       = sp;
+        group.column   = hit.column;
+        group.crossing = crossing;
+        group.packets  = 0;
+        groups[key]    = group;
+      end
+      groups[key].members.push_back(hit);
+      hits.push_back(hit);
+
+      // find_hit expects each pixel's hits in ascending crossings
+      if (!pixel_hits.exists(pixel)) begin
+        pixel_hits[pixel].push_back(hit);
+      end else begin
+        place = pixel_hits[pixel].size();
+        while (place > 0 && pixel_hits[pixel][place-1].crossing > crossing) place--;
+        pixel_hits[pixel].insert(place, hit);
+      end
+      if (crossing > last_hit_crossing) last_hit_crossing = crossing;
     endfunction
 
     function void fall(int pixel);
@@ -492,6 +539,7 @@ package oq_tb_env_pkg;
       open_hit.delete();
       high_since.delete();
       sp_groups.delete();
+      masked.delete();
       if (periphery_timed) epoch = (epoch + 1) % EPOCH_MOD;
       bx_reset_crossing = next_crossing;
       next_internal = 0;

@@ -954,7 +954,7 @@ task automatic test_bx_reset_peak();
   wait_bx(TEST_WINDOW + 200);
   fastcmd.send_sync(8);
   bx_reset(5);
-  wait_bx(TEST_WINDOW + 200);
+  wait_bx(400);
   test_finish("bx_reset_peak");
   if (scoreboard.gap_crossings != 0)
     test_fail($sformatf("bx_reset_peak: %0d gap crossings, none expected", scoreboard.gap_crossings));
@@ -988,6 +988,12 @@ endtask
 // Dispatch
 // =============================================================================
 
+task automatic run_other_test(input string name);
+  bit known;
+  run_matrix_test(name, known);
+  if (!known) harness_fail($sformatf("unknown test %s", name));
+endtask
+
 task automatic run_named_test(input string name);
   case (name)
     "fastcmd_align":       test_fastcmd_align();
@@ -1006,7 +1012,8 @@ task automatic run_named_test(input string name);
     "per_reset_after_bcr": test_per_reset_alone(1);
     "bx_reset_in_flight":  test_bx_reset_in_flight();
     "bx_reset_peak":       test_bx_reset_peak();
+    "bx_reset_peak_m32":   test_bx_reset_peak();
     "lane_change":         test_lane_change();
-    default:               harness_fail($sformatf("unknown test %s", name));
+    default:               run_other_test(name);
   endcase
 endtask

@@ -543,6 +543,7 @@ module tb_top;
   // ===========================================================================
 
   `include "oq_top_tests.svh"
+  `include "oq_top_matrix_tests.svh"
 
   // Own tests bound their run by the traffic, the drain limit and power-up
   function automatic void set_watchdog(int crossings);
