@@ -1,0 +1,2 @@
+-f dv/common/upset.f
+dv/unit/seu/tb_seu.sv
