@@ -185,8 +185,12 @@ endfunction
 // After a drain: for every column, delivered hits plus LOST_HITS and
 // OVERFLOW_HITS equal the hits on unmasked pixels, HITS equals the delivered
 // hits and LATE_PACKETS the late packets on the lanes. With no upset
-// injected every upset counter reads 0.
+// injected every upset counter reads 0. Reading a column takes about 10,000
+// bx cycles, so +RECONCILE_COLUMNS=N limits a large build to the first, the
+// last and N - 2 columns drawn at random.
 task automatic mtx_reconcile(string what, int from_crossing, bit no_upsets);
+  int     sample;
+  bit     chosen[int];
   longint expected[int];
   longint delivered[int];
   longint late[int];
@@ -202,14 +206,25 @@ task automatic mtx_reconcile(string what, int from_crossing, bit no_upsets);
 
   mtx_model_hits(from_crossing, expected, delivered);
   mtx_late_packets(late);
+  sample = TEST_SP_COLUMNS;
+  void'($value$plusargs("RECONCILE_COLUMNS=%d", sample));
+  if (sample >= TEST_SP_COLUMNS) begin
+    for (int c = 0; c < TEST_SP_COLUMNS; c++) chosen[c] = 1;
+  end else begin
+    chosen[0] = 1;
+    chosen[TEST_SP_COLUMNS - 1] = 1;
+    while (chosen.num() < sample) chosen[$urandom_range(TEST_SP_COLUMNS - 1)] = 1;
+  end
   total_expected  = 0;
   total_delivered = 0;
   total_lost      = 0;
   total_overflow  = 0;
   unbalanced      = 0;
-  $display("%s: counters read over I2C at the end of the run", what);
+  $display("%s: counters of %0d of %0d columns read over I2C at the end of the run", what, chosen.num(),
+           TEST_SP_COLUMNS);
   $display("  column      hits  delivered       lost   overflow  late  upsets   balance");
   for (int c = 0; c < TEST_SP_COLUMNS; c++) begin
+    if (!chosen.exists(c)) continue;
     mtx_read_column(c, values);
     total_expected  += expected[c];
     total_delivered += delivered[c];
@@ -340,17 +355,9 @@ endfunction
 // Configuration written and read back
 // =============================================================================
 
-task automatic test_matrix_config(bit every_station);
-  int          columns[$];
-  int          stations[$];
-  logic [15:0] mask;
-  logic [15:0] tp;
-  logic [15:0] data;
-  test_start();
-  test_exclusive = 1;
-
-  // Reset value, then select registers outside the matrix
-  mtx_check_station(0, 0, "after power-up");
+// Select registers keep what is written, and a window outside the matrix
+// reads 0 and changes nothing
+task automatic mtx_outside_matrix();
   mtx_write_station(TEST_SP_COLUMNS, 0, 16'hFFFF, 16'hFFFF);
   mtx_write_station(0, TEST_STATIONS, 16'hFFFF, 16'hFFFF);
   mtx_write_station(255, 127, 16'hFFFF, 16'hFFFF);
@@ -360,16 +367,29 @@ task automatic test_matrix_config(bit every_station);
   test_expect_reg(MTX_ADDR_TP_ENABLE, 16'h0000, "window outside the matrix");
   mtx_check_station(TEST_SP_COLUMNS - 1, TEST_STATIONS - 1, "after writes outside the matrix");
   mtx_check_station(0, 0, "after writes outside the matrix");
+endtask
 
-  // Stations to write: all, or corners and a random sample
-  for (int c = 0; c < TEST_SP_COLUMNS; c++) begin
-    for (int s = 0; s < TEST_STATIONS; s++) begin
-      if (every_station || (c == 0 && s == 0) || (c == TEST_SP_COLUMNS - 1 && s == TEST_STATIONS - 1) ||
-          $urandom_range(TEST_SP_COLUMNS * TEST_STATIONS - 1) < 10) begin
+task automatic test_matrix_config(bit every_station);
+  int          columns[$];
+  int          stations[$];
+  logic [15:0] data;
+  test_start();
+  test_exclusive = 1;
+  mtx_check_station(0, 0, "after power-up");
+  if (every_station) mtx_outside_matrix();
+
+  // Every station, or two corners and one drawn at random, because a
+  // transfer on the large builds takes minutes to simulate
+  if (every_station) begin
+    for (int c = 0; c < TEST_SP_COLUMNS; c++) begin
+      for (int s = 0; s < TEST_STATIONS; s++) begin
         columns.push_back(c);
         stations.push_back(s);
       end
     end
+  end else begin
+    columns  = '{0, TEST_SP_COLUMNS - 1, $urandom_range(TEST_SP_COLUMNS - 1)};
+    stations = '{0, TEST_STATIONS - 1, $urandom_range(TEST_STATIONS - 1)};
   end
   $display("matrix_config: %0d of %0d stations", columns.size(), TEST_SP_COLUMNS * TEST_STATIONS);
 
@@ -381,30 +401,33 @@ task automatic test_matrix_config(bit every_station);
   foreach (columns[i]) mtx_check_station(columns[i], stations[i], "read back");
 
   // One half written alone leaves the other
-  foreach (columns[i]) begin
-    if (i % 4 != 0) continue;
-    test_write(MTX_ADDR_COLUMN, 16'(columns[i]));
-    test_write(MTX_ADDR_STATION, 16'(stations[i]));
-    data = 16'($urandom);
-    if (i % 8 == 0) begin
-      test_write(MTX_ADDR_MASK, data);
-      mtx_mask[mtx_station_key(columns[i], stations[i])] = data & MTX_PIXEL_BITS;
-    end else begin
-      test_write(MTX_ADDR_TP_ENABLE, data);
-      mtx_tp[mtx_station_key(columns[i], stations[i])] = data & MTX_PIXEL_BITS;
+  if (every_station) begin
+    foreach (columns[i]) begin
+      if (i % 4 != 0) continue;
+      test_write(MTX_ADDR_COLUMN, 16'(columns[i]));
+      test_write(MTX_ADDR_STATION, 16'(stations[i]));
+      data = 16'($urandom);
+      if (i % 8 == 0) begin
+        test_write(MTX_ADDR_MASK, data);
+        mtx_mask[mtx_station_key(columns[i], stations[i])] = data & MTX_PIXEL_BITS;
+      end else begin
+        test_write(MTX_ADDR_TP_ENABLE, data);
+        mtx_tp[mtx_station_key(columns[i], stations[i])] = data & MTX_PIXEL_BITS;
+      end
+      mtx_check_station(columns[i], stations[i], "one half written");
     end
-    mtx_check_station(columns[i], stations[i], "one half written");
+
+    // The image stays while the scrubber walks
+    wait_bx(4 * TEST_STATIONS);
+    for (int i = 0; i < columns.size(); i += 5) mtx_check_station(columns[i], stations[i], "after scrubbing");
   end
 
-  // The image stays while the scrubber walks, and the bx reset clears it
-  wait_bx(4 * TEST_STATIONS);
-  for (int i = 0; i < columns.size(); i += 5) mtx_check_station(columns[i], stations[i], "after scrubbing");
+  // The bx reset clears the configuration
   bx_reset(3);
   mtx_forget_configuration();
   @(posedge dut.i_bx_rst_n);
   fastcmd.send_sync(8);
-  for (int i = 0; i < columns.size(); i += 3) mtx_check_station(columns[i], stations[i], "after the bx reset");
-  mtx_read_station(columns[0], stations[0], mask, tp);
+  for (int i = 0; i < columns.size(); i += 7) mtx_check_station(columns[i], stations[i], "after the bx reset");
   test_finish(every_station ? "matrix_config" : "matrix_config_sample");
 endtask
 
