@@ -265,12 +265,14 @@ endtask
 // Test-pulse helpers
 // =============================================================================
 
-// CAL acting at the given internal crossing, or soon for a negative one. The
-// latency from queueing to action is taken from the first CAL.
-task automatic mtx_send_cal(int target, output int acted);
+// CALs in consecutive crossings from the given internal crossing, or soon
+// for a negative one; the crossing at which the last of them acted is
+// returned. The latency from queueing to action is taken from the first CAL.
+task automatic mtx_send_cal(int target, output int acted, input int count = 1);
   int pad;
   int first;
   int base;
+  int seen[$];
   wait_bx(1);
   pad = 2;
   if (target >= 0) begin
@@ -284,17 +286,17 @@ task automatic mtx_send_cal(int target, output int acted);
   fastcmd.send_idle(pad);
   base  = test_crossing + fastcmd.cycles_to_drain();
   first = test_acted.size();
-  fastcmd.send(FC_CAL);
+  repeat (count) fastcmd.send(FC_CAL);
   fastcmd.send_idle(2);
   test_wait_drained();
-  acted = -1;
-  for (int i = first; i < test_acted.size(); i++) if (test_acted[i] == int'(FC_CAL)) acted = test_acted_at[i];
-  if (acted < 0) begin
-    test_fail("CAL did not act in the decoder model");
+  for (int i = first; i < test_acted.size(); i++) if (test_acted[i] == int'(FC_CAL)) seen.push_back(test_acted_at[i]);
+  acted = (seen.size() > 0) ? seen[seen.size() - 1] : -1;
+  if (seen.size() != count) begin
+    test_fail($sformatf("%0d of %0d CALs acted in the decoder model", seen.size(), count));
   end else if (mtx_cal_latency == -1000) begin
-    mtx_cal_latency = acted - base;
-  end else if (target >= 0 && acted != target) begin
-    test_fail($sformatf("CAL aimed at crossing %0d acted at %0d", target, acted));
+    mtx_cal_latency = seen[0] - base;
+  end else if (target >= 0 && seen[0] != target) begin
+    test_fail($sformatf("CAL aimed at crossing %0d acted at %0d", target, seen[0]));
   end
 endtask
 
@@ -532,8 +534,7 @@ task automatic test_test_pulse();
   first        = acted + 3 + 2;
   end_crossing = first + 2 * 30 - 1;
   void'(mtx_expect_pulses(first, 2, 3, 30, 1));
-  mtx_send_cal(end_crossing - 2, acted);
-  mtx_send_cal(end_crossing - 1, acted);
+  mtx_send_cal(end_crossing - 2, acted, 2);
   void'(mtx_expect_pulses(acted + 3 + 2, 2, 3, 30, 1));
   wait_bx(100);
 
