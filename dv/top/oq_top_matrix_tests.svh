@@ -513,7 +513,8 @@ task automatic test_test_pulse();
   int          candidate_index;
   longint      cals;
   longint      cals_before;
-  logic [15:0] status;
+  logic [15:0] words[$];
+  bit          ok;
   test_start();
   test_exclusive = 1;
 
@@ -558,16 +559,19 @@ task automatic test_test_pulse();
   void'(mtx_expect_pulses(acted + 3 + 2, 2, 3, 30, 1));
   wait_bx(100);
 
-  // Started by a register write at the fifth or sixth edge after the SCL
-  // fall, with BUSY seen during a long delay
-  mtx_pulse_registers(3000, 2, 6, 50);
-  test_write(MTX_ADDR_PULSE_CONTROL, 16'h0001);
+  // Started by a register write, taken at the fifth or sixth edge after the
+  // SCL fall, with BUSY seen during the delay. The registers and START go
+  // in one transfer, because the lane merge of the testbench orders labels
+  // only within half the label range.
+  words = '{16'd2600, 16'd2, 16'd6, 16'd50, 16'h0001};
+  i2c.write_words(i2c.chip_address(chip_id), MTX_ADDR_PULSE_DELAY, words, ok);
+  if (!ok) test_fail("write of the pulse registers and START not acknowledged");
   candidate_index = test_hits.size();
-  pulses = mtx_expect_pulses(mtx_bit_fall_crossing + 6 + 3000, 2, 6, 50, 0);
-  void'(mtx_expect_pulses(mtx_bit_fall_crossing + 7 + 3000, 2, 6, 50, 0));
+  pulses = mtx_expect_pulses(mtx_bit_fall_crossing + 6 + 2600, 2, 6, 50, 0);
+  void'(mtx_expect_pulses(mtx_bit_fall_crossing + 7 + 2600, 2, 6, 50, 0));
   test_expect_reg(MTX_ADDR_PULSE_STATUS, 16'h0001, "PULSE_STATUS during the delay");
   mtx_send_cal(-1, acted);
-  while (test_crossing < mtx_bit_fall_crossing + 3000 + 200) wait_bx(50);
+  while (test_crossing < mtx_bit_fall_crossing + 2600 + 200) wait_bx(50);
   test_expect_reg(MTX_ADDR_PULSE_STATUS, 16'h0000, "PULSE_STATUS after the sequence");
 
   test_read_counter(MTX_ADDR_FAST_CALS, cals);
