@@ -572,6 +572,8 @@ module tb_top;
     missed = scoreboard.report_figures("make test (top_peak)", lane_blocks(1), window_blocks,
                                        window_busy);
     if (missed > 0) harness_fail($sformatf("%0d of the four peak-load targets missed", missed));
+    i2c.set_rate(1000);
+    mtx_reconcile("top_peak", 0, 1);
   endtask
 
   task automatic run_smoke();
