@@ -76,7 +76,7 @@ module oq_seu_access
   assign column_ok = !chip_wide && (int'(index) < N_COLUMNS);
   assign bx_counter  = (column_ok && (int'(kind) < COLUMN_BX_COUNTERS))
                     || (chip_wide && (index == PAGE_BX) && (int'(kind) < BX_COUNTERS));
-  assign per_counter = (column_ok && (kind == COL_LATE_PACKETS))
+  assign per_counter = (column_ok && (kind inside {COL_LATE_PACKETS, COL_UNMATCHED_PACKETS}))
                     || (chip_wide && (index == PAGE_PER) && (int'(kind) < PER_COUNTERS));
 
   assign bx_read = !i_cnt_write && !high && bx_counter;
@@ -101,6 +101,7 @@ module oq_seu_access
           tag: tag_r + TAG_W'(1),
           clear: clear_per,
           chip_wide: chip_wide,
+          unmatched: (kind == COL_UNMATCHED_PACKETS),
           index: chip_wide ? INDEX_W'(kind) : index
       };
 

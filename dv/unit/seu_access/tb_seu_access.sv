@@ -51,7 +51,11 @@ module tb_seu_access;
   logic [GAP_COUNT_W-1:0]               loss_hits;
   logic [1:0]                           sorter_upset_inc;
   logic [N_SP_COLS-1:0]                 eoc_rd_upset;
-  logic [3:0]                           trigger_inc;
+  logic                                 accepted_inc;
+  logic [5:0]                           refused_inc;
+  logic                                 unmatched_inc;
+  logic [COL_W-1:0]                     unmatched_column;
+  logic                                 truncated_inc;
 
   oq_seu #(
     .LOST_W           (LOST_W),
@@ -91,10 +95,11 @@ module tb_seu_access;
     .i_sorter_upset_inc    (sorter_upset_inc),
     .i_eoc_rd_upset        (eoc_rd_upset),
     .i_per_upset           (1'b0),
-    .i_trigger_accepted_inc(trigger_inc[0]),
-    .i_trigger_refused_inc (trigger_inc[1]),
-    .i_unmatched_inc       (trigger_inc[2]),
-    .i_truncated_inc       (trigger_inc[3])
+    .i_trigger_accepted_inc(accepted_inc),
+    .i_trigger_refused_inc (refused_inc),
+    .i_unmatched_inc       (unmatched_inc),
+    .i_unmatched_column    (unmatched_column),
+    .i_truncated_inc       (truncated_inc)
   );
 
   // ---------------------------------------------------------------------------
@@ -104,6 +109,7 @@ module tb_seu_access;
   longint column_model[N_SP_COLS][COLUMN_BX_COUNTERS];
   longint chip_model[BX_COUNTERS];
   longint late_model[N_SP_COLS];
+  longint unmatched_model[N_SP_COLS];
   longint per_model[PER_COUNTERS];
   int     errors     = 0;
   int     checks     = 0;
@@ -160,7 +166,11 @@ module tb_seu_access;
         per_model[PER_LOST_HITS]    += loss_hits;
       end
       per_model[PER_UPSETS] += sorter_upset_inc + $countones(eoc_rd_upset);
-      for (int k = 0; k < 4; k++) per_model[int'(TRIGGERS_ACCEPTED)+k] += trigger_inc[k];
+      per_model[TRIGGERS_ACCEPTED] += accepted_inc;
+      per_model[TRIGGERS_REFUSED]  += refused_inc;
+      per_model[UNMATCHED_PACKETS] += unmatched_inc;
+      per_model[TRUNCATED_EVENTS]  += truncated_inc;
+      if (unmatched_inc) unmatched_model[unmatched_column]++;
     end
     #1;
     late_inc         <= per_traffic && ($urandom_range(1) == 0);
@@ -170,7 +180,11 @@ module tb_seu_access;
     loss_hits        <= GAP_COUNT_W'($urandom);
     sorter_upset_inc <= per_traffic ? 2'($urandom) : '0;
     eoc_rd_upset     <= per_traffic ? N_SP_COLS'({$urandom, $urandom}) & N_SP_COLS'({$urandom, $urandom}) : '0;
-    trigger_inc      <= per_traffic ? 4'($urandom) : '0;
+    accepted_inc     <= per_traffic && ($urandom_range(3) == 0);
+    refused_inc      <= per_traffic && ($urandom_range(7) == 0) ? 6'($urandom_range(33)) : '0;
+    unmatched_inc    <= per_traffic && ($urandom_range(1) == 0);
+    unmatched_column <= COL_W'($urandom_range(N_SP_COLS - 1));
+    truncated_inc    <= per_traffic && ($urandom_range(5) == 0);
   end
 
   // ---------------------------------------------------------------------------
@@ -268,6 +282,7 @@ module tb_seu_access;
     end
     if (per) begin
       foreach (late_model[c]) late_model[c] = 0;
+      foreach (unmatched_model[c]) unmatched_model[c] = 0;
       foreach (per_model[k]) per_model[k] = 0;
     end
   endtask
@@ -320,6 +335,8 @@ module tb_seu_access;
     quiet_periphery();
     for (int c = 0; c < N_SP_COLS; c++) begin
       read_per(column_address(c, COL_LATE_PACKETS), late_model[c], $sformatf("late %0d", c));
+      read_per(column_address(c, COL_UNMATCHED_PACKETS), unmatched_model[c],
+               $sformatf("unmatched %0d", c));
     end
     for (int k = 0; k < PER_COUNTERS; k++) begin
       read_per(32'h3100 + 2 * k, per_model[k], $sformatf("periphery counter %0d", k));
@@ -328,8 +345,8 @@ module tb_seu_access;
     // Unlisted addresses and the clear register read 0
     access(1'b0, 32'h2000 + 16 * N_SP_COLS, '0, data, latency);
     if (data != 0) fail("unlisted column reads non-zero");
-    access(1'b0, column_address(0, 6), '0, data, latency);
-    if (data != 0) fail("counter index 6 reads non-zero");
+    access(1'b0, column_address(0, 7), '0, data, latency);
+    if (data != 0) fail("counter index 7 reads non-zero");
     access(1'b0, 32'h3F00, '0, data, latency);
     if (data != 0 || latency != ACK_LOCAL) fail("COUNTER_CLEAR read");
 
