@@ -36,6 +36,8 @@ module tb_seu;
   localparam int K_OVF_HITS  = 3;
   localparam int K_UPSETS    = 4;
   localparam int K_LATE      = 5;
+  localparam int K_UNMATCHED = 6;
+  localparam int REFUSED_W   = $clog2(TRIG_PENDING + 1);
 
   // ---------------------------------------------------------------------------
   // Clocks and DUT
@@ -76,6 +78,8 @@ module tb_seu;
   logic [N_SP_COLS-1:0]              eoc_rd_upset;
   logic [PER_SOURCES-1:0]            per_upset;
   logic [3:0]                        trigger_inc;
+  logic [REFUSED_W-1:0]              refused_inc;
+  logic [COL_W-1:0]                  unmatched_column;
 
   oq_seu #(
     .LOST_W           (LOST_W),
@@ -116,8 +120,9 @@ module tb_seu;
     .i_eoc_rd_upset        (eoc_rd_upset),
     .i_per_upset           (per_upset),
     .i_trigger_accepted_inc(trigger_inc[0]),
-    .i_trigger_refused_inc (trigger_inc[1]),
+    .i_trigger_refused_inc (refused_inc),
     .i_unmatched_inc       (trigger_inc[2]),
+    .i_unmatched_column    (unmatched_column),
     .i_truncated_inc       (trigger_inc[3])
   );
 
@@ -162,7 +167,7 @@ module tb_seu;
   endfunction
 
   function automatic bit is_per(int id);
-    return id >= PER_BASE || (id < BX_BASE && id % 8 == K_LATE);
+    return id >= PER_BASE || (id < BX_BASE && (id % 8 == K_LATE || id % 8 == K_UNMATCHED));
   endfunction
 
   function automatic void clear_domain(bit periphery);
@@ -176,7 +181,7 @@ module tb_seu;
     if (offset < 16'h1000) begin
       column = offset / 16;
       kind   = (offset % 16) / 2;
-      if (column >= N_SP_COLS || kind > K_LATE) return -1;
+      if (column >= N_SP_COLS || kind > K_UNMATCHED) return -1;
       return 8 * column + kind;
     end
     if (offset >= 16'h1000 && offset <= 16'h100D) return BX_BASE + (offset - 16'h1000) / 2;
@@ -239,8 +244,14 @@ module tb_seu;
       end
       upsets = sorter_upset + $countones(eoc_rd_upset) + $countones(per_upset);
       model[PER_BASE+0] = add(model[PER_BASE+0], upsets);
-      for (int i = 0; i < 4; i++) model[PER_BASE+3+i] = add(model[PER_BASE+3+i], trigger_inc[i]);
-      if (late_inc || loss_inc || upsets != 0 || trigger_inc != 0) last_per_change = $time;
+      model[PER_BASE+3] = add(model[PER_BASE+3], trigger_inc[0]);
+      model[PER_BASE+4] = add(model[PER_BASE+4], refused_inc);
+      model[PER_BASE+5] = add(model[PER_BASE+5], trigger_inc[2]);
+      model[PER_BASE+6] = add(model[PER_BASE+6], trigger_inc[3]);
+      if (trigger_inc[2]) begin
+        model[8*unmatched_column+K_UNMATCHED] = add(model[8*unmatched_column+K_UNMATCHED], 1);
+      end
+      if (late_inc || loss_inc || upsets != 0 || trigger_inc != 0 || refused_inc != 0) last_per_change = $time;
     end
   end
 
@@ -358,7 +369,9 @@ module tb_seu;
     sorter_upset = per_traffic ? 2'($urandom) : '0;
     eoc_rd_upset = per_traffic && $urandom_range(3) == 0 ? N_SP_COLS'($urandom) : '0;
     per_upset    = per_traffic ? PER_SOURCES'($urandom) : '0;
-    trigger_inc  = per_traffic ? 4'($urandom) : '0;
+    trigger_inc  = per_traffic ? 4'($urandom) & 4'b1101 : '0;
+    refused_inc  = per_traffic && $urandom_range(7) == 0 ? REFUSED_W'($urandom_range(TRIG_PENDING)) : '0;
+    unmatched_column = COL_W'($urandom_range(N_SP_COLS - 1));
   end
 
   // One access, requested for one cycle, then the acknowledge awaited
@@ -391,7 +404,7 @@ module tb_seu;
 
   task automatic read_everything();
     for (int c = 0; c < N_SP_COLS; c++) begin
-      for (int k = 0; k <= K_LATE; k++) read_counter(column_offset(c, k, 0));
+      for (int k = 0; k <= K_UNMATCHED; k++) read_counter(column_offset(c, k, 0));
     end
     for (int i = 0; i < 7; i++) read_counter(16'h1000 + 2 * i);
     for (int i = 0; i < 7; i++) read_counter(16'h1100 + 2 * i);
@@ -429,7 +442,8 @@ module tb_seu;
         read_counter(16'h1000 + 2 * $urandom_range(7));
       end else if (draw < 80) begin
         per_quiet(1);
-        read_counter(($urandom_range(1) ? 16'h1100 + 2 * $urandom_range(7) : column_offset(column, K_LATE, 0)));
+        read_counter(($urandom_range(1) ? 16'h1100 + 2 * $urandom_range(7) :
+                      column_offset(column, $urandom_range(K_UNMATCHED, K_LATE), 0)));
         per_quiet(0);
       end else if (draw < 85) begin
         access(0, $urandom_range(16'h1FFF));
