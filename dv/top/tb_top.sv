@@ -545,6 +545,7 @@ module tb_top;
 
   `include "oq_top_tests.svh"
   `include "oq_top_trigger_tests.svh"
+  `include "oq_top_matrix_tests.svh"
 
   // Own tests bound their run by the traffic, the drain limit and power-up
   function automatic void set_watchdog(int crossings);
@@ -573,6 +574,8 @@ module tb_top;
     missed = scoreboard.report_figures("make test (top_peak)", lane_blocks(1), window_blocks,
                                        window_busy);
     if (missed > 0) harness_fail($sformatf("%0d of the four peak-load targets missed", missed));
+    i2c.set_rate(1000);
+    mtx_reconcile("top_peak", 0, 1);
   endtask
 
   task automatic run_smoke();
