@@ -125,11 +125,18 @@ test_slots   = $(or $($(1)_SLOTS),$(if $(filter verilator,$(call test_sim,$(1)))
 # exit code 1 at its first $error or failed assertion, before the testbench
 # prints its verdict, because a run that went on past one would end with exit
 # code 0.
+#
+# The C++ is compiled without optimization, because gcc takes minutes over the
+# one initial process into which Verilator inlines the tasks of tb_top at any
+# higher level.
 VERILATOR_HIER    ?= dv/common/hierarchy.vlt
 VERILATOR_JOBS    ?= 4
+VERILATOR_OPT     ?= -O0
 VERILATOR_OPTIONS ?=
 VERILATOR_COMPILE  = verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-                     --x-assign unique --x-initial unique -j $(VERILATOR_JOBS) $(VERILATOR_OPTIONS)
+                     --x-assign unique --x-initial unique -j $(VERILATOR_JOBS) \
+                     -MAKEFLAGS OPT_FAST=$(VERILATOR_OPT) -MAKEFLAGS OPT_SLOW=$(VERILATOR_OPT) \
+                     $(VERILATOR_OPTIONS)
 VERILATOR_RUN      = +verilator+rand+reset+2
 
 model_name  = $($(1)_TOP)-$(call test_build,$(1))-$(subst $(eval) ,.,$(basename $(notdir $($(1)_FILES))))
