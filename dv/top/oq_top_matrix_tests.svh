@@ -186,8 +186,8 @@ endfunction
 // OVERFLOW_HITS equal the hits on unmasked pixels, HITS equals the delivered
 // hits and LATE_PACKETS the late packets on the lanes. With no upset
 // injected every upset counter reads 0. Reading a column takes about 10,000
-// bx cycles, so +RECONCILE_COLUMNS=N limits a large build to the first, the
-// last and N - 2 columns drawn at random.
+// bx cycles, so +RECONCILE_COLUMNS=N limits a large build to the first
+// column, the last and N - 2 columns drawn at random.
 task automatic mtx_reconcile(string what, int from_crossing, bit no_upsets);
   int     sample;
   bit     chosen[int];
@@ -212,7 +212,7 @@ task automatic mtx_reconcile(string what, int from_crossing, bit no_upsets);
     for (int c = 0; c < TEST_SP_COLUMNS; c++) chosen[c] = 1;
   end else begin
     chosen[0] = 1;
-    chosen[TEST_SP_COLUMNS - 1] = 1;
+    if (sample > 1) chosen[TEST_SP_COLUMNS - 1] = 1;
     while (chosen.num() < sample) chosen[$urandom_range(TEST_SP_COLUMNS - 1)] = 1;
   end
   total_expected  = 0;
