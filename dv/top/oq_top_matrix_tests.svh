@@ -46,7 +46,9 @@ localparam logic [15:0] MTX_PIXEL_BITS = 16'((32'd1 << MTX_SP_PIXELS) - 1);
 logic [15:0] mtx_mask[int];
 logic [15:0] mtx_tp[int];
 int          mtx_cal_latency = -1000;
-int          mtx_bit_fall_crossing;
+realtime     mtx_bit_fall_time;
+int          mtx_reference_crossing;
+longint      mtx_reference_edge;
 
 function automatic int mtx_station_key(int column, int station);
   return column * 256 + station;
@@ -77,10 +79,24 @@ function automatic void mtx_forget_configuration();
   mtx_tp.delete();
 endfunction
 
-// SCL fall that ends the eighth bit of a byte, named by its crossing
+// SCL fall that ends the eighth bit of a byte. A fall can coincide with a
+// rising bx edge, so the edges after it are counted from the clock phase,
+// with the crossing of the last rising edge sampled at the falling edge.
 always @(negedge scl) begin
-  if (snoop_count >= 0 && snoop_bits == 8) mtx_bit_fall_crossing = test_crossing;
+  if (snoop_count >= 0 && snoop_bits == 8) mtx_bit_fall_time = $realtime;
 end
+
+always @(negedge bx_clk) begin
+  mtx_reference_crossing = test_crossing;
+  mtx_reference_edge     = longint'(($realtime - BX_HALF) / (2.0 * BX_HALF) + 0.5);
+end
+
+// Crossing of the n-th rising bx edge at or after the last SCL fall
+function automatic int mtx_edge_after_fall(int n);
+  longint first;
+  first = longint'($ceil((mtx_bit_fall_time - BX_HALF) / (2.0 * BX_HALF) - 1.0e-6));
+  return mtx_reference_crossing + int'(first - mtx_reference_edge) + n - 1;
+endfunction
 
 // Whole window in one transfer; the image and the model follow a write that
 // selects a station of the matrix
@@ -366,7 +382,7 @@ function automatic void mtx_check_candidates(string what, int first_index, int p
     test_fail($sformatf("%s: %0d and %0d of %0d hits of the two candidate starts delivered", what, seen[0],
                         seen[1], per_candidate));
   else
-    $display("%s: sequence started %0d crossings after the write", what, seen[0] != 0 ? 6 : 7);
+    $display("%s: START taken at the %s edge at or after the SCL fall", what, seen[0] != 0 ? "fifth" : "sixth");
 endfunction
 
 // =============================================================================
@@ -559,19 +575,19 @@ task automatic test_test_pulse();
   void'(mtx_expect_pulses(acted + 3 + 2, 2, 3, 30, 1));
   wait_bx(100);
 
-  // Started by a register write, taken at the fifth or sixth edge after the
-  // SCL fall, with BUSY seen during the delay. The registers and START go
+  // Started by a register write, taken at the fifth or sixth edge at or
+  // after the SCL fall, with BUSY seen during the delay. The registers and START go
   // in one transfer, because the lane merge of the testbench orders labels
   // only within half the label range.
   words = '{16'd2600, 16'd2, 16'd6, 16'd50, 16'h0001};
   i2c.write_words(i2c.chip_address(chip_id), MTX_ADDR_PULSE_DELAY, words, ok);
   if (!ok) test_fail("write of the pulse registers and START not acknowledged");
   candidate_index = test_hits.size();
-  pulses = mtx_expect_pulses(mtx_bit_fall_crossing + 6 + 2600, 2, 6, 50, 0);
-  void'(mtx_expect_pulses(mtx_bit_fall_crossing + 7 + 2600, 2, 6, 50, 0));
+  pulses = mtx_expect_pulses(mtx_edge_after_fall(5) + 1 + 2600, 2, 6, 50, 0);
+  void'(mtx_expect_pulses(mtx_edge_after_fall(6) + 1 + 2600, 2, 6, 50, 0));
   test_expect_reg(MTX_ADDR_PULSE_STATUS, 16'h0001, "PULSE_STATUS during the delay");
   mtx_send_cal(-1, acted);
-  while (test_crossing < mtx_bit_fall_crossing + 2600 + 200) wait_bx(50);
+  while (test_crossing < mtx_edge_after_fall(6) + 2600 + 200) wait_bx(50);
   test_expect_reg(MTX_ADDR_PULSE_STATUS, 16'h0000, "PULSE_STATUS after the sequence");
 
   test_read_counter(MTX_ADDR_FAST_CALS, cals);
