@@ -123,6 +123,15 @@ package oq_tb_trigger_pkg;
                                               triggers[i].crossing));
         end
       end
+
+      // After a change to trigger mode the matcher holds only crossings after
+      // the released-through one, which is at least a sort window old
+      if (trigger_mode && !old_mode && model.next_crossing - cfg.sort_window > truncate_through) begin
+        truncate_through = model.next_crossing - cfg.sort_window;
+        foreach (triggers[i]) begin
+          if (triggers[i].first <= truncate_through) triggers[i].may_truncate = 1;
+        end
+      end
       set_unsure(settle);
     endfunction
 

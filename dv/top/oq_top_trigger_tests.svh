@@ -248,8 +248,10 @@ task automatic trig_latency_buffer(int crossings);
   trig_period = 40;
   wait_bx(crossings);
   trig_finish("trigger_latency_buffer", unexplained);
+
+  // Events whose windows start before the change to trigger mode may be
+  // truncated by rule, and the scoreboard fails any other
   if (unexplained != 0) harness_fail($sformatf("%0d hits or events missing", unexplained));
-  if (trig_board.events_truncated != 0) harness_fail($sformatf("%0d events truncated", trig_board.events_truncated));
 endtask
 
 // Periphery reset alone in trigger mode, with triggers during the recovery
