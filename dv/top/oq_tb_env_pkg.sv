@@ -697,18 +697,7 @@ package oq_tb_env_pkg;
       where = $sformatf("lane %0d crossing %0d (label %0d%s) column %0d station %0d", rx.lane,
                         crossing, rx.label, rx.late ? ", late" : "", packet.column, packet.station);
 
-      if (packet.column >= cfg.n_sp_cols || packet.station >= cfg.n_stations) begin
-        fail($sformatf("%s: address beyond the matrix", where));
-        return;
-      end
-      if ((packet.hitmap >> cfg.sp_pixels) != 0) begin
-        fail($sformatf("%s: hitmap %h beyond the super-pixel", where, packet.hitmap));
-        return;
-      end
-      if (packet.tot.size() != $countones(packet.hitmap)) begin
-        fail($sformatf("%s: %0d ToT nibbles for hitmap %h", where, packet.tot.size(), packet.hitmap));
-        return;
-      end
+      if (!packet_fits(packet, where)) return;
 
       sp  = packet.station * cfg.n_sp_cols + packet.column;
       key = model.group_key(sp, crossing);
@@ -743,6 +732,23 @@ package oq_tb_env_pkg;
         end
         tot_index++;
       end
+    endfunction
+
+    // Address, hitmap and ToT count of a packet token
+    function bit packet_fits(oq_rx_packet packet, string where);
+      if (packet.column >= cfg.n_sp_cols || packet.station >= cfg.n_stations) begin
+        fail($sformatf("%s: address beyond the matrix", where));
+        return 0;
+      end
+      if ((packet.hitmap >> cfg.sp_pixels) != 0) begin
+        fail($sformatf("%s: hitmap %h beyond the super-pixel", where, packet.hitmap));
+        return 0;
+      end
+      if (packet.tot.size() != $countones(packet.hitmap)) begin
+        fail($sformatf("%s: %0d ToT nibbles for hitmap %h", where, packet.tot.size(), packet.hitmap));
+        return 0;
+      end
+      return 1;
     endfunction
 
     // Merged crossings of all lanes must ascend in time

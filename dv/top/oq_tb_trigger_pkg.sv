@@ -307,14 +307,7 @@ package oq_tb_trigger_pkg;
       crossing = entry.first + offset;
       where = $sformatf("%s offset %0d (crossing %0d) column %0d station %0d", where, offset,
                         crossing, packet.column, packet.station);
-      if (packet.column >= cfg.n_sp_cols || packet.station >= cfg.n_stations) begin
-        fail($sformatf("%s: address beyond the matrix", where));
-        return;
-      end
-      if (packet.tot.size() != $countones(packet.hitmap)) begin
-        fail($sformatf("%s: %0d ToT nibbles for hitmap %h", where, packet.tot.size(), packet.hitmap));
-        return;
-      end
+      if (!scoreboard.packet_fits(packet, $sformatf("trigger: %s", where))) return;
       sp  = packet.station * cfg.n_sp_cols + packet.column;
       key = model.group_key(sp, crossing);
       if (!model.groups.exists(key)) begin
