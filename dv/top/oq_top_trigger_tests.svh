@@ -208,7 +208,7 @@ task automatic trig_target();
   model.measuring = 0;
   trig_finish("trigger_target", unexplained);
 
-  outside = trig_board.hits_outside(model.next_crossing - TRIG_DRAIN);
+  outside = trig_board.hits_outside(model.next_crossing);
   $display("Trigger-mode target measured by make test (top_trigger_target)");
   $display("  hit copies in windows: %0d, delivered %0d, missing %0d (%0d of them on a pixel that an earlier hit may have kept busy)",
            trig_window_hits, trig_delivered_copies, trig_window_hits - trig_delivered_copies, trig_at_risk);
