@@ -123,6 +123,15 @@ package oq_tb_trigger_pkg;
                                               triggers[i].crossing));
         end
       end
+
+      // After a change to trigger mode the matcher holds only crossings after
+      // the released-through one, which is at least a sort window old
+      if (trigger_mode && !old_mode && model.next_crossing - cfg.sort_window > truncate_through) begin
+        truncate_through = model.next_crossing - cfg.sort_window;
+        foreach (triggers[i]) begin
+          if (triggers[i].first <= truncate_through) triggers[i].may_truncate = 1;
+        end
+      end
       set_unsure(settle);
     endfunction
 
@@ -298,14 +307,7 @@ package oq_tb_trigger_pkg;
       crossing = entry.first + offset;
       where = $sformatf("%s offset %0d (crossing %0d) column %0d station %0d", where, offset,
                         crossing, packet.column, packet.station);
-      if (packet.column >= cfg.n_sp_cols || packet.station >= cfg.n_stations) begin
-        fail($sformatf("%s: address beyond the matrix", where));
-        return;
-      end
-      if (packet.tot.size() != $countones(packet.hitmap)) begin
-        fail($sformatf("%s: %0d ToT nibbles for hitmap %h", where, packet.tot.size(), packet.hitmap));
-        return;
-      end
+      if (!scoreboard.packet_fits(packet, $sformatf("trigger: %s", where))) return;
       sp  = packet.station * cfg.n_sp_cols + packet.column;
       key = model.group_key(sp, crossing);
       if (!model.groups.exists(key)) begin

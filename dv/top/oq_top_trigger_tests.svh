@@ -208,7 +208,7 @@ task automatic trig_target();
   model.measuring = 0;
   trig_finish("trigger_target", unexplained);
 
-  outside = trig_board.hits_outside(model.next_crossing - TRIG_DRAIN);
+  outside = trig_board.hits_outside(model.next_crossing);
   $display("Trigger-mode target measured by make test (top_trigger_target)");
   $display("  hit copies in windows: %0d, delivered %0d, missing %0d (%0d of them on a pixel that an earlier hit may have kept busy)",
            trig_window_hits, trig_delivered_copies, trig_window_hits - trig_delivered_copies, trig_at_risk);
@@ -248,8 +248,10 @@ task automatic trig_latency_buffer(int crossings);
   trig_period = 40;
   wait_bx(crossings);
   trig_finish("trigger_latency_buffer", unexplained);
+
+  // Events whose windows start before the change to trigger mode may be
+  // truncated by rule, and the scoreboard fails any other
   if (unexplained != 0) harness_fail($sformatf("%0d hits or events missing", unexplained));
-  if (trig_board.events_truncated != 0) harness_fail($sformatf("%0d events truncated", trig_board.events_truncated));
 endtask
 
 // Periphery reset alone in trigger mode, with triggers during the recovery
