@@ -52,8 +52,10 @@ known-issues list says so.
      - serious
      - The sorter publishes a released-through crossing that advances over
        every crossing in order with the records.
-     - ``sorter`` (side-band never ahead of its records). The trigger matcher
-       is not built yet, so the event cases are in the test plan only.
+     - ``sorter`` (side-band never ahead of its records), ``trigger_empty``,
+       ``trigger_lag``, ``top_trigger_empty`` (every event sent, empty),
+       ``top_trigger_release_lag`` (one lane, a burst under overlapping
+       windows, no hit of a window lost)
    * - 4
      - After a BCR to 0, a crossing labelled 0 on an idle lane overtakes
        crossing 3,563 still queued on a busy lane, and a receiver merging by
@@ -68,14 +70,18 @@ known-issues list says so.
      - moderate
      - Mismatches are counted on source-side copies only, and voters after
        synchronizers mask without counting.
-     - ``eoc`` (peak-rate run ends with no upset reported)
+     - ``eoc`` (peak-rate run ends with no upset reported),
+       ``top_peak_counters`` (every upset counter reads 0 after a peak-load
+       run, seeds 1 to 3)
    * - 6
      - With a 64-crossing sort window and latency 500, the latency buffer must
        hold about 3,100 records against 2,048.
      - moderate
      - The latency buffer depth is derived from the sort window (8,192 entries
        for a window of 64).
-     - Not built yet. The window-64 trigger test is in the test plan.
+     - ``trigger_latency500``, ``trigger_full``,
+       ``top_trigger_latency_buffer`` (window-64 build, latency 500 at peak
+       load over 2,000 crossings)
    * - 7
      - A one-cycle periphery reset restarts the read pointer while the bx side
        never sees it, so delivered entries are read again and the full flag is
@@ -109,7 +115,9 @@ known-issues list says so.
      - moderate
      - The periphery stays in an internal reset with its ports closed until a
        complete register image has arrived.
-     - ``bridge``, ``top_per_reset_alone``
+     - ``bridge``, ``top_per_reset_alone``, ``trigger_per_reset``,
+       ``trigger_per_reset_one``, ``top_trigger_per_reset`` (trigger mode at
+       latency 100 with triggers through the recovery)
    * - 11
      - Writing a gap record and a due packet in one bx cycle moves the Gray
        write pointer by two steps, and the reader can replay stale entries.
@@ -172,3 +180,72 @@ design as below.
        and the first new one.
      - ``sorter_restart``, ``sorter_restart_twice``, ``framer_restart``,
        ``top_bx_reset_alone``, ``top_bx_reset_in_flight``
+
+Review of the landed periphery
+==============================
+
+A reading of the periphery as first landed found the cases below. Each was
+fixed in the RTL, and the table names the test that covers it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 30 28
+
+   * - No.
+     - Failing case
+     - Severity
+     - Change
+     - Covered by
+   * - 1
+     - When the release falls more than four BCR or ECR boundaries behind the
+       crossing records, the boundary queue drops one and later crossings
+       leave with a wrong label and epoch.
+     - serious
+     - A history of the 16 newest boundaries, with a pseudo-boundary every
+       1,024 crossings. A record older than the history is dropped and
+       counted.
+     - ``framer_bcr_overload_lane1``, ``framer_overload_loss_lane1``
+   * - 2
+     - A late or gap record older than the boundary before the current one is
+       labelled by extrapolation, which is wrong across a BCR, an ECR or a bx
+       reset.
+     - serious
+     - Labels are taken from the boundaries actually crossed, within a horizon
+       that the specification states.
+     - ``framer_late_far``, ``framer_late_far_lane1``, ``framer_late_long``
+   * - 3
+     - A crossing larger than a lane queue can run dry inside the crossing when
+       its records come slowly, and the lane format has no filler.
+     - serious
+     - A FILL control block that receivers skip, and the underrun assertion
+       kept.
+     - ``framer_big_slow``, ``framer_big_slow_lane1``
+   * - 4
+     - The lane choice counts queued blocks but not the blocks still being
+       packed.
+     - moderate
+     - The count per lane includes the blocks in the packer and is
+       registered ahead of the choice.
+     - ``framer_random``, ``framer_lanes12``, ``framer_lanes41``
+   * - 5
+     - An aged record of the short branch of the 72-column tree waits up to 75
+       cycles, and no bound is specified.
+     - moderate
+     - A merge channel is marked aged while an aged record waits at its
+       inputs, and the bound of each build is specified.
+     - ``merge_uneven`` (40 seeds, the specified bound checked on each)
+   * - 6
+     - After a bx reset the sorter takes no input for about 700 cycles while
+       it steps over the empty slots of the window, so the ends of column
+       overflow at high rates.
+     - moderate
+     - The sorter takes packets of the new time base during the drain.
+     - ``sorter_drain_sparse``, ``sorter_drain_full``,
+       ``top_bx_reset_in_flight`` (every missing hit inside a gap count),
+       ``top_bx_reset_peak_m32``, ``top_bx_reset_peak``
+   * - 7
+     - The register image crosses into the periphery without a timing
+       constraint on its data path.
+     - moderate
+     - A data-path-only maximum delay in the constraints.
+     - ``make synth``

@@ -10,104 +10,121 @@ Failing tests
 The tests below fail and stay in the suite. ``make test`` reports them as
 known issues and does not fail on them.
 
-- ``framer_bcr_overload_lane1`` The one-lane build is loaded with four lanes'
-  traffic and BCRs. The release then falls more than four BCR or ECR
-  boundaries behind the crossing records, the label queue drops a boundary,
-  and later crossings carry a wrong label and epoch.
-- ``top_bx_reset_in_flight`` While the periphery sends the crossings it held
-  before a bx reset, the sorter takes no input for about 700 periphery cycles,
-  because it steps over every slot of the window one per cycle. Under the
-  test's burst of half a packet per column per crossing the ends of column
-  fill, and the hits of crossings 36 to 62 are dropped into gap crossings. The
-  specification allows that loss, and the test still demands delivery, so
-  either the sorter drains faster (skipping empty slots) or the test accepts
-  hits that gap crossings account for.
-- ``merge_uneven:2`` An aged record from a column of the short branch of the
-  72-column tree waits up to 75 cycles, and the testbench allows 40 (ten per
-  tree level). The specification gives no bound on that wait, and 16 of 40
-  seeds fail the same way, so the bound of the test or a bound in the
-  specification is still to be settled.
 - ``top_smoke_m512`` The simulator does not finish loading the 512 x 512
-  build within the twenty minutes that CI gives the test (it was still loading
-  at 6.4 GB after four minutes in an earlier run), so the test times out.
+  build within the twenty minutes that CI gives the test. It cannot keep a
+  compiled model while the DUT starts from a state drawn from the seed, and
+  Verilator was not tried on this build, because its first pass elaborates
+  the whole design (5.2 GB at 256 x 256) when the parameterized column cannot
+  be a hierarchical block.
+- ``top_bx_reset_peak`` On the default build at peak load, a bx reset still
+  sends one packet (one hit) to a gap crossing while the sorter drains the old
+  time base. The same test passes on the 32 x 32 build
+  (``top_bx_reset_peak_m32``, seeds 1 to 8).
+- ``top_counter_traffic`` The test reads a hit counter low half first and
+  then high half, and checks that the two reads straddle a carry of the low
+  half. In the one run made, the carry came before the first read, so the
+  test's own set-up check failed and the atomic read under traffic was not
+  checked. The stimulus must time the reads from the counter value it reads.
 
 Missed targets
 ==============
 
-- ``make ci`` takes far longer than its ten-minute aim (2,664 s on 8 cores in
-  the last run of ``.ci/run``). The simulator loads a 256 x 256 build in about
-  five minutes, ``top_peak`` takes about nine minutes, and the 512 x 512 smoke
-  test runs to its twenty-minute limit.
+- ``make ci`` takes far longer than its ten-minute aim and the twenty minutes
+  asked of it. The simulator loads each full-size build once per test (about
+  five to six minutes each), ``top_peak`` and ``top_trigger_target`` run for
+  about twenty minutes each, and the 512 x 512 smoke test runs to its
+  twenty-minute limit. The time of the last run is printed by ``.ci/run``.
+- ``make synth`` on the default build misses the 384 MHz periphery clock by
+  112 ps (285 ps in the layout estimate) on 17 endpoints in the framer's
+  packer (``waiting_known_r``, ``waiting_epoch_r``), through a wide fan-out
+  and an adder chain. ``make synth-unit UNIT=oq_framer`` meets the clock by
+  1.5 ps on its own. The trigger matcher meets it by 38 ps (3 ps in the
+  layout estimate).
 
 Features not built yet
 ======================
 
-- The trigger-matched mode (``oq_trigger``), the event start block and the
-  crossing-offset token. The MODE, TRIGGER_LATENCY and TRIGGER_WINDOW
-  registers are stored and copied into the periphery but act on nothing, and
-  the trigger-mode target of the requirements is not measured.
-- The test-pulse sequencer. CAL is decoded and counted, and the test-pulse
-  input of the matrix is tied low.
-- Matrix configuration loading and readback over I2C. The configuration bus
-  of the columns is tied off, so every pixel runs with its reset configuration
-  (unmasked, no test pulse).
-- The counter bank (per-column hit, loss, overflow, late and upset counters,
-  periphery loss and upset counters) and its registers. Losses are therefore
-  reported only by gap crossings on the lanes, and the requirement that every
-  missing hit appears in a loss counter cannot be checked yet.
-- The RAM wrapper has no mapping to the ASAP7 macros in synthesis, so
-  ``make synth-unit UNIT=oq_sorter`` only runs with the RAM as a black box
-  (``BLACKBOX=oq_ram_sp``) or a small store.
-- ``make pnr``, the equivalence check of routed netlists, ``make coverage``, the
-  netlist test with single-copy upsets, and a run of ``make synth`` on the
-  default build.
-- The formal proofs of nothing lost or duplicated from super-pixel to merge
-  output and of exact trigger matching.
+- ``make pnr``, the equivalence check of routed netlists, ``make coverage``
+  and the netlist test with single-copy upsets.
+- The proof that nothing is lost or duplicated covers the end of column and
+  the merge only, bounded at depth 26 with both sides of the end of column on
+  one clock, and leaves out the super-pixel. The overflow properties and
+  "every written packet leaves" are checked in simulation only (``chain``).
+- The trigger-matching proofs are bounded at 16 cycles (general case) and 20
+  cycles (overlapping windows), on a buffer of 4 entries and 2 pending
+  triggers, without mode changes or bx resets.
+- The mutant table holds no row of the trigger matcher or of the counter
+  bank yet. Their units are in the table and join the run once rows are
+  drawn for them.
+- Upsets in the merge, the trigger matcher, the framer and the register
+  bridge are corrected but not counted, because those units have no upset
+  output.
+- Under Verilator, ``cdc_fifo``, ``eoc`` (seed 1), ``tmr_upset`` and every
+  ``tb_top`` test fail at start-up: Verilator starts the history that
+  ``$past`` keeps from random values, so ``a_clear_to_zero`` of the FIFO
+  side fails at the first clock edge, and periphery, framer and sorter
+  assertions fire while the first reset is asserted. Every other testbench
+  passes under Verilator (``make test SIM=verilator``), as listed in
+  ``tools/README.rst``.
 
 Weaknesses found by reasoning
 =============================
 
-- A crossing larger than a lane queue starts on its lane once the queue is
-  full. If its records then arrive slower than about one block every four
-  cycles, the lane runs dry inside the crossing, because the lane format has
-  no filler block. The framer's underrun assertion fires in that case.
-- A late or gap record older than the BCR boundary before the current one is
-  labelled by extrapolation, which is wrong if a BCR or ECR lies in between. A
-  late record of the old time base that arrives after a bx reset is labelled
-  in the new one.
-- The lane choice counts the blocks in the lane queues but not the up to four
-  blocks still being packed.
-- The lane receivers of the testbench compare epochs modulo 4, so they cannot
-  order a crossing held back across more than two epoch steps.
-- State upsets in pixels and super-pixels, and in the read-side pointer copies
-  of the end-of-column FIFO, are corrected but not reported, because those
-  units have no port for them. Slot and waiting-group hitmaps are unprotected
-  packet data, and an upset there can hold a slot or leave a pixel busy until
-  reset.
-- The register image crosses into the periphery held stable by the bridge
-  handshake, and the constraints do not yet give that path a data-path-only
-  maximum delay.
-- At full size, with the RAM wrapper as a black box, synthesis of the sorter
-  meets the 384 MHz clock (+263 ps), but its layout estimate misses it by
-  25 ps (``make synth-unit UNIT=oq_sorter BLACKBOX=oq_ram_sp
-  MEMORY_BITS=32768``). The path runs from store read data through the link
-  correction to the store address.
-- The sorter counts at most three corrections per cycle and saturates its loss
-  counts at 16 bits, and the merge treats a record more than 8,192 crossings
-  past the age limit as young. The sorter's store-full stall can start while
-  free entries remain in one bank only.
-- After a bx reset, packets of the new time base that wait at the sorter
-  input while the periphery sends the old crossings can be sorted into the
-  time base after a second bx reset, with its epoch and labels. Two bx resets
-  so close that no crossing record of the time base between them reaches the
-  periphery step the epoch once instead of twice. Both were seen in probes
-  outside the suite.
+- Two bx resets so close that no crossing record of the middle time base
+  reaches the periphery step the epoch once instead of twice, and packets of
+  the middle time base can be labelled in the later one. Neither the sorter
+  nor the framer can see the second reset. A packet of the middle time base
+  still held at the sorter input is sent as late.
+- A record of the old time base that reaches the framer after the restart
+  release is labelled in the new time base, because records carry no
+  time-base tag.
+- Crossings before the first crossing record after a periphery reset are
+  labelled by counting back from it. A BCR or ECR that acted while the
+  periphery discarded crossing records makes those labels wrong.
+- Records that the framer drops because they are older than its label
+  history are counted on its loss outputs, which are not yet connected to the
+  periphery loss counters.
+- A gap record whose first loss is newer than the periphery's latest
+  crossing record would be dropped and counted by the framer. It was not seen
+  in the tests.
+- After a run of dropped crossings the 2-bit epoch can alias, so receivers
+  cannot order across it. The testbench's lane merge orders labels within
+  half the label range only.
+- The trigger matcher's 2-bit time-base tag can mistake an old entry for a
+  current one after more than three bx resets while the sorter still drains.
+  Records lost to truncation after TRIGGER_LATENCY was raised can be counted
+  as unmatched.
+- The sorter's loss counts and its discard gap record saturate at 16 bits,
+  because the lane GAP token and the counter port are 16 bits wide. The merge
+  treats a record more than 8,192 crossings past the age limit as young,
+  because crossing times compare modulo 2^14.
+- An upset of several registers of one station in one crossing counts once.
+  A hitmap upset can lose hits (counted) or move them into another packet
+  (not counted).
+- A periphery reset drops the packets the periphery held without a count, as
+  the specification states.
+- The configuration data of a window write and the CAL output of the
+  fast-command decoder are single flops. An upset in the cycle between merge
+  and write can write a wrong station value, which the scrubber then keeps,
+  and an upset of CAL starts a test-pulse sequence.
+- In slow control, the branch that drives the first bit of a read word after
+  the SCL fall cannot be reached at legal I2C timing with the counter bank's
+  8-cycle answer, so a fault there is not caught by the tests.
 - The faulty line of mutant M31 (a free pool taking a push and a pop in one
-  cycle) cannot be reached from the sorter, whose store never reads and
-  writes one bank in the same cycle, so only ``sorter_pool`` covers it.
+  cycle) cannot be reached from the sorter, so only ``sorter_pool`` covers
+  it.
 - The sorted-order proof is bounded at depth 18 and leaves out the restart
   after a bx reset. The FIFO upset proof uses one clock for both sides, so
   clock ratios are covered by simulation only.
 - Verilator lints ``oq_top`` whole on the 32 x 32 build only, because the
   larger builds exceed the machine's memory. On the others it lints every
   module that ``oq_top`` instantiates, and slang reads the whole design.
+- In ``top_trigger_target`` triggers in the last 400 crossings of a register
+  write and 200 after it may give no event, and after a periphery reset
+  triggers in the next 600 crossings may give no event, because the
+  testbench cannot see when the register image or the internal reset takes
+  effect. ``top_trigger_latency_buffer`` runs 2,000 crossings at peak rather
+  than 10,000.
+- ``top_peak`` reconciles column 0 over I2C on the default build, because
+  each column's read costs about 10,000 bx cycles of simulation. Every column
+  is reconciled on the 32 x 32 build by ``top_peak_counters``.
