@@ -20,11 +20,6 @@ known issues and does not fail on them.
   sends one packet (one hit) to a gap crossing while the sorter drains the old
   time base. The same test passes on the 32 x 32 build
   (``top_bx_reset_peak_m32``, seeds 1 to 8).
-- ``top_counter_traffic`` The test reads a hit counter low half first and
-  then high half, and checks that the two reads straddle a carry of the low
-  half. In the one run made, the carry came before the first read, so the
-  test's own set-up check failed and the atomic read under traffic was not
-  checked. The stimulus must time the reads from the counter value it reads.
 
 Missed targets
 ==============

@@ -611,6 +611,7 @@ task automatic test_counter_traffic();
   longint      end_count;
   longint      value;
   longint      cleared;
+  longint      span;
   longint      columns[MTX_COLUMN_COUNTERS];
   test_start();
   start_random_tracks(0.22);
@@ -618,14 +619,24 @@ task automatic test_counter_traffic();
   test_write(TEST_ADDR_UNLOCK_COUNT, 16'd1);
   fastcmd.send(FC_IDLE, 8'h03);
   test_wait_drained();
-  while (test_decoder.dropped_max < 65536 - 2500) begin
+  while (test_decoder.dropped_max < 65536 - 12000) begin
+    while (fastcmd.cycles_to_drain() < 64) fastcmd.send(FC_TRIGGER);
+    wait_bx(32);
+  end
+
+  // One read measured in dropped symbols
+  while (fastcmd.cycles_to_drain() < 6000) fastcmd.send(FC_TRIGGER);
+  span = test_decoder.dropped_max;
+  test_read(MTX_ADDR_FAST_DROPPED, low);
+  span = test_decoder.dropped_max - span;
+
+  // Low half then high half across the carry, which falls half a read after
+  // the low half ends
+  while (test_decoder.dropped_max < 65536 - span - span / 2) begin
     while (fastcmd.cycles_to_drain() < 64) fastcmd.send(FC_TRIGGER);
     wait_bx(32);
   end
   while (fastcmd.cycles_to_drain() < 6000) fastcmd.send(FC_TRIGGER);
-
-  // Low half then high half across the carry
-  while (test_decoder.dropped_max < 65536 - 200) wait_bx(10);
   start_count = test_decoder.dropped_min;
   test_read(MTX_ADDR_FAST_DROPPED, low);
   end_count = test_decoder.dropped_max;
