@@ -100,7 +100,11 @@ include $(wildcard dv/unit/*/test.mk dv/top/*.mk)
 
 SIM ?=
 
-RUNS      := $(foreach test,$(TESTS),$(addprefix $(test):,$($(test)_SEEDS)))
+# The longest full-size runs take their memory slots first, so that they do
+# not close the run
+FIRST_TESTS ?= top_peak top_trigger_target
+RUNS      := $(foreach test,$(filter $(FIRST_TESTS),$(TESTS)) $(filter-out $(FIRST_TESTS),$(TESTS)), \
+               $(addprefix $(test):,$($(test)_SEEDS)))
 RUN_FILES := $(foreach run,$(RUNS),$(BUILD)/test/$(subst :,/,$(run))/result)
 
 run_test   = $(word 1,$(subst /, ,$(1)))
