@@ -24,22 +24,22 @@ known issues and does not fail on them.
 Missed targets
 ==============
 
-- ``make ci`` takes far longer than its ten-minute aim and the twenty minutes
-  asked of it. The simulator loads each full-size build once per test (about
-  five to six minutes each), ``top_peak`` and ``top_trigger_target`` run for
-  about twenty minutes each, and the 512 x 512 smoke test runs to its
-  twenty-minute limit. The time of the last run is printed by ``.ci/run``.
-- ``make synth`` on the default build misses the 384 MHz periphery clock by
-  112 ps (285 ps in the layout estimate) on 17 endpoints in the framer's
-  packer (``waiting_known_r``, ``waiting_epoch_r``), through a wide fan-out
-  and an adder chain. ``make synth-unit UNIT=oq_framer`` meets the clock by
+- The CI run (``make ci``) takes far longer than its ten-minute aim and the
+  twenty minutes asked of it. The last run of ``.ci/run`` took 4,232 s on 8
+  cores. The simulator loads each full-size build once per test (five to
+  seven minutes each), ``top_peak`` and ``top_trigger_target`` ran for 914 s
+  and 670 s, and the 512 x 512 smoke test runs to its twenty-minute limit.
+- Synthesis of the default build (``make synth``) misses the 384 MHz
+  periphery clock by 112 ps (285 ps in the layout estimate) on 17 endpoints
+  in the framer's packer (``waiting_known_r``, ``waiting_epoch_r``), through
+  a wide fan-out and an adder chain. ``make synth-unit UNIT=oq_framer`` meets the clock by
   1.5 ps on its own. The trigger matcher meets it by 38 ps (3 ps in the
   layout estimate).
 
 Features not built yet
 ======================
 
-- ``make pnr``, the equivalence check of routed netlists, ``make coverage``
+- The layout run (``make pnr``), the equivalence check of routed netlists, ``make coverage``
   and the netlist test with single-copy upsets.
 - The proof that nothing is lost or duplicated covers the end of column and
   the merge only, bounded at depth 26 with both sides of the end of column on
@@ -120,6 +120,6 @@ Weaknesses found by reasoning
   testbench cannot see when the register image or the internal reset takes
   effect. ``top_trigger_latency_buffer`` runs 2,000 crossings at peak rather
   than 10,000.
-- ``top_peak`` reconciles column 0 over I2C on the default build, because
-  each column's read costs about 10,000 bx cycles of simulation. Every column
-  is reconciled on the 32 x 32 build by ``top_peak_counters``.
+- The peak test of the default build reconciles column 0 only over I2C,
+  because each column's read costs about 10,000 bx cycles of simulation.
+  Every column is reconciled on the 32 x 32 build by ``top_peak_counters``.
