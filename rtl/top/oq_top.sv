@@ -126,8 +126,8 @@ module oq_top
   logic        bx_per_ready;
   logic        test_pulse;
 
-  logic [N_SP_COLS-1:0]            cfg_we;
-  logic [STATION_W-1:0]            cfg_station;
+  logic [N_SP_COLS-1:0]                    cfg_we;
+  logic [STATION_W-1:0]                    cfg_station;
   logic [STATION_CFG_W-1:0]                cfg_data;
   logic [N_SP_COLS-1:0][STATION_CFG_W-1:0] cfg_rdata;
 
@@ -213,8 +213,6 @@ module oq_top
       end
     end
 
-    /* verilator lint_off PINCONNECTEMPTY */
-    // The column loss and upset counts go to the counter bank
     oq_column #(
       .N_STATIONS(N_STATIONS)
     ) u_column (
@@ -233,7 +231,6 @@ module oq_top
       .o_lost_hits    (lost_hits_inc[column]),
       .o_upset_inc    (column_upset_inc[column])
     );
-    /* verilator lint_on PINCONNECTEMPTY */
 
     oq_eoc #(
       .COLUMN(column)
@@ -322,8 +319,6 @@ module oq_top
     end
   end
 
-  /* verilator lint_off PINCONNECTEMPTY */
-  // The access port waits for the register interface of the slow control
   oq_seu #(
     .LOST_W           (LOST_W),
     .UPSET_W          (UPSET_W),
@@ -368,6 +363,5 @@ module oq_top
     .i_unmatched_column    (unmatched_column),
     .i_truncated_inc       (truncated_inc)
   );
-  /* verilator lint_on PINCONNECTEMPTY */
 
 endmodule
