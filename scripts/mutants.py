@@ -159,12 +159,16 @@ def draw(args):
     rows = read_table() if TABLE.is_file() else []
     used = {(row["file"], row["line"]) for row in rows}
     units = read_units()
+    if args.unit and args.unit not in {unit for _, unit, _, _ in units}:
+        raise SystemExit(f"mutants.py: {args.unit} is no unit of {UNITS}")
 
     lines = {}
     for path in sorted(Path("rtl").rglob("*.sv")):
         if path.parts[1] == "pkg":
             continue
-        unit_of(str(path), units)
+        unit, _, _ = unit_of(str(path), units)
+        if args.unit and unit != args.unit:
+            continue
         for number, raw, operators in candidate_lines(path):
             if (str(path), str(number)) not in used:
                 lines[f"{path}:{number}"] = (raw, operators)
@@ -319,6 +323,7 @@ def main():
     draw_parser = commands.add_parser("draw")
     draw_parser.add_argument("--count", type=int, default=30)
     draw_parser.add_argument("--add", type=int, default=0)
+    draw_parser.add_argument("--unit", default="")
     commands.add_parser("seed")
     run_parser = commands.add_parser("run")
     run_parser.add_argument("--joined", action="store_true")
