@@ -44,6 +44,7 @@ module tb_trigger;
   int    reset_cycles;
   int    latency_at[$];
   int    latency_to[$];
+  int    mode_at[$];
   int    big_at;
   int    big_count;
   int    big_packets;
@@ -327,6 +328,15 @@ module tb_trigger;
         latency_to    = '{150, 480, 300};
         exact_unmatched = 0;
       end
+      "mode_change": begin
+        mode_trigger    = 0;
+        latency         = 100;
+        release_delay   = 64;
+        packets_mean    = 6;
+        empty_percent   = 10;
+        trigger_percent = 0;
+        mode_at         = '{300, 700, 1100, 1500, 1900, 2300};
+      end
       "random": begin
         latency       = $urandom_range(1, TRIG_LATENCY_MAX);
         window        = $urandom_range(1, TRIG_WINDOW_MAX);
@@ -557,6 +567,12 @@ module tb_trigger;
           latency_pending = latency_to[i];
         end
       end
+      foreach (mode_at[i]) begin
+        if (mode_at[i] == now_n) begin
+          $display("tb_trigger: mode %0d after crossing %0d", !cfg.trigger_mode, now_n);
+          cfg.trigger_mode <= !cfg.trigger_mode;
+        end
+      end
     end
 
     // Crossing records go on during a periphery reset, and are ignored
@@ -594,8 +610,10 @@ module tb_trigger;
       // Transfer of this edge
       if (in_valid && in_ready) begin
         transfers_since_reset++;
-        model.take_input(in_data, in_data.record.kind == REC_GAP || in_data.late ? -1 :
-                                  batches[0].n);
+        if (mode_at.size() == 0) begin
+          model.take_input(in_data, in_data.record.kind == REC_GAP || in_data.late ? -1 :
+                                    batches[0].n);
+        end
         in_cycles.push_back(cycle);
         if (in_data.record.kind == REC_GAP || in_data.late) begin
           void'(gap_items.pop_front());
@@ -650,7 +668,7 @@ module tb_trigger;
       end
 
       if (in_valid && !in_ready) in_stalls++;
-      if (!mode_trigger && (out_released_valid !== in_released_valid
+      if (!mode_trigger && mode_at.size() == 0 && (out_released_valid !== in_released_valid
                             || out_released_restart !== in_released_restart
                             || (in_released_valid && out_released !== in_released))) begin
         fail("released-through differs from the sorter's in triggerless mode");
@@ -658,7 +676,8 @@ module tb_trigger;
       if (out_valid && out_ready) begin
         out_cycles.push_back(cycle);
         out_records++;
-        if (mode_trigger) model.take_event_item(out_data);
+        if (mode_at.size() > 0) mode_output(out_data, in_valid && in_ready);
+        else if (mode_trigger) model.take_event_item(out_data);
         else model.take_passed(out_data);
       end
 
@@ -680,7 +699,7 @@ module tb_trigger;
       // Released-through never moves back. In trigger mode it stays behind
       // the oldest event that has not left and at or before the newest
       // crossing record.
-      if (out_released_valid && restart_at.size() == 0) begin
+      if (out_released_valid && restart_at.size() == 0 && mode_at.size() == 0) begin
         if (out_released_seen && model.n_of(out_released, now_n) < out_released_n) begin
           fail($sformatf("released-through moved back to %0d", out_released));
         end
@@ -695,6 +714,70 @@ module tb_trigger;
           end
         end
       end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Mode changes
+  // ---------------------------------------------------------------------------
+
+  // A record passed in triggerless mode leaves in the cycle it arrives. Each
+  // crossing of the sorter stream must be passed whole or taken whole in
+  // trigger mode. With no trigger, packets taken in trigger mode are counted
+  // as unmatched and gap records leave on their own.
+  localparam int PASSED = 1;
+  localparam int TAKEN  = 2;
+
+  int         mode_last;
+  int         mode_last_packet;
+  int         mode_switches;
+  int         mode_taken[int];
+  int         mode_packets[2];
+  oq_record_t mode_gaps[$];
+
+  function automatic bit passed_now();
+    return out_valid && out_ready && out_data.kind == OUT_RECORD && out_data.sorted === in_data
+           && out_data.offset == '0 && out_data.head == '0;
+  endfunction
+
+  function automatic void mode_output(oq_out_t item, bit in_transfer);
+    if (in_transfer && passed_now()) return;
+    if (item.kind != OUT_RECORD || item.sorted.record.kind != REC_GAP || item.offset != '0
+        || item.head != '0) begin
+      fail($sformatf("item of kind %0d (record %0d of crossing %0d) with no trigger accepted", item.kind,
+                     record_id(item.sorted.record), item.sorted.record.crossing));
+    end else if (mode_gaps.size() == 0 || item.sorted.record !== mode_gaps[0]) begin
+      fail($sformatf("gap record %0d not taken in trigger mode, or out of order",
+                     record_id(item.sorted.record)));
+    end else begin
+      void'(mode_gaps.pop_front());
+    end
+  endfunction
+
+  always @(posedge clk) begin
+    int passed;
+    if (rst_n && mode_at.size() > 0 && in_valid && in_ready) begin
+      passed = passed_now() ? PASSED : TAKEN;
+      if (!in_data.crossing_start && passed != mode_last) begin
+        fail($sformatf("crossing %0d split between the modes at record %0d", in_data.record.crossing,
+                       record_id(in_data.record)));
+      end
+      if (in_data.record.kind == REC_GAP) begin
+        if (passed == TAKEN) mode_gaps.push_back(in_data.record);
+      end else begin
+        if (mode_last_packet != 0 && passed != mode_last_packet) begin
+          mode_switches++;
+          $display("tb_trigger: records %s from crossing %0d on, at crossing record %0d",
+                   (passed == PASSED) ? "passed" : "taken in trigger mode", in_data.record.crossing, now_n);
+        end
+        mode_packets[passed-1]++;
+        mode_last_packet = passed;
+        if (passed == TAKEN) begin
+          if (!mode_taken.exists(int'(in_data.record.column))) mode_taken[int'(in_data.record.column)] = 0;
+          mode_taken[int'(in_data.record.column)]++;
+        end
+      end
+      mode_last = passed;
     end
   end
 
@@ -804,6 +887,24 @@ module tb_trigger;
                      out_released_valid, model.time_of(now_n)));
     end
     if (expect_refusal && model.refused_total == 0) fail("no trigger was refused");
+
+    // Packets taken in trigger mode are all counted as unmatched by now
+    if (mode_at.size() > 0) begin
+      if (mode_switches != mode_at.size()) fail($sformatf("%0d changes of mode in the stream, %0d set",
+                                                          mode_switches, mode_at.size()));
+      if (mode_gaps.size() != 0) fail($sformatf("%0d gap records taken in trigger mode not sent", mode_gaps.size()));
+      foreach (mode_taken[c]) begin
+        if (!model.count_unmatched.exists(c) || model.count_unmatched[c] != mode_taken[c])
+          fail($sformatf("column %0d: %0d unmatched counted, %0d packets taken in trigger mode", c,
+                         model.count_unmatched.exists(c) ? model.count_unmatched[c] : 0, mode_taken[c]));
+      end
+      foreach (model.count_unmatched[c]) begin
+        if (!mode_taken.exists(c)) fail($sformatf("column %0d: %0d unmatched counted, none taken in trigger mode",
+                                                  c, model.count_unmatched[c]));
+      end
+      $display("tb_trigger: %0d packets passed, %0d taken in trigger mode, %0d changes of mode",
+               mode_packets[0], mode_packets[1], mode_switches);
+    end
 
     // One record per cycle with no bubble: every input transfer leaves after
     // the same number of cycles, and the input never waits
