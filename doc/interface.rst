@@ -82,9 +82,39 @@ crossing T is T. A BCR command that acts at crossing T sets the label of T to
 one, modulo 2^14.
 
 Lanes also carry a 2-bit epoch. The epoch steps by one (modulo 4) at every
-crossing at which a BCR or an ECR acts, and once more between the last crossing
-sent before a bx reset and the first one after it. After a periphery reset the
-epoch restarts at 0. A receiver orders crossings by epoch and then by label.
+crossing at which a BCR or an ECR acts, and by one for every bx reset between
+the last crossing sent of one time base and the first crossing sent of a later
+one. After a periphery reset the epoch restarts at 0. A receiver orders
+crossings by epoch and then by label.
+
+Time bases
+----------
+
+Every bx reset starts a new time base. The time base has a 2-bit number, which
+is cleared by the periphery reset and steps by one (modulo 4) at every bx reset,
+however short. It is kept in the bx domain apart from the bx reset. The number
+travels with the data as listed below, so that every unit of the periphery
+sees every bx reset, including one whose time base sent no crossing record to
+the periphery.
+
+=================== ====================================================
+Record              Time-base number carried
+=================== ====================================================
+crossing record     the time base of its crossing
+periphery record    the time base in which the end of column wrote it
+sorted record       the time base of its crossing
+event head          the time base of the trigger crossing
+=================== ====================================================
+
+At the first crossing record of a new time base the epoch steps by the
+difference between its number and that of the previous crossing record, modulo
+4, so it steps once for every bx reset in between. A BCR or ECR that acts at
+that record adds no further step. Numbers are compared modulo 4, so a record
+is handled exactly when fewer than four bx resets occur between its write at
+the end of column and its arrival at the framer, and the epoch is exact when
+fewer than four bx resets occur between two crossing records that reach the
+periphery. Both hold when no four bx resets fall within 4,096 bx cycles and
+the lanes carry the load.
 
 Pixel hits
 ==========
@@ -502,10 +532,12 @@ crossings from the first crossing that follows the last event.
 Late crossings
 --------------
 
-A packet that reaches the sorter after its crossing has been released, or at
-an age of ``SORT_WINDOW`` crossings or more, is late. It travels at once as a
-crossing of its own with the late flag set and the label of its own crossing,
-holding one PACKET token. Late crossings stand outside the lane order.
+A packet that reaches the sorter after its crossing has been released, at an
+age of ``SORT_WINDOW`` crossings or more, or with a time-base number other than
+that of the newest crossing record taken, is late. It travels at once as a
+crossing of its own with the late flag set and the label of its own crossing
+in its own time base, holding one PACKET token. Late crossings stand outside
+the lane order.
 
 Gap crossings
 -------------
@@ -525,39 +557,44 @@ The framer finds the label and epoch of a crossing from a history of
 boundaries. A boundary is a crossing record at which a BCR, an ECR or a bx
 reset acts, whose label or time does not follow from the previous crossing
 record, or whose time is a multiple of 1,024. The first crossing record after
-a periphery reset is a boundary as well. The history holds the 16 newest
-boundaries. A new boundary removes the oldest one when all 16 are held, and a
-boundary more than 6,144 crossings before now is removed. Once the
-released-through crossing has entered a new time base after a bx reset, the
-boundaries of the old time base are removed.
+a periphery reset is a boundary as well. Each boundary keeps the time-base
+number of its record. The history holds the 16 newest boundaries. A new
+boundary removes the oldest one when all 16 are held, and a boundary more than
+6,144 crossings before now is removed. Once the released-through crossing has
+entered a new time base after a bx reset, the boundaries of the old time base
+are removed.
 
-Crossing T is labelled from the newest boundary B of the history at or before
-T, as label(B) + (T - B) modulo 2^14, with the epoch of B. The rule is the
-same for sorted, late and gap crossings, for the trigger crossing of an event
-and for the released-through crossing, so a label always follows the
+Crossing T of time base b is labelled from the newest boundary B of time base
+b in the history at or before T, as label(B) + (T - B) modulo 2^14, with the
+epoch of B. The time base of a record is the number it carries, and that of
+the released-through crossing is the oldest one in the history. The rule is
+the same for sorted, late and gap crossings, for the trigger crossing of an
+event and for the released-through crossing, so a label always follows the
 boundaries actually crossed. Times are compared as ages from now, modulo 2^14.
-When the oldest boundary held is the first crossing record after a periphery
-reset or after a bx reset, crossings before it are counted back from it,
-because no crossing record of that time reached the periphery. A crossing can
-be labelled when all of the following hold:
+When the oldest boundary of time base b is the first crossing record after a
+periphery reset or after a bx reset, crossings of b before it are counted back
+from it, because no crossing record of that time reached the periphery. A
+crossing can be labelled when all of the following hold:
 
-* it is at or after the oldest boundary held, or the oldest boundary is the
-  first record after a reset,
+* the history holds a boundary of its time base,
+* it is at or after the oldest boundary of its time base, or that boundary is
+  the first record after a reset,
 * it is not after now,
 * it is less than 4,096 crossings before now.
 
-While the periphery still sends the crossings of an old time base after a bx
-reset, now belongs to the new time base, and only the first condition
-applies.
+For a crossing of a time base other than that of now, only the first two
+conditions apply. A record of a time base that sent no crossing record to the
+periphery, or whose boundaries have been removed, therefore cannot be
+labelled.
 
 A record of a crossing that cannot be labelled is dropped. A dropped packet
 record adds 1 to ``PER_LOST_PACKETS`` and its hits to ``PER_LOST_HITS``, and a
 dropped gap record adds its own packet and hit counts. An event whose trigger
 crossing cannot be labelled is dropped whole, and each of its records is
 counted in the same way. A released-through crossing that cannot be labelled
-leaves the IDLE blocks as they were. A record that reaches the framer after
-the released-through crossing has entered a new time base is labelled in the
-new time base.
+leaves the IDLE blocks as they were. A record of an old time base that reaches
+the framer after the released-through crossing has entered a later time base
+is dropped and counted in this way.
 
 When the lanes cannot carry the load, the sorter stream stalls and the
 released-through crossing falls behind now. The history covers that lag as
@@ -632,8 +669,8 @@ The items of one event leave the matcher back to back in the order below,
 with no other item between them. Consecutive events follow in trigger order.
 
 1. An event start, which holds the event head: event number, trigger crossing
-   a, label of crossing a, refused count and truncated flag. The framer adds
-   the epoch of crossing a.
+   a, label of crossing a, time-base number of crossing a, refused count and
+   truncated flag. The framer adds the epoch of crossing a.
 2. The records of the crossings of the window in ascending offset. The
    records of one crossing are in no fixed order, and the first of them has
    ``crossing_start`` set. Each record carries its offset. ``crossing_end``
@@ -927,7 +964,11 @@ the default build P is about 3,600, so the drain lasts about 380 crossings.
 The ends of column keep sending during the drain, and the packets of the new
 time base are stored and sent after the old crossings. The new time base is
 taken to begin 16 crossings before the crossing of its first crossing record,
-and never before crossing 0. A packet of an earlier crossing is late. A packet
+and never before crossing 0. A packet of an earlier crossing is late, and so
+is every packet whose time-base number is not that of the newest crossing
+record taken, whether it belongs to an older time base or to one whose first
+crossing record has not yet reached the periphery. A gap record keeps its own
+number. A packet
 of the new time base waits at the sorter input only while the drain has not
 yet passed the old crossing whose place in the sorter it takes. The places are
 assigned in the order of the drain, so such a wait is limited to packets of
@@ -939,6 +980,12 @@ crossings of each time base before those of the next. The sorter takes no
 packet while more than one earlier time base waits to be drained, and a time
 base that opens after such a wait begins ``SORT_WINDOW`` - 1 crossings before
 its crossing at that moment.
+
+Two bx resets so close that no crossing record of the time base between them
+reaches the periphery are seen at the next crossing record, whose number is two
+ahead of the previous one. The epoch steps twice, and the packets of the time
+base between them cannot be labelled, so the framer drops and counts them as
+given in `Labels of older crossings`_.
 
 Losses
 ======
