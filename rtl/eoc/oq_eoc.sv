@@ -10,6 +10,7 @@ module oq_eoc
   // Bunch-crossing side
   input  logic                i_bx_clk,
   input  logic                i_bx_rst_n,
+  input  oq_base_t            i_base,
   input  logic                i_bus_valid,
   input  oq_bus_packet_t      i_bus_packet,
   output logic [HITS_W-1:0]   o_hits_inc,
@@ -269,6 +270,7 @@ module oq_eoc
   always_comb begin
     packet_record          = '0;
     packet_record.kind     = REC_PACKET;
+    packet_record.base     = i_base;
     packet_record.column   = COL_W'(COLUMN);
     packet_record.station  = bus_packet_r.station;
     packet_record.crossing = bus_packet_r.crossing;
@@ -276,7 +278,11 @@ module oq_eoc
     packet_record.tot      = bus_packet_r.tot;
   end
 
-  assign gap_record    = make_gap(COL_W'(COLUMN), drop_first, drop_packets, drop_hits);
+  always_comb begin
+    gap_record      = make_gap(COL_W'(COLUMN), drop_first, drop_packets, drop_hits);
+    gap_record.base = i_base;
+  end
+
   assign fifo_wr_valid = write_gap || write_packet;
   assign fifo_wr_data  = write_gap ? gap_record : packet_record;
 

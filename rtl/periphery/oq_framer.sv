@@ -129,6 +129,7 @@ module oq_framer
 
   oq_time_t   lookup_time;
   oq_time_t   lookup_next;
+  oq_base_t   lookup_base_next;
   oq_label_t  lookup_label;
   oq_time_t   lookup_crossing;
   oq_epoch_t  lookup_epoch;
@@ -143,6 +144,8 @@ module oq_framer
                                                            : s0_data_r.sorted.record.crossing;
   assign lookup_next = (i_data.kind == OUT_EVENT_START) ? i_data.head.trigger_crossing
                                                         : i_data.sorted.record.crossing;
+  assign lookup_base_next = (i_data.kind == OUT_EVENT_START) ? i_data.head.base
+                                                             : i_data.sorted.record.base;
 
   oq_label_queue u_labels (
     .i_clk             (i_clk),
@@ -151,6 +154,7 @@ module oq_framer
     .i_xing            (i_xing),
     .i_lookup_load     (s0_free),
     .i_lookup_next     (lookup_next),
+    .i_lookup_base_next(lookup_base_next),
     .o_lookup_label    (lookup_label),
     .o_lookup_crossing (lookup_crossing),
     .o_lookup_epoch    (lookup_epoch),

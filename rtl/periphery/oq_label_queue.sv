@@ -16,6 +16,7 @@ module oq_label_queue
   /* verilator lint_on UNUSEDSIGNAL */
   input  logic      i_lookup_load,
   input  oq_time_t  i_lookup_next,
+  input  oq_base_t  i_lookup_base_next,
   output oq_label_t o_lookup_label,
   output oq_time_t  o_lookup_crossing,
   output oq_epoch_t o_lookup_epoch,
@@ -42,6 +43,7 @@ module oq_label_queue
     oq_time_t  crossing;
     oq_label_t label;
     oq_epoch_t epoch;
+    oq_base_t  base;
     logic      restart;
     logic      first;
   } boundary_t;
@@ -51,6 +53,7 @@ module oq_label_queue
     oq_time_t  crossing;
     oq_label_t label;
     oq_epoch_t epoch;
+    oq_base_t  base;
     logic      base_gone;
   } tail_t;
 
@@ -115,6 +118,8 @@ module oq_label_queue
   logic [PTR_W-1:0] used;
   logic             full;
   logic             step;
+  logic             new_base;
+  oq_epoch_t        step_size;
   logic             jump;
   logic             pseudo;
   logic             push;
@@ -122,11 +127,15 @@ module oq_label_queue
 
   assign used       = write_ptr - read_ptr;
   assign full       = (used == PTR_W'(DEPTH));
-  assign step       = i_xing.bcr || i_xing.ecr || i_xing.restart;
+  assign new_base   = tail.known && (i_xing.base != tail.base);
+  assign step       = i_xing.bcr || i_xing.ecr || i_xing.restart || new_base;
   assign jump       = (i_xing.label != oq_label_t'(tail.label + 1'b1))
                    || (i_xing.crossing != oq_time_t'(tail.crossing + 1'b1));
   assign pseudo     = (i_xing.crossing[PSEUDO_W-1:0] == '0);
-  assign next_epoch = tail.known ? oq_epoch_t'(tail.epoch + EPOCH_W'(step)) : '0;
+  // A new time-base number steps the epoch once for every bx reset since
+  // the previous record
+  assign step_size  = new_base ? oq_epoch_t'(i_xing.base - tail.base) : oq_epoch_t'(step);
+  assign next_epoch = tail.known ? oq_epoch_t'(tail.epoch + step_size) : '0;
   assign push       = i_xing_valid && (!tail.known || step || jump || pseudo);
 
   logic drop_base;
@@ -144,6 +153,7 @@ module oq_label_queue
       tail_nxt.crossing = i_xing.crossing;
       tail_nxt.label    = i_xing.label;
       tail_nxt.epoch    = next_epoch;
+      tail_nxt.base     = i_xing.base;
     end
   end
 
@@ -153,7 +163,8 @@ module oq_label_queue
           crossing: i_xing.crossing,
           label: i_xing.label,
           epoch: next_epoch,
-          restart: i_xing.restart && tail.known,
+          base: i_xing.base,
+          restart: (i_xing.restart || new_base) && tail.known,
           first: !tail.known
       };
     end
@@ -171,9 +182,12 @@ module oq_label_queue
   logic [DEPTH-1:0] lookup_fresh_r;
   logic [DEPTH-1:0] release_fresh_r;
   logic             lookup_recent_r;
+  oq_base_t         lookup_base_r;
   logic             release_recent_r;
   logic [DEPTH-1:0] written;
   logic [DEPTH-1:0] restart_at;
+  logic [DEPTH-1:0] first_at;
+  logic [DEPTH-1:0] base_at;
   logic             oldest_first;
 
   always_comb begin
@@ -186,12 +200,14 @@ module oq_label_queue
       lookup_passed_r  <= '0;
       lookup_fresh_r   <= '0;
       lookup_recent_r  <= 1'b0;
+      lookup_base_r    <= '0;
     end else if (i_lookup_load) begin
       for (int i = 0; i < DEPTH; i++) begin
         lookup_passed_r[i] <= int'(age_of(i_lookup_next, entry_r[i].crossing)) < HALF;
       end
       lookup_fresh_r  <= written;
       lookup_recent_r <= int'(age_of(tail.crossing, i_lookup_next)) < HORIZON;
+      lookup_base_r   <= i_lookup_base_next;
     end else begin
       lookup_fresh_r <= lookup_fresh_r | written;
     end
@@ -221,6 +237,8 @@ module oq_label_queue
   always_comb begin
     for (int i = 0; i < DEPTH; i++) begin
       restart_at[i] = entry_r[i].restart;
+      first_at[i]   = entry_r[i].first || entry_r[i].restart;
+      base_at[i]    = entry_r[i].base == lookup_base_r;
     end
   end
 
@@ -232,6 +250,8 @@ module oq_label_queue
   logic [DEPTH-1:0] lookup_passed;
   logic [DEPTH-1:0] release_passed;
   logic [DEPTH-1:0] restart_ordered;
+  logic [DEPTH-1:0] first_ordered;
+  logic [DEPTH-1:0] own_base;
   logic [DEPTH-1:0] usable;
   logic             restart_ahead;
 
@@ -243,6 +263,8 @@ module oq_label_queue
       lookup_passed[k]   = lookup_passed_r[index] && !lookup_fresh_r[index];
       release_passed[k]  = release_passed_r[index] && !release_fresh_r[index];
       restart_ordered[k] = restart_at[index];
+      first_ordered[k]   = first_at[index];
+      own_base[k]        = present[k] && base_at[index];
     end
   end
 
@@ -266,18 +288,36 @@ module oq_label_queue
   // ---------------------------------------------------------------------------
 
   logic [INDEX_W-1:0] lookup_pick;
+  logic [INDEX_W-1:0] lookup_oldest;
+  logic               lookup_found;
+  logic               lookup_any_passed;
   logic [INDEX_W-1:0] release_pick;
   logic [INDEX_W-1:0] restart_pick;
   logic               restart_found;
 
   always_comb begin
-    lookup_pick   = '0;
-    release_pick  = '0;
-    restart_pick  = '0;
-    restart_found = 1'b0;
+    lookup_pick       = '0;
+    lookup_oldest     = '0;
+    lookup_found      = 1'b0;
+    lookup_any_passed = 1'b0;
+    release_pick      = '0;
+    restart_pick      = '0;
+    restart_found     = 1'b0;
     for (int k = 0; k < DEPTH; k++) begin
-      if (usable[k] && lookup_passed[k]) lookup_pick = INDEX_W'(k);
+      if (own_base[k] && lookup_passed[k]) begin
+        lookup_pick       = INDEX_W'(k);
+        lookup_any_passed = 1'b1;
+      end
       if (usable[k] && release_passed[k]) release_pick = INDEX_W'(k);
+    end
+    for (int k = DEPTH - 1; k >= 0; k--) begin
+      if (own_base[k]) begin
+        lookup_oldest = INDEX_W'(k);
+        lookup_found  = 1'b1;
+      end
+    end
+    if (!lookup_any_passed) begin
+      lookup_pick = lookup_oldest;
     end
     for (int k = DEPTH - 1; k > 0; k--) begin
       if (present[k] && restart_ordered[k]) begin
@@ -300,16 +340,16 @@ module oq_label_queue
   assign release_base = entry_r[INDEX_W'(read_ptr[INDEX_W-1:0] + release_pick)];
   assign now          = tail.crossing;
 
-  // While the old time base drains, now belongs to the new one and says
-  // nothing about the age of the records
-  assign lookup_near  = restart_ahead || lookup_recent_r;
+  // While an old time base drains, now belongs to the new one and says
+  // nothing about the age of its records
+  assign lookup_near  = (lookup_base_r != tail.base) || lookup_recent_r;
   assign release_near = restart_ahead || release_recent_r;
 
   assign o_lookup_label     = lookup_base.label;
   assign o_lookup_crossing  = lookup_base.crossing;
   assign o_lookup_epoch     = lookup_base.epoch;
-  assign o_known            = usable[0] && (lookup_passed[0] || oldest_first) && lookup_near
-                            && !tail.base_gone;
+  assign o_known            = lookup_found && lookup_near
+                            && (lookup_any_passed || first_ordered[lookup_oldest]);
   assign o_release_label    = release_base.label;
   assign o_release_crossing = release_base.crossing;
   assign o_release_epoch    = release_base.epoch;
@@ -369,7 +409,7 @@ module oq_label_queue
   // pseudo-boundary period, so the entries stay within half the time range
   a_boundaries_close :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    push && tail.known && !i_xing.restart |->
+    push && tail.known && !i_xing.restart && !new_base |->
     int'(age_of(i_xing.crossing, entry_r[INDEX_W'(write_ptr[INDEX_W-1:0] - 1'b1)].crossing))
     <= (1 << PSEUDO_W) || used == '0)
   else $error("oq_label_queue: boundaries more than %0d crossings apart", 1 << PSEUDO_W);

@@ -11,6 +11,7 @@ module oq_sorter #(
     input oq_pkg::oq_time_t i_now,
     input logic             i_now_valid,
     input logic             i_restart,
+    input oq_pkg::oq_base_t i_base,
     input logic             i_trigger_mode,
 
     input  logic               i_valid,
@@ -111,6 +112,9 @@ module oq_sorter #(
     logic              out_valid;
     logic              out_sorted;
     logic              in_crossing;
+    oq_base_t          insert_base;
+    oq_base_t          held_base;
+    oq_base_t          release_base;
   } state_t;
 
   state_t state_r;
@@ -162,6 +166,7 @@ module oq_sorter #(
   // ---------------------------------------------------------------------------
 
   logic                         in_gap;
+  logic                         in_other_base;
   logic                         in_open;
   logic                         in_late;
   logic                         in_held;
@@ -189,8 +194,9 @@ module oq_sorter #(
   assign drain_left      = state_r.close_end - state_r.release_next;
   assign in_slot_untaken = oq_time_t'(in_from_take) < drain_left;
   assign in_gap          = in_record_r.kind == REC_GAP;
+  assign in_other_base   = in_record_r.base != state_r.insert_base;
   assign in_open         = (in_from_open >> SLOT_W) == '0;
-  assign in_late         = !in_gap && !in_open;
+  assign in_late         = !in_gap && (!in_open || in_other_base);
   assign in_held         = !in_gap && !in_late
                         && (state_r.drain ? (((in_from_base >> SLOT_W) != '0) || in_slot_untaken)
                                           : ((in_from_release >> SLOT_W) != '0));
@@ -656,6 +662,7 @@ module oq_sorter #(
     if (discard) begin
       bypass_entry.record = make_gap('0, state_r.released + 14'd1, saturate(32'(lost_packets)),
                                      saturate(32'(lost_hits)));
+      bypass_entry.record.base = state_r.release_base;
       bypass_entry.late = 1'b0;
     end else begin
       bypass_entry.record = in_record_r;
@@ -691,6 +698,7 @@ module oq_sorter #(
     end else if (take_sorted) begin
       o_data.record <= '{
           kind: REC_PACKET,
+          base: state_r.release_base,
           column: sorted_payload[PACKET_W-1-:COL_W],
           station: sorted_payload[HITMAP_W+TOT_W+:STATION_W],
           crossing: sorted_crossing,
@@ -756,11 +764,14 @@ module oq_sorter #(
         state_nxt.release_slot = now_open_first[SLOT_W-1:0];
         state_nxt.released     = now_open_first - 14'd1;
         state_nxt.insert_shift = '0;
+        state_nxt.insert_base  = i_base;
+        state_nxt.release_base = i_base;
       end
     end else if (i_restart) begin
-      state_nxt.drain     = 1'b1;
-      state_nxt.now_seen  = 1'b0;
-      state_nxt.base_used = 1'b0;
+      state_nxt.drain       = 1'b1;
+      state_nxt.now_seen    = 1'b0;
+      state_nxt.base_used   = 1'b0;
+      state_nxt.insert_base = i_base;
       if (!state_r.drain) begin
         state_nxt.close_end    = i_now_valid ? i_now + 14'd1
                                : state_r.open_first + oq_time_t'(SORT_WINDOW);
@@ -773,6 +784,7 @@ module oq_sorter #(
           state_nxt.held_first = state_r.base_first;
           state_nxt.held_end   = i_now + 14'd1;
           state_nxt.held_shift = state_r.insert_shift;
+          state_nxt.held_base  = state_r.insert_base;
         end
         state_nxt.restarts_pending = state_r.restarts_pending + PENDING_W'(1);
         state_nxt.pending_last     = i_now;
@@ -786,6 +798,7 @@ module oq_sorter #(
       state_nxt.release_next     = state_r.held_first;
       state_nxt.release_slot     = state_r.held_first[SLOT_W-1:0] + state_r.held_shift;
       state_nxt.released         = state_r.held_first - 14'd1;
+      state_nxt.release_base     = state_r.held_base;
     end else if (rebase_empty) begin
       // A base that began and ended during the drain with no input is
       // released at once, so that the framer gets one restart release for
@@ -800,6 +813,7 @@ module oq_sorter #(
       state_nxt.release_next = state_r.base_used ? state_r.base_first : state_r.open_first;
       state_nxt.release_slot = state_nxt.release_next[SLOT_W-1:0] + state_r.insert_shift;
       state_nxt.released     = state_nxt.release_next - 14'd1;
+      state_nxt.release_base = state_r.insert_base;
     end else begin
       // The first crossing of a new base opens the input during the drain.
       // A base that starts after further restarts opens at its window.

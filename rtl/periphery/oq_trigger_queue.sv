@@ -59,6 +59,7 @@ module oq_trigger_queue
     logic [EVENT_W-1:0]   event_number;
     oq_time_t             trigger_crossing;
     oq_label_t            label;
+    oq_base_t             base;
     logic [REFUSED_W-1:0] refused;
     oq_time_t             start;
     logic [3:0]           width;
@@ -140,6 +141,7 @@ module oq_trigger_queue
     new_entry.event_number     = i_xing.event_number;
     new_entry.trigger_crossing = i_xing.crossing;
     new_entry.label            = i_xing.label;
+    new_entry.base             = i_xing.base;
     new_entry.refused          = refused_total;
     new_entry.start            = new_start;
     new_entry.width            = i_window;
@@ -245,6 +247,7 @@ module oq_trigger_queue
     o_head.event_number     = head_r.event_number;
     o_head.trigger_crossing = head_r.trigger_crossing;
     o_head.label            = head_r.label;
+    o_head.base             = head_r.base;
     o_head.refused          = head_r.refused;
   end
 

@@ -35,6 +35,7 @@ package oq_pkg;
   localparam int STATION_W   = (N_STATIONS > 1) ? $clog2(N_STATIONS) : 1;
   localparam int LABEL_W     = 14;
   localparam int EPOCH_W     = 2;
+  localparam int TIME_BASE_W = 2;
   localparam int EVENT_W     = 16;
   localparam int GAP_COUNT_W = 16;
 
@@ -59,6 +60,9 @@ package oq_pkg;
   typedef logic [TIME_W-1:0] oq_time_t;
   typedef logic [LABEL_W-1:0] oq_label_t;
   typedef logic [EPOCH_W-1:0] oq_epoch_t;
+
+  // Time-base number, counting bx resets modulo 4
+  typedef logic [TIME_BASE_W-1:0] oq_base_t;
 
   // Age of a crossing seen from now, modulo 2^14
   function automatic oq_time_t age_of(oq_time_t now, oq_time_t crossing);
@@ -87,6 +91,7 @@ package oq_pkg;
 
   typedef struct packed {
     oq_rec_kind_e         kind;
+    oq_base_t             base;
     logic [COL_W-1:0]     column;
     logic [STATION_W-1:0] station;
     oq_time_t             crossing;
@@ -168,6 +173,7 @@ package oq_pkg;
     logic [EVENT_W-1:0]   event_number;
     oq_time_t             trigger_crossing;
     oq_label_t            label;
+    oq_base_t             base;
     logic [REFUSED_W-1:0] refused;
     logic                 truncated;
   } oq_event_head_t;
@@ -189,6 +195,7 @@ package oq_pkg;
   typedef struct packed {
     oq_time_t           crossing;
     oq_label_t          label;
+    oq_base_t           base;
     logic [EVENT_W-1:0] event_number;
     logic               restart;
     logic               trigger;

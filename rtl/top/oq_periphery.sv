@@ -146,6 +146,7 @@ module oq_periphery
     .i_now             (now_r),
     .i_now_valid       (now_valid_r),
     .i_restart         (restart_r),
+    .i_base            (xing_r.base),
     .i_trigger_mode    (i_cfg.trigger_mode),
     .i_valid           (merge_valid),
     .i_record          (merge_record),

@@ -59,6 +59,57 @@ module oq_top
   assign o_fastcmd_locked = fastcmd_locked;
 
   // ---------------------------------------------------------------------------
+  // Time-base number
+  // ---------------------------------------------------------------------------
+
+  // The number counts bx resets, so it is kept apart from the bx reset and
+  // cleared by the periphery reset, brought over to the bx clock. That
+  // synchronizer has no reset of its own and settles two bx cycles after
+  // power-up, well inside the periphery reset.
+  typedef struct packed {
+    logic     running;
+    oq_base_t base;
+  } base_state_t;
+
+  logic        per_rst_bx_n;
+  base_state_t base_r;
+  base_state_t base_nxt;
+  logic        base_upset;
+
+  oq_sync #(
+    .WIDTH      (1),
+    .STAGES     (2),
+    .RESET_VALUE(1'b0)
+  ) u_per_rst_sync (
+    .i_clk  (i_bx_clk),
+    .i_rst_n(1'b1),
+    .i_d    (i_per_rst_n),
+    .o_q    (per_rst_bx_n)
+  );
+
+  // Steps in the first cycle of every bx reset
+  always_comb begin
+    base_nxt         = base_r;
+    base_nxt.running = i_bx_rst_n;
+    if (!i_bx_rst_n && base_r.running) begin
+      base_nxt.base = base_r.base + 1'b1;
+    end
+  end
+
+  oq_tmr_reg #(
+    .WIDTH       ($bits(base_state_t)),
+    .RESET_VALUE ('0),
+    .SELF_CORRECT(1'b1)
+  ) u_base (
+    .i_clk     (i_bx_clk),
+    .i_rst_n   (per_rst_bx_n),
+    .i_load    (1'b1),
+    .i_d       (base_nxt),
+    .o_q       (base_r),
+    .o_mismatch(base_upset)
+  );
+
+  // ---------------------------------------------------------------------------
   // Crossing records into the periphery
   // ---------------------------------------------------------------------------
 
@@ -75,6 +126,7 @@ module oq_top
   always_comb begin
     xing_write_data         = xing;
     xing_write_data.restart = xing.restart || restart_pending_r;
+    xing_write_data.base    = base_r.base;
   end
 
   always_ff @(posedge i_bx_clk) begin
@@ -237,6 +289,7 @@ module oq_top
     ) u_eoc (
       .i_bx_clk              (i_bx_clk),
       .i_bx_rst_n            (i_bx_rst_n),
+      .i_base                (base_r.base),
       .i_bus_valid           (bus_valid),
       .i_bus_packet          (bus_packet),
       .o_hits_inc            (hits_inc[column]),
@@ -334,7 +387,7 @@ module oq_top
     .i_overflow_hits_inc   (overflow_hits_inc),
     .i_column_upset_inc    (column_upset_inc),
     .i_eoc_upset           (eoc_upset),
-    .i_bx_upset            ({fastcmd_upset, slowctrl_upset, xing_wr_upset}),
+    .i_bx_upset            ({fastcmd_upset, slowctrl_upset, xing_wr_upset || base_upset}),
     .i_fast_corrected      (corrected_count[0] ^ corrected_low_r),
     .i_fast_dropped        (dropped_count[0] ^ dropped_low_r),
     .i_fast_trigger        (xing_valid && xing.trigger),

@@ -64,6 +64,7 @@ module fv_chain
     ) u_eoc (
         .i_bx_clk              (i_clk),
         .i_bx_rst_n            (i_rst_n),
+        .i_base                ('0),
         .i_bus_valid           (i_bus_valid[c]),
         .i_bus_packet          (bus_packet[c]),
         .o_hits_inc            (),

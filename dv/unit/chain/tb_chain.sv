@@ -42,6 +42,7 @@ module tb_chain;
     ) u_eoc (
         .i_bx_clk              (bx_clk),
         .i_bx_rst_n            (rst_n),
+        .i_base                ('0),
         .i_bus_valid           (bus_valid[c]),
         .i_bus_packet          (bus_packet[c]),
         .o_hits_inc            (),

@@ -53,6 +53,7 @@ module tb_eoc;
   ) u_dut (
     .i_bx_clk              (bx_clk),
     .i_bx_rst_n            (bx_rst_n),
+    .i_base                ('0),
     .i_bus_valid           (bus_valid),
     .i_bus_packet          (bus_packet),
     .o_hits_inc            (hits_inc),
