@@ -52,6 +52,9 @@ module tb_framer;
   int    events_from;
   int    events_to;
   int    restart_at;
+  int    restart_step;
+  int    old_after_release;
+  int    skipped_records;
 
   // ---------------------------------------------------------------------------
   // Clock, reset and DUT
@@ -128,6 +131,7 @@ module tb_framer;
   bit  xing_bcr[MAX_XINGS];
   bit  xing_ecr[MAX_XINGS];
   bit  xing_restart[MAX_XINGS];
+  int  xing_base[MAX_XINGS];
   int  now_index;
 
   function automatic void build_timeline();
@@ -150,11 +154,20 @@ module tb_framer;
         xing_time[n]  = start_time;
         xing_label[n] = start_time;
         xing_epoch[n] = 0;
+        xing_base[n]  = $urandom_range(0, 3);
       end else begin
         xing_time[n]  = xing_restart[n] ? 0 : (xing_time[n-1] + 1) % TIME_MOD;
         xing_label[n] = xing_restart[n] ? 0 : (xing_label[n-1] + 1) % LABEL_MOD;
         xing_epoch[n] = xing_epoch[n-1];
-        if (xing_bcr[n] || xing_ecr[n] || xing_restart[n]) xing_epoch[n] = (xing_epoch[n] + 1) % 4;
+        xing_base[n]  = xing_base[n-1];
+        // A restart steps the epoch once per bx reset, and a BCR or ECR at
+        // the same crossing adds nothing
+        if (xing_restart[n]) begin
+          xing_base[n]  = (xing_base[n] + restart_step) % 4;
+          xing_epoch[n] = (xing_epoch[n] + restart_step) % 4;
+        end else if (xing_bcr[n] || xing_ecr[n]) begin
+          xing_epoch[n] = (xing_epoch[n] + 1) % 4;
+        end
       end
       if (xing_bcr[n]) xing_label[n] = BCR_VALUE;
     end
@@ -180,6 +193,7 @@ module tb_framer;
       xing.bcr      <= xing_bcr[now_index];
       xing.ecr      <= xing_ecr[now_index];
       xing.restart  <= xing_restart[now_index];
+      xing.base     <= oq_base_t'(xing_base[now_index]);
       @(negedge clk);
       xing_valid <= 1'b0;
       now_index++;
@@ -221,15 +235,25 @@ module tb_framer;
     return packet;
   endfunction
 
-  function automatic oq_record_t packet_record(oq_rx_packet packet, int time_value);
+  function automatic oq_record_t packet_record(oq_rx_packet packet, int time_value, int base_value);
     oq_record_t record;
     record          = '0;
     record.kind     = REC_PACKET;
+    record.base     = oq_base_t'(base_value);
     record.column   = COL_W'(packet.column);
     record.station  = STATION_W'(packet.station);
     record.crossing = oq_time_t'(time_value);
     record.hitmap   = HITMAP_W'(packet.hitmap);
     foreach (packet.tot[i]) record.tot[TOT_BITS*i+:TOT_BITS] = TOT_BITS'(packet.tot[i]);
+    return record;
+  endfunction
+
+  function automatic oq_record_t gap_record(int column, int time_value, int packets, int hits,
+                                            int base_value);
+    oq_record_t record;
+    record      = make_gap(COL_W'(column), oq_time_t'(time_value), GAP_COUNT_W'(packets),
+                           GAP_COUNT_W'(hits));
+    record.base = oq_base_t'(base_value);
     return record;
   endfunction
 
@@ -264,12 +288,12 @@ module tb_framer;
     data  = oq_out_t'({$urandom(), $urandom(), $urandom(), $urandom()});
   endtask
 
-  task automatic send_crossing(oq_rx_crossing crossing, int time_value);
+  task automatic send_crossing(oq_rx_crossing crossing, int time_value, int base_value);
     foreach (crossing.packets[i]) begin
       if (slow_cycles > 0 && crossing.packets.size() == big_packets && i > 0) begin
         repeat (slow_cycles) @(negedge clk);
       end
-      send_record(packet_record(crossing.packets[i], time_value), i == 0,
+      send_record(packet_record(crossing.packets[i], time_value, base_value), i == 0,
                   i == crossing.packets.size() - 1, 1'b0);
       sent_hits += crossing.packets[i].hits();
       sent_packets++;
@@ -293,7 +317,8 @@ module tb_framer;
     if ($urandom_range(0, late_percent + gap_percent - 1) < late_percent) begin
       crossing.late = 1'b1;
       crossing.packets.push_back(random_packet(1'b0));
-      send_record(packet_record(crossing.packets[0], xing_time[index]), 1'b1, 1'b1, 1'b1);
+      send_record(packet_record(crossing.packets[0], xing_time[index], xing_base[index]), 1'b1,
+                  1'b1, 1'b1);
       sent_hits += crossing.packets[0].hits();
       sent_packets++;
     end else begin
@@ -301,9 +326,8 @@ module tb_framer;
       crossing.gap_column  = $urandom_range(0, N_SP_COLS - 1);
       crossing.gap_packets = $urandom_range(1, 65535);
       crossing.gap_hits    = $urandom_range(1, 65535);
-      send_record(make_gap(COL_W'(crossing.gap_column), oq_time_t'(xing_time[index]),
-                           GAP_COUNT_W'(crossing.gap_packets), GAP_COUNT_W'(crossing.gap_hits)),
-                  1'b1, 1'b1, 1'b0);
+      send_record(gap_record(crossing.gap_column, xing_time[index], crossing.gap_packets,
+                             crossing.gap_hits, xing_base[index]), 1'b1, 1'b1, 1'b0);
     end
     special.push_back(crossing);
     sent_units++;
@@ -394,7 +418,7 @@ module tb_framer;
       packet = random_packet(1'b0);
       crossing.late = 1'b1;
       crossing.packets.push_back(packet);
-      send_record(packet_record(packet, time_value), 1'b1, 1'b1, 1'b1);
+      send_record(packet_record(packet, time_value, xing_base[index]), 1'b1, 1'b1, 1'b1);
       sent_packets++;
       if (too_old) begin
         expected_lost_packets += 1;
@@ -407,9 +431,8 @@ module tb_framer;
       crossing.gap_column  = $urandom_range(0, N_SP_COLS - 1);
       crossing.gap_packets = $urandom_range(1, 65535);
       crossing.gap_hits    = $urandom_range(1, 65535);
-      send_record(make_gap(COL_W'(crossing.gap_column), oq_time_t'(time_value),
-                           GAP_COUNT_W'(crossing.gap_packets), GAP_COUNT_W'(crossing.gap_hits)),
-                  1'b1, 1'b1, 1'b0);
+      send_record(gap_record(crossing.gap_column, time_value, crossing.gap_packets,
+                             crossing.gap_hits, xing_base[index]), 1'b1, 1'b1, 1'b0);
       if (too_old) begin
         expected_lost_packets += crossing.gap_packets;
         expected_lost_hits    += crossing.gap_hits;
@@ -447,6 +470,7 @@ module tb_framer;
     head.event_number     = EVENT_W'(event_count);
     head.trigger_crossing = oq_time_t'(xing_time[trigger_index]);
     head.label            = oq_label_t'(xing_label[trigger_index]);
+    head.base             = oq_base_t'(xing_base[trigger_index]);
     head.refused          = ($urandom_range(0, 9) == 0) ? REFUSED_W'($urandom_range(1, 255)) : '0;
     head.truncated        = ($urandom_range(0, 9) == 0);
     event_count++;
@@ -477,7 +501,8 @@ module tb_framer;
         item.packets.push_back(packet);
         out                       = '0;
         out.kind                  = OUT_RECORD;
-        out.sorted.record         = packet_record(packet, xing_time[trigger_index]);
+        out.sorted.record         = packet_record(packet, xing_time[trigger_index],
+                                                  xing_base[trigger_index]);
         out.sorted.crossing_start = (i == 0);
         out.offset                = OFFSET_W'(offset);
         out.head                  = head;
@@ -495,6 +520,29 @@ module tb_framer;
     sent_units++;
   endtask
 
+  // A late or gap record of a time base whose boundaries the framer does not
+  // hold, which must be dropped and counted
+  task automatic send_unlabelled(int time_value, int base_value);
+    oq_rx_packet packet;
+    int          packets;
+    int          hits;
+    if ($urandom_range(0, 1) == 1) begin
+      packet = random_packet(1'b0);
+      send_record(packet_record(packet, time_value, base_value), 1'b1, 1'b1, 1'b1);
+      sent_packets++;
+      expected_lost_packets += 1;
+      expected_lost_hits    += packet.hits();
+    end else begin
+      packets = $urandom_range(1, 65535);
+      hits    = $urandom_range(1, 65535);
+      send_record(gap_record($urandom_range(0, N_SP_COLS - 1), time_value, packets, hits,
+                             base_value), 1'b1, 1'b1, 1'b0);
+      expected_lost_packets += packets;
+      expected_lost_hits    += hits;
+    end
+    dropped_specials++;
+  endtask
+
   task automatic run_sorter();
     int boundary_index;
     int previous_boundary;
@@ -507,12 +555,27 @@ module tb_framer;
       while (now_index < n + WINDOW && !(restart_at > n && now_index > restart_at)) begin
         @(negedge clk);
       end
+      // Records of the time base that two quick bx resets skipped, sent while
+      // the old base still drains
+      if (n == restart_at - 5) begin
+        for (int i = 0; i < skipped_records; i++) begin
+          send_unlabelled($urandom_range(0, 200), (xing_base[n] + 1) % 4);
+        end
+      end
       if (n == restart_at) begin
         released         <= oq_time_t'((TIME_MOD - WINDOW) % TIME_MOD);
         released_valid   <= 1'b1;
         released_restart <= 1'b1;
         @(negedge clk);
         released_restart <= 1'b0;
+
+        // Records of the old time base after its boundaries have gone
+        if (old_after_release > 0) begin
+          repeat (4) @(negedge clk);
+          for (int i = 0; i < old_after_release; i++) begin
+            send_unlabelled(xing_time[restart_at-1-$urandom_range(0, 40)], xing_base[restart_at-1]);
+          end
+        end
       end
       if (special_reach > 0) begin
         if (n > 0 && $urandom_range(0, 99) < late_percent + gap_percent) send_far_special(n - 1);
@@ -546,7 +609,7 @@ module tb_framer;
         crossing.packets.push_back(random_packet((n == big_at) || ($urandom_range(0, 99) < full_percent)));
       end
       if (count != 0) begin
-        send_crossing(crossing, xing_time[n]);
+        send_crossing(crossing, xing_time[n], xing_base[n]);
         expected.push_back(crossing);
       end
       if (is_boundary(n)) begin
@@ -712,6 +775,9 @@ module tb_framer;
     stall_percent   = 10;
     start_time      = $urandom_range(0, TIME_MOD - 1);
     restart_at      = -1;
+    restart_step    = 1;
+    old_after_release = 0;
+    skipped_records   = 0;
     boundary_every  = 0;
     special_reach   = 0;
     old_percent     = 0;
@@ -786,6 +852,19 @@ module tb_framer;
         bcr_at       = '{100, 260};
         late_percent = 3;
         gap_percent  = 3;
+      end
+      // Two bx resets seen as one restart record two numbers ahead, with
+      // records of the skipped base and of the old base after its release
+      "restart_skip": begin
+        crossings         = 400;
+        mean_packets      = 5;
+        restart_at        = 200;
+        restart_step      = 2;
+        bcr_at            = '{100, 260};
+        late_percent      = 3;
+        gap_percent       = 3;
+        skipped_records   = 6;
+        old_after_release = 6;
       end
       "random": begin
         crossings     = 2000;
@@ -981,6 +1060,11 @@ module tb_framer;
           if (rx[i].crossings == 0) fail($sformatf("lane %0d carried no crossing", i));
         end
         if (scenario == "bcr" && specials_across == 0) fail("no late record from before a boundary");
+      end
+      "restart_skip": begin
+        if (dropped_specials != skipped_records + old_after_release) begin
+          fail($sformatf("%0d records of other time bases sent", dropped_specials));
+        end
       end
       "late_far", "late_long": begin
         if (specials_across < 20) fail($sformatf("only %0d records across a boundary", specials_across));

@@ -33,6 +33,7 @@ module tb_sorter;
   oq_time_t                     now;
   logic                         now_valid;
   logic                         restart;
+  oq_base_t                     base;
   logic                         trigger_mode;
   logic                         in_valid;
   oq_record_t                   in_record;
@@ -60,6 +61,7 @@ module tb_sorter;
       .i_now             (now),
       .i_now_valid       (now_valid),
       .i_restart         (restart),
+      .i_base            (base),
       .i_trigger_mode    (trigger_mode),
       .i_valid           (in_valid),
       .i_record          (in_record),
@@ -118,6 +120,7 @@ module tb_sorter;
     oq_record_t record;
     int         accept_age;
     int         epoch;
+    bit         other_base;
     bit         seen;
   } expect_t;
 
@@ -126,6 +129,12 @@ module tb_sorter;
   int       epoch;
   int       time_base;
   int       in_time_base;
+  int       other_base_offset;
+  bit       in_other_base;
+  int       other_base_sent;
+  int       other_base_accepted;
+  int       other_base_late;
+  int       base_skew;
   int       errors;
   int       cycle;
   bit       generating;
@@ -205,6 +214,7 @@ module tb_sorter;
     int         record_age;
     rec         = '0;
     rec.kind    = gap ? REC_GAP : REC_PACKET;
+    rec.base    = oq_base_t'(time_base + base_skew - other_base_offset);
     rec.column  = COL_W'($urandom_range(0, N_SP_COLS - 1));
     rec.station = STATION_W'($urandom);
     rec.hitmap  = HITMAP_W'($urandom) | HITMAP_W'(1);
@@ -240,9 +250,11 @@ module tb_sorter;
         entry.record                            = in_record;
         entry.accept_age                        = age(in_record.crossing);
         entry.epoch                             = in_time_base;
+        entry.other_base                        = in_other_base;
         entry.seen                              = 1'b0;
         expected[int'(in_record.tot[ID_W-1:0])] = entry;
         accepted++;
+        other_base_accepted += int'(in_other_base && in_record.kind == REC_PACKET);
       end
       if (!in_valid || in_ready) begin
         if (generating && ($urandom_range(0, 99) < in_percent)) begin
@@ -253,6 +265,8 @@ module tb_sorter;
           in_valid <= 1'b1;
           in_record <= new_record(next_id, gap, late);
           in_time_base <= time_base;
+          in_other_base <= (other_base_offset != 0);
+          other_base_sent += int'(other_base_offset != 0);
           next_id++;
         end else begin
           in_valid <= 1'b0;
@@ -395,15 +409,21 @@ module tb_sorter;
             if (trigger_mode) begin
               fail($sformatf("late record %0d passed in trigger mode", id));
             end
-            if (expected[id].epoch == epoch && age(rec.crossing) < WINDOW) begin
+            if (expected[id].other_base) begin
+              other_base_late++;
+            end else if (expected[id].epoch == epoch && age(rec.crossing) < WINDOW) begin
               fail($sformatf("record %0d of age %0d passed as late", id, age(rec.crossing)));
             end
-            if (strict_late && expected[id].accept_age <= WINDOW - 3) begin
+            if (strict_late && expected[id].accept_age <= WINDOW - 3 && !expected[id].other_base) begin
               fail($sformatf(
                    "record %0d accepted at age %0d came out late", id, expected[id].accept_age));
             end
           end else begin
             delivered_sorted++;
+            if (expected[id].other_base) begin
+              fail($sformatf("record %0d of time base %0d sorted into time base %0d", id,
+                             rec.base, base));
+            end
             if (expected[id].accept_age > WINDOW && expected[id].epoch == epoch) begin
               fail($sformatf(
                    "record %0d accepted at age %0d was not late", id, expected[id].accept_age));
@@ -604,6 +624,10 @@ module tb_sorter;
       end
       "restart", "restart_twice": begin
       end
+      "restart_skip": begin
+        // Packets of the skipped base and of the old one after the restart
+        strict_late = 1'b0;
+      end
       "restart_fed": begin
         // A packet of the second base still held at the input when the
         // next restart comes is passed on as late
@@ -640,6 +664,13 @@ module tb_sorter;
     epoch = 0;
     time_base = 0;
     in_time_base = 0;
+    in_other_base = 1'b0;
+    other_base_offset = 0;
+    other_base_sent = 0;
+    other_base_accepted = 0;
+    other_base_late = 0;
+    base_skew = 0;
+    base = '0;
     accepted = 0;
     delivered_sorted = 0;
     delivered_late = 0;
@@ -710,13 +741,15 @@ module tb_sorter;
       release dut.corrections;
     end
 
-    if (mode inside {"restart", "restart_twice", "restart_fed", "drain_sparse", "drain_full"}) begin
+    if (mode inside {"restart", "restart_twice", "restart_fed", "restart_skip", "drain_sparse",
+                     "drain_full"}) begin
       generating <= 1'b0;
       repeat (20) @(posedge clk);
       wait (!in_valid);
       @(posedge clk);
       restart_old_now.push_back(now);
       restart <= 1'b1;
+      base    <= base + ((mode == "restart_skip") ? 2'd2 : 2'd1);
       drain_held_start = int'(dut.held_packets_r);
       in_drain <= 1'b1;
       @(posedge clk);
@@ -725,6 +758,24 @@ module tb_sorter;
       restart_first_q.push_back(restart_first_now);
       now     <= restart_first_now;
       time_base++;
+
+      // Two bx resets with no crossing record between them reach the sorter
+      // as one restart whose number is two ahead. Packets of the skipped
+      // base and of the old one then reach the input with crossings inside
+      // the new window, and must leave as late in their own base.
+      if (mode == "restart_skip") begin
+        base_skew = 1;
+        repeat (5) @(posedge clk);
+        other_base_offset = 1;
+        generating <= 1'b1;
+        repeat (8 * CROSSING_CYCLES) @(posedge clk);
+        other_base_offset = 2;
+        repeat (8 * CROSSING_CYCLES) @(posedge clk);
+        generating <= 1'b0;
+        repeat (2) @(posedge clk);
+        wait (!in_valid);
+        other_base_offset = 0;
+      end
 
       // Second restart while the first window drains, off a time step. With
       // input in between, the second base holds packets of its own.
@@ -744,6 +795,7 @@ module tb_sorter;
         while (cycle % CROSSING_CYCLES == 0) @(posedge clk);
         restart_old_now.push_back(now);
         restart <= 1'b1;
+        base    <= base + 1'b1;
         @(posedge clk);
         restart <= 1'b0;
         restart_first_now = oq_time_t'($urandom_range(0, 16383));
@@ -853,6 +905,15 @@ module tb_sorter;
           fail($sformatf("%0d restart flags after %0d restarts", restart_flags, time_base));
         end
       end
+      "restart_skip": begin
+        if (restart_flags != 1) begin
+          fail($sformatf("%0d restart flags after one restart record", restart_flags));
+        end
+        if (other_base_accepted < 10 || other_base_late != other_base_accepted) begin
+          fail($sformatf("%0d packets of other time bases accepted, %0d left as late",
+                         other_base_accepted, other_base_late));
+        end
+      end
       "upset_burst": begin
         if (corrections_total < 16 || upsets != corrections_total || loss_events != 0) begin
           fail($sformatf("burst of %0d corrections: %0d upsets counted, %0d discards",
@@ -890,6 +951,10 @@ module tb_sorter;
              mode, WINDOW, DEPTH, accepted, delivered_sorted, delivered_late, delivered_gaps);
     $display("tb_sorter %s: %0d stall cycles, %0d held, %0d store full, %0d upsets, %0d lost",
              mode, stall_reported, held_cycles, full_cycles, upsets, loss_packet_total);
+    if (mode == "restart_skip") begin
+      $display("tb_sorter %s: %0d packets of the skipped and the old time base left as late",
+               mode, other_base_late);
+    end
     if (mode inside {"restart", "drain_sparse", "drain_full"}) begin
       $display("tb_sorter %s: drain of %0d packets in %0d cycles, %0d accepted and %0d stalls meanwhile",
                mode, drain_held_start, drain_cycles, drain_accepted, drain_stalls);

@@ -110,6 +110,15 @@ sorter_restart_twice_SEEDS := 1 2 3
 sorter_restart_twice_DUT   := oq_sorter
 sorter_restart_twice_ARGS  := +mode=restart_twice
 
+# Two bx resets seen as one restart record, with packets of the skipped and
+# the old time base at the input afterwards
+TESTS += sorter_restart_skip
+sorter_restart_skip_FILES := $(SORTER_FILES)
+sorter_restart_skip_TOP   := tb_sorter
+sorter_restart_skip_SEEDS := 1 2 3
+sorter_restart_skip_DUT   := oq_sorter
+sorter_restart_skip_ARGS  := +mode=restart_skip
+
 # Second restart after packets of the first new time base were stored
 TESTS += sorter_restart_fed
 sorter_restart_fed_FILES := $(SORTER_FILES)
