@@ -30,6 +30,8 @@ module oq_eoc
   localparam int SLOT_W = $clog2(EOC_DEPTH);
   localparam int LEVEL_W = SLOT_W + 1;
   localparam int COUNT_W = GAP_COUNT_W;
+  localparam int START_DEPTH = 4;
+  localparam int START_W = $clog2(START_DEPTH);
 
   typedef logic [COUNT_W-1:0] count_t;
 
@@ -131,7 +133,19 @@ module oq_eoc
     logic               gap_ahead;
     logic [SLOT_W-1:0]  slot;
     logic [LEVEL_W-1:0] left;
+    logic               starting;
+    logic [START_W-1:0] start_head;
+    logic [START_W:0]   start_count;
   } control_t;
+
+  localparam control_t CONTROL_RESET = '{
+      gap_ahead: 1'b0,
+      slot: '0,
+      left: '0,
+      starting: 1'b1,
+      start_head: '0,
+      start_count: '0
+  };
 
   control_t           control;
   control_t           control_nxt;
@@ -142,12 +156,21 @@ module oq_eoc
   logic               gap_priority_nxt;
   logic [SLOT_W-1:0]  walk_slot_nxt;
   logic [LEVEL_W-1:0] walk_left_nxt;
+  logic               starting;
+  logic               starting_nxt;
+  logic [START_W-1:0] start_head;
+  logic [START_W-1:0] start_head_nxt;
+  logic [START_W:0]   start_count;
+  logic [START_W:0]   start_count_nxt;
 
   logic               gap_pending;
   logic               walking;
   logic [HITS_W-1:0]  bus_hits;
   logic               write_gap;
   logic               write_packet;
+  logic               write_start;
+  logic               start_push;
+  logic               take_packet;
   logic               drop_packet;
   logic               walk_step;
   oq_record_t         packet_record;
@@ -165,9 +188,12 @@ module oq_eoc
 
   // After a restart the gap goes first, so a packet due then joins it.
   // Otherwise a due packet wins and the gap waits for a free cycle.
-  assign write_gap    = fifo_wr_ready && gap_pending && !walking && (gap_priority || !bus_valid_r);
-  assign write_packet = fifo_wr_ready && bus_valid_r && !walking && !(gap_priority && gap_pending);
-  assign drop_packet  = bus_valid_r && !write_packet;
+  assign write_gap    = fifo_wr_ready && gap_pending && !walking && !starting
+                     && (gap_priority || !bus_valid_r);
+  assign write_packet = fifo_wr_ready && bus_valid_r && !walking && !starting
+                     && !(gap_priority && gap_pending);
+  assign take_packet  = write_packet || start_push;
+  assign drop_packet  = bus_valid_r && !take_packet;
   assign walk_step    = walking && !bus_valid_r;
 
   // The flushed entries are still in the buffer array, where the bx side
@@ -247,7 +273,7 @@ module oq_eoc
   // The gap counts are statistics, the walk and the priority are control
   oq_tmr_reg #(
     .WIDTH       ($bits(control_t)),
-    .RESET_VALUE ('0),
+    .RESET_VALUE (CONTROL_RESET),
     .SELF_CORRECT(1'b1)
   ) u_control (
     .i_clk     (i_bx_clk),
@@ -258,24 +284,67 @@ module oq_eoc
     .o_mismatch(control_mismatch)
   );
 
-  assign control_nxt = '{gap_ahead: gap_priority_nxt, slot: walk_slot_nxt, left: walk_left_nxt};
+  assign control_nxt = '{
+      gap_ahead: gap_priority_nxt,
+      slot: walk_slot_nxt,
+      left: walk_left_nxt,
+      starting: starting_nxt,
+      start_head: start_head_nxt,
+      start_count: start_count_nxt
+  };
   assign gap_priority = control.gap_ahead;
   assign walk_slot    = control.slot;
   assign walk_left    = control.left;
+  assign starting     = control.starting;
+  assign start_head   = control.start_head;
+  assign start_count  = control.start_count;
+
+  // ---------------------------------------------------------------------------
+  // Start queue
+  // ---------------------------------------------------------------------------
+
+  // After a bx reset the buffer opens only once both clock domains have
+  // restarted it, about eight bx cycles later, and the first packets of the
+  // new time base can come two cycles before that. They wait here in order
+  // and are written before any later packet.
+  oq_bus_packet_t     start_r[START_DEPTH];
+  oq_bus_packet_t     start_packet;
+  logic [HITS_W-1:0]  start_hits;
+  logic [START_W-1:0] start_tail;
+
+  assign start_packet = start_r[start_head];
+  assign start_hits   = hit_count(start_packet.hitmap);
+  assign start_tail   = start_head + START_W'(start_count);
+  assign start_push   = starting && bus_valid_r && (start_count != (START_W + 1)'(START_DEPTH));
+  assign write_start  = starting && fifo_wr_ready && !walking && (start_count != '0);
+
+  always_comb begin
+    start_head_nxt  = start_head + START_W'(write_start);
+    start_count_nxt = start_count + (START_W + 1)'(start_push) - (START_W + 1)'(write_start);
+    starting_nxt    = starting && !(fifo_wr_open && (start_count_nxt == '0));
+  end
+
+  always_ff @(posedge i_bx_clk) begin
+    if (start_push) begin
+      start_r[start_tail] <= bus_packet_r;
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Records
   // ---------------------------------------------------------------------------
 
   always_comb begin
+    oq_bus_packet_t packet;
+    packet                 = write_start ? start_packet : bus_packet_r;
     packet_record          = '0;
     packet_record.kind     = REC_PACKET;
     packet_record.base     = i_base;
     packet_record.column   = COL_W'(COLUMN);
-    packet_record.station  = bus_packet_r.station;
-    packet_record.crossing = bus_packet_r.crossing;
-    packet_record.hitmap   = bus_packet_r.hitmap;
-    packet_record.tot      = bus_packet_r.tot;
+    packet_record.station  = packet.station;
+    packet_record.crossing = packet.crossing;
+    packet_record.hitmap   = packet.hitmap;
+    packet_record.tot      = packet.tot;
   end
 
   always_comb begin
@@ -283,7 +352,7 @@ module oq_eoc
     gap_record.base = i_base;
   end
 
-  assign fifo_wr_valid = write_gap || write_packet;
+  assign fifo_wr_valid = write_gap || write_packet || write_start;
   assign fifo_wr_data  = write_gap ? gap_record : packet_record;
 
   // ---------------------------------------------------------------------------
@@ -296,7 +365,9 @@ module oq_eoc
   logic walk_packet;
 
   assign walk_packet            = walk_step && !walk_is_gap;
-  assign o_hits_inc             = write_packet ? bus_hits : '0;
+  assign o_hits_inc             = write_packet ? bus_hits
+                                : write_start ? start_hits
+                                : '0;
   assign o_overflow_packets_inc = drop_packet || walk_packet;
   assign o_overflow_hits_inc    = drop_packet ? bus_hits
                                 : walk_packet ? walk_hits[HITS_W-1:0]
@@ -314,6 +385,21 @@ module oq_eoc
   a_one_write :
   assert property (p_one_write)
   else $error("oq_eoc: gap record and packet written in one cycle");
+
+  property p_start_queue_only_at_start;
+    @(posedge i_bx_clk) disable iff (!i_bx_rst_n) start_count != '0 |-> starting;
+  endproperty
+  a_start_queue_only_at_start :
+  assert property (p_start_queue_only_at_start)
+  else $error("oq_eoc: start queue holds packets after the start");
+
+  property p_start_bound;
+    @(posedge i_bx_clk) disable iff (!i_bx_rst_n)
+    start_count <= (START_W + 1)'(START_DEPTH);
+  endproperty
+  a_start_bound :
+  assert property (p_start_bound)
+  else $error("oq_eoc: start queue beyond its depth");
 
   property p_gap_waits_for_packet;
     @(posedge i_bx_clk) disable iff (!i_bx_rst_n)

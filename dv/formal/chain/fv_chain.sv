@@ -128,7 +128,7 @@ module fv_chain
         picked_r  <= 1'b1;
         watched_r <= stamp_r;
       end
-      written_r   <= written_r || (at_eoc && g_eoc[0].u_eoc.write_packet);
+      written_r   <= written_r || (at_eoc && g_eoc[0].u_eoc.take_packet);
       dropped_r   <= dropped_r || (at_eoc && g_eoc[0].u_eoc.drop_packet);
       delivered_r <= delivered_r || delivered;
       twice_r     <= twice_r || (delivered && delivered_r);
@@ -153,7 +153,7 @@ module fv_chain
       assert (!(at_eoc && g_eoc[0].u_eoc.drop_packet) || overflow_packet[0]);
 
       // The followed packet has exactly one fate at the end of column
-      assert (!at_eoc || g_eoc[0].u_eoc.write_packet || g_eoc[0].u_eoc.drop_packet);
+      assert (!at_eoc || g_eoc[0].u_eoc.take_packet || g_eoc[0].u_eoc.drop_packet);
     end
   end
 

@@ -95,7 +95,7 @@ module tb_chain;
     if (rst_n && g_eoc[0].u_eoc.bus_valid_r) begin
       oq_time_t key;
       key = g_eoc[0].u_eoc.bus_packet_r.crossing;
-      if (g_eoc[0].u_eoc.write_packet) written[key] = 1;
+      if (g_eoc[0].u_eoc.take_packet) written[key] = 1;
       if (g_eoc[0].u_eoc.drop_packet) begin
         dropped[key] = 1;
         if (!overflow_packet[0]) fail($sformatf("drop of crossing %0d not counted", key));
@@ -136,7 +136,7 @@ module tb_chain;
       .i_per_clk  (per_clk),
       .i_rst_n    (rst_n),
       .i_at_eoc   (at_eoc),
-      .i_write    (g_eoc[0].u_eoc.write_packet),
+      .i_write    (g_eoc[0].u_eoc.take_packet),
       .i_drop     (g_eoc[0].u_eoc.drop_packet),
       .i_overflow (overflow_packet[0]),
       .i_delivered(delivered_now),

@@ -372,7 +372,8 @@ module tb_eoc;
     repeat (cycles) @(posedge bx_clk);
   endtask
 
-  localparam int CONTROL_W = 1 + $clog2(EOC_DEPTH) + $clog2(EOC_DEPTH) + 1;
+  // Gap priority, walk slot and count, start flag, start queue head and count
+  localparam int CONTROL_W = 1 + $clog2(EOC_DEPTH) + $clog2(EOC_DEPTH) + 1 + 1 + 2 + 3;
 
   logic [PTR_W-1:0]     upset_value;
   logic [CONTROL_W-1:0] upset_control;
@@ -507,6 +508,28 @@ module tb_eoc;
       run(20);
     end
     drain("bx resets");
+
+    // Packets of the new time base due before the buffer has reopened after
+    // a bx reset wait in the start queue and are all delivered
+    for (int length = 1; length <= 4; length++) begin
+      int dropped_before;
+      bus_load   = 0;
+      ready_load = 100;
+      run(30);
+      dropped_before = seg_overflow_packets;
+      bx_reset(length);
+      bus_load = 100;
+      run(4);
+      bus_load = 0;
+      if (u_dut.fifo_wr_open) fail("buffer open too early to test the start queue");
+      wait_open();
+      run(20);
+      if (seg_overflow_packets != dropped_before) begin
+        fail($sformatf("%0d packets dropped while the buffer reopened",
+                       seg_overflow_packets - dropped_before));
+      end
+    end
+    drain("start queue");
 
     // Counts of one gap beyond 16 bits
     bus_load   = 100;
