@@ -150,7 +150,11 @@ their discriminator has been seen low.
 Each super-pixel column forwards at most one packet per crossing. Every
 station that holds a packet is served within ``N_STATIONS`` crossings. The
 end of column holds 16 packets. When it is full a packet is dropped, and the
-drops are reported by a gap record (see `Gap crossings`_).
+drops are reported by a gap record (see `Gap crossings`_). After a bx reset
+its buffer reopens once both clock domains have restarted it, about eight bx
+cycles later. Up to four packets that arrive before then wait in a start
+queue and are written first, so the earliest packets of a new time base are
+not lost.
 
 Fast commands
 =============
@@ -820,8 +824,8 @@ Port                       Dir    Type or width   Description
 ``i_latency``              in     9               TRIGGER_LATENCY
 ``i_window``               in     4               TRIGGER_WINDOW
 ``i_xing_valid``           in     1               one crossing record from the fast-command unit
-``i_xing``                 in     ``oq_xing_t``   crossing, label, event number, restart, trigger,
-                                                  BCR and ECR
+``i_xing``                 in     ``oq_xing_t``   crossing, label, time-base number, event number,
+                                                  restart, trigger, BCR and ECR
 ``i_valid``, ``o_ready``   in/out 1 each          sorted stream handshake
 ``i_data``                 in     ``oq_sorted_t`` sorted record with crossing start and end and
                                                   late flag
@@ -959,7 +963,8 @@ The crossings still held are drained in at most ``SORT_WINDOW`` + P + 40
 periphery cycles after the first crossing record of the new time base reaches
 the periphery, where P is the number of packets held. The drain passes one
 crossing or one packet per cycle, whichever takes longer. At the peak load of
-the default build P is about 3,600, so the drain lasts about 380 crossings.
+the default build P is about 3,600, so the drain lasts up to about 430
+crossings.
 
 The ends of column keep sending during the drain, and the packets of the new
 time base are stored and sent after the old crossings. The new time base is
