@@ -151,10 +151,9 @@ Each super-pixel column forwards at most one packet per crossing. Every
 station that holds a packet is served within ``N_STATIONS`` crossings. The
 end of column holds 16 packets. When it is full a packet is dropped, and the
 drops are reported by a gap record (see `Gap crossings`_). After a bx reset
-its buffer reopens once both clock domains have restarted it, about eight bx
-cycles later. Up to four packets that arrive before then wait in a start
-queue and are written first, so the earliest packets of a new time base are
-not lost.
+its buffer reopens once both clock domains have restarted it, a few bx cycles
+later. Up to four packets that arrive before then wait in a start queue and
+are written first, so the earliest packets of a new time base are not lost.
 
 Fast commands
 =============
