@@ -64,6 +64,7 @@ module fv_chain
     ) u_eoc (
         .i_bx_clk              (i_clk),
         .i_bx_rst_n            (i_rst_n),
+        .i_base                ('0),
         .i_bus_valid           (i_bus_valid[c]),
         .i_bus_packet          (bus_packet[c]),
         .o_hits_inc            (),
@@ -127,7 +128,7 @@ module fv_chain
         picked_r  <= 1'b1;
         watched_r <= stamp_r;
       end
-      written_r   <= written_r || (at_eoc && g_eoc[0].u_eoc.write_packet);
+      written_r   <= written_r || (at_eoc && g_eoc[0].u_eoc.take_packet);
       dropped_r   <= dropped_r || (at_eoc && g_eoc[0].u_eoc.drop_packet);
       delivered_r <= delivered_r || delivered;
       twice_r     <= twice_r || (delivered && delivered_r);
@@ -152,7 +153,7 @@ module fv_chain
       assert (!(at_eoc && g_eoc[0].u_eoc.drop_packet) || overflow_packet[0]);
 
       // The followed packet has exactly one fate at the end of column
-      assert (!at_eoc || g_eoc[0].u_eoc.write_packet || g_eoc[0].u_eoc.drop_packet);
+      assert (!at_eoc || g_eoc[0].u_eoc.take_packet || g_eoc[0].u_eoc.drop_packet);
     end
   end
 
