@@ -1,6 +1,6 @@
 [options]
 mode bmc
-depth 26
+depth 34
 
 [engines]
 abc bmc3

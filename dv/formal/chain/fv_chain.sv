@@ -2,39 +2,68 @@
 // fv_chain.sv : formal harness from column bus to merge output
 // =============================================================================
 
-// Two ends of column feed a two-input merge. Both sides of each end of column
-// run on one clock, so clock ratios are left to simulation. One packet of
-// column 0 is picked at random and followed: it must leave the merge at most
-// once, never after it was counted as an overflow, and only if it was written.
+// Two ends of column feed a two-input merge. One packet of column 0 is
+// picked at random and followed: it must leave the merge at most once, never
+// after it was counted as an overflow, and only if it was written.
 module fv_chain
   import oq_pkg::*;
 (
-    input logic                   i_clk,
-    input logic                   i_rst_n,
-    input logic [            1:0] i_bus_valid,
-    input oq_bus_packet_t         i_bus_packet[2],
-    input oq_time_t               i_now,
-    input logic [AGE_LIMIT_W-1:0] i_age_limit,
-    input logic                   i_ready,
-    input logic                   i_pick
+    input logic                             i_clk,
+    input logic                             i_bx_clk,
+    input logic                             i_per_clk,
+    input logic           [            1:0] i_bus_valid,
+    input oq_bus_packet_t                   i_bus_packet[2],
+    input oq_time_t                         i_now,
+    input logic           [AGE_LIMIT_W-1:0] i_age_limit,
+    input logic                             i_ready,
+    input logic                             i_pick
 );
 
   // ---------------------------------------------------------------------------
-  // Reset in the first cycle only
+  // Clocks and reset
   // ---------------------------------------------------------------------------
 
-  // Formal harness only: the first-cycle flag and the time stamp rely on
-  // their initial values
-  logic     first_r = 1'b1;
-  oq_time_t stamp_r = '0;
+  // Formal harness only: the reset counters and the time stamp rely on their
+  // initial values. With SPLIT_CLOCKS the two domains take their clocks from
+  // free inputs, so they advance at any ratio. Without it both run on i_clk.
+  // Each domain is in reset for its first two cycles.
+  localparam int RESET_CYCLES = 2;
 
-  always_ff @(posedge i_clk) begin
-    first_r <= 1'b0;
-    stamp_r <= stamp_r + 1'b1;
+  logic           bx_clk;
+  logic           per_clk;
+  logic     [1:0] bx_reset_r = '0;
+  logic     [1:0] per_reset_r = '0;
+  logic           bx_rst_n;
+  logic           per_rst_n;
+  logic           rst_n;
+  oq_time_t       stamp_r = '0;
+
+`ifdef SPLIT_CLOCKS
+  assign bx_clk  = i_bx_clk;
+  assign per_clk = i_per_clk;
+`else
+  assign bx_clk  = i_clk;
+  assign per_clk = i_clk;
+`endif
+
+  always_ff @(posedge bx_clk) begin
+    if (!bx_rst_n) begin
+      bx_reset_r <= bx_reset_r + 2'd1;
+    end
   end
 
-  always_comb begin
-    assume (i_rst_n == !first_r);
+  always_ff @(posedge per_clk) begin
+    if (!per_rst_n) begin
+      per_reset_r <= per_reset_r + 2'd1;
+    end
+  end
+
+  assign bx_rst_n  = (bx_reset_r == 2'(RESET_CYCLES));
+  assign per_rst_n = (per_reset_r == 2'(RESET_CYCLES));
+  assign rst_n     = bx_rst_n && per_rst_n;
+
+  always_ff @(posedge bx_clk) begin
+    stamp_r <= stamp_r + 1'b1;
   end
 
   // Column 0 stamps its packets with the cycle, which makes them unique
@@ -62,16 +91,16 @@ module fv_chain
     oq_eoc #(
         .COLUMN(c)
     ) u_eoc (
-        .i_bx_clk              (i_clk),
-        .i_bx_rst_n            (i_rst_n),
+        .i_bx_clk              (bx_clk),
+        .i_bx_rst_n            (bx_rst_n),
         .i_bus_valid           (i_bus_valid[c]),
         .i_bus_packet          (bus_packet[c]),
         .o_hits_inc            (),
         .o_overflow_packets_inc(overflow_packet[c]),
         .o_overflow_hits_inc   (),
         .o_upset               (),
-        .i_per_clk             (i_clk),
-        .i_per_rst_n           (i_rst_n),
+        .i_per_clk             (per_clk),
+        .i_per_rst_n           (per_rst_n),
         .o_valid               (eoc_valid[c]),
         .o_record              (eoc_record[c]),
         .i_ready               (eoc_ready[c]),
@@ -83,8 +112,8 @@ module fv_chain
   oq_merge #(
       .N_INPUTS(2)
   ) u_merge (
-      .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
+      .i_clk      (per_clk),
+      .i_rst_n    (per_rst_n),
       .i_now      (i_now),
       .i_age_limit(i_age_limit),
       .i_valid    (eoc_valid),
@@ -114,21 +143,27 @@ module fv_chain
   assign delivered = picked_r && merge_valid && i_ready && (merge_record.kind == REC_PACKET)
                   && (merge_record.column == COL_W'(0)) && (merge_record.crossing == watched_r);
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      picked_r    <= 1'b0;
-      watched_r   <= '0;
-      written_r   <= 1'b0;
-      dropped_r   <= 1'b0;
-      delivered_r <= 1'b0;
-      twice_r     <= 1'b0;
+  always_ff @(posedge bx_clk) begin
+    if (!rst_n) begin
+      picked_r  <= 1'b0;
+      watched_r <= '0;
+      written_r <= 1'b0;
+      dropped_r <= 1'b0;
     end else begin
       if (!picked_r && i_pick && i_bus_valid[0]) begin
         picked_r  <= 1'b1;
         watched_r <= stamp_r;
       end
-      written_r   <= written_r || (at_eoc && g_eoc[0].u_eoc.write_packet);
-      dropped_r   <= dropped_r || (at_eoc && g_eoc[0].u_eoc.drop_packet);
+      written_r <= written_r || (at_eoc && g_eoc[0].u_eoc.write_packet);
+      dropped_r <= dropped_r || (at_eoc && g_eoc[0].u_eoc.drop_packet);
+    end
+  end
+
+  always_ff @(posedge per_clk) begin
+    if (!rst_n) begin
+      delivered_r <= 1'b0;
+      twice_r     <= 1'b0;
+    end else begin
       delivered_r <= delivered_r || delivered;
       twice_r     <= twice_r || (delivered && delivered_r);
     end
@@ -139,7 +174,7 @@ module fv_chain
   // ---------------------------------------------------------------------------
 
   always_comb begin
-    if (i_rst_n) begin
+    if (rst_n) begin
       // Leaves at most once
       assert (!twice_r);
 
@@ -156,11 +191,21 @@ module fv_chain
     end
   end
 
-  // Reachability check, expected to fail: a followed packet does leave
+  // Reachability checks, expected to fail: a followed packet does leave, and
+  // one is dropped at its end of column because the open buffer is full
 `ifdef REACH
   always_comb begin
-    if (i_rst_n) begin
+    if (rst_n) begin
       assert (!delivered);
+    end
+  end
+`endif
+
+`ifdef REACH_DROPPED
+  always_comb begin
+    if (rst_n) begin
+      assert (!(at_eoc && g_eoc[0].u_eoc.drop_packet && g_eoc[0].u_eoc.fifo_wr_open
+                && !g_eoc[0].u_eoc.fifo_wr_ready));
     end
   end
 `endif
