@@ -17,6 +17,7 @@ module chain_sp_sva #(
     input logic [LOST_W-1:0] i_shown_lost,
     input logic              i_accept,
     input logic              i_released,
+    input logic [       2:0] i_held,
     input logic              i_on_bus,
     input logic              i_at_eoc,
     input logic              i_write,
@@ -94,6 +95,15 @@ module chain_sp_sva #(
   a_sent_only_kept :
   assert property (@(posedge i_bx_clk) disable iff (!i_rst_n) i_on_bus |-> !lost_r)
   else $error("chain_sp_sva: followed hit sent after its group was lost");
+
+  a_held_once :
+  assert property (@(posedge i_bx_clk) disable iff (!i_rst_n) $countones(i_held) <= 1)
+  else $error("chain_sp_sva: followed hit held in more than one slot or group");
+
+  a_held_until_sent :
+  assert property (@(posedge i_bx_clk) disable iff (!i_rst_n)
+    (i_held != '0) |-> !lost_r && !sent_r)
+  else $error("chain_sp_sva: followed hit still held after it was sent or lost");
 
   a_sent_in_time :
   assert property (@(posedge i_bx_clk) disable iff (!i_rst_n)

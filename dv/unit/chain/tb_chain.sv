@@ -187,10 +187,19 @@ module tb_chain;
       .i_new_watch(new_watch)
   );
 
-
   // ---------------------------------------------------------------------------
   // Scoreboard of column 1, one entry per accepted hit
   // ---------------------------------------------------------------------------
+
+  logic                         hit_watching;
+  logic                         hit_accept;
+  logic [        STATION_W-1:0] hit_station;
+  logic [$clog2(SP_PIXELS)-1:0] hit_pixel;
+  oq_time_t                     hit_crossing;
+  logic                         hit_on_bus;
+  logic                         hit_at_eoc;
+  logic                         hit_delivered;
+  int                           hits_followed = 0;
 
   logic [N_STATIONS-1:0][SP_PIXELS-1:0] sp_hit;
   logic [N_STATIONS-1:0][SP_PIXELS-1:0] sp_busy_loss;
@@ -198,10 +207,46 @@ module tb_chain;
   oq_time_t                             sp_crossing;
   logic [LOST_W-1:0]                    shown_lost;
 
+  logic [N_STATIONS-1:0][2:0] sp_held;
+
   for (genvar s = 0; s < N_STATIONS; s++) begin : g_view
+    logic [SP_PIXELS-1:0] busy;
+    logic [SP_PIXELS-1:0] filling;
+
     assign sp_hit[s]       = u_column.g_station[s].u_superpixel.hit;
     assign sp_busy_loss[s] = u_column.g_station[s].u_superpixel.lost;
     assign sp_released[s]  = u_column.g_station[s].u_superpixel.release_pixel;
+
+    // A slot or the waiting group holds the followed hit
+    for (genvar i = 0; i < 2; i++) begin : g_slot
+      assign sp_held[s][i] = u_column.g_station[s].u_superpixel.control.slot[i] inside {2'd1, 2'd2}
+          && (u_column.g_station[s].u_superpixel.slot_crossing_r[i] == hit_crossing)
+          && u_column.g_station[s].u_superpixel.slot_hitmap_r[i][hit_pixel];
+    end
+    assign sp_held[s][2] = u_column.g_station[s].u_superpixel.control.waiting
+        && (u_column.g_station[s].u_superpixel.waiting_crossing_r == hit_crossing)
+        && u_column.g_station[s].u_superpixel.waiting_hitmap_r[hit_pixel];
+
+    // A pixel is busy exactly while a filling slot or the waiting group holds
+    // it, which the loss count relies on
+    for (genvar p = 0; p < SP_PIXELS; p++) begin : g_pixel
+      assign busy[p] = (u_column.g_station[s].u_superpixel.g_pixel[p].u_pixel.state != '0);
+    end
+
+    always_comb begin
+      filling = u_column.g_station[s].u_superpixel.control.waiting
+              ? u_column.g_station[s].u_superpixel.waiting_hitmap_r : '0;
+      for (int i = 0; i < 2; i++) begin
+        if (u_column.g_station[s].u_superpixel.control.slot[i] == 2'd1) begin
+          filling = filling | u_column.g_station[s].u_superpixel.slot_hitmap_r[i];
+        end
+      end
+    end
+
+    a_busy_held :
+    assert property (@(posedge bx_clk) disable iff (!rst_n) busy == filling)
+    else $error("tb_chain: station %0d busy pixels %h, held %h", s, $sampled(busy),
+                $sampled(filling));
   end
 
   assign sp_crossing = u_column.g_station[0].u_superpixel.sample_crossing_r;
@@ -295,15 +340,6 @@ module tb_chain;
   // Followed hit of column 1 for the assertions
   // ---------------------------------------------------------------------------
 
-  logic                         hit_watching;
-  logic                         hit_accept;
-  logic [        STATION_W-1:0] hit_station;
-  logic [$clog2(SP_PIXELS)-1:0] hit_pixel;
-  oq_time_t                     hit_crossing;
-  logic                         hit_on_bus;
-  logic                         hit_at_eoc;
-  logic                         hit_delivered;
-  int                           hits_followed = 0;
 
   assign hit_on_bus = hit_watching && column_valid && (column_packet.station == hit_station)
                    && (column_packet.crossing == hit_crossing) && column_packet.hitmap[hit_pixel];
@@ -315,6 +351,18 @@ module tb_chain;
                       && (merge_record.kind == REC_PACKET) && (merge_record.column == COL_W'(1))
                       && (merge_record.station == hit_station)
                       && (merge_record.crossing == hit_crossing) && merge_record.hitmap[hit_pixel];
+
+  // Slots and waiting group of the followed station that hold the hit
+  logic [2:0] hit_held;
+
+  always_comb begin
+    hit_held = '0;
+    for (int s = 0; s < N_STATIONS; s++) begin
+      if (hit_watching && (STATION_W'(s) == hit_station)) begin
+        hit_held = sp_held[s];
+      end
+    end
+  end
 
   chain_sp_sva #(
       .LOST_W    (LOST_W),
@@ -328,6 +376,7 @@ module tb_chain;
       .i_shown_lost   (shown_lost),
       .i_accept       (hit_accept),
       .i_released     (sp_released[hit_station[$clog2(N_STATIONS)-1:0]][hit_pixel]),
+      .i_held         (hit_held),
       .i_on_bus       (hit_on_bus),
       .i_at_eoc       (hit_at_eoc),
       .i_write        (g_eoc[1].u_eoc.write_packet),
