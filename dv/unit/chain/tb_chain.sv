@@ -247,6 +247,21 @@ module tb_chain;
     assert property (@(posedge bx_clk) disable iff (!rst_n) busy == filling)
     else $error("tb_chain: station %0d busy pixels %h, held %h", s, $sampled(busy),
                 $sampled(filling));
+
+    // A counting pixel of a filling slot has counted longer than the slot has
+    // waited, so no slot times out without an upset
+    for (genvar i = 0; i < 2; i++) begin : g_timer
+      for (genvar p = 0; p < SP_PIXELS; p++) begin : g_pixel
+        a_slot_in_time :
+        assert property (@(posedge bx_clk) disable iff (!rst_n)
+          (u_column.g_station[s].u_superpixel.control.slot[i] == 2'd1)
+          && u_column.g_station[s].u_superpixel.slot_hitmap_r[i][p]
+          && (u_column.g_station[s].u_superpixel.g_pixel[p].u_pixel.state == 2'd1)
+          |-> (u_column.g_station[s].u_superpixel.control.timer[i]
+               < u_column.g_station[s].u_superpixel.g_pixel[p].u_pixel.tot_r))
+        else $error("tb_chain: station %0d slot %0d waited longer than pixel %0d counted", s, i, p);
+      end
+    end
   end
 
   assign sp_crossing = u_column.g_station[0].u_superpixel.sample_crossing_r;
