@@ -183,11 +183,13 @@ Errors and counts
 -----------------
 
 While locked, a symbol with a single-bit error is corrected and acts, and it
-is counted in ``CORRECTED``. An uncorrectable symbol is dropped and counted in
-``DROPPED``. While unlocked no command acts, and every symbol at the candidate
-offset that decodes, exactly or after correction, to TRIGGER, BCR, ECR or CAL
-is counted in ``DROPPED``. Both counters are 32 bits wide, wrap, and are
-cleared by the bx reset.
+is counted in ``FAST_CORRECTED``. An uncorrectable symbol is dropped and
+counted in ``FAST_DROPPED``. While unlocked no command acts, and every symbol
+at the candidate offset that decodes, exactly or after correction, to
+TRIGGER, BCR, ECR or CAL is counted in ``FAST_DROPPED``. Both are counters of
+the counter bank (see `Counters and upsets`_), which saturate, are cleared by
+the bx reset and by ``COUNTER_CLEAR``, and are also read at CORRECTED_LO to
+DROPPED_HI.
 
 Register access
 ===============
@@ -243,10 +245,10 @@ Address Name                Access Reset        Fields
 0x0007  TRIGGER_LATENCY     RW     400          [8:0] trigger latency (not built yet)
 0x0008  TRIGGER_WINDOW      RW     3            [3:0] trigger window (not built yet)
 0x0010  STATUS              RO     --           [0] fast commands locked, [1] periphery ready
-0x0020  CORRECTED_LO        RO     0            [15:0] corrected symbols, low half
-0x0021  CORRECTED_HI        RO     0            [15:0] corrected symbols, high half
-0x0022  DROPPED_LO          RO     0            [15:0] dropped symbols, low half
-0x0023  DROPPED_HI          RO     0            [15:0] dropped symbols, high half
+0x0020  CORRECTED_LO        RO     0            alias of ``FAST_CORRECTED`` low half (0x3002)
+0x0021  CORRECTED_HI        RO     0            alias of ``FAST_CORRECTED`` high half (0x3003)
+0x0022  DROPPED_LO          RO     0            alias of ``FAST_DROPPED`` low half (0x3004)
+0x0023  DROPPED_HI          RO     0            alias of ``FAST_DROPPED`` high half (0x3005)
 0x0200  PULSE_DELAY         RW     0            [15:0] delay before the first pulse, in
                                                 crossings
 0x0201  PULSE_COUNT         RW     1            [15:0] pulses in a sequence
@@ -802,6 +804,8 @@ Port                       Dir    Type or width   Description
 ``o_unmatched_inc``        out    1               a record was discarded as unmatched
 ``o_unmatched_column``     out    ``COL_W``       super-pixel column of that record
 ``o_truncated_inc``        out    1               a truncated event start left
+``o_upset``                out    1               a copy of a matcher register disagreed in the
+                                                  cycle before (see `Upsets`_)
 ========================== ====== =============== =================================================
 
 The fields of an output item are filled as below. Fields that are not listed
@@ -1037,8 +1041,10 @@ again in ``OVERFLOW_HITS``. A gap record flushed by a periphery reset is not
 counted again, because its packets were counted when they were dropped. In
 triggerless mode, for every column, the hits delivered on the lanes plus
 ``LOST_HITS`` and ``OVERFLOW_HITS`` equal the hits on unmasked pixels, as long
-as no upset hit packet data, no counter saturated, the sorter kept its store
-and no periphery reset dropped the packets that the periphery held.
+as no upset hit packet data, no counter saturated, the sorter kept its store,
+the framer labelled every record and no periphery reset dropped the packets
+that the periphery held. Hits that the sorter or the framer drops are counted
+in ``PER_LOST_HITS`` and not per column.
 
 The chip-wide counters are listed below. The address is given for the low
 half, and the high half follows it.
@@ -1056,7 +1062,9 @@ Address Name                     Domain    Counts
 0x300C  ``FAST_CALS``            bx        CAL commands that acted
 0x3100  ``PER_UPSETS``           periphery upsets corrected in the periphery
 0x3102  ``PER_LOST_PACKETS``     periphery packets of a sorter store discarded
-                                           after an uncorrectable pointer error
+                                           after an uncorrectable pointer error,
+                                           and packets that the framer drops
+                                           (see `Labels of older crossings`_)
 0x3104  ``PER_LOST_HITS``        periphery hits of those packets
 0x3106  ``TRIGGERS_ACCEPTED``    periphery triggers queued by the matcher
 0x3108  ``TRIGGERS_REFUSED``     periphery triggers refused with 32 pending or
@@ -1068,9 +1076,11 @@ Address Name                     Domain    Counts
                                            [1] clear periphery counters
 ======= ======================== ========= =====================================
 
-``FAST_CORRECTED`` and ``FAST_DROPPED`` count the same symbols as
-``CORRECTED`` and ``DROPPED`` in the register file, but they saturate and
-can be cleared.
+The register addresses CORRECTED_LO to DROPPED_HI (0x0020 to 0x0023) are
+aliases of ``FAST_CORRECTED`` and ``FAST_DROPPED`` (0x3002 to 0x3005). An
+access to an alias acts exactly as an access to its counter address, with
+the same data, timing and high-half latch, and a write to it is ignored.
+Software should use the counter addresses.
 
 Timing
 ------
@@ -1110,6 +1120,8 @@ Port                        Dir    Width                        Increment or mea
 ``i_eoc_upset``             in     ``N_SP_COLS`` x 1            ``UPSETS`` of each column, added to
                                                                 the above
 ``i_bx_upset``              in     one bit per source           ``BX_UPSETS``, one per set bit
+                                                                (crossing FIFO, slow control,
+                                                                fast-command decoder, bridge)
 ``i_fast_corrected``        in     1                            ``FAST_CORRECTED``
 ``i_fast_dropped``          in     1                            ``FAST_DROPPED``
 ``i_fast_trigger``          in     1                            ``FAST_TRIGGERS``
@@ -1129,9 +1141,18 @@ Port                        Dir    Width                        Increment or mea
                                                                 fields below when set
 ``i_loss_packets``          in     16                           packets of a discarded store
 ``i_loss_hits``             in     16                           hits of a discarded store
+``i_frame_loss_inc``        in     1                            ``PER_LOST_PACKETS`` and
+                                                                ``PER_LOST_HITS`` take the two
+                                                                fields below when set, added to
+                                                                the store's
+``i_frame_loss_packets``    in     16                           packets of a record the framer
+                                                                drops
+``i_frame_loss_hits``       in     16                           hits of that record
 ``i_sorter_upset_inc``      in     2                            ``PER_UPSETS``
 ``i_eoc_rd_upset``          in     ``N_SP_COLS`` x 1            ``PER_UPSETS``, one per set bit
 ``i_per_upset``             in     one bit per source           ``PER_UPSETS``, one per set bit
+                                                                (crossing FIFO, merge, trigger
+                                                                matcher, framer, bridge)
 ``i_trigger_accepted_inc``  in     1                            ``TRIGGERS_ACCEPTED``
 ``i_trigger_refused_inc``   in     6                            ``TRIGGERS_REFUSED``
 ``i_unmatched_inc``         in     1                            ``UNMATCHED`` of
@@ -1171,21 +1192,31 @@ end of column, periphery side: read pointer and     ``PER_UPSETS``
 reset handshake
 scrubber position, register file, I2C target,       ``BX_UPSETS``
 fast-command decoder, bx sides of the crossing
-FIFO and of the counter access path
+FIFO, of the register bridge and of the counter
+access path
 sorter state, and SECDED corrections of its         ``PER_UPSETS``
 pointers (at most three per cycle)
-periphery sides of the crossing FIFO and of the     ``PER_UPSETS``
-counter access path
+periphery sides of the crossing FIFO, of the        ``PER_UPSETS``
+register bridge and of the counter access path
+merge nodes                                         ``PER_UPSETS``
+trigger matcher (input, trigger queue and reader)   ``PER_UPSETS``
+framer (label history, packer, lanes and            ``PER_UPSETS``
+gearboxes)
 =================================================== ===========================
-
-The merge, the trigger matcher, the framer and the register bridge correct
-their upsets in the same way but do not count them yet.
 
 In one cycle each of these adds one: every super-pixel station whose pixel
 states, control or rewritten configuration disagree, the token ring, the bx
 side of an end of column, the periphery side of an end of column, and each
-other unit in the table. The sorter adds its own count. A peak-load run with
-no injected upset leaves every upset counter at 0.
+other unit in the table. The merge, the trigger matcher and the framer are
+one unit each, whatever number of their registers disagree, and the two sides
+of the register bridge are two. The sorter adds its own count. A peak-load
+run with no injected upset leaves every upset counter at 0.
+
+These units report upsets on a one-bit output (``o_upset`` of the merge, the
+trigger matcher and the framer, ``o_bx_upset`` and ``o_per_upset`` of the
+bridge). It is high in the cycle after each cycle in which copies of any of
+the unit's registers disagree, so an upset forced into one copy of one of
+their registers gives exactly one count and no change at any other output.
 
 Scrubber
 --------
