@@ -20,6 +20,9 @@ module oq_seu_per_bank
     input logic                     i_loss_inc,
     input logic [       LOSS_W-1:0] i_loss_packets,
     input logic [       LOSS_W-1:0] i_loss_hits,
+    input logic                     i_frame_loss_inc,
+    input logic [       LOSS_W-1:0] i_frame_loss_packets,
+    input logic [       LOSS_W-1:0] i_frame_loss_hits,
     input logic [              1:0] i_sorter_upset_inc,
     input logic [    N_COLUMNS-1:0] i_eoc_upset,
     input logic [UPSET_SOURCES-1:0] i_upset,
@@ -43,29 +46,42 @@ module oq_seu_per_bank
   localparam int UPSET_W = UPSET_BITS_W + 1;
   localparam int GROUPS = (N_COLUMNS + MUX_WAYS - 1) / MUX_WAYS;
   localparam int WAY_W = $clog2(MUX_WAYS);
+  localparam int LOSS_SUM_W = LOSS_W + 1;
 
   // ---------------------------------------------------------------------------
   // Input registers
   // ---------------------------------------------------------------------------
 
-  logic                 late_r;
-  logic [    COL_W-1:0] late_column_r;
-  logic                 loss_r;
-  logic [   LOSS_W-1:0] loss_packets_r;
-  logic [   LOSS_W-1:0] loss_hits_r;
-  logic [          1:0] sorter_upsets_r;
-  logic [          1:0] sorter_upsets_late_r;
-  logic                 accepted_r;
-  logic [REFUSED_W-1:0] refused_r;
-  logic                 unmatched_r;
-  logic [    COL_W-1:0] unmatched_column_r;
-  logic                 truncated_r;
+  // Sorter and framer losses of one cycle are added before they are counted
+  function automatic logic [LOSS_SUM_W-1:0] loss_sum(logic store_inc, logic [LOSS_W-1:0] store,
+                                                     logic frame_inc, logic [LOSS_W-1:0] frame);
+    logic [LOSS_SUM_W-1:0] sum;
+    sum = '0;
+    if (store_inc) begin
+      sum = LOSS_SUM_W'(store);
+    end
+    if (frame_inc) begin
+      sum = sum + LOSS_SUM_W'(frame);
+    end
+    return sum;
+  endfunction
+
+  logic                  late_r;
+  logic [     COL_W-1:0] late_column_r;
+  logic [LOSS_SUM_W-1:0] loss_packets_r;
+  logic [LOSS_SUM_W-1:0] loss_hits_r;
+  logic [           1:0] sorter_upsets_r;
+  logic [           1:0] sorter_upsets_late_r;
+  logic                  accepted_r;
+  logic [ REFUSED_W-1:0] refused_r;
+  logic                  unmatched_r;
+  logic [     COL_W-1:0] unmatched_column_r;
+  logic                  truncated_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       late_r               <= 1'b0;
       late_column_r        <= '0;
-      loss_r               <= 1'b0;
       loss_packets_r       <= '0;
       loss_hits_r          <= '0;
       sorter_upsets_r      <= '0;
@@ -78,9 +94,8 @@ module oq_seu_per_bank
     end else begin
       late_r <= i_late_inc;
       late_column_r <= i_late_column;
-      loss_r <= i_loss_inc;
-      loss_packets_r <= i_loss_packets;
-      loss_hits_r <= i_loss_hits;
+      loss_packets_r <= loss_sum(i_loss_inc, i_loss_packets, i_frame_loss_inc, i_frame_loss_packets);
+      loss_hits_r <= loss_sum(i_loss_inc, i_loss_hits, i_frame_loss_inc, i_frame_loss_hits);
       sorter_upsets_r <= i_sorter_upset_inc;
       sorter_upsets_late_r <= sorter_upsets_r;
       accepted_r <= i_trigger_accepted_inc;
@@ -150,22 +165,22 @@ module oq_seu_per_bank
   );
 
   oq_seu_counter #(
-      .INC_W(LOSS_W)
+      .INC_W(LOSS_SUM_W)
   ) u_lost_packets (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_clear(clear),
-      .i_inc  (loss_r ? loss_packets_r : '0),
+      .i_inc  (loss_packets_r),
       .o_count(chip_count[PER_LOST_PACKETS])
   );
 
   oq_seu_counter #(
-      .INC_W(LOSS_W)
+      .INC_W(LOSS_SUM_W)
   ) u_lost_hits (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_clear(clear),
-      .i_inc  (loss_r ? loss_hits_r : '0),
+      .i_inc  (loss_hits_r),
       .o_count(chip_count[PER_LOST_HITS])
   );
 

@@ -74,6 +74,9 @@ module tb_seu;
   logic                              loss_inc;
   logic [GAP_COUNT_W-1:0]            loss_packets;
   logic [GAP_COUNT_W-1:0]            loss_hits;
+  logic                              frame_loss_inc;
+  logic [GAP_COUNT_W-1:0]            frame_loss_packets;
+  logic [GAP_COUNT_W-1:0]            frame_loss_hits;
   logic [1:0]                        sorter_upset;
   logic [N_SP_COLS-1:0]              eoc_rd_upset;
   logic [PER_SOURCES-1:0]            per_upset;
@@ -116,6 +119,9 @@ module tb_seu;
     .i_loss_inc            (loss_inc),
     .i_loss_packets        (loss_packets),
     .i_loss_hits           (loss_hits),
+    .i_frame_loss_inc      (frame_loss_inc),
+    .i_frame_loss_packets  (frame_loss_packets),
+    .i_frame_loss_hits     (frame_loss_hits),
     .i_sorter_upset_inc    (sorter_upset),
     .i_eoc_rd_upset        (eoc_rd_upset),
     .i_per_upset           (per_upset),
@@ -231,6 +237,9 @@ module tb_seu;
   // Periphery increments, each with the time it was counted
   longint per_count_time[N_MODEL];
 
+  // Cycles in which the sorter and the framer both report a loss
+  int     loss_meetings;
+
   always @(posedge per_clk) begin
     longint upsets;
     if (per_rst_n !== 1'b1) begin
@@ -242,6 +251,11 @@ module tb_seu;
         model[PER_BASE+1] = add(model[PER_BASE+1], loss_packets);
         model[PER_BASE+2] = add(model[PER_BASE+2], loss_hits);
       end
+      if (frame_loss_inc) begin
+        model[PER_BASE+1] = add(model[PER_BASE+1], frame_loss_packets);
+        model[PER_BASE+2] = add(model[PER_BASE+2], frame_loss_hits);
+      end
+      loss_meetings += int'(loss_inc && frame_loss_inc && !saturate_loss);
       upsets = sorter_upset + $countones(eoc_rd_upset) + $countones(per_upset);
       model[PER_BASE+0] = add(model[PER_BASE+0], upsets);
       model[PER_BASE+3] = add(model[PER_BASE+3], trigger_inc[0]);
@@ -251,7 +265,7 @@ module tb_seu;
       if (trigger_inc[2]) begin
         model[8*unmatched_column+K_UNMATCHED] = add(model[8*unmatched_column+K_UNMATCHED], 1);
       end
-      if (late_inc || loss_inc || upsets != 0 || trigger_inc != 0 || refused_inc != 0) last_per_change = $time;
+      if (late_inc || loss_inc || frame_loss_inc || upsets != 0 || trigger_inc != 0 || refused_inc != 0) last_per_change = $time;
     end
   end
 
@@ -366,6 +380,9 @@ module tb_seu;
     loss_inc     = saturate_loss || (per_traffic && $urandom_range(15) == 0);
     loss_packets = saturate_loss ? '1 : GAP_COUNT_W'($urandom_range(20));
     loss_hits    = saturate_loss ? '1 : GAP_COUNT_W'($urandom_range(60));
+    frame_loss_inc     = saturate_loss || (per_traffic && $urandom_range(7) == 0);
+    frame_loss_packets = saturate_loss ? '1 : GAP_COUNT_W'($urandom_range(1, 3));
+    frame_loss_hits    = saturate_loss ? '1 : GAP_COUNT_W'($urandom);
     sorter_upset = per_traffic ? 2'($urandom) : '0;
     eoc_rd_upset = per_traffic && $urandom_range(3) == 0 ? N_SP_COLS'($urandom) : '0;
     per_upset    = per_traffic ? PER_SOURCES'($urandom) : '0;
@@ -590,7 +607,9 @@ module tb_seu;
     read_everything();
 
     $display("%0d accesses checked, %0d acknowledged", checks, acks);
+    $display("%0d periphery cycles with a sorter and a framer loss together below saturation", loss_meetings);
     if (checks < RANDOM_OPS) fail("too few accesses");
+    if (loss_meetings == 0) fail("no sorter and framer loss in one cycle");
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED: %0d errors", errors);
     $finish;

@@ -49,6 +49,9 @@ module tb_seu_access;
   logic                                 loss_inc;
   logic [GAP_COUNT_W-1:0]               loss_packets;
   logic [GAP_COUNT_W-1:0]               loss_hits;
+  logic                                 frame_loss_inc;
+  logic [GAP_COUNT_W-1:0]               frame_loss_packets;
+  logic [GAP_COUNT_W-1:0]               frame_loss_hits;
   logic [1:0]                           sorter_upset_inc;
   logic [N_SP_COLS-1:0]                 eoc_rd_upset;
   logic                                 accepted_inc;
@@ -92,6 +95,9 @@ module tb_seu_access;
     .i_loss_inc            (loss_inc),
     .i_loss_packets        (loss_packets),
     .i_loss_hits           (loss_hits),
+    .i_frame_loss_inc      (frame_loss_inc),
+    .i_frame_loss_packets  (frame_loss_packets),
+    .i_frame_loss_hits     (frame_loss_hits),
     .i_sorter_upset_inc    (sorter_upset_inc),
     .i_eoc_rd_upset        (eoc_rd_upset),
     .i_per_upset           (1'b0),
@@ -168,6 +174,10 @@ module tb_seu_access;
         per_model[PER_LOST_PACKETS] += loss_packets;
         per_model[PER_LOST_HITS]    += loss_hits;
       end
+      if (frame_loss_inc) begin
+        per_model[PER_LOST_PACKETS] += frame_loss_packets;
+        per_model[PER_LOST_HITS]    += frame_loss_hits;
+      end
       per_model[PER_UPSETS] += sorter_upset_inc + $countones(eoc_rd_upset);
       per_model[TRIGGERS_ACCEPTED] += accepted_inc;
       per_model[TRIGGERS_REFUSED]  += refused_inc;
@@ -181,6 +191,9 @@ module tb_seu_access;
     loss_inc         <= per_traffic && ($urandom_range(15) == 0);
     loss_packets     <= GAP_COUNT_W'($urandom);
     loss_hits        <= GAP_COUNT_W'($urandom);
+    frame_loss_inc     <= per_traffic && ($urandom_range(7) == 0);
+    frame_loss_packets <= GAP_COUNT_W'($urandom);
+    frame_loss_hits    <= GAP_COUNT_W'($urandom);
     sorter_upset_inc <= per_traffic ? 2'($urandom) : '0;
     eoc_rd_upset     <= per_traffic ? N_SP_COLS'({$urandom, $urandom}) & N_SP_COLS'({$urandom, $urandom}) : '0;
     accepted_inc     <= per_traffic && ($urandom_range(3) == 0);
