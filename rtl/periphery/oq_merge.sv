@@ -16,7 +16,8 @@ module oq_merge
     output logic                         o_ready    [N_INPUTS],
     output logic                         o_valid,
     output oq_record_t                   o_record,
-    input  logic                         i_ready
+    input  logic                         i_ready,
+    output logic                         o_upset
 );
 
   // ---------------------------------------------------------------------------
@@ -115,6 +116,7 @@ module oq_merge
   /* verilator lint_on UNUSEDSIGNAL */
   logic       [CHANNELS-1:0] channel_ready;
   oq_record_t [CHANNELS-1:0] channel_record;
+  logic       [CHANNELS-1:0] channel_mismatch;
 
   // ---------------------------------------------------------------------------
   // Leaves and root
@@ -194,8 +196,26 @@ module oq_merge
           .o_valid     (channel_valid[OUTPUT]),
           .o_aged      (channel_aged[OUTPUT]),
           .o_record    (channel_record[OUTPUT]),
-          .i_ready     (channel_ready[OUTPUT])
+          .i_ready     (channel_ready[OUTPUT]),
+          .o_mismatch  (channel_mismatch[OUTPUT])
       );
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Upsets
+  // ---------------------------------------------------------------------------
+
+  // Input channels carry no node, so their flags stay low
+  for (genvar i = 0; i < N_INPUTS; i++) begin : g_no_node
+    assign channel_mismatch[i] = 1'b0;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_upset <= 1'b0;
+    end else begin
+      o_upset <= |channel_mismatch;
     end
   end
 

@@ -20,7 +20,8 @@ module oq_merge_node
     output logic                      o_valid,
     output logic                      o_aged,
     output oq_record_t                o_record,
-    input  logic                      i_ready
+    input  logic                      i_ready,
+    output logic                      o_mismatch
 );
 
   // ---------------------------------------------------------------------------
@@ -37,8 +38,6 @@ module oq_merge_node
   state_t state_r;
   state_t state_nxt;
 
-  /* verilator lint_off PINCONNECTEMPTY */
-  // The copies correct themselves every cycle and the merge has no upset port
   oq_tmr_reg #(
       .WIDTH       ($bits(state_t)),
       .RESET_VALUE ('0),
@@ -49,9 +48,8 @@ module oq_merge_node
       .i_load    (1'b1),
       .i_d       (state_nxt),
       .o_q       (state_r),
-      .o_mismatch()
+      .o_mismatch(o_mismatch)
   );
-  /* verilator lint_on PINCONNECTEMPTY */
 
   // ---------------------------------------------------------------------------
   // Arbitration

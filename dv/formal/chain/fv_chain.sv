@@ -80,6 +80,7 @@ module fv_chain
     /* verilator lint_on PINCONNECTEMPTY */
   end
 
+  /* verilator lint_off PINCONNECTEMPTY */
   oq_merge #(
       .N_INPUTS(2)
   ) u_merge (
@@ -92,8 +93,10 @@ module fv_chain
       .o_ready    (eoc_ready),
       .o_valid    (merge_valid),
       .o_record   (merge_record),
-      .i_ready    (i_ready)
+      .i_ready    (i_ready),
+      .o_upset    ()
   );
+  /* verilator lint_on PINCONNECTEMPTY */
 
   // ---------------------------------------------------------------------------
   // Followed packet

@@ -58,6 +58,8 @@ module tb_chain;
     /* verilator lint_on PINCONNECTEMPTY */
   end
 
+  logic merge_upset;
+
   oq_merge #(
       .N_INPUTS(2)
   ) u_merge (
@@ -70,7 +72,8 @@ module tb_chain;
       .o_ready    (eoc_ready),
       .o_valid    (merge_valid),
       .o_record   (merge_record),
-      .i_ready    (merge_ready)
+      .i_ready    (merge_ready),
+      .o_upset    (merge_upset)
   );
 
   // ---------------------------------------------------------------------------
@@ -100,6 +103,10 @@ module tb_chain;
         if (!overflow_packet[0]) fail($sformatf("drop of crossing %0d not counted", key));
       end
     end
+  end
+
+  always @(posedge per_clk) begin
+    if (rst_n && merge_upset !== 1'b0) fail("merge upset flagged with no upset injected");
   end
 
   always @(posedge per_clk) begin

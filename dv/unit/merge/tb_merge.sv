@@ -36,7 +36,8 @@ module tb_merge;
   );
 
   tb_merge_tree #(
-      .N(UNEVEN_INPUTS)
+      .N          (UNEVEN_INPUTS),
+      .UPSET_PHASE(1)
   ) u_uneven (
       .i_clk   (clk),
       .o_done  (uneven_done),

@@ -5,7 +5,8 @@
 module tb_merge_tree
   import oq_pkg::*;
 #(
-    parameter int N = N_SP_COLS
+    parameter int N           = N_SP_COLS,
+    parameter int UPSET_PHASE = 0
 ) (
     input  logic i_clk,
     output logic o_done,
@@ -38,6 +39,7 @@ module tb_merge_tree
   logic                         out_valid;
   oq_record_t                   out_record;
   logic                         out_ready;
+  logic                         upset;
 
   assign clk = i_clk;
 
@@ -53,8 +55,103 @@ module tb_merge_tree
       .o_ready    (in_ready),
       .o_valid    (out_valid),
       .o_record   (out_record),
-      .i_ready    (out_ready)
+      .i_ready    (out_ready),
+      .o_upset    (upset)
   );
+
+  // ---------------------------------------------------------------------------
+  // Twin without upsets
+  // ---------------------------------------------------------------------------
+
+  logic       twin_ready [N];
+  logic       twin_valid;
+  oq_record_t twin_record;
+  logic       twin_upset;
+
+  oq_merge #(
+      .N_INPUTS(N)
+  ) twin (
+      .i_clk      (clk),
+      .i_rst_n    (rst_n),
+      .i_now      (now),
+      .i_age_limit(age_limit),
+      .i_valid    (in_valid),
+      .i_record   (in_record),
+      .o_ready    (twin_ready),
+      .o_valid    (twin_valid),
+      .o_record   (twin_record),
+      .i_ready    (out_ready),
+      .o_upset    (twin_upset)
+  );
+
+  // Upsets go into copies of dut only, so every output must match the twin
+  int    upsets_injected;
+  int    upset_cycles;
+  string tree_path;
+
+  initial tree_path = $sformatf("%m");
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      upset_cycles += int'(upset === 1'b1);
+      if (twin_upset !== 1'b0) begin
+        $error("tb_merge: %0d inputs, upset flagged by the twin", N);
+        errors++;
+      end
+      if (out_valid !== twin_valid || (twin_valid && out_record !== twin_record)) begin
+        $error("tb_merge: %0d inputs, output differs from the twin at cycle %0d", N, cycle);
+        errors++;
+      end
+      for (int i = 0; i < N; i++) begin
+        if (in_ready[i] !== twin_ready[i]) begin
+          $error("tb_merge: %0d inputs, ready of input %0d differs from the twin at cycle %0d", N, i, cycle);
+          errors++;
+        end
+      end
+    end
+  end
+
+  // One bit of one copy of a random node register at a time, under traffic
+  task automatic inject_upsets();
+    string                  fragments[$];
+    int                     found    [$];
+    int                     pick;
+    bit                     done;
+    oq_upset_pkg::oq_copy_t copies   [3];
+    fragments = '{{tree_path, ".dut."}};
+    oq_upset_pkg::find(fragments, found);
+    if (found.size() == 0) begin
+      $error("tb_merge: %0d inputs, no triplicated register found in the tree", N);
+      errors++;
+      return;
+    end
+    while (cycle < BUSY_END - 400) begin
+      // Trees of one testbench flip on cycles of their own phase, because the
+      // probes serve one request per time step
+      repeat ($urandom_range(50, 300)) @(negedge clk);
+      while ((cycle % 2) != UPSET_PHASE) @(negedge clk);
+      pick = found[$urandom_range(found.size() - 1)];
+      oq_upset_pkg::flip(pick, $urandom_range(2), $urandom_range(oq_upset_pkg::widths[pick] - 1), done);
+      if (!done) begin
+        $error("tb_merge: %s not flipped", oq_upset_pkg::paths[pick]);
+        errors++;
+      end
+      upsets_injected++;
+      repeat (3) @(posedge clk);
+      #0;
+      oq_upset_pkg::read(pick, copies);
+      if (!oq_upset_pkg::agree(copies)) begin
+        $error("tb_merge: copies of %s still disagree", oq_upset_pkg::paths[pick]);
+        errors++;
+      end
+      if (upset_cycles != upsets_injected) begin
+        $error("tb_merge: %0d inputs, %0d upsets injected, %0d cycles of o_upset", N, upsets_injected,
+               upset_cycles);
+        errors++;
+        upset_cycles = upsets_injected;
+      end
+    end
+  endtask
 
   // ---------------------------------------------------------------------------
   // Testbench state
@@ -229,9 +326,14 @@ module tb_merge_tree
       fair_count[i] = 0;
       in_record[i]  = '0;
     end
+    upsets_injected  = 0;
+    upset_cycles     = 0;
     rst_n = 1'b0;
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
+    fork
+      inject_upsets();
+    join_none
 
     wait (cycle == BUSY_END + 10 * N + 200);
     @(posedge clk);
@@ -278,11 +380,18 @@ module tb_merge_tree
       $error("tb_merge: %0d inputs, no record sent", N);
       errors++;
     end
+    if (upsets_injected < 5 || upset_cycles != upsets_injected) begin
+      $error("tb_merge: %0d inputs, %0d upsets injected, %0d cycles of o_upset", N, upsets_injected,
+             upset_cycles);
+      errors++;
+    end
 
     $display("tb_merge: %0d inputs, %0d records, share %0d..%0d, %0d aged with latency up to %0d",
              N, total_received, fair_min, fair_max, aged_received, aged_latency_max);
     $display("tb_merge: %0d inputs, bound %0d + %0d per other aged record, up to %0d others, least margin %0d",
              N, AGED_BASE, AGED_EACH, aged_others_max, aged_margin_min);
+    $display("tb_merge: %0d inputs, %0d single-copy upsets, each counted once with the outputs of the twin",
+             N, upsets_injected);
     o_errors = errors;
     o_done   = 1'b1;
   end
