@@ -43,7 +43,8 @@ module oq_trigger
     output logic [COUNT_W-1:0] o_refused_inc,
     output logic               o_unmatched_inc,
     output logic [  COL_W-1:0] o_unmatched_column,
-    output logic               o_truncated_inc
+    output logic               o_truncated_inc,
+    output logic               o_upset
 );
 
   localparam int ADDR_W = $clog2(DEPTH);
@@ -90,8 +91,8 @@ module oq_trigger
   state_t state_r;
   state_t state_nxt;
 
-  /* verilator lint_off PINCONNECTEMPTY */
-  // The copies correct themselves every cycle and the matcher has no upset port
+  logic state_mismatch;
+
   oq_tmr_reg #(
       .WIDTH       ($bits(state_t)),
       .RESET_VALUE ('0),
@@ -102,9 +103,8 @@ module oq_trigger
       .i_load    (1'b1),
       .i_d       (state_nxt),
       .o_q       (state_r),
-      .o_mismatch()
+      .o_mismatch(state_mismatch)
   );
-  /* verilator lint_on PINCONNECTEMPTY */
 
   logic trigger_path;
 
@@ -289,6 +289,8 @@ module oq_trigger
   oq_time_t             pending_crossing;
   logic                 restart_held;
 
+  logic queue_mismatch;
+
   oq_trigger_queue #(
       .PENDING(PENDING)
   ) u_queue (
@@ -318,7 +320,8 @@ module oq_trigger
       .o_pending_crossing(pending_crossing),
       .o_restart_held    (restart_held),
       .o_accepted_inc    (o_accepted_inc),
-      .o_refused_inc     (o_refused_inc)
+      .o_refused_inc     (o_refused_inc),
+      .o_mismatch        (queue_mismatch)
   );
 
   // ---------------------------------------------------------------------------
@@ -330,6 +333,7 @@ module oq_trigger
   logic                reader_unmatched;
   logic    [COL_W-1:0] reader_column;
   logic                reader_idle;
+  logic                reader_mismatch;
   logic                floor_load;
 
   // Crossings up to the sorter's released one were never held, so windows
@@ -384,7 +388,8 @@ module oq_trigger
       .o_unmatched_inc   (reader_unmatched),
       .o_unmatched_column(reader_column),
       .o_truncated_inc   (o_truncated_inc),
-      .o_idle            (reader_idle)
+      .o_idle            (reader_idle),
+      .o_mismatch        (reader_mismatch)
   );
 
   // ---------------------------------------------------------------------------
@@ -504,6 +509,18 @@ module oq_trigger
       end else if (!restart_held) begin
         state_nxt.restart_show = 1'b0;
       end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Upsets
+  // ---------------------------------------------------------------------------
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_upset <= 1'b0;
+    end else begin
+      o_upset <= state_mismatch || queue_mismatch || reader_mismatch;
     end
   end
 

@@ -48,7 +48,8 @@ module oq_trigger_queue
     output logic     o_restart_held,
 
     output logic               o_accepted_inc,
-    output logic [COUNT_W-1:0] o_refused_inc
+    output logic [COUNT_W-1:0] o_refused_inc,
+    output logic               o_mismatch
 );
 
   // ---------------------------------------------------------------------------
@@ -85,8 +86,6 @@ module oq_trigger_queue
   state_t state_r;
   state_t state_nxt;
 
-  /* verilator lint_off PINCONNECTEMPTY */
-  // The copies correct themselves every cycle and the matcher has no upset port
   oq_tmr_reg #(
       .WIDTH       ($bits(state_t)),
       .RESET_VALUE ('0),
@@ -97,9 +96,8 @@ module oq_trigger_queue
       .i_load    (1'b1),
       .i_d       (state_nxt),
       .o_q       (state_r),
-      .o_mismatch()
+      .o_mismatch(o_mismatch)
   );
-  /* verilator lint_on PINCONNECTEMPTY */
 
   // ---------------------------------------------------------------------------
   // Enqueue, refusal and drops

@@ -68,7 +68,8 @@ module oq_trigger_reader
     output logic             o_unmatched_inc,
     output logic [COL_W-1:0] o_unmatched_column,
     output logic             o_truncated_inc,
-    output logic             o_idle
+    output logic             o_idle,
+    output logic             o_mismatch
 );
 
   localparam int PREFETCH = READ_LATENCY + 2;
@@ -127,8 +128,6 @@ module oq_trigger_reader
   state_t state_r;
   state_t state_nxt;
 
-  /* verilator lint_off PINCONNECTEMPTY */
-  // The copies correct themselves every cycle and the matcher has no upset port
   oq_tmr_reg #(
       .WIDTH       ($bits(state_t)),
       .RESET_VALUE ('0),
@@ -139,9 +138,8 @@ module oq_trigger_reader
       .i_load    (1'b1),
       .i_d       (state_nxt),
       .o_q       (state_r),
-      .o_mismatch()
+      .o_mismatch(o_mismatch)
   );
-  /* verilator lint_on PINCONNECTEMPTY */
 
   // ---------------------------------------------------------------------------
   // Data registers

@@ -121,6 +121,7 @@ module fv_trigger
   logic                   unmatched_inc;
   logic     [  COL_W-1:0] unmatched_column;
   logic                   truncated_inc;
+  logic                   upset;
 
   oq_trigger #(
       .DEPTH       (DEPTH),
@@ -150,7 +151,8 @@ module fv_trigger
       .o_refused_inc     (refused_inc),
       .o_unmatched_inc   (unmatched_inc),
       .o_unmatched_column(unmatched_column),
-      .o_truncated_inc   (truncated_inc)
+      .o_truncated_inc   (truncated_inc),
+      .o_upset           (upset)
   );
 
   trigger_match_sva u_check (

@@ -74,6 +74,7 @@ module tb_trigger;
   logic                   unmatched_inc;
   logic [COL_W-1:0]       unmatched_column;
   logic                   truncated_inc;
+  logic                   upset;
 
   initial clk = 1'b0;
   always #1.3 clk = ~clk;
@@ -104,8 +105,113 @@ module tb_trigger;
       .o_refused_inc       (refused_inc),
       .o_unmatched_inc     (unmatched_inc),
       .o_unmatched_column  (unmatched_column),
-      .o_truncated_inc     (truncated_inc)
+      .o_truncated_inc     (truncated_inc),
+      .o_upset             (upset)
   );
+
+  // ---------------------------------------------------------------------------
+  // Single-copy upsets
+  // ---------------------------------------------------------------------------
+
+  // With +upsets, one bit of one copy of a random matcher register is flipped
+  // at a time. A twin without upsets takes the same inputs, and every output
+  // of the design must match it.
+  logic                   twin_ready;
+  logic                   twin_valid;
+  oq_out_t                twin_data;
+  oq_time_t               twin_released;
+  logic                   twin_released_valid;
+  logic                   twin_released_restart;
+  logic                   twin_accepted_inc;
+  logic [5:0]             twin_refused_inc;
+  logic                   twin_unmatched_inc;
+  logic [COL_W-1:0]       twin_unmatched_column;
+  logic                   twin_truncated_inc;
+  logic                   twin_upset;
+
+  oq_trigger #(
+      .DEPTH(DEPTH)
+  ) twin (
+      .i_clk               (clk),
+      .i_rst_n             (rst_n),
+      .i_trigger_mode      (cfg.trigger_mode),
+      .i_latency           (cfg.trigger_latency),
+      .i_window            (cfg.trigger_window),
+      .i_xing_valid        (xing_valid),
+      .i_xing              (xing),
+      .i_valid             (in_valid),
+      .i_data              (in_data),
+      .o_ready             (twin_ready),
+      .i_released          (in_released),
+      .i_released_valid    (in_released_valid),
+      .i_released_restart  (in_released_restart),
+      .o_valid             (twin_valid),
+      .o_data              (twin_data),
+      .i_ready             (out_ready),
+      .o_released          (twin_released),
+      .o_released_valid    (twin_released_valid),
+      .o_released_restart  (twin_released_restart),
+      .o_accepted_inc      (twin_accepted_inc),
+      .o_refused_inc       (twin_refused_inc),
+      .o_unmatched_inc     (twin_unmatched_inc),
+      .o_unmatched_column  (twin_unmatched_column),
+      .o_truncated_inc     (twin_truncated_inc),
+      .o_upset             (twin_upset)
+  );
+
+  bit upsets_on;
+  int upsets_injected;
+  int upset_cycles;
+
+  initial upsets_on = $test$plusargs("upsets");
+
+  always @(posedge clk) begin
+    if (rst_n === 1'b1) begin
+      upset_cycles += int'(upset === 1'b1);
+      if (!upsets_on && upset !== 1'b0) fail("o_upset with no upset injected");
+      if (upsets_on && twin_upset !== 1'b0) fail("o_upset of the twin");
+      if (upsets_on && (in_ready !== twin_ready || out_valid !== twin_valid
+                        || (twin_valid && out_data !== twin_data)
+                        || out_released_valid !== twin_released_valid
+                        || (twin_released_valid && out_released !== twin_released)
+                        || out_released_restart !== twin_released_restart
+                        || accepted_inc !== twin_accepted_inc || refused_inc !== twin_refused_inc
+                        || unmatched_inc !== twin_unmatched_inc
+                        || (twin_unmatched_inc && unmatched_column !== twin_unmatched_column)
+                        || truncated_inc !== twin_truncated_inc))
+        fail($sformatf("outputs differ from the twin at cycle %0d", cycle));
+    end
+  end
+
+  task automatic inject_upsets();
+    string                  fragments[$];
+    int                     found    [$];
+    int                     pick;
+    bit                     done;
+    oq_upset_pkg::oq_copy_t copies   [3];
+    fragments = '{"tb_trigger.dut."};
+    oq_upset_pkg::find(fragments, found);
+    if (found.size() == 0) begin
+      fail("no triplicated matcher register found");
+      return;
+    end
+    while (generating) begin
+      repeat ($urandom_range(100, 1500)) @(negedge clk);
+      if (!generating || rst_n !== 1'b1) continue;
+      pick = found[$urandom_range(found.size() - 1)];
+      oq_upset_pkg::flip(pick, $urandom_range(2), $urandom_range(oq_upset_pkg::widths[pick] - 1), done);
+      if (!done) fail($sformatf("%s not flipped", oq_upset_pkg::paths[pick]));
+      upsets_injected++;
+      repeat (3) @(posedge clk);
+      #0;
+      oq_upset_pkg::read(pick, copies);
+      if (!oq_upset_pkg::agree(copies)) fail($sformatf("copies of %s still disagree", oq_upset_pkg::paths[pick]));
+      if (upset_cycles != upsets_injected) begin
+        fail($sformatf("%0d upsets injected, %0d cycles of o_upset", upsets_injected, upset_cycles));
+        upset_cycles = upsets_injected;
+      end
+    end
+  endtask
 
   // ---------------------------------------------------------------------------
   // Matching properties
@@ -761,10 +867,17 @@ module tb_trigger;
     generating = 0;
     drain_before = -1000000;
     restart_due  = 0;
+    upsets_injected = 0;
+    upset_cycles    = 0;
     repeat (RESET_CYCLES) @(posedge clk);
     rst_n <= 1'b1;
     @(posedge clk);
     generating = 1;
+    if (upsets_on) begin
+      fork
+        inject_upsets();
+      join_none
+    end
 
     // Run the crossings, then enough more for every window to close
     while (now_n < crossings + latency + release_delay + lag_length + 20) begin
@@ -845,6 +958,12 @@ module tb_trigger;
     $display("tb_trigger: matching properties %s, watching accepted trigger %0d and input record %0d%s",
              (mode_trigger && latency_at.size() == 0 && restart_at.size() == 0) ? "on" : "off",
              watch_trigger, watch_record, watch_record_set ? " of its window" : "");
+    if (upsets_on) begin
+      $display("tb_trigger: %0d single-copy upsets, %0d cycles of o_upset, outputs compared with the twin",
+               upsets_injected, upset_cycles);
+      if (upsets_injected < 5 || upset_cycles != upsets_injected)
+        fail($sformatf("%0d upsets injected, %0d cycles of o_upset", upsets_injected, upset_cycles));
+    end
     errors += model.errors;
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED: %0d errors", errors);

@@ -1,4 +1,5 @@
-TRIGGER_FILES := rtl/pkg/pkg.f rtl/common/common.f rtl/periphery/trigger.f dv/unit/trigger/trigger_tb.f
+TRIGGER_FILES := rtl/pkg/pkg.f rtl/common/common.f rtl/periphery/trigger.f dv/common/oq_upset_pkg.sv \
+                 dv/unit/trigger/trigger_tb.f
 
 # Scenario name and seeds; each run starts from its own random state
 TRIGGER_CASES := passthrough:1 passthrough_bp:1 overlap:1,2 pending:1 latency1_w1:1 latency1_w8:1 \
@@ -16,3 +17,12 @@ endef
 
 comma := ,
 $(foreach case,$(TRIGGER_CASES),$(eval $(call trigger_case,$(word 1,$(subst :, ,$(case))),$(word 2,$(subst :, ,$(case))))))
+
+# Random traffic with single-copy upsets, through probes bound into every
+# triplicated register
+TESTS += trigger_upset
+trigger_upset_FILES := $(TRIGGER_FILES) dv/common/oq_upset_probe.sv
+trigger_upset_TOP   := tb_trigger
+trigger_upset_SEEDS := 1 2
+trigger_upset_DUT   := oq_trigger
+trigger_upset_ARGS  := +scenario=random +upsets
