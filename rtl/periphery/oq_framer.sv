@@ -27,7 +27,8 @@ module oq_framer
   output logic [GAP_COUNT_W-1:0]    o_loss_packets,
   output logic [GAP_COUNT_W-1:0]    o_loss_hits,
   output logic [LANE_W-1:0]         o_lane_data[N_LANES],
-  output oq_lane_state_e            o_lane_state[N_LANES]
+  output oq_lane_state_e            o_lane_state[N_LANES],
+  output logic                      o_upset
 );
 
   localparam int HEADER_NIBBLES = 7;
@@ -452,11 +453,17 @@ module oq_framer
 
   assign o_lane_state = lane_state;
 
-  // The fixed port list has no upset output, and every copy corrects itself
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic mismatch;
-  assign mismatch = label_mismatch || packer_mismatch || (|lane_mismatch);
-  /* verilator lint_on UNUSEDSIGNAL */
+  // ---------------------------------------------------------------------------
+  // Upsets
+  // ---------------------------------------------------------------------------
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_upset <= 1'b0;
+    end else begin
+      o_upset <= label_mismatch || packer_mismatch || (|lane_mismatch);
+    end
+  end
 
 `ifndef SYNTHESIS
   // ---------------------------------------------------------------------------

@@ -73,6 +73,7 @@ module tb_framer;
   logic               loss_inc;
   logic [GAP_COUNT_W-1:0] loss_packets;
   logic [GAP_COUNT_W-1:0] loss_hits;
+  logic               upset;
 
   initial clk = 1'b0;
   always #(CLK_PERIOD / 2) clk = ~clk;
@@ -94,8 +95,99 @@ module tb_framer;
     .o_loss_packets    (loss_packets),
     .o_loss_hits       (loss_hits),
     .o_lane_data       (lane_data),
-    .o_lane_state      (lane_state)
+    .o_lane_state      (lane_state),
+    .o_upset           (upset)
   );
+
+  // ---------------------------------------------------------------------------
+  // Single-copy upsets
+  // ---------------------------------------------------------------------------
+
+  // With +upsets, one bit of one copy of a random framer register is flipped
+  // at a time. A twin without upsets takes the same inputs, and every output
+  // of the design must match it.
+  logic                   twin_ready;
+  logic                   twin_loss_inc;
+  logic [GAP_COUNT_W-1:0] twin_loss_packets;
+  logic [GAP_COUNT_W-1:0] twin_loss_hits;
+  logic [LANE_W-1:0]      twin_lane_data[N_LANES];
+  oq_lane_state_e         twin_lane_state[N_LANES];
+  logic                   twin_upset;
+
+  oq_framer twin (
+    .i_clk             (clk),
+    .i_rst_n           (rst_n),
+    .i_lanes           (lanes),
+    .i_trigger_mode    (1'b0),
+    .i_valid           (valid),
+    .i_data            (data),
+    .o_ready           (twin_ready),
+    .i_released        (released),
+    .i_released_valid  (released_valid),
+    .i_released_restart(released_restart),
+    .i_xing_valid      (xing_valid),
+    .i_xing            (xing),
+    .o_loss_inc        (twin_loss_inc),
+    .o_loss_packets    (twin_loss_packets),
+    .o_loss_hits       (twin_loss_hits),
+    .o_lane_data       (twin_lane_data),
+    .o_lane_state      (twin_lane_state),
+    .o_upset           (twin_upset)
+  );
+
+  bit upsets_on;
+  bit upsets_running;
+  int upsets_injected;
+  int upset_cycles;
+
+  initial upsets_on = $test$plusargs("upsets");
+
+  always @(posedge clk) begin
+    if (rst_n === 1'b1) begin
+      upset_cycles += int'(upset === 1'b1);
+      if (!upsets_on && upset !== 1'b0) fail("o_upset with no upset injected");
+      if (upsets_on) begin
+        if (twin_upset !== 1'b0) fail("o_upset of the twin");
+        if (ready !== twin_ready || loss_inc !== twin_loss_inc
+            || (twin_loss_inc && (loss_packets !== twin_loss_packets || loss_hits !== twin_loss_hits)))
+          fail($sformatf("ready or loss differs from the twin at cycle %0d", cycles));
+        for (int i = 0; i < N_LANES; i++) begin
+          if (lane_data[i] !== twin_lane_data[i] || lane_state[i] !== twin_lane_state[i])
+            fail($sformatf("lane %0d differs from the twin at cycle %0d", i, cycles));
+        end
+      end
+    end
+  end
+
+  task automatic inject_upsets();
+    string                  fragments[$];
+    int                     found    [$];
+    int                     pick;
+    bit                     done;
+    oq_upset_pkg::oq_copy_t copies   [3];
+    fragments = '{"tb_framer.u_dut."};
+    oq_upset_pkg::find(fragments, found);
+    if (found.size() == 0) begin
+      fail("no triplicated framer register found");
+      return;
+    end
+    while (upsets_running) begin
+      repeat ($urandom_range(20, 200)) @(negedge clk);
+      if (!upsets_running) break;
+      pick = found[$urandom_range(found.size() - 1)];
+      oq_upset_pkg::flip(pick, $urandom_range(2), $urandom_range(oq_upset_pkg::widths[pick] - 1), done);
+      if (!done) fail($sformatf("%s not flipped", oq_upset_pkg::paths[pick]));
+      upsets_injected++;
+      repeat (3) @(posedge clk);
+      #0;
+      oq_upset_pkg::read(pick, copies);
+      if (!oq_upset_pkg::agree(copies)) fail($sformatf("copies of %s still disagree", oq_upset_pkg::paths[pick]));
+      if (upset_cycles != upsets_injected) begin
+        fail($sformatf("%0d upsets injected, %0d cycles of o_upset", upsets_injected, upset_cycles));
+        upset_cycles = upsets_injected;
+      end
+    end
+  endtask
 
   // ---------------------------------------------------------------------------
   // Watchdog and error count
@@ -918,10 +1010,19 @@ module tb_framer;
       rx[i].strict = !allow_loss;
     end
 
+    upsets_injected = 0;
+    upset_cycles    = 0;
+    upsets_running  = upsets_on;
     fork
       drive_crossings();
     join_none
+    if (upsets_on) begin
+      fork
+        inject_upsets();
+      join_none
+    end
     run_sorter();
+    upsets_running = 0;
 
     // let the lanes drain and the released label pass the last crossing
     for (int c = 0; c < DRAIN_CYCLES && (expected.size() != 0 || special.size() != 0); c++) begin
@@ -1015,6 +1116,12 @@ module tb_framer;
       $display("load: %0d crossings, %0d packets, %0d hits, %0d late or gap (%0d across a boundary)",
                checked_normal, sent_packets, received_hits, checked_special, specials_across);
       $display("lane utilization %0.1f %%, output bits per hit %0.2f", utilization, bits_per_hit);
+    end
+    if (upsets_on) begin
+      $display("upsets: %0d single-copy upsets, %0d cycles of o_upset, outputs compared with the twin",
+               upsets_injected, upset_cycles);
+      if (upsets_injected < 5 || upset_cycles != upsets_injected)
+        fail($sformatf("%0d upsets injected, %0d cycles of o_upset", upsets_injected, upset_cycles));
     end
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED: %0d errors", errors);

@@ -4,7 +4,8 @@ lane_rx_TOP   := tb_lane_rx
 lane_rx_SEEDS := 1 2 3
 lane_rx_DUT   := tb_lane_rx
 
-FRAMER_FILES := rtl/pkg/pkg.f rtl/common/common.f rtl/periphery/framer.f dv/unit/framer/framer_tb.f
+FRAMER_FILES := rtl/pkg/pkg.f rtl/common/common.f rtl/periphery/framer.f dv/common/oq_upset_pkg.sv \
+                dv/unit/framer/framer_tb.f
 
 # scenario name, build
 FRAMER_CASES := tokens:default tokens4:default big:default lanes12:default lanes41:default \
@@ -26,3 +27,15 @@ framer_$(1)$(if $(filter default,$(2)),,_$(2))_ARGS  := +scenario=$(1)
 endef
 
 $(foreach case,$(FRAMER_CASES),$(eval $(call framer_case,$(word 1,$(subst :, ,$(case))),$(word 2,$(subst :, ,$(case))))))
+
+# Single-copy upsets under random traffic and in events, through probes bound
+# into every triplicated register
+define framer_upset_case
+TESTS += framer_upset_$(1)
+framer_upset_$(1)_FILES := $(FRAMER_FILES) dv/common/oq_upset_probe.sv
+framer_upset_$(1)_TOP   := tb_framer
+framer_upset_$(1)_SEEDS := 1 2
+framer_upset_$(1)_DUT   := oq_framer
+framer_upset_$(1)_ARGS  := +scenario=$(1) +upsets
+endef
+$(foreach scenario,random events,$(eval $(call framer_upset_case,$(scenario))))
