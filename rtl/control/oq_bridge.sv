@@ -9,10 +9,12 @@ module oq_bridge
     input  logic        i_bx_rst_n,
     input  oq_per_cfg_t i_cfg,
     output logic        o_bx_per_ready,
+    output logic        o_bx_upset,
     input  logic        i_per_clk,
     input  logic        i_per_rst_n,
     output oq_per_cfg_t o_per_cfg,
-    output logic        o_per_cfg_valid
+    output logic        o_per_cfg_valid,
+    output logic        o_per_upset
 );
 
   // ---------------------------------------------------------------------------
@@ -105,11 +107,8 @@ module oq_bridge
   bx_state_t   bx_q;
   bx_state_t   bx_nxt;
   logic        bx_load;
-  /* verilator lint_off UNUSEDSIGNAL */
-  // The bridge has no upset output, and its copies correct themselves
   logic        bx_state_mismatch;
   logic        bx_snapshot_mismatch;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic        bx_open;
 
   oq_sync #(
@@ -217,12 +216,9 @@ module oq_bridge
   logic        per_capture;
   logic        per_apply;
   oq_per_cfg_t per_shadow;
-  /* verilator lint_off UNUSEDSIGNAL */
-  // The bridge has no upset output, and its copies correct themselves
   logic        per_state_mismatch;
   logic        per_shadow_mismatch;
   logic        per_cfg_mismatch;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   oq_sync #(
       .WIDTH (3),
@@ -315,6 +311,26 @@ module oq_bridge
   assign per_peer_ack    = per_q.peer_ack;
   assign per_valid       = per_q.valid;
   assign o_per_cfg_valid = per_q.valid;
+
+  // ---------------------------------------------------------------------------
+  // Upsets, one flag per domain
+  // ---------------------------------------------------------------------------
+
+  always_ff @(posedge i_bx_clk) begin
+    if (!i_bx_rst_n) begin
+      o_bx_upset <= 1'b0;
+    end else begin
+      o_bx_upset <= bx_state_mismatch || bx_snapshot_mismatch;
+    end
+  end
+
+  always_ff @(posedge i_per_clk) begin
+    if (!i_per_rst_n) begin
+      o_per_upset <= 1'b0;
+    end else begin
+      o_per_upset <= per_state_mismatch || per_shadow_mismatch || per_cfg_mismatch;
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Assertions

@@ -39,6 +39,8 @@ module tb_bridge;
   logic        bx_per_ready;
   oq_per_cfg_t per_cfg;
   logic        per_cfg_valid;
+  logic        bx_upset;
+  logic        per_upset;
   real         per_half;
 
   initial begin
@@ -59,10 +61,33 @@ module tb_bridge;
       .i_bx_rst_n     (bx_rst_n),
       .i_cfg          (cfg),
       .o_bx_per_ready (bx_per_ready),
+      .o_bx_upset     (bx_upset),
       .i_per_clk      (per_clk),
       .i_per_rst_n    (per_rst_n),
       .o_per_cfg      (per_cfg),
-      .o_per_cfg_valid(per_cfg_valid)
+      .o_per_cfg_valid(per_cfg_valid),
+      .o_per_upset    (per_upset)
+  );
+
+  // A twin without upsets takes the same inputs, and every output of the
+  // design must match it once both sides have been reset
+  logic        twin_bx_per_ready;
+  logic        twin_bx_upset;
+  oq_per_cfg_t twin_per_cfg;
+  logic        twin_per_cfg_valid;
+  logic        twin_per_upset;
+
+  oq_bridge u_twin (
+      .i_bx_clk       (bx_clk),
+      .i_bx_rst_n     (bx_rst_n),
+      .i_cfg          (cfg),
+      .o_bx_per_ready (twin_bx_per_ready),
+      .o_bx_upset     (twin_bx_upset),
+      .i_per_clk      (per_clk),
+      .i_per_rst_n    (per_rst_n),
+      .o_per_cfg      (twin_per_cfg),
+      .o_per_cfg_valid(twin_per_cfg_valid),
+      .o_per_upset    (twin_per_upset)
   );
 
   // ---------------------------------------------------------------------------
@@ -316,44 +341,88 @@ module tb_bridge;
     check_converged("change after image");
   endtask
 
-  // One copy of a triplicated register flipped for one edge of its clock,
-  // which must leave every image and flag unchanged
+  // One copy of a triplicated register flipped until the next edge of its
+  // clock, which must leave every output unchanged and give one cycle of
+  // the upset flag of its side. A released variable keeps the forced value
+  // until that edge loads it.
   logic [ 7:0] upset_bx_state;
   logic [ 5:0] upset_per_state;
   logic [26:0] upset_per_cfg;
+  logic [26:0] upset_snapshot;
+  logic [26:0] upset_shadow;
   int          upsets_injected;
+  int          bx_upsets_injected;
+  int          per_upsets_injected;
+  int          bx_upset_cycles;
+  int          per_upset_cycles;
 
   task automatic inject_upset();
     upsets_injected++;
     case ($urandom_range(
-        0, 2
+        0, 4
     ))
+      3: begin
+        @(negedge bx_clk);
+        upset_snapshot = u_dut.u_bx_snapshot.copy0_r ^ (27'd1 << $urandom_range(0, 26));
+        force u_dut.u_bx_snapshot.copy0_r = upset_snapshot;
+        #0.1;
+        release u_dut.u_bx_snapshot.copy0_r;
+        bx_upsets_injected++;
+      end
+      4: begin
+        @(negedge per_clk);
+        upset_shadow = u_dut.u_per_shadow.copy1_r ^ (27'd1 << $urandom_range(0, 26));
+        force u_dut.u_per_shadow.copy1_r = upset_shadow;
+        #0.1;
+        release u_dut.u_per_shadow.copy1_r;
+        per_upsets_injected++;
+      end
       0: begin
         @(negedge bx_clk);
         upset_bx_state = u_dut.u_bx_state.copy1_r ^ (8'd1 << $urandom_range(0, 7));
         force u_dut.u_bx_state.copy1_r = upset_bx_state;
-        @(posedge bx_clk);
         #0.1;
         release u_dut.u_bx_state.copy1_r;
+        bx_upsets_injected++;
       end
       1: begin
         @(negedge per_clk);
         upset_per_state = u_dut.u_per_state.copy0_r ^ (6'd1 << $urandom_range(0, 5));
         force u_dut.u_per_state.copy0_r = upset_per_state;
-        @(posedge per_clk);
         #0.1;
         release u_dut.u_per_state.copy0_r;
+        per_upsets_injected++;
       end
       default: begin
         @(negedge per_clk);
         upset_per_cfg = u_dut.u_per_cfg.copy2_r ^ (27'd1 << $urandom_range(0, 26));
         force u_dut.u_per_cfg.copy2_r = upset_per_cfg;
-        @(posedge per_clk);
         #0.1;
         release u_dut.u_per_cfg.copy2_r;
+        per_upsets_injected++;
       end
     endcase
+
+    // The flag is counted before a reset of a later episode can clear it
+    repeat (3) @(posedge bx_clk);
   endtask
+
+  always @(posedge bx_clk) begin
+    if (bx_started && bx_rst_n) begin
+      bx_upset_cycles += int'(bx_upset === 1'b1);
+      if (twin_bx_upset !== 1'b0) fail("bx upset flag of the twin");
+      if (bx_per_ready !== twin_bx_per_ready) fail("o_bx_per_ready differs from the twin");
+    end
+  end
+
+  always @(posedge per_clk) begin
+    if (per_started && per_rst_n) begin
+      per_upset_cycles += int'(per_upset === 1'b1);
+      if (twin_per_upset !== 1'b0) fail("periphery upset flag of the twin");
+      if (per_cfg !== twin_per_cfg || per_cfg_valid !== twin_per_cfg_valid)
+        fail("periphery image differs from the twin");
+    end
+  end
 
   task automatic episode();
     case ($urandom_range(
@@ -405,6 +474,11 @@ module tb_bridge;
   initial begin
     errors                  = 0;
     bx_cycles               = 0;
+    upsets_injected         = 0;
+    bx_upsets_injected      = 0;
+    per_upsets_injected     = 0;
+    bx_upset_cycles         = 0;
+    per_upset_cycles        = 0;
     applied_gen             = 0;
     bx_reset_gen            = 0;
     invalid_since_per_reset = 1'b1;
@@ -420,6 +494,10 @@ module tb_bridge;
             u_dut.u_per_state.copy0_r
         ) != 6 || $bits(
             u_dut.u_per_cfg.copy0_r
+        ) != 27 || $bits(
+            u_dut.u_bx_snapshot.copy0_r
+        ) != 27 || $bits(
+            u_dut.u_per_shadow.copy0_r
         ) != 27) begin
       $fatal(1, "bridge register widths changed, update the upset injection");
     end
@@ -443,6 +521,11 @@ module tb_bridge;
 
     $display("images applied %0d, valid rises %0d, convergence checks %0d, upsets %0d",
              images_applied, valid_rises, convergence_checks, upsets_injected);
+    $display("bx upsets %0d with %0d cycles of o_bx_upset, periphery upsets %0d with %0d cycles of o_per_upset",
+             bx_upsets_injected, bx_upset_cycles, per_upsets_injected, per_upset_cycles);
+    if (bx_upset_cycles != bx_upsets_injected || per_upset_cycles != per_upsets_injected) begin
+      fail("upset flags do not match the upsets injected");
+    end
     if (images_applied < EPISODES / 4 || valid_rises < EPISODES / 10 || upsets_injected == 0) begin
       fail("too few images delivered");
     end
