@@ -16,8 +16,8 @@ module oq_fastcmd
     output oq_xing_t               o_xing,
     output logic                   o_locked,
     output logic                   o_cal,
-    output logic     [       31:0] o_corrected_count,
-    output logic     [       31:0] o_dropped_count,
+    output logic                   o_corrected_inc,
+    output logic                   o_dropped_inc,
     output logic                   o_upset
 );
 
@@ -30,7 +30,6 @@ module oq_fastcmd
   localparam int ALIGN_OFFSET_W = 3;
   localparam int SPAN_W = SYMBOL_W + OFFSETS - 1;
   localparam int RUN_W = 8;
-  localparam int COUNTER_W = 32;
 
   localparam logic [SYMBOL_W-1:0] SYNC_WORD = cmd_encode(CMD_SYNC);
 
@@ -292,17 +291,17 @@ module oq_fastcmd
   end
 
   // ---------------------------------------------------------------------------
-  // Record and counters
+  // Record and count increments
   // ---------------------------------------------------------------------------
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      o_xing_valid      <= 1'b0;
-      o_xing            <= '0;
-      o_cal             <= 1'b0;
-      o_corrected_count <= '0;
-      o_dropped_count   <= '0;
-      o_upset           <= 1'b0;
+      o_xing_valid    <= 1'b0;
+      o_xing          <= '0;
+      o_cal           <= 1'b0;
+      o_corrected_inc <= 1'b0;
+      o_dropped_inc   <= 1'b0;
+      o_upset         <= 1'b0;
     end else begin
       o_xing_valid        <= sequence_q.started;
       o_xing.crossing     <= window_crossing;
@@ -313,15 +312,9 @@ module oq_fastcmd
       o_xing.bcr          <= act_bcr;
       o_xing.ecr          <= act_ecr;
       o_cal               <= act_cal;
-
-      if (count_corrected) begin
-        o_corrected_count <= o_corrected_count + COUNTER_W'(1);
-      end
-      if (count_dropped) begin
-        o_dropped_count <= o_dropped_count + COUNTER_W'(1);
-      end
-
-      o_upset <= crossing_mismatch || align_mismatch || sequence_mismatch;
+      o_corrected_inc     <= count_corrected;
+      o_dropped_inc       <= count_dropped;
+      o_upset             <= crossing_mismatch || align_mismatch || sequence_mismatch;
     end
   end
 

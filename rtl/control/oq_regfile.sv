@@ -15,8 +15,6 @@ module oq_regfile
     input  logic         [                 3:0] i_chip_id,
     input  logic                                i_locked,
     input  logic                                i_per_ready,
-    input  logic         [                31:0] i_corrected_count,
-    input  logic         [                31:0] i_dropped_count,
     output logic         [                 7:0] o_lock_count,
     output logic         [                 7:0] o_unlock_count,
     output logic         [         LABEL_W-1:0] o_bcr_value,
@@ -139,28 +137,6 @@ module oq_regfile
   assign o_mismatch = |mismatch;
 
   // ---------------------------------------------------------------------------
-  // Counter high halves
-  // ---------------------------------------------------------------------------
-
-  // High halves latched by low-half reads
-  logic [15:0] corrected_high_r;
-  logic [15:0] dropped_high_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      corrected_high_r <= '0;
-      dropped_high_r   <= '0;
-    end else if (i_rd_en) begin
-      if (i_addr == REG_CORRECTED_LO) begin
-        corrected_high_r <= i_corrected_count[31:16];
-      end
-      if (i_addr == REG_DROPPED_LO) begin
-        dropped_high_r <= i_dropped_count[31:16];
-      end
-    end
-  end
-
-  // ---------------------------------------------------------------------------
   // Read
   // ---------------------------------------------------------------------------
 
@@ -180,10 +156,6 @@ module oq_regfile
         o_rdata[STATUS_LOCKED_BIT]    = i_locked;
         o_rdata[STATUS_PER_READY_BIT] = i_per_ready;
       end
-      REG_CORRECTED_LO:    o_rdata = i_corrected_count[15:0];
-      REG_CORRECTED_HI:    o_rdata = corrected_high_r;
-      REG_DROPPED_LO:      o_rdata = i_dropped_count[15:0];
-      REG_DROPPED_HI:      o_rdata = dropped_high_r;
       REG_PULSE_DELAY:     o_rdata = value[R_PULSE_DELAY];
       REG_PULSE_COUNT:     o_rdata = value[R_PULSE_COUNT];
       REG_PULSE_WIDTH:     o_rdata = value[R_PULSE_WIDTH];
@@ -241,17 +213,6 @@ module oq_regfile
   a_write_lands :
   assert property (p_write_lands)
   else $error("oq_regfile: BCR_VALUE write lost");
-
-  property p_high_latched;
-    @(posedge i_clk) disable iff (!i_rst_n)
-      i_rd_en && (i_addr == REG_CORRECTED_LO)
-      |=> corrected_high_r == $past(
-        i_corrected_count[31:16]
-    );
-  endproperty
-  a_high_latched :
-  assert property (p_high_latched)
-  else $error("oq_regfile: counter high half not latched");
 `endif
 
 endmodule

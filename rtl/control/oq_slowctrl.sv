@@ -17,8 +17,6 @@ module oq_slowctrl
     output oq_per_cfg_t                                         o_per_cfg,
     input  logic                                                i_locked,
     input  logic                                                i_per_ready,
-    input  logic         [             31:0]                    i_corrected_count,
-    input  logic         [             31:0]                    i_dropped_count,
     input  logic                                                i_cal,
     output logic                                                o_test_pulse,
     output logic         [    N_SP_COLS-1:0]                    o_cfg_we,
@@ -35,6 +33,9 @@ module oq_slowctrl
 );
 
   localparam int CNT_LATENCY_MAX = 8;
+
+  // CORRECTED_LO to DROPPED_HI alias the counters from FAST_CORRECTED on
+  localparam oq_reg_addr_t ALIAS_TARGET = 16'h3002;
 
   // ---------------------------------------------------------------------------
   // I2C target
@@ -68,13 +69,17 @@ module oq_slowctrl
   // Address decode
   // ---------------------------------------------------------------------------
 
-  logic in_window;
-  logic in_counters;
-  logic in_registers;
+  logic         in_window;
+  logic         in_alias;
+  logic         in_counters;
+  logic         in_registers;
+  oq_reg_addr_t counter_addr;
 
   assign in_window    = (addr == REG_MATRIX_MASK) || (addr == REG_MATRIX_TP_ENABLE);
-  assign in_counters  = (addr >= REG_COUNTER_BASE) && (addr <= REG_COUNTER_LAST);
+  assign in_alias     = (addr >= REG_CORRECTED_LO) && (addr <= REG_DROPPED_HI);
+  assign in_counters  = in_alias || ((addr >= REG_COUNTER_BASE) && (addr <= REG_COUNTER_LAST));
   assign in_registers = !in_window && !in_counters;
+  assign counter_addr = in_alias ? ALIAS_TARGET + (addr - REG_CORRECTED_LO) : addr;
 
   // ---------------------------------------------------------------------------
   // Register file
@@ -103,8 +108,6 @@ module oq_slowctrl
       .i_chip_id        (i_chip_id),
       .i_locked         (i_locked),
       .i_per_ready      (i_per_ready),
-      .i_corrected_count(i_corrected_count),
-      .i_dropped_count  (i_dropped_count),
       .o_lock_count     (o_lock_count),
       .o_unlock_count   (o_unlock_count),
       .o_bcr_value      (o_bcr_value),
@@ -199,7 +202,7 @@ module oq_slowctrl
       o_cnt_req <= (wr_en || rd_en) && in_counters;
       if ((wr_en || rd_en) && in_counters) begin
         o_cnt_write <= wr_en;
-        o_cnt_addr  <= CNT_ADDR_W'(addr - REG_COUNTER_BASE);
+        o_cnt_addr  <= CNT_ADDR_W'(counter_addr - REG_COUNTER_BASE);
         o_cnt_wdata <= wdata;
       end
       if (rd_en && in_counters) begin

@@ -35,8 +35,8 @@ module tb_fastcmd;
   oq_xing_t               xing;
   logic                   locked;
   logic                   cal;
-  logic     [       31:0] corrected_count;
-  logic     [       31:0] dropped_count;
+  logic                   corrected_inc;
+  logic                   dropped_inc;
   logic                   upset;
 
   initial clk = 1'b0;
@@ -54,8 +54,8 @@ module tb_fastcmd;
       .o_xing           (xing),
       .o_locked         (locked),
       .o_cal            (cal),
-      .o_corrected_count(corrected_count),
-      .o_dropped_count  (dropped_count),
+      .o_corrected_inc  (corrected_inc),
+      .o_dropped_inc    (dropped_inc),
       .o_upset          (upset)
   );
 
@@ -121,6 +121,11 @@ module tb_fastcmd;
   int               upsets_injected;
   int               upsets_flagged;
   bit               upset_seen;
+  int               upset_pulses;
+
+  // Symbol counts summed from the increment strobes, as the counter bank does
+  logic      [31:0] corrected_count;
+  logic      [31:0] dropped_count;
 
   // Nearest codeword by exhaustive search, independent of the syndrome logic
   task automatic model_decode(input logic [7:0] word, output int distance, output logic [3:0] data);
@@ -270,6 +275,8 @@ module tb_fastcmd;
       expect_t entry;
 
       // Outputs seen here were registered at the previous edge
+      corrected_count += 32'(corrected_inc);
+      dropped_count += 32'(dropped_inc);
       if (edge_index > 0 && crossing !== oq_time_t'(edge_index)) begin
         fail($sformatf("o_crossing %0d after edge %0d", crossing, edge_index - 1));
       end
@@ -318,13 +325,14 @@ module tb_fastcmd;
             got_count++;
           end
         end
-      end else if (cal !== 1'b0) begin
-        fail("o_cal without a record");
+      end else if (cal !== 1'b0 || corrected_inc !== 1'b0 || dropped_inc !== 1'b0) begin
+        fail("o_cal or a count increment without a record");
       end
       if (upset === 1'b1) begin
         if (upset_window > 0) begin
           upsets_flagged += int'(!upset_seen);
           upset_seen = 1'b1;
+          upset_pulses++;
         end else begin
           fail("o_upset with no injected upset");
         end
@@ -344,7 +352,8 @@ module tb_fastcmd;
   // ---------------------------------------------------------------------------
 
   // One copy of a triplicated register is flipped for one edge. The records
-  // must not change, and o_upset must be raised within the window.
+  // must not change, and o_upset must be raised for exactly one cycle within
+  // the window.
   localparam int UPSET_WINDOW = 4;
 
   logic [13:0] upset_crossing;
@@ -357,6 +366,9 @@ module tb_fastcmd;
       if (upset_window == 0 && !upset_seen) begin
         fail("injected upset not flagged on o_upset");
       end
+      if (upset_window == 0 && upset_pulses > 1) begin
+        fail($sformatf("one injected upset gave %0d cycles of o_upset", upset_pulses));
+      end
     end
   end
 
@@ -366,6 +378,7 @@ module tb_fastcmd;
     @(negedge clk);
     upset_window = UPSET_WINDOW;
     upset_seen   = 1'b0;
+    upset_pulses = 0;
     upsets_injected++;
     upset_crossing = u_dut.u_crossing.copy1_r ^ (14'd1 << $urandom_range(0, 13));
     upset_align    = u_dut.u_align.copy2_r ^ (20'd1 << $urandom_range(0, 19));
@@ -375,7 +388,8 @@ module tb_fastcmd;
       1:       force u_dut.u_align.copy2_r = upset_align;
       default: force u_dut.u_sequence.copy0_r = upset_sequence;
     endcase
-    @(posedge clk);
+
+    // A released variable keeps the forced value until the next edge loads it
     #1;
     release u_dut.u_crossing.copy1_r;
     release u_dut.u_align.copy2_r;
@@ -449,8 +463,10 @@ module tb_fastcmd;
     fastcmd = 8'($urandom());
     repeat (length) @(negedge clk);
     model_reset();
-    got_count  = 0;
-    edge_index = 0;
+    got_count       = 0;
+    edge_index      = 0;
+    corrected_count = '0;
+    dropped_count   = '0;
     rst_n      = 1'b1;
   endtask
 

@@ -13,8 +13,6 @@ module tb_slowctrl;
 
   localparam real CLK_PERIOD = 25.0;
   localparam logic [3:0] CHIP_ID = 4'hA;
-  localparam int CORRECTED_STEP = 97;
-  localparam int DROPPED_STEP = 131;
   localparam int WATCHDOG = 8000000;
   localparam int N_RW = 14;
   localparam int N_GLOBAL = 8;
@@ -30,6 +28,9 @@ module tb_slowctrl;
   localparam oq_reg_addr_t ADDR_MATRIX_TP_ENABLE = 16'h1003;
   localparam oq_reg_addr_t ADDR_COUNTER_FIRST = 16'h2000;
   localparam oq_reg_addr_t ADDR_COUNTER_LAST = 16'h3FFF;
+  localparam oq_reg_addr_t ADDR_ALIAS_FIRST = 16'h0020;
+  localparam oq_reg_addr_t ADDR_ALIAS_LAST = 16'h0023;
+  localparam oq_reg_addr_t ADDR_FAST_CORRECTED = 16'h3002;
 
   // ---------------------------------------------------------------------------
   // Clock, reset, bus and DUT
@@ -50,8 +51,6 @@ module tb_slowctrl;
   oq_per_cfg_t                                         per_cfg;
   logic                                                locked;
   logic                                                per_ready;
-  logic         [             31:0]                    corrected_count;
-  logic         [             31:0]                    dropped_count;
   logic                                                upset;
   logic                                                cal;
   logic                                                test_pulse;
@@ -86,8 +85,6 @@ module tb_slowctrl;
       .o_per_cfg        (per_cfg),
       .i_locked         (locked),
       .i_per_ready      (per_ready),
-      .i_corrected_count(corrected_count),
-      .i_dropped_count  (dropped_count),
       .i_cal            (cal),
       .o_test_pulse     (test_pulse),
       .o_cfg_we         (cfg_we),
@@ -122,21 +119,6 @@ module tb_slowctrl;
       $fatal(1, "watchdog");
     end
   end
-
-  // ---------------------------------------------------------------------------
-  // Counters seen by the register file
-  // ---------------------------------------------------------------------------
-
-  logic [31:0] corrected_base;
-  logic [31:0] dropped_base;
-  int          counter_ticks = 0;
-
-  always @(posedge clk) begin
-    counter_ticks <= counter_ticks + 1;
-  end
-
-  assign corrected_count = corrected_base + 32'(counter_ticks) * CORRECTED_STEP;
-  assign dropped_count   = dropped_base + 32'(counter_ticks) * DROPPED_STEP;
 
   // ---------------------------------------------------------------------------
   // Columns on the configuration bus
@@ -610,6 +592,14 @@ module tb_slowctrl;
     return address >= ADDR_COUNTER_FIRST && address <= ADDR_COUNTER_LAST;
   endfunction
 
+  // CORRECTED_LO to DROPPED_HI act as FAST_CORRECTED and FAST_DROPPED
+  function automatic oq_reg_addr_t unalias(oq_reg_addr_t address);
+    if (address >= ADDR_ALIAS_FIRST && address <= ADDR_ALIAS_LAST) begin
+      return ADDR_FAST_CORRECTED + (address - ADDR_ALIAS_FIRST);
+    end
+    return address;
+  endfunction
+
   task automatic model_reset();
     for (int i = 0; i < N_RW; i++) begin
       model_rw[i] = rw_reset[i];
@@ -627,6 +617,7 @@ module tb_slowctrl;
     int index;
     int column;
     int station;
+    address = unalias(address);
     index   = rw_index(address);
     column  = int'(model_rw[RW_COLUMN]);
     station = int'(model_rw[RW_STATION]);
@@ -646,6 +637,7 @@ module tb_slowctrl;
     int index;
     int column;
     int station;
+    address = unalias(address);
     index   = rw_index(address);
     column  = int'(model_rw[RW_COLUMN]);
     station = int'(model_rw[RW_STATION]);
@@ -666,8 +658,7 @@ module tb_slowctrl;
 
   // Registers whose value moves on its own
   function automatic bit is_counter(oq_reg_addr_t address);
-    return address inside {REG_CORRECTED_LO, REG_CORRECTED_HI, REG_DROPPED_LO, REG_DROPPED_HI,
-                           ADDR_PULSE_STATUS};
+    return address == ADDR_PULSE_STATUS;
   endfunction
 
   task automatic check_outputs(string where);
@@ -1013,7 +1004,7 @@ module tb_slowctrl;
     reg_read(REG_MODE, 3, data);
     check_read(REG_MODE, data, "after wrong address");
 
-    atomic_read();
+    alias_access();
   endtask
 
   // Window writes and reads over random stations, selects out of range,
@@ -1191,32 +1182,18 @@ module tb_slowctrl;
     check_read(16'h0200, data, "test-pulse registers after reset");
   endtask
 
-  // The pair read through the low half must be one value the counter really had
-  task automatic check_counter(string name, logic [31:0] value, logic [31:0] first,
-                               logic [31:0] last, int step);
-    logic [31:0] offset;
-    offset = value - first;
-    if (offset > last - first || offset % step != 0) begin
-      fail($sformatf(
-           "%s read 0x%08h, not a value between 0x%08h and 0x%08h", name, value, first, last));
-    end
-  endtask
+  // The fast-command words of the register range are read, and written,
+  // through the counter bank at their counter addresses
+  int alias_reads;
 
-  int atomic_reads;
-
-  task automatic atomic_read();
+  task automatic alias_access();
     oq_reg_data_t data[$];
-    logic [31:0] corrected_first;
-    logic [31:0] dropped_first;
-    for (int i = 0; i < 3; i++) begin
-      corrected_first = corrected_count;
-      dropped_first   = dropped_count;
-      reg_read(REG_CORRECTED_LO, 4, data);
-      check_counter("CORRECTED", {data[1], data[0]}, corrected_first, corrected_count,
-                    CORRECTED_STEP);
-      check_counter("DROPPED", {data[3], data[2]}, dropped_first, dropped_count, DROPPED_STEP);
-      atomic_reads++;
-    end
+    reg_read(ADDR_ALIAS_FIRST - oq_reg_addr_t'(1), 6, data);
+    check_read(ADDR_ALIAS_FIRST - oq_reg_addr_t'(1), data, "fast-command aliases");
+    reg_write({I2C_ADDR_HIGH, CHIP_ID}, ADDR_ALIAS_FIRST + oq_reg_addr_t'(1), '{16'h1234});
+    reg_read(ADDR_ALIAS_FIRST, 4, data);
+    check_read(ADDR_ALIAS_FIRST, data, "fast-command aliases after a write");
+    alias_reads++;
   endtask
 
   // A bx reset at a random point of a write, then an access in the first cycle
@@ -1388,8 +1365,6 @@ module tb_slowctrl;
     spiking          = 1'b0;
     locked           = 1'b0;
     per_ready        = 1'b0;
-    corrected_base   = $urandom();
-    dropped_base     = $urandom();
     cal              = 1'b0;
     edge_count       = 0;
     sda_delay_max    = 0.0;
@@ -1445,8 +1420,8 @@ module tb_slowctrl;
       end
     end
 
-    $display("acknowledges checked %0d, spikes %0d, atomic reads %0d", acks_checked,
-             spikes_injected, atomic_reads);
+    $display("acknowledges checked %0d, spikes %0d, alias accesses %0d", acks_checked,
+             spikes_injected, alias_reads);
     $display("upsets injected %0d, flagged %0d", upsets_injected, upsets_flagged);
     $display("window writes on time %0d, counter requests %0d, slowest answer %0d cycles",
              window_writes_timed, cnt_requests, cnt_slowest);
@@ -1455,7 +1430,7 @@ module tb_slowctrl;
     $display("latest SDA change after an SCL fall %0.1f ns", sda_delay_max);
     $display("writes taken at edge %0d to %0d at or after the SCL fall", write_edge_least,
              write_edge_most);
-    if (spikes_injected == 0 || atomic_reads == 0 || upsets_injected == 0 ||
+    if (spikes_injected == 0 || alias_reads == 0 || upsets_injected == 0 ||
         window_writes_timed == 0 || cnt_slowest != CNT_LATENCY_MAX || sequences_started == 0 ||
         starts_ignored == 0 || stops_applied == 0 || pulse_crossings == 0) begin
       fail("a scenario was not reached");
