@@ -269,7 +269,9 @@ task automatic mtx_reconcile(string what, int from_crossing, bit no_upsets);
   if (no_upsets && (bx_upsets != 0 || per_upsets != 0))
     test_fail($sformatf("%s: BX_UPSETS %0d and PER_UPSETS %0d with no upset injected", what, bx_upsets,
                         per_upsets));
-  if (per_lost != 0) test_fail($sformatf("%s: PER_LOST_HITS %0d, the sorter discarded its store", what, per_lost));
+  if (per_lost != 0)
+    test_fail($sformatf("%s: PER_LOST_HITS %0d, the sorter discarded its store or the framer dropped records", what,
+                        per_lost));
   $display("  delivered hits + counted losses: %0d + %0d + %0d = %0d of %0d hits on unmasked pixels (%0.3f %% delivered), %0d columns unbalanced",
            total_delivered, total_lost, total_overflow, total_delivered + total_lost + total_overflow,
            total_expected, (total_expected == 0) ? 0.0 : 100.0 * real'(total_delivered) / real'(total_expected),
@@ -741,12 +743,18 @@ task automatic test_upset();
 
   // Kind, path fragments that find it, and its counter
   names        = '{"pixel configuration", "pixel state", "super-pixel control", "token position",
-                   "end-of-column write pointer", "end-of-column read pointer", "register file"};
+                   "end-of-column write pointer", "end-of-column read pointer", "register file",
+                   "fast-command decoder", "bridge, bx side", "bridge, periphery side", "merge node",
+                   "trigger matcher", "framer"};
   first_parts  = '{".u_pixel.u_config.", ".u_pixel.u_state.", ".u_superpixel.u_control.",
-                   ".u_token_ring.u_token.", ".u_eoc.", ".u_eoc.", ".u_regfile."};
-  second_parts = '{"", "", "", "", ".u_write.u_ptr.", ".u_read.u_ptr.", ""};
+                   ".u_token_ring.u_token.", ".u_eoc.", ".u_eoc.", ".u_regfile.", ".u_fastcmd.",
+                   ".u_bridge.", ".u_bridge.", ".u_periphery.u_merge.", ".u_periphery.u_trigger.",
+                   ".u_periphery.u_framer."};
+  second_parts = '{"", "", "", "", ".u_write.u_ptr.", ".u_read.u_ptr.", "", "", ".u_bx_", ".u_per_", "", "",
+                   ""};
   counters     = '{MTX_TO_COLUMN, MTX_TO_COLUMN, MTX_TO_COLUMN, MTX_TO_COLUMN, MTX_TO_COLUMN,
-                   MTX_TO_PERIPHERY, MTX_TO_BX};
+                   MTX_TO_PERIPHERY, MTX_TO_BX, MTX_TO_BX, MTX_TO_BX, MTX_TO_PERIPHERY, MTX_TO_PERIPHERY,
+                   MTX_TO_PERIPHERY, MTX_TO_PERIPHERY};
 
   test_start();
   start_random_tracks(0.1);
@@ -774,7 +782,9 @@ task automatic test_upset();
     copy      = $urandom_range(2);
     bit_index = $urandom_range(oq_upset_pkg::widths[pick] - 1);
 
-    @(negedge bx_clk);
+    // Periphery registers are flipped between two edges of their own clock
+    if (counters[k] == MTX_TO_PERIPHERY) @(negedge per_clk);
+    else @(negedge bx_clk);
     oq_upset_pkg::flip(pick, copy, bit_index, done);
     if (!done) test_fail($sformatf("upset: %s not flipped", oq_upset_pkg::paths[pick]));
     $display("upset: %s, copy %0d bit %0d of %s", names[k], copy, bit_index, oq_upset_pkg::paths[pick]);

@@ -30,7 +30,13 @@ module oq_periphery
   output logic                                o_loss_inc,
   output logic [GAP_COUNT_W-1:0]              o_loss_packets,
   output logic [GAP_COUNT_W-1:0]              o_loss_hits,
+  output logic                                o_frame_loss_inc,
+  output logic [GAP_COUNT_W-1:0]              o_frame_loss_packets,
+  output logic [GAP_COUNT_W-1:0]              o_frame_loss_hits,
   output logic [1:0]                          o_upset_inc,
+  output logic                                o_merge_upset,
+  output logic                                o_trigger_upset,
+  output logic                                o_framer_upset,
   output logic                                o_trigger_accepted_inc,
   output logic [$clog2(TRIG_PENDING + 1)-1:0] o_trigger_refused_inc,
   output logic                                o_unmatched_inc,
@@ -121,7 +127,8 @@ module oq_periphery
     .o_ready    (column_ready),
     .o_valid    (merge_valid),
     .o_record   (merge_record),
-    .i_ready    (merge_ready)
+    .i_ready    (merge_ready),
+    .o_upset    (o_merge_upset)
   );
 
   // ---------------------------------------------------------------------------
@@ -201,7 +208,8 @@ module oq_periphery
     .o_refused_inc     (o_trigger_refused_inc),
     .o_unmatched_inc   (o_unmatched_inc),
     .o_unmatched_column(o_unmatched_column),
-    .o_truncated_inc   (o_truncated_inc)
+    .o_truncated_inc   (o_truncated_inc),
+    .o_upset           (o_trigger_upset)
   );
 
   // ---------------------------------------------------------------------------
@@ -209,7 +217,7 @@ module oq_periphery
   // ---------------------------------------------------------------------------
 
   /* verilator lint_off PINCONNECTEMPTY */
-  // Lane states and framer losses wait for the status registers and counters
+  // Lane states wait for the status registers
   oq_framer u_framer (
     .i_clk             (i_clk),
     .i_rst_n           (run_rst_n_r),
@@ -223,11 +231,12 @@ module oq_periphery
     .i_released_restart(out_released_restart),
     .i_xing_valid      (xing_valid_r),
     .i_xing            (xing_r),
-    .o_loss_inc        (),
-    .o_loss_packets    (),
-    .o_loss_hits       (),
+    .o_loss_inc        (o_frame_loss_inc),
+    .o_loss_packets    (o_frame_loss_packets),
+    .o_loss_hits       (o_frame_loss_hits),
     .o_lane_data       (o_lane_data),
-    .o_lane_state      ()
+    .o_lane_state      (),
+    .o_upset           (o_framer_upset)
   );
   /* verilator lint_on PINCONNECTEMPTY */
 

@@ -34,8 +34,8 @@ module oq_top
   logic            xing_valid;
   oq_xing_t        xing;
   logic            fastcmd_locked;
-  logic [31:0]     corrected_count;
-  logic [31:0]     dropped_count;
+  logic            fastcmd_corrected;
+  logic            fastcmd_dropped;
   logic            fastcmd_cal;
   logic            fastcmd_upset;
 
@@ -51,8 +51,8 @@ module oq_top
     .o_xing           (xing),
     .o_locked         (fastcmd_locked),
     .o_cal            (fastcmd_cal),
-    .o_corrected_count(corrected_count),
-    .o_dropped_count  (dropped_count),
+    .o_corrected_inc  (fastcmd_corrected),
+    .o_dropped_inc    (fastcmd_dropped),
     .o_upset          (fastcmd_upset)
   );
 
@@ -139,6 +139,8 @@ module oq_top
   oq_reg_data_t          cnt_rdata;
 
   logic        slowctrl_upset;
+  logic        bridge_bx_upset;
+  logic        bridge_per_upset;
 
   oq_slowctrl u_slowctrl (
     .i_clk            (i_bx_clk),
@@ -153,8 +155,6 @@ module oq_top
     .o_per_cfg        (bx_cfg),
     .i_locked         (fastcmd_locked),
     .i_per_ready      (bx_per_ready),
-    .i_corrected_count(corrected_count),
-    .i_dropped_count  (dropped_count),
     .i_cal            (fastcmd_cal),
     .o_test_pulse     (test_pulse),
     .o_cfg_we         (cfg_we),
@@ -175,10 +175,12 @@ module oq_top
     .i_bx_rst_n     (i_bx_rst_n),
     .i_cfg          (bx_cfg),
     .o_bx_per_ready (bx_per_ready),
+    .o_bx_upset     (bridge_bx_upset),
     .i_per_clk      (i_per_clk),
     .i_per_rst_n    (i_per_rst_n),
     .o_per_cfg      (per_cfg),
-    .o_per_cfg_valid(per_cfg_valid)
+    .o_per_cfg_valid(per_cfg_valid),
+    .o_per_upset    (bridge_per_upset)
   );
 
   // ---------------------------------------------------------------------------
@@ -264,7 +266,13 @@ module oq_top
   logic                     loss_inc;
   logic [GAP_COUNT_W-1:0]   loss_packets;
   logic [GAP_COUNT_W-1:0]   loss_hits;
+  logic                     frame_loss_inc;
+  logic [GAP_COUNT_W-1:0]   frame_loss_packets;
+  logic [GAP_COUNT_W-1:0]   frame_loss_hits;
   logic [1:0]               sorter_upset_inc;
+  logic                     merge_upset;
+  logic                     trigger_upset;
+  logic                     framer_upset;
   logic                     trigger_accepted_inc;
   logic [REFUSED_INC_W-1:0] trigger_refused_inc;
   logic                     unmatched_inc;
@@ -288,7 +296,13 @@ module oq_top
     .o_loss_inc            (loss_inc),
     .o_loss_packets        (loss_packets),
     .o_loss_hits           (loss_hits),
+    .o_frame_loss_inc      (frame_loss_inc),
+    .o_frame_loss_packets  (frame_loss_packets),
+    .o_frame_loss_hits     (frame_loss_hits),
     .o_upset_inc           (sorter_upset_inc),
+    .o_merge_upset         (merge_upset),
+    .o_trigger_upset       (trigger_upset),
+    .o_framer_upset        (framer_upset),
     .o_trigger_accepted_inc(trigger_accepted_inc),
     .o_trigger_refused_inc (trigger_refused_inc),
     .o_unmatched_inc       (unmatched_inc),
@@ -304,26 +318,11 @@ module oq_top
   // Counter bank and scrubber
   // ---------------------------------------------------------------------------
 
-  // The symbol counts step by one at most, so a change of their low bit is an
-  // increment
-  logic corrected_low_r;
-  logic dropped_low_r;
-
-  always_ff @(posedge i_bx_clk) begin
-    if (!i_bx_rst_n) begin
-      corrected_low_r <= 1'b0;
-      dropped_low_r   <= 1'b0;
-    end else begin
-      corrected_low_r <= corrected_count[0];
-      dropped_low_r   <= dropped_count[0];
-    end
-  end
-
   oq_seu #(
     .LOST_W           (LOST_W),
     .UPSET_W          (UPSET_W),
-    .BX_UPSET_SOURCES (3),
-    .PER_UPSET_SOURCES(1)
+    .BX_UPSET_SOURCES (4),
+    .PER_UPSET_SOURCES(5)
   ) u_seu (
     .i_bx_clk              (i_bx_clk),
     .i_bx_rst_n            (i_bx_rst_n),
@@ -334,9 +333,9 @@ module oq_top
     .i_overflow_hits_inc   (overflow_hits_inc),
     .i_column_upset_inc    (column_upset_inc),
     .i_eoc_upset           (eoc_upset),
-    .i_bx_upset            ({fastcmd_upset, slowctrl_upset, xing_wr_upset}),
-    .i_fast_corrected      (corrected_count[0] ^ corrected_low_r),
-    .i_fast_dropped        (dropped_count[0] ^ dropped_low_r),
+    .i_bx_upset            ({bridge_bx_upset, fastcmd_upset, slowctrl_upset, xing_wr_upset}),
+    .i_fast_corrected      (fastcmd_corrected),
+    .i_fast_dropped        (fastcmd_dropped),
     .i_fast_trigger        (xing_valid && xing.trigger),
     .i_fast_bcr            (xing_valid && xing.bcr),
     .i_fast_ecr            (xing_valid && xing.ecr),
@@ -354,9 +353,12 @@ module oq_top
     .i_loss_inc            (loss_inc),
     .i_loss_packets        (loss_packets),
     .i_loss_hits           (loss_hits),
+    .i_frame_loss_inc      (frame_loss_inc),
+    .i_frame_loss_packets  (frame_loss_packets),
+    .i_frame_loss_hits     (frame_loss_hits),
     .i_sorter_upset_inc    (sorter_upset_inc),
     .i_eoc_rd_upset        (eoc_rd_upset),
-    .i_per_upset           (xing_rd_upset),
+    .i_per_upset           ({bridge_per_upset, framer_upset, trigger_upset, merge_upset, xing_rd_upset}),
     .i_trigger_accepted_inc(trigger_accepted_inc),
     .i_trigger_refused_inc (trigger_refused_inc),
     .i_unmatched_inc       (unmatched_inc),
