@@ -81,4 +81,18 @@ package oq_upset_pkg;
     return copies[0] == copies[1] && copies[1] == copies[2];
   endfunction
 
+  // One random bit of one random copy of a register drawn from the given
+  // probes
+  task automatic flip_any(int found[$], output int index, output bit done);
+    index = found[$urandom_range(found.size() - 1)];
+    flip(index, $urandom_range(2), $urandom_range(widths[index] - 1), done);
+  endtask
+
+  // Whether the copies of a register agree at the current time step
+  task automatic settled(int index, output bit agreed);
+    oq_copy_t copies[3];
+    read(index, copies);
+    agreed = agree(copies);
+  endtask
+
 endpackage

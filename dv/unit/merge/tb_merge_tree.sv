@@ -113,11 +113,11 @@ module tb_merge_tree
 
   // One bit of one copy of a random node register at a time, under traffic
   task automatic inject_upsets();
-    string                  fragments[$];
-    int                     found    [$];
-    int                     pick;
-    bit                     done;
-    oq_upset_pkg::oq_copy_t copies   [3];
+    string fragments[$];
+    int    found    [$];
+    int    pick;
+    bit    done;
+    bit    agreed;
     fragments = '{{tree_path, ".dut."}};
     oq_upset_pkg::find(fragments, found);
     if (found.size() == 0) begin
@@ -130,8 +130,7 @@ module tb_merge_tree
       // probes serve one request per time step
       repeat ($urandom_range(50, 300)) @(negedge clk);
       while ((cycle % 2) != UPSET_PHASE) @(negedge clk);
-      pick = found[$urandom_range(found.size() - 1)];
-      oq_upset_pkg::flip(pick, $urandom_range(2), $urandom_range(oq_upset_pkg::widths[pick] - 1), done);
+      oq_upset_pkg::flip_any(found, pick, done);
       if (!done) begin
         $error("tb_merge: %s not flipped", oq_upset_pkg::paths[pick]);
         errors++;
@@ -139,8 +138,8 @@ module tb_merge_tree
       upsets_injected++;
       repeat (3) @(posedge clk);
       #0;
-      oq_upset_pkg::read(pick, copies);
-      if (!oq_upset_pkg::agree(copies)) begin
+      oq_upset_pkg::settled(pick, agreed);
+      if (!agreed) begin
         $error("tb_merge: copies of %s still disagree", oq_upset_pkg::paths[pick]);
         errors++;
       end

@@ -184,11 +184,11 @@ module tb_trigger;
   end
 
   task automatic inject_upsets();
-    string                  fragments[$];
-    int                     found    [$];
-    int                     pick;
-    bit                     done;
-    oq_upset_pkg::oq_copy_t copies   [3];
+    string fragments[$];
+    int    found    [$];
+    int    pick;
+    bit    done;
+    bit    agreed;
     fragments = '{"tb_trigger.dut."};
     oq_upset_pkg::find(fragments, found);
     if (found.size() == 0) begin
@@ -198,14 +198,13 @@ module tb_trigger;
     while (generating) begin
       repeat ($urandom_range(100, 1500)) @(negedge clk);
       if (!generating || rst_n !== 1'b1) continue;
-      pick = found[$urandom_range(found.size() - 1)];
-      oq_upset_pkg::flip(pick, $urandom_range(2), $urandom_range(oq_upset_pkg::widths[pick] - 1), done);
+      oq_upset_pkg::flip_any(found, pick, done);
       if (!done) fail($sformatf("%s not flipped", oq_upset_pkg::paths[pick]));
       upsets_injected++;
       repeat (3) @(posedge clk);
       #0;
-      oq_upset_pkg::read(pick, copies);
-      if (!oq_upset_pkg::agree(copies)) fail($sformatf("copies of %s still disagree", oq_upset_pkg::paths[pick]));
+      oq_upset_pkg::settled(pick, agreed);
+      if (!agreed) fail($sformatf("copies of %s still disagree", oq_upset_pkg::paths[pick]));
       if (upset_cycles != upsets_injected) begin
         fail($sformatf("%0d upsets injected, %0d cycles of o_upset", upsets_injected, upset_cycles));
         upset_cycles = upsets_injected;
