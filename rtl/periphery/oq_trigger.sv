@@ -91,7 +91,7 @@ module oq_trigger
   state_t state_r;
   state_t state_nxt;
 
-  logic state_mismatch;
+  logic   state_mismatch;
 
   oq_tmr_reg #(
       .WIDTH       ($bits(state_t)),
@@ -289,7 +289,7 @@ module oq_trigger
   oq_time_t             pending_crossing;
   logic                 restart_held;
 
-  logic queue_mismatch;
+  logic                 queue_mismatch;
 
   oq_trigger_queue #(
       .PENDING(PENDING)

@@ -94,7 +94,9 @@ module oq_seu_per_bank
     end else begin
       late_r <= i_late_inc;
       late_column_r <= i_late_column;
-      loss_packets_r <= loss_sum(i_loss_inc, i_loss_packets, i_frame_loss_inc, i_frame_loss_packets);
+      loss_packets_r <= loss_sum(
+          i_loss_inc, i_loss_packets, i_frame_loss_inc, i_frame_loss_packets
+      );
       loss_hits_r <= loss_sum(i_loss_inc, i_loss_hits, i_frame_loss_inc, i_frame_loss_hits);
       sorter_upsets_r <= i_sorter_upset_inc;
       sorter_upsets_late_r <= sorter_upsets_r;
