@@ -99,13 +99,7 @@ module tb_framer;
     .o_upset           (upset)
   );
 
-  // ---------------------------------------------------------------------------
-  // Single-copy upsets
-  // ---------------------------------------------------------------------------
-
-  // With +upsets, one bit of one copy of a random framer register is flipped
-  // at a time. A twin without upsets takes the same inputs, and every output
-  // of the design must match it.
+  // Twin and upset accounting, driven at the end of the module
   logic                   twin_ready;
   logic                   twin_loss_inc;
   logic [GAP_COUNT_W-1:0] twin_loss_packets;
@@ -114,79 +108,10 @@ module tb_framer;
   oq_lane_state_e         twin_lane_state[N_LANES];
   logic                   twin_upset;
 
-  oq_framer twin (
-    .i_clk             (clk),
-    .i_rst_n           (rst_n),
-    .i_lanes           (lanes),
-    .i_trigger_mode    (1'b0),
-    .i_valid           (valid),
-    .i_data            (data),
-    .o_ready           (twin_ready),
-    .i_released        (released),
-    .i_released_valid  (released_valid),
-    .i_released_restart(released_restart),
-    .i_xing_valid      (xing_valid),
-    .i_xing            (xing),
-    .o_loss_inc        (twin_loss_inc),
-    .o_loss_packets    (twin_loss_packets),
-    .o_loss_hits       (twin_loss_hits),
-    .o_lane_data       (twin_lane_data),
-    .o_lane_state      (twin_lane_state),
-    .o_upset           (twin_upset)
-  );
-
   bit upsets_on;
   bit upsets_running;
   int upsets_injected;
   int upset_cycles;
-
-  initial upsets_on = $test$plusargs("upsets");
-
-  always @(posedge clk) begin
-    if (rst_n === 1'b1) begin
-      upset_cycles += int'(upset === 1'b1);
-      if (!upsets_on && upset !== 1'b0) fail("o_upset with no upset injected");
-      if (upsets_on) begin
-        if (twin_upset !== 1'b0) fail("o_upset of the twin");
-        if (ready !== twin_ready || loss_inc !== twin_loss_inc
-            || (twin_loss_inc && (loss_packets !== twin_loss_packets || loss_hits !== twin_loss_hits)))
-          fail($sformatf("ready or loss differs from the twin at cycle %0d", cycles));
-        for (int i = 0; i < N_LANES; i++) begin
-          if (lane_data[i] !== twin_lane_data[i] || lane_state[i] !== twin_lane_state[i])
-            fail($sformatf("lane %0d differs from the twin at cycle %0d", i, cycles));
-        end
-      end
-    end
-  end
-
-  task automatic inject_upsets();
-    string fragments[$];
-    int    found    [$];
-    int    pick;
-    bit    done;
-    bit    agreed;
-    fragments = '{"tb_framer.u_dut."};
-    oq_upset_pkg::find(fragments, found);
-    if (found.size() == 0) begin
-      fail("no triplicated framer register found");
-      return;
-    end
-    while (upsets_running) begin
-      repeat ($urandom_range(20, 200)) @(negedge clk);
-      if (!upsets_running) break;
-      oq_upset_pkg::flip_any(found, pick, done);
-      if (!done) fail($sformatf("%s not flipped", oq_upset_pkg::paths[pick]));
-      upsets_injected++;
-      repeat (3) @(posedge clk);
-      #0;
-      oq_upset_pkg::settled(pick, agreed);
-      if (!agreed) fail($sformatf("copies of %s still disagree", oq_upset_pkg::paths[pick]));
-      if (upset_cycles != upsets_injected) begin
-        fail($sformatf("%0d upsets injected, %0d cycles of o_upset", upsets_injected, upset_cycles));
-        upset_cycles = upsets_injected;
-      end
-    end
-  endtask
 
   // ---------------------------------------------------------------------------
   // Watchdog and error count
@@ -1126,5 +1051,82 @@ module tb_framer;
     else $display("TEST FAILED: %0d errors", errors);
     $finish;
   end
+
+  // ---------------------------------------------------------------------------
+  // Single-copy upsets
+  // ---------------------------------------------------------------------------
+
+  // These processes stay after the main one, so that the random stream of
+  // the scenarios does not depend on them. With +upsets, one bit of one copy
+  // of a random framer register is flipped at a time. A twin without upsets
+  // takes the same inputs, and every output of the design must match it.
+  oq_framer twin (
+    .i_clk             (clk),
+    .i_rst_n           (rst_n),
+    .i_lanes           (lanes),
+    .i_trigger_mode    (1'b0),
+    .i_valid           (valid),
+    .i_data            (data),
+    .o_ready           (twin_ready),
+    .i_released        (released),
+    .i_released_valid  (released_valid),
+    .i_released_restart(released_restart),
+    .i_xing_valid      (xing_valid),
+    .i_xing            (xing),
+    .o_loss_inc        (twin_loss_inc),
+    .o_loss_packets    (twin_loss_packets),
+    .o_loss_hits       (twin_loss_hits),
+    .o_lane_data       (twin_lane_data),
+    .o_lane_state      (twin_lane_state),
+    .o_upset           (twin_upset)
+  );
+
+  initial upsets_on = $test$plusargs("upsets");
+
+  always @(posedge clk) begin
+    if (rst_n === 1'b1) begin
+      upset_cycles += int'(upset === 1'b1);
+      if (!upsets_on && upset !== 1'b0) fail("o_upset with no upset injected");
+      if (upsets_on) begin
+        if (twin_upset !== 1'b0) fail("o_upset of the twin");
+        if (ready !== twin_ready || loss_inc !== twin_loss_inc
+            || (twin_loss_inc && (loss_packets !== twin_loss_packets || loss_hits !== twin_loss_hits)))
+          fail($sformatf("ready or loss differs from the twin at cycle %0d", cycles));
+        for (int i = 0; i < N_LANES; i++) begin
+          if (lane_data[i] !== twin_lane_data[i] || lane_state[i] !== twin_lane_state[i])
+            fail($sformatf("lane %0d differs from the twin at cycle %0d", i, cycles));
+        end
+      end
+    end
+  end
+
+  task automatic inject_upsets();
+    string fragments[$];
+    int    found    [$];
+    int    pick;
+    bit    done;
+    bit    agreed;
+    fragments = '{"tb_framer.u_dut."};
+    oq_upset_pkg::find(fragments, found);
+    if (found.size() == 0) begin
+      fail("no triplicated framer register found");
+      return;
+    end
+    while (upsets_running) begin
+      repeat ($urandom_range(20, 200)) @(negedge clk);
+      if (!upsets_running) break;
+      oq_upset_pkg::flip_any(found, pick, done);
+      if (!done) fail($sformatf("%s not flipped", oq_upset_pkg::paths[pick]));
+      upsets_injected++;
+      repeat (3) @(posedge clk);
+      #0;
+      oq_upset_pkg::settled(pick, agreed);
+      if (!agreed) fail($sformatf("copies of %s still disagree", oq_upset_pkg::paths[pick]));
+      if (upset_cycles != upsets_injected) begin
+        fail($sformatf("%0d upsets injected, %0d cycles of o_upset", upsets_injected, upset_cycles));
+        upset_cycles = upsets_injected;
+      end
+    end
+  endtask
 
 endmodule
