@@ -309,6 +309,49 @@ package oq_tb_env_pkg;
     int label;
     int epoch;
     int periphery_generation;
+    int time_base;
+  endclass
+
+  // Boundaries of the framer's label history, as crossing numbers of the
+  // model, and the rule that says which crossings it can still label
+  class oq_label_history;
+    int depth;
+    int label_horizon;
+    int boundary_horizon;
+    int boundaries[$];
+
+    function new();
+      depth            = 16;
+      label_horizon    = 4096;
+      boundary_horizon = 6144;
+    endfunction
+
+    function void add(int crossing);
+      if (boundaries.size() == 0 || boundaries[$] != crossing) boundaries.push_back(crossing);
+    endfunction
+
+    // Oldest boundary held once the crossing record of now has arrived
+    function int oldest_held(int now);
+      int held;
+      int oldest;
+      held   = 0;
+      oldest = NO_CROSSING;
+      for (int i = boundaries.size() - 1; i >= 0 && held < depth; i--) begin
+        if (boundaries[i] > now) continue;
+        if (now - boundaries[i] > boundary_horizon) break;
+        oldest = boundaries[i];
+        held++;
+      end
+      return oldest;
+    endfunction
+
+    // Within one time base only
+    function bit labelable(int crossing, int now);
+      int oldest;
+      if (crossing > now || now - crossing >= label_horizon) return 0;
+      oldest = oldest_held(now);
+      return oldest != NO_CROSSING && crossing >= oldest;
+    endfunction
   endclass
 
   class oq_ref_model;
@@ -327,6 +370,8 @@ package oq_tb_env_pkg;
     int              crossings_of_key[int][$];
     int              crossings_of_label[int][$];
     int              bx_reset_crossing;
+    int              time_base;
+    oq_label_history history;
 
     // Hits
     oq_hit   hits[$];
@@ -363,6 +408,8 @@ package oq_tb_env_pkg;
       measuring            = 0;
       event_counter        = 0;
       bx_reset_crossing    = NO_CROSSING;
+      time_base            = 0;
+      history              = new();
     endfunction
 
     function longint group_key(int sp, int crossing);
@@ -505,6 +552,10 @@ package oq_tb_env_pkg;
     function void commit(int command, bit periphery_running);
       oq_crossing_info entry;
 
+      if (!label_valid || next_internal % 1024 == 0 || command == CMD_BCR || command == CMD_ECR ||
+          (periphery_running && !periphery_timed)) begin
+        history.add(next_crossing);
+      end
       if (!label_valid) begin
         label       = next_internal % LABEL_MOD;
         label_valid = 1;
@@ -529,6 +580,7 @@ package oq_tb_env_pkg;
       entry.label                = label;
       entry.epoch                = epoch;
       entry.periphery_generation = periphery_generation;
+      entry.time_base            = time_base;
       info[next_crossing]        = entry;
       crossings_of_key[epoch * LABEL_MOD + label].push_back(next_crossing);
       crossings_of_label[label].push_back(next_crossing);
@@ -554,6 +606,7 @@ package oq_tb_env_pkg;
       masked.delete();
       if (periphery_timed) epoch = (epoch + 1) % EPOCH_MOD;
       bx_reset_crossing = next_crossing;
+      time_base++;
       next_internal = 0;
       label_valid   = 0;
       bcr_value     = 0;
@@ -638,6 +691,20 @@ package oq_tb_env_pkg;
     int      merged_last;
     oq_event_sink event_sink;
 
+    // Crossings per time base, and hits that the periphery counted as lost
+    // without a gap crossing (set by a test from its counters)
+    longint  base_crossings[int];
+    longint  base_late[int];
+    longint  uncovered_hits;
+    longint  uncovered_packets;
+
+    // With strict_gaps set, a gap crossing must name, by epoch and label, a
+    // crossing in which its column lost a packet
+    bit      strict_gaps;
+    int      gap_named[$];
+    int      gap_named_column[$];
+    int      gap_named_lane[$];
+
     function new(oq_tb_config cfg, oq_ref_model model);
       this.cfg          = cfg;
       this.model        = model;
@@ -650,6 +717,9 @@ package oq_tb_env_pkg;
       gap_crossings     = 0;
       normal_crossings  = 0;
       merged_last       = NO_CROSSING;
+      uncovered_hits      = 0;
+      uncovered_packets   = 0;
+      strict_gaps         = 0;
     endfunction
 
     function void fail(string message);
@@ -690,6 +760,11 @@ package oq_tb_env_pkg;
         if (model.crossing_of(rx.epoch, rx.label, 1) == NO_CROSSING) begin
           fail($sformatf("lane %0d: gap crossing label %0d names no past crossing", rx.lane, rx.label));
         end
+        if (strict_gaps) begin
+          gap_named.push_back(model.crossing_of(rx.epoch, rx.label, 0));
+          gap_named_column.push_back(rx.gap_column);
+          gap_named_lane.push_back(rx.lane);
+        end
         return;
       end
 
@@ -712,7 +787,10 @@ package oq_tb_env_pkg;
       if (rx.late) begin
         late_crossings++;
         late_packets += longint'(rx.packets.size());
+        base_late[entry.time_base] = base_late.exists(entry.time_base) ? base_late[entry.time_base] + 1 : 1;
       end else begin
+        base_crossings[entry.time_base] = base_crossings.exists(entry.time_base) ?
+                                          base_crossings[entry.time_base] + 1 : 1;
         normal_crossings++;
         if (rx.packets.size() == 0) fail($sformatf("lane %0d: crossing %0d sent empty", rx.lane, crossing));
         if (lane_last.exists(rx.lane) && crossing <= lane_last[rx.lane]) begin
@@ -742,8 +820,9 @@ package oq_tb_env_pkg;
       string   where;
 
       delivered_packets++;
-      where = $sformatf("lane %0d crossing %0d (label %0d%s) column %0d station %0d", rx.lane,
-                        crossing, rx.label, rx.late ? ", late" : "", packet.column, packet.station);
+      where = $sformatf("lane %0d crossing %0d (time base %0d, epoch %0d label %0d%s) column %0d station %0d",
+                        rx.lane, crossing, model.info[crossing].time_base, rx.epoch, rx.label,
+                        rx.late ? ", late" : "", packet.column, packet.station);
 
       if (!packet_fits(packet, where)) return;
 
@@ -902,19 +981,38 @@ package oq_tb_env_pkg;
           fail($sformatf("column %0d: gaps report %0d lost packets, %0d groups missing", c,
                          packets_reported, groups_lost_all[c]));
         end
-        if (missing_sure[c] > hits_reported + ((c == 0) ? 0 : sorter_gap_hits)) begin
+        if (missing_sure[c] > hits_reported + ((c == 0) ? 0 : sorter_gap_hits) + uncovered_hits) begin
           fail($sformatf("column %0d: %0d hits missing without a busy cause, gaps report %0d", c,
                          missing_sure[c], hits_reported));
         end
-        if (groups_lost_sure[c] > packets_reported + ((c == 0) ? 0 : sorter_gap_packets)) begin
+        if (groups_lost_sure[c] > packets_reported + ((c == 0) ? 0 : sorter_gap_packets) + uncovered_packets) begin
           fail($sformatf("column %0d: %0d groups missing without a busy cause, gaps report %0d", c,
                          groups_lost_sure[c], packets_reported));
         end
       end
-      if (sure_sum > gap_sum) begin
-        fail($sformatf("%0d hits missing without a busy cause, gaps report %0d", sure_sum, gap_sum));
+      foreach (gap_named[i]) begin
+        if (!gap_names_loss(gap_named[i], gap_named_column[i])) begin
+          fail($sformatf("lane %0d: gap crossing of column %0d names crossing %0d (time base %0d), in which the column lost no packet",
+                         gap_named_lane[i], gap_named_column[i], gap_named[i],
+                         (gap_named[i] == NO_CROSSING) ? -1 : model.info[gap_named[i]].time_base));
+        end
+      end
+
+      if (sure_sum > gap_sum + uncovered_hits) begin
+        fail($sformatf("%0d hits missing without a busy cause, gaps report %0d and counters %0d more", sure_sum,
+                       gap_sum, uncovered_hits));
       end
     endfunction
+    function bit gap_names_loss(int crossing, int column);
+      longint key;
+      if (crossing == NO_CROSSING) return 0;
+      for (int station = 0; station < cfg.n_stations; station++) begin
+        key = model.group_key(station * cfg.n_sp_cols + column, crossing);
+        if (model.groups.exists(key) && model.groups[key].packets == 0) return 1;
+      end
+      return 0;
+    endfunction
+
     // -------------------------------------------------------------------------
     // Peak-load figures
     // -------------------------------------------------------------------------
