@@ -991,6 +991,7 @@ endtask
 task automatic run_other_test(input string name);
   bit known;
   run_matrix_test(name, known);
+  if (!known) run_timebase_test(name, known);
   if (!known) harness_fail($sformatf("unknown test %s", name));
 endtask
 

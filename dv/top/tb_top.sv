@@ -92,6 +92,7 @@ module tb_top;
   int     enabled_lanes;
   int     harness_errors;
   bit     final_checked;
+  bit     epoch_alias_allowed;
   longint final_not_due;
   int     driven_crossing;
   int     bx_reset_left;
@@ -515,14 +516,23 @@ module tb_top;
     due = due_crossing();
     scoreboard.account_losses(due, missing_total, missing_at_risk, not_due);
 
+    // A test that puts four or more epoch steps into one sort window lets
+    // the epoch alias, so receivers cannot order by it and only report
     for (int l = 0; l < N_LANES; l++) begin
-      if (rx[l].header_errors != 0 || rx[l].format_errors != 0 || rx[l].behind_released != 0) begin
+      if (epoch_alias_allowed && rx[l].behind_released != 0) begin
+        $display("lane %0d: %0d crossings behind the released crossing by epoch and label", l,
+                 rx[l].behind_released);
+      end
+      if (rx[l].header_errors != 0 || rx[l].format_errors != 0 ||
+          (rx[l].behind_released != 0 && !epoch_alias_allowed)) begin
         scoreboard.fail($sformatf("lane %0d: %0d header errors, %0d format errors, %0d behind release",
                                   l, rx[l].header_errors, rx[l].format_errors,
                                   rx[l].behind_released));
       end
     end
-    if (merge.order_errors != 0) begin
+    if (merge.order_errors != 0 && epoch_alias_allowed) begin
+      $display("%0d lane merge order errors by epoch and label", merge.order_errors);
+    end else if (merge.order_errors != 0) begin
       scoreboard.fail($sformatf("%0d lane merge order errors", merge.order_errors));
     end
 
@@ -546,6 +556,7 @@ module tb_top;
   `include "oq_top_tests.svh"
   `include "oq_top_trigger_tests.svh"
   `include "oq_top_matrix_tests.svh"
+  `include "oq_top_timebase_tests.svh"
 
   // Own tests bound their run by the traffic, the drain limit and power-up
   function automatic void set_watchdog(int crossings);

@@ -1,0 +1,370 @@
+// =============================================================================
+// oq_top_timebase_tests.svh : time-base and framer-loss tests of the top
+// =============================================================================
+
+// =============================================================================
+// Settings
+// =============================================================================
+
+localparam logic [15:0] TB_ADDR_PER_LOST_PACKETS = 16'h3102;
+localparam logic [15:0] TB_ADDR_PER_LOST_HITS    = 16'h3104;
+
+// Moderate load, in hits per super-pixel column per crossing
+localparam real TB_LOAD = 0.10;
+
+// Crossings from a crossing's release to the framer labelling it, and from
+// a crossing record to the framer seeing it, both with margin. The
+// specification bounds neither.
+localparam int TB_LABEL_LAG  = 64;
+localparam int TB_RECORD_LAG = 4;
+
+// =============================================================================
+// Helpers
+// =============================================================================
+
+int tb_base_first[int];
+
+// Global crossing of the first crossing of the time base now running
+task automatic tb_note_base();
+  tb_base_first[model.time_base] = model.next_crossing;
+endtask
+
+// Probe hits with traffic paused around them, one pixel per super-pixel,
+// on columns spread over the matrix
+task automatic tb_probes(int first_ahead, int count, int row_offset);
+  bit  paused;
+  real rate;
+  rate   = tracks.hits_per_col;
+  paused = (rate > 0.0);
+  if (paused) begin
+    stop_tracks();
+    wait_bx(40);
+  end
+  for (int i = 0; i < count; i++) begin
+    test_hit((row_offset + 4 * i) % TEST_ROWS, (5 * i + row_offset) % TEST_COLS, first_ahead + i, 1 + i % 3);
+  end
+  if (paused) begin
+    wait_bx(first_ahead + count + 30);
+    start_random_tracks(rate);
+  end
+endtask
+
+// Delivered crossings of each time base, and late crossings
+function automatic void tb_report_bases(string what);
+  foreach (scoreboard.base_crossings[base]) begin
+    $display("%s: time base %0d: %0d crossings, %0d late crossings", what, base,
+             scoreboard.base_crossings[base],
+             scoreboard.base_late.exists(base) ? scoreboard.base_late[base] : 0);
+  end
+  foreach (scoreboard.base_late[base]) begin
+    if (!scoreboard.base_crossings.exists(base))
+      $display("%s: time base %0d: no crossing, %0d late crossings", what, base, scoreboard.base_late[base]);
+  end
+endfunction
+
+// LOST_HITS, OVERFLOW_PACKETS and OVERFLOW_HITS of a column in one transfer
+task automatic tb_read_losses(int column, output longint lost, output longint overflow_packets,
+                              output longint overflow_hits);
+  logic [15:0] words[$];
+  bit          ok;
+  i2c.read_words(i2c.chip_address(chip_id), mtx_column_address(column, MTX_LOST_HITS), 6, words, ok);
+  if (!ok || words.size() != 6) begin
+    test_fail($sformatf("loss counters of column %0d not read", column));
+    lost             = -1;
+    overflow_packets = -1;
+    overflow_hits    = -1;
+    return;
+  end
+  lost             = longint'({words[1], words[0]});
+  overflow_packets = longint'({words[3], words[2]});
+  overflow_hits    = longint'({words[5], words[4]});
+endtask
+
+// Directed probes are checked on their own, and random traffic by the
+// scoreboard with its gap accounting
+task automatic tb_finish(string what);
+  drain();
+  test_check_hits(what, 0);
+  $display("directed %s: %0d directed hits, %0d own check errors", what, test_hits.size(), test_errors);
+endtask
+
+function automatic longint tb_base_count(int base);
+  return scoreboard.base_crossings.exists(base) ? scoreboard.base_crossings[base] : 0;
+endfunction
+
+function automatic longint tb_late_count(int base);
+  return scoreboard.base_late.exists(base) ? scoreboard.base_late[base] : 0;
+endfunction
+
+// =============================================================================
+// Two bx resets
+// =============================================================================
+
+// Two bx resets with a middle time base of the given number of crossings,
+// under moderate load with a full sort window held. One crossing is far
+// shorter than a crossing record takes to reach the periphery. The
+// scoreboard checks every packet's label and epoch by time base, and that
+// every hit is delivered or inside a gap crossing's count.
+task automatic tb_bx_reset_twice(int gap, string what);
+  int old_base;
+  test_start();
+  scoreboard.strict_gaps = 1;
+  old_base = model.time_base;
+  start_random_tracks(TB_LOAD);
+  wait_bx(TEST_WINDOW + 200);
+  tb_probes(4, 8, 0);
+  wait_bx(60);
+
+  // A middle time base long enough to carry packets holds only probes, so
+  // that no random hit can make one of them busy
+  if (gap > 1) stop_tracks();
+  fastcmd.send_sync(24);
+  bx_reset(3);
+  tb_note_base();
+  if (gap > 1) begin
+    // The first can meet the end of column still closed by its reset and go
+    // to a gap, which must then carry the label of this time base
+    test_hit(1, 2, 2, 1, 0);
+    for (int i = 0; i < 4; i++) test_hit(8 * i + 2, (9 * i + 5) % TEST_COLS, 11 + i, 1);
+    wait_bx(gap - 1);
+    start_random_tracks(TB_LOAD);
+  end
+  fastcmd.send_sync(24);
+  bx_reset(3);
+  tb_note_base();
+  $display("%s: time bases %0d to %0d, middle one of %0d crossings from crossing %0d", what, old_base,
+           model.time_base, tb_base_first[model.time_base] - tb_base_first[old_base + 1],
+           tb_base_first[old_base + 1]);
+
+  wait_bx(40);
+  tb_probes(4, 8, 2);
+  wait_bx(TEST_WINDOW + 100);
+  stop_tracks();
+  tb_finish(what);
+  tb_report_bases(what);
+
+  if (tb_base_count(old_base) == 0) test_fail($sformatf("%s: no crossing of the first time base", what));
+  if (tb_base_count(model.time_base) == 0)
+    test_fail($sformatf("%s: no crossing of the last time base", what));
+  if (gap >= 30 && tb_base_count(old_base + 1) == 0)
+    test_fail($sformatf("%s: no crossing of the middle time base", what));
+  if (model.time_base != old_base + 2)
+    test_fail($sformatf("%s: %0d bx resets seen by the model, 2 driven", what, model.time_base - old_base));
+endtask
+
+// =============================================================================
+// Late records across a bx reset
+// =============================================================================
+
+// One lane carries more than it can, so the sorter input stalls and the
+// ends of column and the merge hold records for long. A burst on column 0
+// keeps its end of column busy up to the bx reset. Records of the old time
+// base that reach the sorter after its release are late, and each must carry
+// the label and epoch of its own time base, or be dropped and counted.
+task automatic tb_bx_reset_late();
+  int     old_base;
+  int     second_gap;
+  real    load;
+  longint per_lost_hits;
+  longint per_lost_packets;
+  test_start();
+  scoreboard.strict_gaps = 1;
+  old_base   = model.time_base;
+  load       = 1.0;
+  second_gap = 0;
+  void'($value$plusargs("LATE_LOAD=%f", load));
+  void'($value$plusargs("SECOND_RESET=%d", second_gap));
+  test_write(TEST_ADDR_LANES, 16'd1);
+  start_random_tracks(load);
+  wait_bx(TEST_WINDOW + 300);
+
+  // Every station of column 0 in every crossing up to the reset
+  for (int i = 0; i < 80; i++) begin
+    for (int station = 0; station < TEST_STATIONS; station++) begin
+      add_hit(4 * station + (i / 4) % 4, i % TEST_SP_COLS, model.next_internal + 2 + i, 1 + (i + station) % 4);
+    end
+  end
+  wait_bx(80);
+  fastcmd.send_sync(24);
+  bx_reset(3);
+  tb_note_base();
+  if (second_gap > 0) begin
+    wait_bx(second_gap);
+    fastcmd.send_sync(24);
+    bx_reset(3);
+    tb_note_base();
+  end
+  start_random_tracks(TB_LOAD);
+  wait_bx(TEST_WINDOW + 200);
+  stop_tracks();
+
+  drain();
+  test_read_counter(TB_ADDR_PER_LOST_PACKETS, per_lost_packets);
+  test_read_counter(TB_ADDR_PER_LOST_HITS, per_lost_hits);
+  $display("bx_reset_late: PER_LOST_PACKETS %0d, PER_LOST_HITS %0d", per_lost_packets, per_lost_hits);
+  scoreboard.uncovered_hits    = (per_lost_hits > 0) ? per_lost_hits : 0;
+  scoreboard.uncovered_packets = (per_lost_packets > 0) ? per_lost_packets : 0;
+  tb_finish("bx_reset_late");
+  tb_report_bases("bx_reset_late");
+  if (tb_late_count(old_base) == 0 && per_lost_packets <= 0)
+    test_fail("bx_reset_late: no late record of the old time base, delivered or counted");
+endtask
+
+// =============================================================================
+// Framer losses
+// =============================================================================
+
+// Hits that the framer's label history may drop: by the rule of the
+// specification, a crossing can be labelled when it is at or after the
+// oldest boundary held once its release reaches the framer. The release is
+// taken to fall between the sort window and the sort window plus
+// TB_LABEL_LAG after the crossing.
+function automatic void tb_classify(ref longint sure_dropped, ref longint may_drop, ref longint delivered_dropped);
+  int crossing;
+  sure_dropped      = 0;
+  may_drop          = 0;
+  delivered_dropped = 0;
+  foreach (model.hits[i]) begin
+    crossing = model.hits[i].crossing;
+    if (!model.history.labelable(crossing, crossing + TEST_WINDOW - TB_RECORD_LAG)) begin
+      if (model.hits[i].delivered) begin
+        delivered_dropped++;
+        if (delivered_dropped <= 5)
+          test_fail($sformatf("framer_loss: %s delivered, older than the label history",
+                              model.hits[i].sprint(cfg)));
+      end else if (!model.hits[i].at_risk) begin
+        sure_dropped++;
+      end
+      may_drop++;
+    end else if (!model.history.labelable(crossing, crossing + TEST_WINDOW + TB_LABEL_LAG)) begin
+      may_drop++;
+    end
+  end
+endfunction
+
+// Twenty ECRs 24 crossings apart, which puts 16 boundaries into less than a
+// sort window, on one lane at moderate load. The framer drops the records of
+// crossings older than its history and counts them. Over I2C, delivered hits
+// plus the counted losses equal the hits on unmasked pixels.
+task automatic tb_framer_loss_counted();
+  longint expected[int];
+  longint delivered[int];
+  longint lost;
+  longint overflow_packets;
+  longint overflow_hits;
+  longint per_lost_hits;
+  longint per_lost_packets;
+  longint total_expected;
+  longint total_delivered;
+  longint total_lost;
+  longint total_overflow;
+  longint gap_hits;
+  longint gap_packets;
+  longint gap_dropped_hits;
+  longint gap_dropped_packets;
+  longint framer_hits;
+  longint framer_packets;
+  longint sure_dropped;
+  longint may_drop;
+  longint delivered_dropped;
+  int     first_ecr;
+  int     acted;
+
+  test_start();
+  epoch_alias_allowed = 1;
+  foreach (rx[lane]) rx[lane].strict = 0;
+  merge.strict = 0;
+  test_write(TEST_ADDR_LANES, 16'd1);
+  start_random_tracks(TB_LOAD);
+  wait_bx(TEST_WINDOW + 200);
+
+  first_ecr = test_acted.size();
+  for (int i = 0; i < 20; i++) begin
+    fastcmd.send(FC_ECR);
+    fastcmd.send_idle(23);
+  end
+  test_wait_drained();
+  acted = 0;
+  for (int i = first_ecr; i < test_acted.size(); i++) if (test_acted[i] == int'(FC_ECR)) acted++;
+  if (acted != 20) test_fail($sformatf("framer_loss: %0d of 20 ECRs acted in the decoder model", acted));
+  wait_bx(TEST_WINDOW + 200);
+  stop_tracks();
+  drain();
+
+  // Counters after the drain
+  mtx_model_hits(0, expected, delivered);
+  total_expected   = 0;
+  total_delivered  = 0;
+  total_lost       = 0;
+  total_overflow   = 0;
+  gap_dropped_hits = 0;
+  gap_dropped_packets = 0;
+  $display("framer_loss: counters read over I2C after the drain");
+  $display("  column      hits  delivered       lost   overflow  gap hits");
+  for (int c = 0; c < TEST_SP_COLUMNS; c++) begin
+    tb_read_losses(c, lost, overflow_packets, overflow_hits);
+    gap_hits    = scoreboard.gap_hits.exists(c) ? scoreboard.gap_hits[c] : 0;
+    gap_packets = scoreboard.gap_packets.exists(c) ? scoreboard.gap_packets[c] : 0;
+    $display("  %6d %9d  %9d  %9d  %9d  %8d", c, expected[c], delivered[c], lost, overflow_hits, gap_hits);
+    total_expected  += expected[c];
+    total_delivered += delivered[c];
+    total_lost      += lost;
+    total_overflow  += overflow_hits;
+    // Overflows that no delivered gap crossing reported went in a gap
+    // record that the framer dropped and counted
+    if (overflow_hits > gap_hits) gap_dropped_hits += overflow_hits - gap_hits;
+    if (overflow_packets > gap_packets) gap_dropped_packets += overflow_packets - gap_packets;
+  end
+  test_read_counter(TB_ADDR_PER_LOST_PACKETS, per_lost_packets);
+  test_read_counter(TB_ADDR_PER_LOST_HITS, per_lost_hits);
+  framer_hits    = per_lost_hits - gap_dropped_hits;
+  framer_packets = per_lost_packets - gap_dropped_packets;
+  tb_classify(sure_dropped, may_drop, delivered_dropped);
+
+  $display("  PER_LOST_PACKETS %0d, PER_LOST_HITS %0d, of them in dropped gap records %0d packets and %0d hits",
+           per_lost_packets, per_lost_hits, gap_dropped_packets, gap_dropped_hits);
+  $display("  delivered hits + counted losses: %0d + %0d + %0d + %0d = %0d of %0d hits on unmasked pixels",
+           total_delivered, total_lost, total_overflow, framer_hits,
+           total_delivered + total_lost + total_overflow + framer_hits, total_expected);
+  $display("  label history: %0d hits surely older than it, %0d hits possibly, %0d of them delivered",
+           sure_dropped, may_drop, delivered_dropped);
+
+  if (total_delivered + total_lost + total_overflow + framer_hits != total_expected)
+    test_fail($sformatf("framer_loss: %0d delivered and %0d counted hits of %0d", total_delivered,
+                        total_lost + total_overflow + framer_hits, total_expected));
+  if (sure_dropped == 0) test_fail("framer_loss: the stimulus left no hit older than the label history");
+  if (framer_hits < sure_dropped || framer_hits > may_drop)
+    test_fail($sformatf("framer_loss: %0d hits counted as dropped by the framer, %0d to %0d expected",
+                        framer_hits, sure_dropped, may_drop));
+  if (framer_packets < 0 || framer_packets > framer_hits)
+    test_fail($sformatf("framer_loss: %0d packets counted for %0d hits", framer_packets, framer_hits));
+
+  scoreboard.uncovered_hits    = (framer_hits > 0) ? framer_hits : 0;
+  scoreboard.uncovered_packets = (framer_packets > 0) ? framer_packets : 0;
+  test_check_hits("framer_loss", 0);
+endtask
+
+// =============================================================================
+// Dispatch
+// =============================================================================
+
+task automatic run_timebase_test(input string name, output bit known);
+  int gap;
+  known = 1;
+  case (name)
+    "bx_reset_twice": begin
+      gap = 1;
+      void'($value$plusargs("RESET_GAP=%d", gap));
+      tb_bx_reset_twice(gap, "bx_reset_twice");
+    end
+    "bx_reset_twice_apart": begin
+      gap = 40;
+      void'($value$plusargs("RESET_GAP=%d", gap));
+      tb_bx_reset_twice(gap, "bx_reset_twice_apart");
+    end
+    "bx_reset_late":        tb_bx_reset_late();
+    "bx_reset_late_twice":  tb_bx_reset_late();
+    "framer_loss_counted":  tb_framer_loss_counted();
+    default:                known = 0;
+  endcase
+endtask

@@ -1,0 +1,27 @@
+# =============================================================================
+# timebase.mk : time-base and framer-loss tests of the top level
+# =============================================================================
+
+# Test name and watchdog in bx cycles, all on the 32 x 32 build
+TIMEBASE_TESTS := \
+  bx_reset_twice:40000 \
+  bx_reset_twice_apart:40000 \
+  bx_reset_late:60000 \
+  bx_reset_late_twice:60000 \
+  framer_loss_counted:120000
+
+define top_timebase_test
+TESTS += top_$(1)
+top_$(1)_FILES   := rtl/pkg/pkg.f rtl/oq.f dv/top/tb_top.f
+top_$(1)_TOP     := tb_top
+top_$(1)_SEEDS   := 1 2 3
+top_$(1)_DUT     := oq_top
+top_$(1)_BUILD   := m32
+top_$(1)_ARGS    := +TEST=$(1) +WATCHDOG=$(2)
+top_$(1)_TIMEOUT := 600
+endef
+
+$(foreach entry,$(TIMEBASE_TESTS),$(eval $(call top_timebase_test,$(word 1,$(subst :, ,$(entry))),$(word 2,$(subst :, ,$(entry))))))
+
+# The second bx reset falls while the old time base still drains
+top_bx_reset_late_twice_ARGS += +LATE_LOAD=0.6 +SECOND_RESET=20
