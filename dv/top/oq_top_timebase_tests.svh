@@ -88,6 +88,13 @@ task automatic tb_finish(string what);
   $display("directed %s: %0d directed hits, %0d own check errors", what, test_hits.size(), test_errors);
 endtask
 
+function automatic longint tb_missing_hits();
+  longint missing;
+  missing = 0;
+  foreach (model.hits[i]) if (!model.hits[i].delivered) missing++;
+  return missing;
+endfunction
+
 function automatic longint tb_base_count(int base);
   return scoreboard.base_crossings.exists(base) ? scoreboard.base_crossings[base] : 0;
 endfunction
@@ -202,6 +209,9 @@ task automatic tb_bx_reset_late();
   test_read_counter(TB_ADDR_PER_LOST_PACKETS, per_lost_packets);
   test_read_counter(TB_ADDR_PER_LOST_HITS, per_lost_hits);
   $display("bx_reset_late: PER_LOST_PACKETS %0d, PER_LOST_HITS %0d", per_lost_packets, per_lost_hits);
+  if (per_lost_hits > tb_missing_hits())
+    test_fail($sformatf("bx_reset_late: PER_LOST_HITS %0d, only %0d hits missing", per_lost_hits,
+                        tb_missing_hits()));
   scoreboard.uncovered_hits    = (per_lost_hits > 0) ? per_lost_hits : 0;
   scoreboard.uncovered_packets = (per_lost_packets > 0) ? per_lost_packets : 0;
   tb_finish("bx_reset_late");
@@ -230,7 +240,7 @@ function automatic void tb_classify(ref longint sure_dropped, ref longint may_dr
       if (model.hits[i].delivered) begin
         delivered_dropped++;
         if (delivered_dropped <= 5)
-          test_fail($sformatf("framer_loss: %s delivered, older than the label history",
+          test_fail($sformatf("%s delivered, although older than the label history",
                               model.hits[i].sprint(cfg)));
       end else if (!model.hits[i].at_risk) begin
         sure_dropped++;
@@ -242,11 +252,12 @@ function automatic void tb_classify(ref longint sure_dropped, ref longint may_dr
   end
 endfunction
 
-// Twenty ECRs 24 crossings apart, which puts 16 boundaries into less than a
-// sort window, on one lane at moderate load. The framer drops the records of
-// crossings older than its history and counts them. Over I2C, delivered hits
-// plus the counted losses equal the hits on unmasked pixels.
-task automatic tb_framer_loss_counted();
+// Twenty ECRs or BCRs 24 crossings apart, which puts 16 boundaries into less
+// than a sort window, on one lane at moderate load. The framer drops the
+// records of crossings older than its history and counts them. Over I2C,
+// delivered hits plus the counted losses equal the hits on unmasked pixels.
+// BCRs set the label 0x1000, clear of every label before them.
+task automatic tb_framer_loss_counted(logic [3:0] command, string what);
   longint expected[int];
   longint delivered[int];
   longint lost;
@@ -267,7 +278,7 @@ task automatic tb_framer_loss_counted();
   longint sure_dropped;
   longint may_drop;
   longint delivered_dropped;
-  int     first_ecr;
+  int     first_command;
   int     acted;
 
   test_start();
@@ -275,18 +286,20 @@ task automatic tb_framer_loss_counted();
   foreach (rx[lane]) rx[lane].strict = 0;
   merge.strict = 0;
   test_write(TEST_ADDR_LANES, 16'd1);
+  if (command == FC_BCR) test_write(TEST_ADDR_BCR_VALUE, 16'h1000);
   start_random_tracks(TB_LOAD);
   wait_bx(TEST_WINDOW + 200);
 
-  first_ecr = test_acted.size();
+  first_command = test_acted.size();
   for (int i = 0; i < 20; i++) begin
-    fastcmd.send(FC_ECR);
+    fastcmd.send(command);
     fastcmd.send_idle(23);
   end
   test_wait_drained();
   acted = 0;
-  for (int i = first_ecr; i < test_acted.size(); i++) if (test_acted[i] == int'(FC_ECR)) acted++;
-  if (acted != 20) test_fail($sformatf("framer_loss: %0d of 20 ECRs acted in the decoder model", acted));
+  for (int i = first_command; i < test_acted.size(); i++) if (test_acted[i] == int'(command)) acted++;
+  if (acted != 20)
+    test_fail($sformatf("%s: %0d of 20 %s commands acted in the decoder model", what, acted, fc_name(command)));
   wait_bx(TEST_WINDOW + 200);
   stop_tracks();
   drain();
@@ -299,7 +312,7 @@ task automatic tb_framer_loss_counted();
   total_overflow   = 0;
   gap_dropped_hits = 0;
   gap_dropped_packets = 0;
-  $display("framer_loss: counters read over I2C after the drain");
+  $display("%s: counters read over I2C after the drain", what);
   $display("  column      hits  delivered       lost   overflow  gap hits");
   for (int c = 0; c < TEST_SP_COLUMNS; c++) begin
     tb_read_losses(c, lost, overflow_packets, overflow_hits);
@@ -330,18 +343,18 @@ task automatic tb_framer_loss_counted();
            sure_dropped, may_drop, delivered_dropped);
 
   if (total_delivered + total_lost + total_overflow + framer_hits != total_expected)
-    test_fail($sformatf("framer_loss: %0d delivered and %0d counted hits of %0d", total_delivered,
+    test_fail($sformatf("%s: %0d delivered and %0d counted hits of %0d", what, total_delivered,
                         total_lost + total_overflow + framer_hits, total_expected));
-  if (sure_dropped == 0) test_fail("framer_loss: the stimulus left no hit older than the label history");
+  if (sure_dropped == 0) test_fail($sformatf("%s: the stimulus left no hit older than the label history", what));
   if (framer_hits < sure_dropped || framer_hits > may_drop)
-    test_fail($sformatf("framer_loss: %0d hits counted as dropped by the framer, %0d to %0d expected",
-                        framer_hits, sure_dropped, may_drop));
+    test_fail($sformatf("%s: %0d hits counted as dropped by the framer, %0d to %0d expected",
+                        what, framer_hits, sure_dropped, may_drop));
   if (framer_packets < 0 || framer_packets > framer_hits)
-    test_fail($sformatf("framer_loss: %0d packets counted for %0d hits", framer_packets, framer_hits));
+    test_fail($sformatf("%s: %0d packets counted for %0d hits", what, framer_packets, framer_hits));
 
   scoreboard.uncovered_hits    = (framer_hits > 0) ? framer_hits : 0;
   scoreboard.uncovered_packets = (framer_packets > 0) ? framer_packets : 0;
-  test_check_hits("framer_loss", 0);
+  test_check_hits(what, 0);
 endtask
 
 // =============================================================================
@@ -364,7 +377,8 @@ task automatic run_timebase_test(input string name, output bit known);
     end
     "bx_reset_late":        tb_bx_reset_late();
     "bx_reset_late_twice":  tb_bx_reset_late();
-    "framer_loss_counted":  tb_framer_loss_counted();
+    "framer_loss_counted":  tb_framer_loss_counted(FC_ECR, "framer_loss_counted");
+    "framer_loss_bcr":      tb_framer_loss_counted(FC_BCR, "framer_loss_bcr");
     default:                known = 0;
   endcase
 endtask

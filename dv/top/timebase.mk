@@ -8,7 +8,8 @@ TIMEBASE_TESTS := \
   bx_reset_twice_apart:40000 \
   bx_reset_late:60000 \
   bx_reset_late_twice:60000 \
-  framer_loss_counted:120000
+  framer_loss_counted:120000 \
+  framer_loss_bcr:120000
 
 define top_timebase_test
 TESTS += top_$(1)
