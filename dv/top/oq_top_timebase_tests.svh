@@ -49,8 +49,27 @@ task automatic tb_probes(int first_ahead, int count, int row_offset);
   end
 endtask
 
-// Delivered crossings of each time base, and late crossings
+// Delivered crossings of each time base, late crossings, and hits
 function automatic void tb_report_bases(string what);
+  longint hits[int];
+  longint delivered[int];
+  longint at_risk[int];
+  int     base;
+  foreach (model.hits[i]) begin
+    base = model.info[model.hits[i].crossing].time_base;
+    if (!hits.exists(base)) begin
+      hits[base]      = 0;
+      delivered[base] = 0;
+      at_risk[base]   = 0;
+    end
+    hits[base]++;
+    if (model.hits[i].delivered) delivered[base]++;
+    else if (model.hits[i].at_risk) at_risk[base]++;
+  end
+  foreach (hits[b]) begin
+    $display("%s: time base %0d: %0d hits, %0d delivered, %0d missing at risk of a busy or reset loss", what, b,
+             hits[b], delivered[b], at_risk[b]);
+  end
   foreach (scoreboard.base_crossings[base]) begin
     $display("%s: time base %0d: %0d crossings, %0d late crossings", what, base,
              scoreboard.base_crossings[base],
@@ -168,12 +187,13 @@ endtask
 // keeps its end of column busy up to the bx reset. Records of the old time
 // base that reach the sorter after its release are late, and each must carry
 // the label and epoch of its own time base, or be dropped and counted.
-task automatic tb_bx_reset_late();
+task automatic tb_bx_reset_late(string what);
   int     old_base;
   int     second_gap;
   real    load;
   longint per_lost_hits;
   longint per_lost_packets;
+  longint late;
   test_start();
   scoreboard.strict_gaps = 1;
   old_base   = model.time_base;
@@ -208,16 +228,18 @@ task automatic tb_bx_reset_late();
   drain();
   test_read_counter(TB_ADDR_PER_LOST_PACKETS, per_lost_packets);
   test_read_counter(TB_ADDR_PER_LOST_HITS, per_lost_hits);
-  $display("bx_reset_late: PER_LOST_PACKETS %0d, PER_LOST_HITS %0d", per_lost_packets, per_lost_hits);
+  $display("%s: PER_LOST_PACKETS %0d, PER_LOST_HITS %0d", what, per_lost_packets, per_lost_hits);
   if (per_lost_hits > tb_missing_hits())
-    test_fail($sformatf("bx_reset_late: PER_LOST_HITS %0d, only %0d hits missing", per_lost_hits,
+    test_fail($sformatf("%s: PER_LOST_HITS %0d, only %0d hits missing", what, per_lost_hits,
                         tb_missing_hits()));
   scoreboard.uncovered_hits    = (per_lost_hits > 0) ? per_lost_hits : 0;
   scoreboard.uncovered_packets = (per_lost_packets > 0) ? per_lost_packets : 0;
-  tb_finish("bx_reset_late");
-  tb_report_bases("bx_reset_late");
-  if (tb_late_count(old_base) == 0 && per_lost_packets <= 0)
-    test_fail("bx_reset_late: no late record of the old time base, delivered or counted");
+  tb_finish(what);
+  tb_report_bases(what);
+  late = 0;
+  for (int base = old_base; base < model.time_base; base++) late += tb_late_count(base);
+  if (late == 0 && per_lost_packets <= 0)
+    test_fail($sformatf("%s: no late record of an earlier time base, delivered or counted", what));
 endtask
 
 // =============================================================================
@@ -375,8 +397,8 @@ task automatic run_timebase_test(input string name, output bit known);
       void'($value$plusargs("RESET_GAP=%d", gap));
       tb_bx_reset_twice(gap, "bx_reset_twice_apart");
     end
-    "bx_reset_late":        tb_bx_reset_late();
-    "bx_reset_late_twice":  tb_bx_reset_late();
+    "bx_reset_late":        tb_bx_reset_late("bx_reset_late");
+    "bx_reset_late_twice":  tb_bx_reset_late("bx_reset_late_twice");
     "framer_loss_counted":  tb_framer_loss_counted(FC_ECR, "framer_loss_counted");
     "framer_loss_bcr":      tb_framer_loss_counted(FC_BCR, "framer_loss_bcr");
     default:                known = 0;
