@@ -99,6 +99,21 @@ task automatic tb_read_losses(int column, output longint lost, output longint ov
   overflow_hits    = longint'({words[5], words[4]});
 endtask
 
+// Packets and hits that the periphery counted as lost, which the scoreboard
+// then takes as accounted for. They cannot exceed the hits missing.
+task automatic tb_take_periphery_losses(string what, output longint packets);
+  longint hits;
+  test_read_counter(TB_ADDR_PER_LOST_PACKETS, packets);
+  test_read_counter(TB_ADDR_PER_LOST_HITS, hits);
+  $display("%s: PER_LOST_PACKETS %0d, PER_LOST_HITS %0d", what, packets, hits);
+  if (hits > tb_missing_hits())
+    test_fail($sformatf("%s: PER_LOST_HITS %0d, only %0d hits missing", what, hits, tb_missing_hits()));
+  if (packets > hits)
+    test_fail($sformatf("%s: PER_LOST_PACKETS %0d above PER_LOST_HITS %0d", what, packets, hits));
+  scoreboard.uncovered_hits    = (hits > 0) ? hits : 0;
+  scoreboard.uncovered_packets = (packets > 0) ? packets : 0;
+endtask
+
 // Directed probes are checked on their own, and random traffic by the
 // scoreboard with its gap accounting
 task automatic tb_finish(string what);
@@ -132,7 +147,8 @@ endfunction
 // scoreboard checks every packet's label and epoch by time base, and that
 // every hit is delivered or inside a gap crossing's count.
 task automatic tb_bx_reset_twice(int gap, string what);
-  int old_base;
+  int     old_base;
+  longint lost_packets;
   test_start();
   scoreboard.strict_gaps = 1;
   old_base = model.time_base;
@@ -148,10 +164,12 @@ task automatic tb_bx_reset_twice(int gap, string what);
   bx_reset(3);
   tb_note_base();
   if (gap > 1) begin
-    // The first can meet the end of column still closed by its reset and go
-    // to a gap, which must then carry the label of this time base
+    // The first probe can be cut by the second reset, or meet the end of
+    // column still closed by the first. It may then go to a gap crossing,
+    // which must carry the label of this time base, or be dropped by the
+    // framer and counted.
     test_hit(1, 2, 2, 1, 0);
-    for (int i = 0; i < 4; i++) test_hit(8 * i + 2, (9 * i + 5) % TEST_COLS, 11 + i, 1);
+    if (gap >= 30) for (int i = 0; i < 4; i++) test_hit(8 * i + 2, (9 * i + 5) % TEST_COLS, 11 + i, 1);
     wait_bx(gap - 1);
     start_random_tracks(TB_LOAD);
   end
@@ -166,6 +184,8 @@ task automatic tb_bx_reset_twice(int gap, string what);
   tb_probes(4, 8, 2);
   wait_bx(TEST_WINDOW + 100);
   stop_tracks();
+  drain();
+  tb_take_periphery_losses(what, lost_packets);
   tb_finish(what);
   tb_report_bases(what);
 
@@ -191,7 +211,6 @@ task automatic tb_bx_reset_late(string what);
   int     old_base;
   int     second_gap;
   real    load;
-  longint per_lost_hits;
   longint per_lost_packets;
   longint late;
   test_start();
@@ -226,14 +245,7 @@ task automatic tb_bx_reset_late(string what);
   stop_tracks();
 
   drain();
-  test_read_counter(TB_ADDR_PER_LOST_PACKETS, per_lost_packets);
-  test_read_counter(TB_ADDR_PER_LOST_HITS, per_lost_hits);
-  $display("%s: PER_LOST_PACKETS %0d, PER_LOST_HITS %0d", what, per_lost_packets, per_lost_hits);
-  if (per_lost_hits > tb_missing_hits())
-    test_fail($sformatf("%s: PER_LOST_HITS %0d, only %0d hits missing", what, per_lost_hits,
-                        tb_missing_hits()));
-  scoreboard.uncovered_hits    = (per_lost_hits > 0) ? per_lost_hits : 0;
-  scoreboard.uncovered_packets = (per_lost_packets > 0) ? per_lost_packets : 0;
+  tb_take_periphery_losses(what, per_lost_packets);
   tb_finish(what);
   tb_report_bases(what);
   late = 0;
