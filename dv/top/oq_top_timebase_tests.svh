@@ -142,8 +142,9 @@ endfunction
 // =============================================================================
 
 // Two bx resets with a middle time base of the given number of crossings,
-// under moderate load with a full sort window held. One crossing is far
-// shorter than a crossing record takes to reach the periphery. The
+// under moderate load with a full sort window held. A middle time base of
+// one crossing is shorter than a crossing record takes to reach the
+// periphery. The
 // scoreboard checks every packet's label and epoch by time base, and that
 // every hit is delivered or inside a gap crossing's count.
 task automatic tb_bx_reset_twice(int gap, string what);
