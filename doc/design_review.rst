@@ -249,3 +249,65 @@ fixed in the RTL, and the table names the test that covers it.
      - moderate
      - A data-path-only maximum delay in the constraints.
      - ``make synth``
+   * - 8
+     - Two bx resets so close that no crossing record of the middle time base
+       reaches the periphery step the epoch once, and packets of the middle
+       time base are labelled in the later one.
+     - serious
+     - A 2-bit time-base number travels with crossing records, periphery
+       records and event heads. The epoch steps once per bx reset, and a
+       packet of another time base is sent late and labelled only from
+       boundaries of its own time base.
+     - ``sorter_restart_skip``, ``framer_restart_skip``,
+       ``framer_restart_skip_lane1``, ``top_bx_reset_twice``,
+       ``top_bx_reset_twice_apart``, ``top_bx_reset_late_twice``
+   * - 9
+     - A record of the old time base that reaches the framer after the restart
+       release is labelled in the new time base.
+     - moderate
+     - The record is labelled from boundaries of its own time base, or
+       dropped and counted when the history holds none.
+     - ``framer_restart_skip``, ``top_bx_reset_late``,
+       ``top_bx_reset_late_twice``
+   * - 10
+     - At a peak-load bx reset on the default build, a packet that arrives
+       before the end-of-column buffer reopens is sent to a gap crossing.
+     - moderate
+     - A four-entry start queue at the end of column holds such packets and
+       writes them first.
+     - ``eoc`` (start-queue case), ``top_bx_reset_peak``,
+       ``top_bx_reset_peak_m32``
+   * - 11
+     - Records that the framer drops because it cannot label them are missing
+       from the loss balance.
+     - serious
+     - The framer's losses are added to the sorter's in the periphery loss
+       counters, in the same cycle when both occur.
+     - ``seu``, ``seu_access``, ``top_framer_loss_counted``,
+       ``top_framer_loss_bcr``, ``top_peak_counters``
+   * - 12
+     - Upsets in the merge, the trigger matcher, the framer and the register
+       bridge are corrected but not counted.
+     - moderate
+     - An upset output per unit (one per clock domain for the bridge) into
+       the periphery and bx upset counters.
+     - ``merge``, ``trigger_upset``, ``framer_upset_random``,
+       ``framer_upset_events``, ``bridge``, ``top_upset``
+   * - 13
+     - The fast-command corrected and dropped counts are kept twice, in the
+       decoder and in the counter bank, with different rules.
+     - minor
+     - The decoder gives increment strobes, and the register file's
+       CORRECTED and DROPPED addresses are served as aliases of the counter
+       bank's counters.
+     - ``fastcmd``, ``slowctrl``, ``top_registers_100k``,
+       ``top_fastcmd_lock``, ``top_counter_atomic``
+   * - 14
+     - Nothing showed that a hit is neither lost nor duplicated between the
+       super-pixel and the merge output.
+     - moderate
+     - Proofs from the discriminators of a column: unbounded to the column
+       bus, bounded to the merge output. The same properties run as
+       concurrent assertions in simulation.
+     - ``make formal-chain_sp_column``, ``formal-chain_sp``,
+       ``formal-chain``, ``formal-chain_drop_reach``, ``chain``

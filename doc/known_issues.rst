@@ -16,10 +16,6 @@ known issues and does not fail on them.
   Verilator was not tried on this build, because its first pass elaborates
   the whole design (5.2 GB at 256 x 256) when the parameterized column cannot
   be a hierarchical block.
-- ``top_bx_reset_peak`` On the default build at peak load, a bx reset still
-  sends one packet (one hit) to a gap crossing while the sorter drains the old
-  time base. The same test passes on the 32 x 32 build
-  (``top_bx_reset_peak_m32``, seeds 1 to 8).
 
 Missed targets
 ==============
@@ -41,19 +37,22 @@ Features not built yet
 
 - The layout run (``make pnr``), the equivalence check of routed netlists, ``make coverage``
   and the netlist test with single-copy upsets.
-- The proof that nothing is lost or duplicated covers the end of column and
-  the merge only, bounded at depth 26 with both sides of the end of column on
-  one clock, and leaves out the super-pixel. The overflow properties and
-  "every written packet leaves" are checked in simulation only (``chain``).
+- The proof that nothing is lost or duplicated is unbounded from the
+  discriminators to the column bus (``make formal-chain_sp_column``, by
+  induction) and bounded beyond it: at depth 26 from the discriminators to the
+  merge output (``formal-chain_sp``) and at depth 34 from the column bus
+  (``formal-chain``), where a drop at a full end-of-column buffer can be
+  reached. With the two clocks of the end of column apart
+  (``formal-chain_split``) it is bounded at 24 steps, which ends before a
+  packet can leave the merge. The proofs use two active stations of an
+  eight-station 2 x 4 column, without configuration writes, test pulses or
+  upsets. A bounded time to the bus (48 crossings) and "every written packet
+  leaves" are checked in simulation only (``chain``). Two induction helpers
+  of the harness (every station stamps the same crossing, the followed
+  crossing is stamped once) are not written again as concurrent assertions.
 - The trigger-matching proofs are bounded at 16 cycles (general case) and 20
   cycles (overlapping windows), on a buffer of 4 entries and 2 pending
   triggers, without mode changes or bx resets.
-- The mutant table holds no row of the trigger matcher or of the counter
-  bank yet. Their units are in the table and join the run once rows are
-  drawn for them.
-- Upsets in the merge, the trigger matcher, the framer and the register
-  bridge are corrected but not counted, because those units have no upset
-  output.
 - Under Verilator, ``cdc_fifo``, ``eoc`` (seed 1), ``tmr_upset`` and every
   ``tb_top`` test fail at start-up: Verilator starts the history that
   ``$past`` keeps from random values, so ``a_clear_to_zero`` of the FIFO
@@ -65,28 +64,35 @@ Features not built yet
 Weaknesses found by reasoning
 =============================
 
-- Two bx resets so close that no crossing record of the middle time base
-  reaches the periphery step the epoch once instead of twice, and packets of
-  the middle time base can be labelled in the later one. Neither the sorter
-  nor the framer can see the second reset. A packet of the middle time base
-  still held at the sorter input is sent as late.
-- A record of the old time base that reaches the framer after the restart
-  release is labelled in the new time base, because records carry no
-  time-base tag.
+- The time-base number is 2 bits wide, so four or more bx resets within the
+  life of a record in the periphery, or between two crossing records that
+  reach it, make it wrap. The specification bounds this to no four bx resets
+  within 4,096 bx cycles.
+- More than four packets of one column that arrive before its end-of-column
+  buffer reopens after a bx reset (for example while the periphery is also in
+  reset) overflow the start queue and go to a gap crossing, where they are
+  counted.
+- A packet that reaches the sorter ahead of the first crossing record of its
+  time base is sent as late. It is labelled if the framer holds a boundary of
+  that time base by then, and otherwise dropped and counted. This was found
+  by reasoning and not seen in the tests.
+- No stimulus of ``top_bx_reset_late`` produced a late record before a bx
+  reset, so only late records after it are covered at the top level. The bx
+  reset clears the bx-domain counters, so that test bounds ``PER_LOST_HITS``
+  by the missing hits rather than balancing it exactly.
 - Crossings before the first crossing record after a periphery reset are
   labelled by counting back from it. A BCR or ECR that acted while the
   periphery discarded crossing records makes those labels wrong.
-- Records that the framer drops because they are older than its label
-  history are counted on its loss outputs, which are not yet connected to the
-  periphery loss counters.
 - A gap record whose first loss is newer than the periphery's latest
   crossing record would be dropped and counted by the framer. It was not seen
   in the tests.
 - After a run of dropped crossings the 2-bit epoch can alias, so receivers
   cannot order across it. The testbench's lane merge orders labels within
   half the label range only.
-- The trigger matcher's 2-bit time-base tag can mistake an old entry for a
-  current one after more than three bx resets while the sorter still drains.
+- The trigger matcher keeps its own count of restart records rather than the
+  records' time-base number, so after four or more bx resets while the sorter
+  still drains (beyond the specified horizon) it can take an old entry for a
+  current one.
   Records lost to truncation after TRIGGER_LATENCY was raised can be counted
   as unmatched.
 - The sorter's loss counts and its discard gap record saturate at 16 bits,
@@ -123,3 +129,8 @@ Weaknesses found by reasoning
 - The peak test of the default build reconciles column 0 only over I2C,
   because each column's read costs about 10,000 bx cycles of simulation.
   Every column is reconciled on the 32 x 32 build by ``top_peak_counters``.
+- The matcher's unit test of mode changes (``trigger_mode_change``) runs
+  without triggers, so events around a mode change are left to the top-level
+  test ``top_trigger_mode_change``.
+- The periphery's upset popcount takes at most 256 inputs. A build with 256
+  super-pixel columns would need a third stage. No shipped build reaches it.
