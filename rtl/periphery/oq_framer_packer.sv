@@ -92,6 +92,8 @@ module oq_framer_packer
   logic [SLOT_W-1:0]       packed_count[N_LANES];
   logic [SLOT_W-1:0]       packed_r[N_LANES];
   logic [LOAD_W-1:0]       lane_load[N_LANES];
+  logic [N_LANES-1:0]      lane_active;
+  logic [N_LANES-1:0]      lane_best;
   logic                    best_found;
   logic [LANE_INDEX_W-1:0] best_lane;
   logic                    best_found_r;
@@ -123,15 +125,28 @@ module oq_framer_packer
     end
   end
 
+  // Every pair of lanes is compared at once, and a tie goes to the lower lane
   always_comb begin
-    best_found = 1'b0;
+    for (int i = 0; i < N_LANES; i++) begin
+      lane_active[i] = (i_lane_state[i] == LANE_ACTIVE);
+    end
+  end
+
+  always_comb begin
+    for (int i = 0; i < N_LANES; i++) begin
+      lane_best[i] = lane_active[i];
+      for (int j = 0; j < N_LANES; j++) begin
+        if (j < i && lane_active[j] && !(lane_load[i] < lane_load[j])) lane_best[i] = 1'b0;
+        if (j > i && lane_active[j] && lane_load[j] < lane_load[i]) lane_best[i] = 1'b0;
+      end
+    end
+  end
+
+  always_comb begin
+    best_found = |lane_active;
     best_lane  = '0;
     for (int i = 0; i < N_LANES; i++) begin
-      if (i_lane_state[i] == LANE_ACTIVE &&
-          (!best_found || lane_load[i] < lane_load[best_lane])) begin
-        best_found = 1'b1;
-        best_lane  = LANE_INDEX_W'(i);
-      end
+      if (lane_best[i]) best_lane = best_lane | LANE_INDEX_W'(i);
     end
   end
 
@@ -178,16 +193,19 @@ module oq_framer_packer
 
   // The item lands at the fill before this cycle's emission and the emitted
   // block is shifted out last, so that the wide shifter never waits for the
-  // lane queues. Room is judged the same way.
+  // lane queues. Room is judged on the same fill against the largest item,
+  // which keeps the adders out of the ready chain. The accumulator empties
+  // by one block per cycle, faster than the lanes take blocks, so the unused
+  // room costs no throughput.
   logic                    room;
   logic                    lane_ready;
   logic                    accept;
   logic [LANE_INDEX_W-1:0] item_lane;
   logic [FILL_W:0]         fill_sum;
   logic [FILL_W-1:0]       fill_end;
+  logic [FILL_W-1:0]       place_r;
 
-  assign room       = (FILL_W + 1)'(packer.fill) + (FILL_W + 1)'(i_item_length)
-                   <= (FILL_W + 1)'(ACC_NIBBLES);
+  assign room       = (packer.fill <= FILL_W'(ACC_NIBBLES - ITEM_NIBBLES));
   assign lane_ready = !i_item_start || (best_active && !i_lanes_change);
   assign accept     = i_item_valid && room && lane_ready;
   assign o_ready    = !i_item_valid || (room && lane_ready);
@@ -197,13 +215,24 @@ module oq_framer_packer
                                            & ~(FILL_W + 1)'(SLOT_NIB - 1))
                                         : fill_sum);
 
+  // The shifter takes its position from a copy of the fill of its own, since
+  // it loads each bit with a few hundred gates. The copy is reloaded with the
+  // voted fill in every cycle.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      place_r <= '0;
+    end else begin
+      place_r <= packer_nxt.fill;
+    end
+  end
+
   always_comb begin
     acc_joined  = acc_r;
     fill_joined = packer.fill;
     tags_joined = packer.tags;
     packer_nxt  = packer;
     if (accept) begin
-      acc_joined      = acc_r | (ACC_W'(i_item_nibbles) << (4 * packer.fill));
+      acc_joined      = acc_r | (ACC_W'(i_item_nibbles) << (4 * place_r));
       fill_joined     = fill_end;
       packer_nxt.open = !i_item_end;
       packer_nxt.lane = item_lane;
@@ -260,7 +289,10 @@ module oq_framer_packer
 
   // The released label goes out on idle blocks only once every block ahead of
   // it has reached its lane queue, so that no lane can announce a crossing
-  // that it has still to send.
+  // that it has still to send. A release taken in one cycle is counted
+  // against the registered fill in the next, to keep the next-state adders
+  // out of this count.
+  logic                release_r;
   logic                waiting_r;
   logic [SLOT_W-1:0]   blocks_ahead_r;
   logic                waiting_known_r;
@@ -271,11 +303,12 @@ module oq_framer_packer
   logic [SLOT_W-1:0]   blocks_left;
 
   assign take_release = i_release_valid && o_ready;
-  assign blocks_new   = SLOT_W'(packer_nxt.fill >> $clog2(SLOT_NIB));
+  assign blocks_new   = SLOT_W'(packer.fill >> $clog2(SLOT_NIB)) - SLOT_W'(emit);
   assign blocks_left  = blocks_ahead_r - SLOT_W'(emit);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
+      release_r        <= 1'b0;
       waiting_r        <= 1'b0;
       blocks_ahead_r   <= '0;
       waiting_known_r  <= 1'b0;
@@ -284,26 +317,33 @@ module oq_framer_packer
       o_released_valid <= 1'b0;
       o_released_label <= '0;
       o_released_epoch <= '0;
-    end else if (take_release) begin
-      if (blocks_new == '0) begin
-        waiting_r        <= 1'b0;
-        o_released_valid <= i_release_known;
-        o_released_label <= i_release_label;
-        o_released_epoch <= i_release_epoch;
-      end else begin
-        waiting_r       <= 1'b1;
-        blocks_ahead_r  <= blocks_new;
+    end else begin
+      release_r <= take_release;
+      if (take_release) begin
         waiting_known_r <= i_release_known;
         waiting_label_r <= i_release_label;
         waiting_epoch_r <= i_release_epoch;
       end
-    end else if (waiting_r) begin
-      blocks_ahead_r <= blocks_left;
-      if (blocks_left == '0) begin
-        waiting_r        <= 1'b0;
-        o_released_valid <= waiting_known_r;
-        o_released_label <= waiting_label_r;
-        o_released_epoch <= waiting_epoch_r;
+
+      // a newer release replaces one still waiting
+      if (release_r) begin
+        if (blocks_new == '0) begin
+          waiting_r        <= 1'b0;
+          o_released_valid <= waiting_known_r;
+          o_released_label <= waiting_label_r;
+          o_released_epoch <= waiting_epoch_r;
+        end else begin
+          waiting_r      <= 1'b1;
+          blocks_ahead_r <= blocks_new;
+        end
+      end else if (waiting_r) begin
+        blocks_ahead_r <= blocks_left;
+        if (blocks_left == '0) begin
+          waiting_r        <= 1'b0;
+          o_released_valid <= waiting_known_r;
+          o_released_label <= waiting_label_r;
+          o_released_epoch <= waiting_epoch_r;
+        end
       end
     end
   end
@@ -331,6 +371,14 @@ module oq_framer_packer
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     accept && i_item_start |-> i_lane_state[item_lane] == LANE_ACTIVE)
   else $error("oq_framer_packer: crossing assigned to a lane that is not active");
+
+  a_place_copy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) place_r == packer.fill)
+  else $error("oq_framer_packer: shifter position %0d, fill %0d", place_r, packer.fill);
+
+  a_one_best_lane :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(lane_best) && (best_found == |lane_best))
+  else $error("oq_framer_packer: lane choice %b", lane_best);
 
   a_item_length :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
