@@ -334,9 +334,8 @@ module oq_framer
 
   localparam int LANES_MAX = N_LANES;
 
-  logic [LANES_W-1:0] lanes_r;
   logic [LANES_W-1:0] lanes_enabled;
-  logic               lane_enable[N_LANES];
+  logic               lane_enable_r[N_LANES];
   logic               lanes_change;
   oq_lane_state_e     lane_state[N_LANES];
   logic [COUNT_W-1:0] lane_count[N_LANES];
@@ -352,23 +351,23 @@ module oq_framer
   oq_epoch_t          released_epoch;
   logic               packer_mismatch;
 
+  // Zero lanes counts as one, and more than the build has as all of them.
+  // The enables are registered so that the packer's ready sees only them.
+  assign lanes_enabled = (i_lanes == '0) ? LANES_W'(1)
+                       : (int'(i_lanes) > LANES_MAX) ? LANES_W'(LANES_MAX) : i_lanes;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      lanes_r <= LANES_W'(1);
+      for (int i = 0; i < N_LANES; i++) lane_enable_r[i] <= (i == 0);
     end else begin
-      lanes_r <= i_lanes;
+      for (int i = 0; i < N_LANES; i++) lane_enable_r[i] <= (i < int'(lanes_enabled));
     end
   end
-
-  // Zero lanes counts as one, and more than the build has as all of them
-  assign lanes_enabled = (lanes_r == '0) ? LANES_W'(1)
-                       : (int'(lanes_r) > LANES_MAX) ? LANES_W'(LANES_MAX) : lanes_r;
 
   always_comb begin
     lanes_change = 1'b0;
     for (int i = 0; i < N_LANES; i++) begin
-      lane_enable[i] = (i < int'(lanes_enabled));
-      if (lane_enable[i] != (lane_state[i] inside {LANE_TRAINING, LANE_ACTIVE})) begin
+      if (lane_enable_r[i] != (lane_state[i] inside {LANE_TRAINING, LANE_ACTIVE})) begin
         lanes_change = 1'b1;
       end
     end
@@ -434,7 +433,7 @@ module oq_framer
     oq_framer_lane u_lane (
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
-      .i_enable       (lane_enable[i]),
+      .i_enable       (lane_enable_r[i]),
       .i_apply        (boundary),
       .i_write        (lane_write[i]),
       .i_write_control(write_control),

@@ -105,7 +105,7 @@ module oq_framer_lane
 
   assign used    = write_ptr - read_ptr;
   assign o_count = COUNT_W'(used);
-  assign o_full  = (used == PTR_W'(DEPTH));
+  assign o_full  = (write_ptr == (read_ptr ^ PTR_W'(DEPTH)));
   assign head    = queue_r[read_ptr[INDEX_W-1:0]];
 
   assign write_ptr_nxt = write_ptr + PTR_W'(i_write);

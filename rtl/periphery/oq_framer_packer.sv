@@ -94,9 +94,8 @@ module oq_framer_packer
   logic [LOAD_W-1:0]       lane_load[N_LANES];
   logic [N_LANES-1:0]      lane_active;
   logic [N_LANES-1:0]      lane_best;
-  logic                    best_found;
   logic [LANE_INDEX_W-1:0] best_lane;
-  logic                    best_found_r;
+  logic [N_LANES-1:0]      best_r;
   logic [LANE_INDEX_W-1:0] best_lane_r;
   logic                    best_active;
 
@@ -143,8 +142,7 @@ module oq_framer_packer
   end
 
   always_comb begin
-    best_found = |lane_active;
-    best_lane  = '0;
+    best_lane = '0;
     for (int i = 0; i < N_LANES; i++) begin
       if (lane_best[i]) best_lane = best_lane | LANE_INDEX_W'(i);
     end
@@ -152,15 +150,15 @@ module oq_framer_packer
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      best_found_r <= 1'b0;
-      best_lane_r  <= '0;
+      best_r      <= '0;
+      best_lane_r <= '0;
     end else begin
-      best_found_r <= best_found;
-      best_lane_r  <= best_lane;
+      best_r      <= lane_best;
+      best_lane_r <= best_lane;
     end
   end
 
-  assign best_active = best_found_r && i_lane_state[best_lane_r] == LANE_ACTIVE;
+  assign best_active = |(best_r & lane_active);
 
   // ---------------------------------------------------------------------------
   // Block emission
@@ -377,7 +375,8 @@ module oq_framer_packer
   else $error("oq_framer_packer: shifter position %0d, fill %0d", place_r, packer.fill);
 
   a_one_best_lane :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(lane_best) && (best_found == |lane_best))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    $onehot0(lane_best) && (|lane_active == |lane_best))
   else $error("oq_framer_packer: lane choice %b", lane_best);
 
   a_item_length :
