@@ -94,11 +94,14 @@ lint-%: FORCE
 # one model per build, top and file set, and every test and seed of that
 # model runs from it, with the seed, the random start and the plusargs given
 # at run time. A test runs in the simulator unless NAME_SIM names Verilator,
-# and SIM=verilator on the command line runs every selected test in Verilator.
+# the top-level tests of the full-size builds run in FULL_SIZE_SIM, and
+# SIM=verilator or SIM=simulator on the command line runs every selected test
+# in that one.
 TESTS :=
 include $(wildcard dv/unit/*/test.mk dv/top/*.mk)
 
-SIM ?=
+SIM           ?=
+FULL_SIZE_SIM ?= simulator
 
 # The longest full-size runs take their memory slots first, so that they do
 # not close the run
@@ -112,7 +115,7 @@ run_seed   = $(word 2,$(subst /, ,$(1)))
 test_files = $(foreach file,$(1),$(if $(filter %.f,$(file)),-f $(file),$(file)))
 test_build = $(or $($(1)_BUILD),default)
 full_size  = $(and $(filter oq_top,$($(1)_DUT)),$(filter-out m32,$(call test_build,$(1))))
-test_sim   = $(or $(SIM),$($(1)_SIM),simulator)
+test_sim   = $(or $(SIM),$($(1)_SIM),$(if $(call full_size,$(1)),$(FULL_SIZE_SIM)),simulator)
 
 # Top-level runs of the larger builds take several GB each in the simulator,
 # so they share HEAVY_SLOTS slots and the 512 x 512 build takes all of them
@@ -124,29 +127,71 @@ test_slots   = $(or $($(1)_SLOTS),$(if $(filter verilator,$(call test_sim,$(1)))
 # Verilator models
 # -----------------------------------------------------------------------------
 
-# A model is named by its top, build and file lists. Models of oq_top
-# verilate the super-pixel as a hierarchical block, which keeps the C++ of
-# the matrix to one copy. Warnings are left to make lint. A run stops with
-# exit code 1 at its first $error or failed assertion, before the testbench
-# prints its verdict, because a run that went on past one would end with exit
-# code 0.
+# A model is named by its top, build and file lists. Warnings are left to
+# make lint. A run stops with exit code 1 at its first $error or failed
+# assertion, before the testbench prints its verdict, because a run that went
+# on past one would end with exit code 0.
 #
-# The C++ is compiled without optimization, because gcc takes minutes over the
-# one initial process into which Verilator inlines the tasks of tb_top at any
-# higher level.
+# Models of oq_top on the 32 x 32 build verilate the super-pixel as a
+# hierarchical block. Their C++ is compiled without optimization, because gcc
+# takes minutes over the one initial process into which Verilator inlines the
+# tasks of tb_top at any higher level.
 VERILATOR_HIER    ?= dv/common/hierarchy.vlt
 VERILATOR_JOBS    ?= 4
 VERILATOR_OPT     ?= -O0
 VERILATOR_OPTIONS ?=
-VERILATOR_COMPILE  = verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-                     --x-assign unique --x-initial unique -j $(VERILATOR_JOBS) \
-                     -MAKEFLAGS OPT_FAST=$(VERILATOR_OPT) -MAKEFLAGS OPT_SLOW=$(VERILATOR_OPT) \
-                     $(VERILATOR_OPTIONS)
+VERILATOR_FLAGS    = --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+                     --x-assign unique --x-initial unique $(VERILATOR_OPTIONS)
+VERILATOR_COMPILE  = verilator --binary $(VERILATOR_FLAGS) -j $(VERILATOR_JOBS) \
+                     -MAKEFLAGS OPT_FAST=$(VERILATOR_OPT) -MAKEFLAGS OPT_SLOW=$(VERILATOR_OPT)
 VERILATOR_RUN      = +verilator+rand+reset+2
+
+# Models of oq_top on the full-size builds take every column from one
+# library, which Verilator builds from oq_column alone. The testbench is then
+# verilated with the library's wrapper in place of each column, so that no
+# pass holds the whole matrix. Verilator's --hierarchical mode cannot serve
+# here: its first pass elaborates the whole design (5.7 GB on the 256 x 256
+# build), and it replaces a parameterized block only when it is given a
+# parameter file, hence the empty one.
+#
+# The column and the design are compiled at COLUMN_OPT and MODEL_OPT. C++
+# files over LARGE_CPP_KB hold the initial process of tb_top and are compiled
+# without optimization.
+COLUMN_OPT   ?= -O2
+MODEL_OPT    ?= -O2
+LARGE_CPP_KB ?= 4096
+
+build_define = $(or $(shell sed -n 's/.*+define+$(2)=\([0-9]*\).*/\1/p' rtl/builds/$(1).f), \
+                 $(shell sed -n 's/^.define $(2) \([0-9]*\).*/\1/p' rtl/pkg/oq_config.svh))
+SP_ROWS         := $(shell sed -n 's/.*localparam int SP_ROWS *= *\([0-9]*\);.*/\1/p' rtl/pkg/oq_pkg.sv)
+column_stations  = $(shell echo $$(( $(call build_define,$(1),OQ_N_ROWS) / $(SP_ROWS) )))
 
 model_name  = $($(1)_TOP)-$(call test_build,$(1))-$(subst $(eval) ,.,$(basename $(notdir $($(1)_FILES))))
 model_dir   = $(BUILD)/model/$(call model_name,$(1))
 model_slots = $(if $(call full_size,$(1)),$(if $(filter m512,$(call test_build,$(1))),$(HEAVY_SLOTS),1),0)
+
+# $(call column_model,TEST,DIR,STATIONS): steps of a full-size model of oq_top
+column_model = \
+  verilator --cc $(VERILATOR_FLAGS) --lib-create oq_column_lib --top-module oq_column \
+    -GN_STATIONS=$(3) -Mdir $(2)/column $(call design_files,$(call test_build,$(1))) \
+  --then verilator --cc --exe --main $(VERILATOR_FLAGS) --hierarchical-params-file /dev/null \
+    --hierarchical-block oq_column,oq_column_lib,N_STATIONS,$(3) -Mdir $(2) -o sim \
+    $(2)/column/oq_column_lib.sv -f rtl/builds/$(call test_build,$(1)).f \
+    $(call test_files,$($(1)_FILES)) --top-module $($(1)_TOP) \
+  --then $(PYTHON) scripts/testrun.py model-make --dir $(2) --prefix V$($(1)_TOP) \
+    --library column/liboq_column_lib.a --library-makefile Voq_column.mk \
+    --library-opt=$(COLUMN_OPT) --large-kb $(LARGE_CPP_KB) \
+  --then make -C $(2) -f V$($(1)_TOP).mk -j $(VERILATOR_JOBS) OPT_FAST=$(MODEL_OPT) OPT_SLOW=$(MODEL_OPT)
+
+# $(call flat_model,TEST,DIR): one verilation and build of any other model
+flat_model = \
+  $(VERILATOR_COMPILE) $(if $(filter oq_top,$($(1)_DUT)),--hierarchical $(VERILATOR_HIER)) \
+    -Mdir $(2) -o sim -f rtl/builds/$(call test_build,$(1)).f \
+    $(call test_files,$($(1)_FILES)) --top-module $($(1)_TOP)
+
+model_steps = $(if $(call full_size,$(1)), \
+                $(call column_model,$(1),$(2),$(call column_stations,$(call test_build,$(1)))), \
+                $(call flat_model,$(1),$(2)))
 
 define verilator_model
 MODELS += $(call model_name,$(1))
@@ -154,9 +199,7 @@ MODELS += $(call model_name,$(1))
 $(call model_dir,$(1))/status: FORCE
 	-@$$(PYTHON) scripts/testrun.py model --name $(call model_name,$(1)) --status $$@ \
 	  --slots $(call model_slots,$(1)) --slot-count $$(HEAVY_SLOTS) --slot-dir $$(BUILD)/test/.slots -- \
-	  $$(VERILATOR_COMPILE) $(if $(filter oq_top,$($(1)_DUT)),--hierarchical $$(VERILATOR_HIER)) \
-	  -Mdir $$(@D) -o sim -f rtl/builds/$(call test_build,$(1)).f \
-	  $(call test_files,$($(1)_FILES)) --top-module $($(1)_TOP)
+	  $$(call model_steps,$(1),$(call model_dir,$(1)))
 endef
 
 MODELS :=

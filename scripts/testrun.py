@@ -133,9 +133,21 @@ def model_state(status_file):
     return words[0] if words else "missing"
 
 
+def split_steps(command):
+    steps = [[]]
+    for word in command:
+        if word == "--then":
+            steps.append([])
+        else:
+            steps[-1].append(word)
+    return [step for step in steps if step]
+
+
 def model(args):
     """Compile one model, holding its memory slots, and write its state
-    (built or failed) into the status file; the build log stays beside it"""
+    (built or failed) into the status file; the build log stays beside it.
+    The command may hold several steps joined by --then, which run in turn
+    until one fails."""
     status_file = Path(args.status)
     status_file.parent.mkdir(parents=True, exist_ok=True)
     status_file.unlink(missing_ok=True)
@@ -146,14 +158,46 @@ def model(args):
     command = args.command[1:] if args.command[:1] == ["--"] else args.command
     log_path = status_file.parent / "build.log"
     start = time.monotonic()
+    returncode = 0
     with open(log_path, "w") as log:
-        returncode = subprocess.run(command, stdout=log, stderr=subprocess.STDOUT).returncode
+        for step in split_steps(command):
+            step_start = time.monotonic()
+            log.write(f"step: {' '.join(step)}\n")
+            log.flush()
+            returncode = subprocess.run(step, stdout=log, stderr=subprocess.STDOUT).returncode
+            log.write(f"step took {time.monotonic() - step_start:.1f} s, exit code {returncode}\n")
+            log.flush()
+            if returncode != 0:
+                break
     seconds = time.monotonic() - start
     state = "built" if returncode == 0 else "failed"
     status_file.write_text(f"{state}\t{seconds:.1f}\n")
     print(f"model {args.name:<40} {state:<7} {seconds:7.1f} s")
     if returncode != 0:
         print("".join(log_path.read_text(errors="replace").splitlines(keepends=True)[-20:]))
+
+
+def model_make(args):
+    """Write the makefile that the model's own makefile includes for its
+    hierarchical blocks: the block library and its rule, and the largest
+    C++ files, which are compiled without optimization. Those include the
+    precompiled header's source, since gcc refuses a header precompiled at
+    another level."""
+    model_dir = Path(args.dir)
+    library = Path(args.library)
+    lines = [f"VM_HIER_LIBS := {library}", "",
+             f"{library}:",
+             f"\t$(MAKE) -C {library.parent} -f {args.library_makefile} {library.name} "
+             f"OPT_FAST={args.library_opt} OPT_SLOW={args.library_opt}", ""]
+    large = sorted(path for path in model_dir.glob(f"{args.prefix}*.cpp")
+                   if path.stat().st_size > args.large_kb * 1024)
+    for path in large:
+        for speed in ("FAST", "SLOW"):
+            lines.append(f"{path.stem}.o: override OPT_{speed} = -O0")
+            lines.append(f"{path.stem}.o: override VK_PCH_I_{speed} = -include {args.prefix}__pch.h")
+    (model_dir / f"{args.prefix}_hier.mk").write_text("\n".join(lines) + "\n")
+    sizes = ", ".join(f"{path.name} ({path.stat().st_size // 1024} kB)" for path in large)
+    print(f"compiled without optimization: {sizes or 'none'}")
 
 
 # -----------------------------------------------------------------------------
@@ -244,6 +288,14 @@ def main():
     model_parser.add_argument("--slot-dir", default="build/test/.slots")
     model_parser.add_argument("command", nargs=argparse.REMAINDER)
 
+    model_make_parser = commands.add_parser("model-make")
+    model_make_parser.add_argument("--dir", required=True)
+    model_make_parser.add_argument("--prefix", required=True)
+    model_make_parser.add_argument("--library", required=True)
+    model_make_parser.add_argument("--library-makefile", required=True)
+    model_make_parser.add_argument("--library-opt", required=True)
+    model_make_parser.add_argument("--large-kb", type=int, required=True)
+
     report_parser = commands.add_parser("report")
     report_parser.add_argument("--build", required=True)
     report_parser.add_argument("--known", default="")
@@ -255,6 +307,9 @@ def main():
         return 0
     if args.action == "model":
         model(args)
+        return 0
+    if args.action == "model-make":
+        model_make(args)
         return 0
     return report(args)
 
