@@ -252,11 +252,20 @@ module oq_cdc_side #(
 
   // verilog_format: off
 `ifndef SYNTHESIS
+  // Set from the first edge on, so that $past never reads the history before
+  // it. The initial value is wanted here: a simulator may start that history
+  // from random values.
+  logic past_valid_r;
+
+  initial past_valid_r = 1'b0;
+
+  always @(posedge i_clk) past_valid_r <= 1'b1;
+
   // Sampled rather than in disable iff, so an unknown pointer before the
   // first restart is never compared
   property p_gray_step;
     @(posedge i_clk) disable iff (!i_rst_n)
-    state.armed && !$past(clear) |-> (ptr_gray == $past(ptr_gray))
+    past_valid_r && state.armed && !$past(clear) |-> (ptr_gray == $past(ptr_gray))
                                   || (ptr_gray == bin_to_gray(gray_to_bin($past(ptr_gray)) + PTR_W'(1)));
   endproperty
   a_gray_step :
@@ -264,7 +273,7 @@ module oq_cdc_side #(
   else $error("oq_cdc_side: Gray pointer moved more than one step");
 
   property p_clear_to_zero;
-    @(posedge i_clk) $past(clear) |-> (ptr_gray == '0);
+    @(posedge i_clk) past_valid_r && $past(clear) |-> (ptr_gray == '0);
   endproperty
   a_clear_to_zero :
   assert property (p_clear_to_zero)

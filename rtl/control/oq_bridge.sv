@@ -321,9 +321,24 @@ module oq_bridge
   // ---------------------------------------------------------------------------
 
 `ifndef SYNTHESIS
+  // Set from the first edge of each clock on, so that $past never reads the
+  // history before it. The initial values are wanted here: a simulator may
+  // start that history from random values.
+  logic bx_past_valid_r;
+  logic per_past_valid_r;
+
+  initial begin
+    bx_past_valid_r  = 1'b0;
+    per_past_valid_r = 1'b0;
+  end
+
+  always @(posedge i_bx_clk) bx_past_valid_r <= 1'b1;
+
+  always @(posedge i_per_clk) per_past_valid_r <= 1'b1;
+
   // Request rises only after the last acknowledge has dropped
   property p_bx_request_after_ack_low;
-    @(posedge i_bx_clk) disable iff (!i_bx_rst_n) $rose(
+    @(posedge i_bx_clk) disable iff (!i_bx_rst_n) bx_past_valid_r && $rose(
         bx_req
     ) |-> !bx_ack_s;
   endproperty
@@ -333,7 +348,7 @@ module oq_bridge
 
   property p_bx_snapshot_stable;
     @(posedge i_bx_clk) disable iff (!i_bx_rst_n)
-      (bx_q.xfer != XFER_IDLE) && (bx_q.xfer != XFER_LOAD) |-> $stable(
+      bx_past_valid_r && (bx_q.xfer != XFER_IDLE) && (bx_q.xfer != XFER_LOAD) |-> $stable(
         bx_snapshot
     );
   endproperty
@@ -342,7 +357,7 @@ module oq_bridge
   else $error("oq_bridge: snapshot changed during an image");
 
   property p_bx_kind_stable;
-    @(posedge i_bx_clk) disable iff (!i_bx_rst_n) bx_req && $past(
+    @(posedge i_bx_clk) disable iff (!i_bx_rst_n) bx_past_valid_r && bx_req && $past(
         bx_req
     ) |-> $stable(
         bx_eoi
@@ -353,7 +368,7 @@ module oq_bridge
   else $error("oq_bridge: transfer kind changed under a request");
 
   property p_per_ack_needs_request;
-    @(posedge i_per_clk) disable iff (!i_per_rst_n) $rose(
+    @(posedge i_per_clk) disable iff (!i_per_rst_n) per_past_valid_r && $rose(
         per_q.ack
     ) |-> $past(
         per_req_s
@@ -364,7 +379,7 @@ module oq_bridge
   else $error("oq_bridge: acknowledge without a request");
 
   property p_per_cfg_only_at_eoi;
-    @(posedge i_per_clk) disable iff (!i_per_rst_n) !$stable(
+    @(posedge i_per_clk) disable iff (!i_per_rst_n) per_past_valid_r && !$stable(
         o_per_cfg
     ) |-> $past(
         per_apply

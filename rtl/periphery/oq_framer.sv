@@ -463,8 +463,18 @@ module oq_framer
   // Assertions
   // ---------------------------------------------------------------------------
 
+  // Every check is off at the first edge, whose sampled state and $past
+  // history come from before any reset, since the reset reaching this block
+  // is itself a register. $sampled keeps the disable on the value before the
+  // edge. The initial value is wanted here.
+  logic past_valid_r;
+
+  initial past_valid_r = 1'b0;
+
+  always @(posedge i_clk) past_valid_r <= 1'b1;
+
   a_input_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(past_valid_r))
     i_valid && !o_ready && $past(open_r) |=> i_valid && $stable(i_data))
   else $error("oq_framer: input record changed while stalled");
 
@@ -477,20 +487,20 @@ module oq_framer
   else $error("oq_framer: lane 0 not zero in reset");
 
   a_one_unit_crossings :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(past_valid_r))
     take && !inside_r && i_data.kind == OUT_RECORD
     && (i_data.sorted.late || i_data.sorted.record.kind == REC_GAP)
     |-> i_data.sorted.crossing_start && i_data.sorted.crossing_end)
   else $error("oq_framer: late or gap record not a crossing of its own");
 
   a_events_closed :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(past_valid_r))
     take && inside_r |-> i_data.kind != OUT_EVENT_START
     && !(i_data.kind == OUT_RECORD && i_data.sorted.record.kind == REC_GAP))
   else $error("oq_framer: event start or gap record inside an event");
 
   a_event_label :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(past_valid_r))
     s1_move && keep && s1_data_r.kind == OUT_EVENT_START |-> crossing_label == s1_data_r.head.label)
   else $error("oq_framer: event label %0d, crossing record gave %0d", s1_data_r.head.label,
               crossing_label);

@@ -259,38 +259,51 @@ module oq_framer_lane
   // Assertions
   // ---------------------------------------------------------------------------
 
+  // Every check is off at the first edge, whose sampled state and $past
+  // history come from before any reset, since the reset reaching this block
+  // is itself a register. $sampled keeps the disable on the value before the
+  // edge. Bit 1 is set one edge later for a look two edges back. The initial
+  // value is wanted here.
+  logic [1:0] past_valid_r;
+
+  initial past_valid_r = '0;
+
+  always @(posedge i_clk) past_valid_r <= {past_valid_r[0], 1'b1};
+
   a_no_overflow :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_write |-> !o_full)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(past_valid_r[0]))
+    i_write |-> !o_full)
   else $error("oq_framer_lane: write to a full queue");
 
   a_used_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) used <= PTR_W'(DEPTH))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(past_valid_r[0]))
+    used <= PTR_W'(DEPTH))
   else $error("oq_framer_lane: pointer difference %0d", used);
 
   a_write_when_open :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(past_valid_r[0]))
     i_write |-> control.state inside {LANE_ACTIVE, LANE_DRAINING})
   else $error("oq_framer_lane: block written to a lane in state %s", control.state.name());
 
   // Once running, the gearbox finds a block at every take point
   a_never_starves :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(past_valid_r[1]))
     running && $past(running) && $past(running, 2) && need |-> stage_valid_r)
   else $error("oq_framer_lane: gearbox starved");
 
   a_off_is_zero :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(past_valid_r[0]))
     !running && $past(!running) |-> o_word == '0)
   else $error("oq_framer_lane: lane off with a non-zero word");
 
   // Inside a crossing the queue may run dry, but an idle block never goes out
   a_no_underrun :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(past_valid_r[0]))
     refill && control.sending |-> next_payload[7:0] != BLOCK_IDLE || from_queue)
   else $error("oq_framer_lane: idle block inside a crossing");
 
   a_training_idle :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(past_valid_r[0]))
     control.state == LANE_TRAINING |-> !pop)
   else $error("oq_framer_lane: queued block sent during training");
 `endif

@@ -313,27 +313,38 @@ module oq_framer_packer
   // Assertions
   // ---------------------------------------------------------------------------
 
+  // Every check is off at the first edge, whose sampled state and $past
+  // history come from before any reset, since the reset reaching this block
+  // is itself a register. $sampled keeps the disable on the value before the
+  // edge. The initial value is wanted here.
+  logic past_valid_r;
+
+  initial past_valid_r = 1'b0;
+
+  always @(posedge i_clk) past_valid_r <= 1'b1;
+
   a_fill_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) packer.fill <= FILL_W'(ACC_NIBBLES))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(past_valid_r))
+    packer.fill <= FILL_W'(ACC_NIBBLES))
   else $error("oq_framer_packer: fill %0d beyond the accumulator", packer.fill);
 
   a_start_when_closed :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(past_valid_r))
     accept |-> (i_item_start == !packer.open))
   else $error("oq_framer_packer: crossing start %0b while open %0b", i_item_start, packer.open);
 
   a_start_aligned :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(past_valid_r))
     !packer.open |-> packer.fill[$clog2(SLOT_NIB)-1:0] == '0)
   else $error("oq_framer_packer: closed crossing not padded to a block");
 
   a_start_on_active :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(past_valid_r))
     accept && i_item_start |-> i_lane_state[item_lane] == LANE_ACTIVE)
   else $error("oq_framer_packer: crossing assigned to a lane that is not active");
 
   a_item_length :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(past_valid_r))
     i_item_valid |-> i_item_length != '0 && int'(i_item_length) <= ITEM_NIBBLES)
   else $error("oq_framer_packer: item length %0d", i_item_length);
 `endif

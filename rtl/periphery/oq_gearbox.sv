@@ -94,12 +94,24 @@ module oq_gearbox
   // Assertions
   // ---------------------------------------------------------------------------
 
+  // Every check is off at the first edge, whose sampled state and $past
+  // history come from before any reset, since the reset reaching this block
+  // is itself a register. $sampled keeps the disable on the value before the
+  // edge. The initial value is wanted here.
+  logic past_valid_r;
+
+  initial past_valid_r = 1'b0;
+
+  always @(posedge i_clk) past_valid_r <= 1'b1;
+
   a_fill_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) fill <= FILL_W'(BLOCK_W))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(past_valid_r))
+    fill <= FILL_W'(BLOCK_W))
   else $error("oq_gearbox: fill %0d beyond one block", fill);
 
   a_off_is_zero :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_enable |=> o_word == '0)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(past_valid_r))
+    !i_enable |=> o_word == '0)
   else $error("oq_gearbox: word not zero while disabled");
 `endif
 

@@ -352,23 +352,35 @@ module oq_label_queue
   // Assertions
   // ---------------------------------------------------------------------------
 
+  // Every check is off at the first edge, whose sampled state and $past
+  // history come from before any reset, since the reset reaching this block
+  // is itself a register. $sampled keeps the disable on the value before the
+  // edge. The initial value is wanted here.
+  logic past_valid_r;
+
+  initial past_valid_r = 1'b0;
+
+  always @(posedge i_clk) past_valid_r <= 1'b1;
+
   a_used_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) used <= PTR_W'(DEPTH))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(past_valid_r))
+    used <= PTR_W'(DEPTH))
   else $error("oq_label_queue: pointer difference %0d", used);
 
   a_restart_known :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(past_valid_r))
     i_release && i_release_restart |-> restart_found || tail.base_gone)
   else $error("oq_label_queue: restart release without a restart boundary");
 
   a_known_entry :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_known |-> used != '0)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(past_valid_r))
+    o_known |-> used != '0)
   else $error("oq_label_queue: label found in an empty history");
 
   // Consecutive boundaries of one time base are never further apart than the
   // pseudo-boundary period, so the entries stay within half the time range
   a_boundaries_close :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(past_valid_r))
     push && tail.known && !i_xing.restart |->
     int'(age_of(i_xing.crossing, entry_r[INDEX_W'(write_ptr[INDEX_W-1:0] - 1'b1)].crossing))
     <= (1 << PSEUDO_W) || used == '0)

@@ -209,8 +209,18 @@ module oq_merge
     else $fatal(1, "oq_merge: N_INPUTS must be at least 2");
   end
 
+  // Every check is off at the first edge, whose sampled state and $past
+  // history come from before any reset, since the reset reaching this block
+  // is itself a register. $sampled keeps the disable on the value before the
+  // edge. The initial value is wanted here.
+  logic past_valid_r;
+
+  initial past_valid_r = 1'b0;
+
+  always @(posedge i_clk) past_valid_r <= 1'b1;
+
   a_root_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(past_valid_r))
     o_valid && !i_ready |=> o_valid && $stable(
       o_record
   ))
@@ -218,7 +228,8 @@ module oq_merge
 
   for (genvar i = 0; i < N_INPUTS; i++) begin : g_input_check
     a_ready_with_valid :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) o_ready[i] |-> i_valid[i])
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(past_valid_r))
+      o_ready[i] |-> i_valid[i])
     else $error("oq_merge: ready to idle input %0d", i);
   end
 `endif

@@ -167,27 +167,40 @@ module oq_merge_node
   // ---------------------------------------------------------------------------
 
 `ifndef SYNTHESIS
+  // Every check is off at the first edge, whose sampled state and $past
+  // history come from before any reset, since the reset reaching this block
+  // is itself a register. $sampled keeps the disable on the value before the
+  // edge. The initial value is wanted here.
+  logic past_valid_r;
+
+  initial past_valid_r = 1'b0;
+
+  always @(posedge i_clk) past_valid_r <= 1'b1;
+
   a_count_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) state_r.count <= 2'd2)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(past_valid_r))
+    state_r.count <= 2'd2)
   else $error("oq_merge_node: skid count %0d", state_r.count);
 
   a_one_grant :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(o_ready))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(past_valid_r))
+    $onehot0(o_ready))
   else $error("oq_merge_node: more than one input granted");
 
   a_ready_only_when_valid :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_ready & ~i_valid) == '0)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(past_valid_r))
+    (o_ready & ~i_valid) == '0)
   else $error("oq_merge_node: ready to an idle input");
 
   a_output_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(past_valid_r))
     o_valid && !i_ready |=> o_valid && $stable(
       o_record
   ))
   else $error("oq_merge_node: output changed under backpressure");
 
   a_aged_first :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(past_valid_r))
     push && ((i_valid & i_aged) != '0) |-> i_aged[grant_index])
   else $error("oq_merge_node: young record won over an aged one");
 `endif

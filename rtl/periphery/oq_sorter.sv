@@ -907,60 +907,68 @@ module oq_sorter #(
     else $fatal(1, "oq_sorter: STORE_DEPTH must be a power of two of at least 16");
   end
 
+  // Every check is off at the first edge, whose sampled state and $past
+  // history come from before any reset, since the reset reaching this block
+  // is itself a register. $sampled keeps the disable on the value before the
+  // edge. The initial value is wanted here.
+  logic past_valid_r;
+
+  initial past_valid_r = 1'b0;
+
+  always @(posedge i_clk) past_valid_r <= 1'b1;
+
   a_output_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(past_valid_r))
     o_valid && !i_ready |=> o_valid && $stable(
       o_data
   ))
   else $error("oq_sorter: output changed under backpressure");
 
   a_release_behind_open :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || !state_r.started) !after(
-      state_r.release_next, take_limit
-  ))
+  assert property (@(posedge i_clk)
+    disable iff (!i_rst_n || !state_r.started || !$sampled(past_valid_r))
+    !after(state_r.release_next, take_limit))
   else $error("oq_sorter: release passed the first open crossing");
 
   a_drain_slot_free :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(past_valid_r))
     state_r.drain && write_advance |-> oq_time_t'(SLOT_W'(write_slot - state_r.release_slot)) >= drain_left)
   else $error("oq_sorter: new time base written into a slot the drain has not taken");
 
   a_restarts_counted :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(past_valid_r))
     i_restart && state_r.drain |-> state_r.restarts_pending != PENDING_W'(BCR_QUEUE_DEPTH))
   else $error("oq_sorter: more restarts during a drain than the label queue holds");
 
   a_write_not_taken :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(past_valid_r))
     write_advance && take |-> write_slot != take_slot)
   else $error("oq_sorter: insert into a crossing being taken");
 
   a_banks_apart :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(past_valid_r))
     write_advance |-> write_bank != read_bank || !read_valid)
   else $error("oq_sorter: write and read in one bank");
 
   a_write_bank_free :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(past_valid_r))
     write_advance |-> pool_available[write_bank])
   else $error("oq_sorter: write to a bank with no free entry");
 
   a_sorted_inside_crossing :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) take_bypass |-> !state_r.in_crossing)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(past_valid_r))
+    take_bypass |-> !state_r.in_crossing)
   else $error("oq_sorter: bypass record inside a crossing");
 
   a_released_monotonic :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || !state_r.started) !rebase && !$past(
-      rebase
-  ) && $past(
-      state_r.started
-  ) |-> !after(
-      $past(o_released), o_released
-  ))
+  assert property (@(posedge i_clk)
+    disable iff (!i_rst_n || !state_r.started || !$sampled(past_valid_r))
+    !rebase && !$past(rebase) && $past(state_r.started) |-> !after($past(o_released), o_released))
   else $error("oq_sorter: released-through crossing moved back");
 
   a_release_not_ahead :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid && state_r.out_sorted |-> after(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(past_valid_r))
+    o_valid && state_r.out_sorted |-> after(
       o_data.record.crossing, o_released
   ))
   else
@@ -972,7 +980,8 @@ module oq_sorter #(
 
   // An entry is freed when its read is issued and counted out when it returns
   a_held_count :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(held_packets_r) <= STORE_DEPTH + 2)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(past_valid_r))
+    int'(held_packets_r) <= STORE_DEPTH + 2)
   else $error("oq_sorter: %0d packets held in a store of %0d", held_packets_r, STORE_DEPTH);
 `endif
 

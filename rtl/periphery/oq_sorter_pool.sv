@@ -290,20 +290,34 @@ module oq_sorter_pool #(
     else $fatal(1, "oq_sorter_pool: needs READ_LATENCY 2 and at least four entries");
   end
 
+  // Every check is off at the first edge, whose sampled state and $past
+  // history come from before any reset, since the reset reaching this block
+  // is itself a register. $sampled keeps the disable on the value before the
+  // edge. The initial value is wanted here.
+  logic past_valid_r;
+
+  initial past_valid_r = 1'b0;
+
+  always @(posedge i_clk) past_valid_r <= 1'b1;
+
   a_pop_available :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_pop |-> o_available)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(past_valid_r))
+    i_pop |-> o_available)
   else $error("oq_sorter_pool: pop from an empty pool");
 
   a_no_double_spill :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) spill |-> !state_r.spill_pending)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(past_valid_r))
+    spill |-> !state_r.spill_pending)
   else $error("oq_sorter_pool: push staging overflow");
 
   a_free_bound :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) free_count <= BANK_DEPTH)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(past_valid_r))
+    free_count <= BANK_DEPTH)
   else $error("oq_sorter_pool: %0d free indices in a bank of %0d", free_count, BANK_DEPTH);
 
   a_words_bound :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(state_r.words) <= POOL_WORDS)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(past_valid_r))
+    int'(state_r.words) <= POOL_WORDS)
   else $error("oq_sorter_pool: pool RAM overflow");
 `endif
 

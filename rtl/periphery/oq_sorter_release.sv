@@ -330,28 +330,41 @@ module oq_sorter_release #(
   // ---------------------------------------------------------------------------
 
 `ifndef SYNTHESIS
+  // Every check is off at the first edge, whose sampled state and $past
+  // history come from before any reset, since the reset reaching this block
+  // is itself a register. $sampled keeps the disable on the value before the
+  // edge. The initial value is wanted here.
+  logic past_valid_r;
+
+  initial past_valid_r = 1'b0;
+
+  always @(posedge i_clk) past_valid_r <= 1'b1;
+
   a_queue_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(past_valid_r))
     i_crossing_valid |-> (state_r.queue_count < 3'(QUEUE_DEPTH)) && (i_count != '0))
   else $error("oq_sorter_release: crossing queue overflow or empty crossing queued");
 
   a_fifo_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(state_r.fifo_count) + $countones(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(past_valid_r))
+    int'(state_r.fifo_count) + $countones(
       state_r.read_busy
   ) <= FIFO_DEPTH)
   else $error("oq_sorter_release: sorted queue overflow");
 
   a_discard_quiet :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_discard |-> !o_inflight)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(past_valid_r))
+    i_discard |-> !o_inflight)
   else $error("oq_sorter_release: discard with reads in flight");
 
   a_truncate_target :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(past_valid_r))
     truncate |-> (state_r.fifo_count != '0) && !fifo_r[fifo_newest].last)
   else $error("oq_sorter_release: no open record to end a truncated crossing");
 
   a_output_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid && !i_ready |=> o_valid)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(past_valid_r))
+    o_valid && !i_ready |=> o_valid)
   else $error("oq_sorter_release: sorted record withdrawn");
 `endif
 

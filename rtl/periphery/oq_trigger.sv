@@ -517,45 +517,56 @@ module oq_trigger
     else $fatal(1, "oq_trigger: DEPTH must be a power of two of at least 4");
   end
 
+  // Every check is off at the first edge, whose sampled state and $past
+  // history come from before any reset, since the reset reaching this block
+  // is itself a register. $sampled keeps the disable on the value before the
+  // edge. The initial value is wanted here.
+  logic past_valid_r;
+
+  initial past_valid_r = 1'b0;
+
+  always @(posedge i_clk) past_valid_r <= 1'b1;
+
   a_pass_no_latency :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(past_valid_r))
     pass_open |-> o_valid == i_valid && o_ready == i_ready && o_data.sorted == i_data)
   else $error("oq_trigger: triggerless records not passed in the same cycle");
 
   a_pass_empty :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(past_valid_r))
     state_r.mode == MODE_PASS |-> !state_r.input_valid && !state_r.class_valid && reader_idle)
   else $error("oq_trigger: records held in triggerless mode");
 
   a_mode_at_boundary :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(past_valid_r))
     state_r.mode != state_nxt.mode && (state_r.mode == MODE_PASS || state_nxt.mode == MODE_PASS)
     |-> !state_r.in_crossing && !transfer)
   else $error("oq_trigger: mode changed inside a crossing");
 
   a_input_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(past_valid_r))
     i_rst_n && state_r.class_valid && !class_move |=> state_r.class_valid && $stable(
       class_r
   ))
   else $error("oq_trigger: held record changed");
 
   a_buffer_not_overrun :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(past_valid_r))
     write |-> pointer_t'(state_r.write - free_pointer) < pointer_t'(DEPTH))
   else $error("oq_trigger: write into a full buffer");
 
   a_one_unmatched_count :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(class_count && reader_unmatched))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(past_valid_r))
+    !(class_count && reader_unmatched))
   else $error("oq_trigger: two unmatched counts in one cycle");
 
   a_gap_never_discarded :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(past_valid_r))
     input_move && input_bypass |-> action == ACTION_BYPASS)
   else $error("oq_trigger: gap or late record not forwarded");
 
   a_released_valid_out :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(past_valid_r))
     o_valid && i_ready && trigger_path && (o_data.kind == OUT_EVENT_START) |-> o_released_valid)
   else $error("oq_trigger: event sent before the released crossing is valid");
 `endif

@@ -267,26 +267,38 @@ module oq_trigger_queue
     else $fatal(1, "oq_trigger_queue: PENDING must be a power of two of at least 2");
   end
 
+  // Every check is off at the first edge, whose sampled state and $past
+  // history come from before any reset, since the reset reaching this block
+  // is itself a register. $sampled keeps the disable on the value before the
+  // edge. The initial value is wanted here.
+  logic past_valid_r;
+
+  initial past_valid_r = 1'b0;
+
+  always @(posedge i_clk) past_valid_r <= 1'b1;
+
   a_pending_bound :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(past_valid_r))
     PTR_W'(state_r.tail - state_r.retire) <= PTR_W'(PENDING))
   else $error("oq_trigger_queue: more than %0d triggers pending", PENDING);
 
   a_serve_order :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(past_valid_r))
     PTR_W'(state_r.serve - state_r.retire) <= PTR_W'(state_r.tail - state_r.retire))
   else $error("oq_trigger_queue: served trigger beyond the tail");
 
   a_serve_valid :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_serve_done |-> o_head_valid)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(past_valid_r))
+    i_serve_done |-> o_head_valid)
   else $error("oq_trigger_queue: event ended with no trigger pending");
 
   a_retire_served :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_retire |-> state_r.retire != state_r.serve)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(past_valid_r))
+    i_retire |-> state_r.retire != state_r.serve)
   else $error("oq_trigger_queue: event retired before it was served");
 
   a_accept_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(past_valid_r))
     accept |-> PTR_W'(tail - state_r.retire) < PTR_W'(PENDING))
   else $error("oq_trigger_queue: trigger accepted into a full queue");
 `endif

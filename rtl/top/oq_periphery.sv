@@ -236,17 +236,27 @@ module oq_periphery
   // Assertions
   // ---------------------------------------------------------------------------
 
+  // Every check is off at the first edge, whose sampled state and $past
+  // history come from before any reset, since the reset reaching this block
+  // is itself a register. $sampled keeps the disable on the value before the
+  // edge. The initial value is wanted here.
+  logic past_valid_r;
+
+  initial past_valid_r = 1'b0;
+
+  always @(posedge i_clk) past_valid_r <= 1'b1;
+
   a_closed_in_reset :
   assert property (@(posedge i_clk) !run_rst_n_r |-> o_eoc_ready == '0)
   else $error("oq_periphery: end-of-column ready while in internal reset");
 
   a_now_steps :
-  assert property (@(posedge i_clk) disable iff (!run_rst_n_r)
+  assert property (@(posedge i_clk) disable iff (!run_rst_n_r || !$sampled(past_valid_r))
     xing_valid_r && now_valid_r && !xing_r.restart |-> xing_r.crossing == oq_time_t'(now_r + 1'b1))
   else $error("oq_periphery: crossing records out of sequence");
 
   a_restart_old_now :
-  assert property (@(posedge i_clk) disable iff (!run_rst_n_r)
+  assert property (@(posedge i_clk) disable iff (!run_rst_n_r || !$sampled(past_valid_r))
     restart_r |-> xing_valid_r && now_valid_r && xing_r.restart)
   else $error("oq_periphery: restart flag apart from its record");
 `endif
