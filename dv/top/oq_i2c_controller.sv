@@ -200,9 +200,13 @@ module oq_i2c_controller (
       $error("i2c: target moved SDA to %0b while SCL was high", !i_target_sda_low);
   end
 
-  // The target holds SDA low only inside a transfer.
+  // The target holds SDA low only inside a transfer. At time 0 the target
+  // drives its start-up state, which its reset clears at the first clock
+  // edge, so a rise at time 0 is not a fault.
   always @(posedge i_target_sda_low) begin
-    if (i_target_sda_low === 1'b1 && !in_transfer) $error("i2c: target pulled SDA low outside a transfer");
+    if (i_target_sda_low === 1'b1 && !in_transfer && $time > 0) begin
+      $error("i2c: target pulled SDA low outside a transfer");
+    end
   end
 
 endmodule
