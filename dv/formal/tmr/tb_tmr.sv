@@ -280,9 +280,40 @@ module tb_tmr;
     if (checking && fifo_golden.wr_open && fifo_golden.rd_open) fifo_checking <= 1'b1;
   end
 
+  // An array entry holds its start-up value until the golden twin first
+  // writes it, and that value differs between the twins in a simulator that
+  // starts every variable from a random value. Data read from such an entry,
+  // and the flush address of a restart that flushed nothing, are therefore
+  // left out of the comparison.
+  logic [FIFO_DEPTH-1:0] entry_written = '0;
+  fifo_ports_t           fifo_golden_known;
+  fifo_ports_t           fifo_upset_known;
+
+  always @(posedge clk) begin
+    if (u_fifo_golden.wr_en) entry_written[u_fifo_golden.wr_bin[FIFO_ADDR_W-1:0]] <= 1'b1;
+  end
+
+  always_comb begin
+    fifo_golden_known = fifo_golden;
+    fifo_upset_known  = fifo_upset;
+    if (!entry_written[peek_addr]) begin
+      fifo_golden_known.wr_peek_data = '0;
+      fifo_upset_known.wr_peek_data  = '0;
+    end
+    if (!entry_written[u_fifo_golden.rd_bin[FIFO_ADDR_W-1:0]]) begin
+      fifo_golden_known.rd_data = '0;
+      fifo_upset_known.rd_data  = '0;
+    end
+    if (fifo_golden.wr_flushed == '0) begin
+      fifo_golden_known.wr_flush_addr = '0;
+      fifo_upset_known.wr_flush_addr  = '0;
+    end
+  end
+
   a_fifo :
-  assert property (@(posedge clk) disable iff (!fifo_checking) fifo_upset === fifo_golden)
-  else $error("FIFO port changed by an upset");
+  assert property (@(posedge clk) disable iff (!fifo_checking)
+                   fifo_upset_known === fifo_golden_known)
+  else $error("FIFO port changed by an upset: golden %h, upset %h", fifo_golden, fifo_upset);
 
   a_state :
   assert property (@(posedge clk) disable iff (!checking) state_upset == state_golden)
