@@ -157,8 +157,8 @@ VERILATOR_RUN      = +verilator+rand+reset+2
 # The column and the design are compiled at COLUMN_OPT and MODEL_OPT. C++
 # files over LARGE_CPP_KB hold the initial process of tb_top and are compiled
 # without optimization.
-COLUMN_OPT   ?= -O2
-MODEL_OPT    ?= -O2
+COLUMN_OPT   ?= -O1
+MODEL_OPT    ?= -O1
 LARGE_CPP_KB ?= 4096
 
 build_define = $(or $(shell sed -n 's/.*+define+$(2)=\([0-9]*\).*/\1/p' rtl/builds/$(1).f), \
@@ -168,7 +168,9 @@ column_stations  = $(shell echo $$(( $(call build_define,$(1),OQ_N_ROWS) / $(SP_
 
 model_name  = $($(1)_TOP)-$(call test_build,$(1))-$(subst $(eval) ,.,$(basename $(notdir $($(1)_FILES))))
 model_dir   = $(BUILD)/model/$(call model_name,$(1))
-model_slots = $(if $(call full_size,$(1)),$(if $(filter m512,$(call test_build,$(1))),$(HEAVY_SLOTS),1),0)
+# A full-size model peaks at about 5 GB, while gcc compiles the initial
+# process of tb_top, and holds one memory slot
+model_slots = $(if $(call full_size,$(1)),1,0)
 
 # $(call column_model,TEST,DIR,STATIONS): steps of a full-size model of oq_top
 column_model = \

@@ -7,6 +7,7 @@ import argparse
 import fcntl
 import os
 import re
+import resource
 import signal
 import subprocess
 import sys
@@ -133,6 +134,11 @@ def model_state(status_file):
     return words[0] if words else "missing"
 
 
+def children_cpu():
+    usage = resource.getrusage(resource.RUSAGE_CHILDREN)
+    return usage.ru_utime + usage.ru_stime
+
+
 def split_steps(command):
     steps = [[]]
     for word in command:
@@ -162,17 +168,21 @@ def model(args):
     with open(log_path, "w") as log:
         for step in split_steps(command):
             step_start = time.monotonic()
+            cpu_start = children_cpu()
             log.write(f"step: {' '.join(step)}\n")
             log.flush()
             returncode = subprocess.run(step, stdout=log, stderr=subprocess.STDOUT).returncode
-            log.write(f"step took {time.monotonic() - step_start:.1f} s, exit code {returncode}\n")
+            log.write(f"step took {time.monotonic() - step_start:.1f} s "
+                      f"({children_cpu() - cpu_start:.1f} s of CPU), exit code {returncode}\n")
             log.flush()
             if returncode != 0:
                 break
     seconds = time.monotonic() - start
     state = "built" if returncode == 0 else "failed"
     status_file.write_text(f"{state}\t{seconds:.1f}\n")
-    print(f"model {args.name:<40} {state:<7} {seconds:7.1f} s")
+    peak_gb = resource.getrusage(resource.RUSAGE_CHILDREN).ru_maxrss / 1024 ** 2
+    print(f"model {args.name:<40} {state:<7} {seconds:7.1f} s, {children_cpu():.0f} s of CPU, "
+          f"largest process {peak_gb:.1f} GB")
     if returncode != 0:
         print("".join(log_path.read_text(errors="replace").splitlines(keepends=True)[-20:]))
 

@@ -63,7 +63,5 @@ endef
 
 $(foreach build,default m32 m512 sp2x4 lane1 win64 win1024,$(eval $(call top_smoke_test,$(build))))
 
-# The 512 x 512 build loads for longer than CI can wait, so it shares one
-# memory slot with the others and is ended after twenty minutes
-top_smoke_m512_SLOTS   := 1
-top_smoke_m512_TIMEOUT := 1200
+# The simulator did not load the 512 x 512 build in twenty minutes
+top_smoke_m512_SIM := verilator
