@@ -93,15 +93,18 @@ lint-%: FORCE
 # compiled model of a DUT that starts from a random state. Verilator compiles
 # one model per build, top and file set, and every test and seed of that
 # model runs from it, with the seed, the random start and the plusargs given
-# at run time. A test runs in the simulator unless NAME_SIM names Verilator,
-# the top-level tests of the full-size builds run in FULL_SIZE_SIM, and
-# SIM=verilator or SIM=simulator on the command line runs every selected test
-# in that one.
+# at run time. A test runs in the simulator unless NAME_SIM names Verilator
+# or it is a top-level test of a build in VERILATOR_BUILDS, and SIM=verilator
+# or SIM=simulator on the command line runs every selected test in that one.
+#
+# The simulator loads the default build for five to seven minutes on every
+# run and did not load the 512 x 512 build in twenty, so the top-level tests
+# of those builds run from one Verilator model per build.
 TESTS :=
 include $(wildcard dv/unit/*/test.mk dv/top/*.mk)
 
-SIM           ?=
-FULL_SIZE_SIM ?= simulator
+SIM              ?=
+VERILATOR_BUILDS ?= default m512
 
 # The longest full-size runs take their memory slots first, so that they do
 # not close the run
@@ -115,7 +118,8 @@ run_seed   = $(word 2,$(subst /, ,$(1)))
 test_files = $(foreach file,$(1),$(if $(filter %.f,$(file)),-f $(file),$(file)))
 test_build = $(or $($(1)_BUILD),default)
 full_size  = $(and $(filter oq_top,$($(1)_DUT)),$(filter-out m32,$(call test_build,$(1))))
-test_sim   = $(or $(SIM),$($(1)_SIM),$(if $(call full_size,$(1)),$(FULL_SIZE_SIM)),simulator)
+test_sim   = $(or $(SIM),$($(1)_SIM),$(if $(and $(call full_size,$(1)), \
+               $(filter $(call test_build,$(1)),$(VERILATOR_BUILDS))),verilator),simulator)
 
 # Top-level runs of the larger builds take several GB each in the simulator,
 # so they share HEAVY_SLOTS slots and the 512 x 512 build takes all of them

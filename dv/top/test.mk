@@ -62,6 +62,3 @@ top_smoke_$(1)_TIMEOUT := 3600
 endef
 
 $(foreach build,default m32 m512 sp2x4 lane1 win64 win1024,$(eval $(call top_smoke_test,$(build))))
-
-# The simulator did not load the 512 x 512 build in twenty minutes
-top_smoke_m512_SIM := verilator
