@@ -106,9 +106,9 @@ include $(wildcard dv/unit/*/test.mk dv/top/*.mk)
 SIM              ?=
 VERILATOR_BUILDS ?= default m512
 
-# The longest full-size runs take their memory slots first, so that they do
-# not close the run
-FIRST_TESTS ?= top_peak top_trigger_target
+# The longest full-size runs and the runs of the slowest model take their
+# memory slots first, so that they do not close the run
+FIRST_TESTS ?= top_peak top_trigger_target top_smoke_m512 top_trigger_latency_buffer
 RUNS      := $(foreach test,$(filter $(FIRST_TESTS),$(TESTS)) $(filter-out $(FIRST_TESTS),$(TESTS)), \
                $(addprefix $(test):,$($(test)_SEEDS)))
 RUN_FILES := $(foreach run,$(RUNS),$(BUILD)/test/$(subst :,/,$(run))/result)
