@@ -545,6 +545,10 @@ module tb_trigger;
   int crossing_phase;
   int latency_pending;
 
+  // The output checks of an edge run after its input transfer, because the
+  // triggerless path passes a record through in the cycle it is taken
+  event inputs_taken;
+
   always @(posedge clk) begin
     xing_valid <= 1'b0;
 
@@ -607,6 +611,7 @@ module tb_trigger;
 
       if (!(in_valid && !in_ready)) sorter_step();
     end
+    -> inputs_taken;
   end
 
 
@@ -629,7 +634,7 @@ module tb_trigger;
   int out_released_n;
   bit out_released_seen;
 
-  always @(posedge clk) begin
+  always @(inputs_taken) begin
     if (!rst_n) begin
       xing_taken = 0;
       accepted_since_reset = 0;
