@@ -693,9 +693,12 @@ package oq_tb_env_pkg;
         return;
       end
 
-      // Late crossings of a time before the last periphery reset may carry
-      // either epoch numbering, so they are matched on the label alone.
-      label_only = rx.late && model.periphery_generation > 0;
+      // Crossings of a time before the last periphery reset may carry either
+      // epoch numbering, so they are matched on the label alone. The
+      // periphery labels those that reach it after its reset by counting back
+      // from its first crossing record, in the epoch that restarts at 0, and
+      // a late one may also keep the old epoch.
+      label_only = model.periphery_generation > 0;
       crossing = model.crossing_of(rx.epoch, rx.label, label_only);
       if (crossing == NO_CROSSING) begin
         fail($sformatf("lane %0d: crossing epoch %0d label %0d names no past crossing", rx.lane,
