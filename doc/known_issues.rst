@@ -53,13 +53,15 @@ Features not built yet
 - The trigger-matching proofs are bounded at 16 cycles (general case) and 20
   cycles (overlapping windows), on a buffer of 4 entries and 2 pending
   triggers, without mode changes or bx resets.
-- Under Verilator, ``cdc_fifo``, ``eoc`` (seed 1), ``tmr_upset`` and every
-  ``tb_top`` test fail at start-up: Verilator starts the history that
-  ``$past`` keeps from random values, so ``a_clear_to_zero`` of the FIFO
-  side fails at the first clock edge, and periphery, framer and sorter
-  assertions fire while the first reset is asserted. Every other testbench
-  passes under Verilator (``make test SIM=verilator``), as listed in
-  ``tools/README.rst``.
+- Under Verilator, ``top_upset`` (32 x 32, seeds 1 and 2) fails with "no
+  pixel configuration register found". The super-pixel is verilated as a
+  hierarchical block whose model keeps its own copy of the testbench's upset
+  package, so the probes bound inside it register where the testbench cannot
+  see them. The test passes in the simulator, where CI runs it. Every other
+  unit and 32 x 32 top-level testbench passes under Verilator, as listed in
+  ``tools/README.rst``. The smoke tests of the sp2x4, lane1, win64 and
+  win1024 builds and ``top_trigger_latency_buffer`` were not run under
+  Verilator, and stay in the simulator.
 
 Weaknesses found by reasoning
 =============================
@@ -134,3 +136,7 @@ Weaknesses found by reasoning
   test ``top_trigger_mode_change``.
 - The periphery's upset popcount takes at most 256 inputs. A build with 256
   super-pixel columns would need a third stage. No shipped build reaches it.
+- The assertion sections that read ``$past`` or sit under the periphery's
+  internal reset are held off at the first clock edge by a flop that starts
+  from an initial value. It is verification code outside synthesis, and the
+  only place that relies on an initial value.
