@@ -606,11 +606,18 @@ package oq_lane_pkg;
     // A lane holds back a candidate unless it has an item of the same kind
     // waiting, or its last item of that kind or its released label is at or
     // past it.
+    // An idle block received since the last crossing supersedes that crossing.
+    // Keys wrap after four epoch steps, so a quiet lane's last crossing can
+    // compare as newer than the candidate and must not be used then.
     function bit lane_clear(int index, oq_lane_rx rx, int kind, oq_rx_crossing candidate);
       oq_merge_lane lane;
       lane = state[index];
       if (!rx.locked) return 1'b1;
       if (lane.pending[kind].size() != 0) return 1'b1;
+      if (rx.released_fresh) begin
+        return rx.released_valid != 0 &&
+               !key_before(rx.released_epoch, rx.released_label, candidate.epoch, candidate.label);
+      end
       if (lane.last_valid[kind] &&
           !key_before(lane.last_epoch[kind], lane.last_label[kind], candidate.epoch,
                       candidate.label)) begin
