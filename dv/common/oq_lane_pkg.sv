@@ -605,10 +605,9 @@ package oq_lane_pkg;
 
     // A lane holds back a candidate unless it has an item of the same kind
     // waiting, or its last item of that kind or its released label is at or
-    // past it.
-    // An idle block received since the last crossing supersedes that crossing.
-    // Keys wrap after four epoch steps, so a quiet lane's last crossing can
-    // compare as newer than the candidate and must not be used then.
+    // past it. Keys wrap after four epoch steps, so the old last crossing of a
+    // quiet lane can seem newer than the candidate. An idle block received
+    // since that crossing therefore decides alone.
     function bit lane_clear(int index, oq_lane_rx rx, int kind, oq_rx_crossing candidate);
       oq_merge_lane lane;
       lane = state[index];

@@ -29,8 +29,8 @@ endef
 $(foreach case,$(FRAMER_CASES),$(eval $(call framer_case,$(word 1,$(subst :, ,$(case))),$(word 2,$(subst :, ,$(case))))))
 
 # Seeds on which a quiet lane's old crossing once cleared the merge
-framer_late_far_SEEDS     += 4 11 16
-framer_events_sp2x4_SEEDS += 4
+framer_late_far_SEEDS     += 4 11 16 26 29 32
+framer_events_sp2x4_SEEDS += 4 38
 
 # Single-copy upsets under random traffic and in events, through probes bound
 # into every triplicated register
