@@ -311,3 +311,30 @@ fixed in the RTL, and the table names the test that covers it.
        concurrent assertions in simulation.
      - ``make formal-chain_sp_column``, ``formal-chain_sp``,
        ``formal-chain``, ``formal-chain_drop_reach``, ``chain``
+   * - 15
+     - Under Verilator, assertions read the random ``$past`` history and the
+       random first value of the periphery's internal reset at the first
+       clock edge, so the testbenches failed at start-up.
+     - moderate
+     - Each affected assertion section is held off at the first clock edge
+       only.
+     - ``cdc_fifo``, ``eoc``, ``tmr_upset`` and the 32 x 32 ``top_*`` tests
+       under Verilator (``make test SIM=verilator``)
+   * - 16
+     - The framer's packer missed the periphery clock in synthesis of the
+       default build, through the room check's adder chain, the shifter's
+       fan-out of the fill and the serial lane choice.
+     - serious
+     - Room judged on the registered fill, a copy of the fill for the
+       shifter, the released count taken against the registered fill, and
+       a parallel lane choice with a registered one-hot result.
+     - ``make synth-top`` (no packer endpoint fails), ``framer_random`` and
+       the framer unit tests
+   * - 17
+     - The 512 x 512 build was never simulated, because the simulator did not
+       load it within the time CI gives a test.
+     - moderate
+     - The default and 512 x 512 builds run their top-level tests from one
+       Verilator model each, built from a library of one column.
+     - ``top_smoke_m512``
+
