@@ -25,12 +25,15 @@ Missed targets
   cores. The simulator loads each full-size build once per test (five to
   seven minutes each), ``top_peak`` and ``top_trigger_target`` ran for 914 s
   and 670 s, and the 512 x 512 smoke test runs to its twenty-minute limit.
-- Synthesis of the default build (``make synth``) misses the 384 MHz
-  periphery clock by 112 ps (285 ps in the layout estimate) on 17 endpoints
-  in the framer's packer (``waiting_known_r``, ``waiting_epoch_r``), through
-  a wide fan-out and an adder chain. ``make synth-unit UNIT=oq_framer`` meets the clock by
-  1.5 ps on its own. The trigger matcher meets it by 38 ps (3 ps in the
-  layout estimate).
+- Synthesis of the top with the columns as black boxes (``make synth-top``)
+  misses the 384 MHz periphery clock by 308 ps (257 ps in the layout
+  estimate) on 60 endpoints of the framer's first stage (``s1_label_r``,
+  ``s1_crossing_r``, ``s1_epoch_r`` and their release twins), through the
+  boundary lookup of the label queue. That run was made on the packer's
+  timing changes before the time-base number was merged; the merged design
+  has not been synthesized. ``make synth-unit UNIT=oq_framer`` misses by
+  49 ps on the same paths (layout estimate +174 ps), and ``oq_trigger``
+  meets the clock by 160 ps (11 ps in the layout estimate).
 
 Features not built yet
 ======================
@@ -140,3 +143,8 @@ Weaknesses found by reasoning
   internal reset are held off at the first clock edge by a flop that starts
   from an initial value. It is verification code outside synthesis, and the
   only place that relies on an initial value.
+- The testbench's lane merge takes a lane's newest IDLE block when one has
+  arrived since the lane's last crossing, and otherwise still compares with
+  the lane's older released label. A lane that sends crossings back to back
+  with no IDLE block for four epoch steps could clear a candidate wrongly. It
+  needs a lane saturated for about a sort window, and no test produced it.
