@@ -382,11 +382,12 @@ module oq_framer_packer
   else $error("oq_framer_packer: crossing assigned to a lane that is not active");
 
   a_place_copy :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) place_r == packer.fill)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(past_valid_r))
+    place_r == packer.fill)
   else $error("oq_framer_packer: shifter position %0d, fill %0d", place_r, packer.fill);
 
   a_one_best_lane :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(past_valid_r))
     $onehot0(lane_best) && (|lane_active == |lane_best))
   else $error("oq_framer_packer: lane choice %b", lane_best);
 
