@@ -60,7 +60,11 @@ Features not built yet
   pixel configuration register found". The super-pixel is verilated as a
   hierarchical block whose model keeps its own copy of the testbench's upset
   package, so the probes bound inside it register where the testbench cannot
-  see them. The test passes in the simulator, where CI runs it. Every other
+  see them. The test passes in the simulator, where CI runs it.
+  ``top_bx_reset_late`` seed 1 fails under Verilator, whose random draws from
+  the same seed differ: its stimulus gave no late record of an earlier time
+  base, which the test requires. Its stimulus does not make one certain.
+  Every other
   unit and 32 x 32 top-level testbench passes under Verilator, as listed in
   ``tools/README.rst``. The smoke tests of the sp2x4, lane1, win64 and
   win1024 builds and ``top_trigger_latency_buffer`` were not run under
