@@ -398,7 +398,7 @@ CI_AFTER_TEST  ?= elab
 
 ci:
 	@start=$$SECONDS; failed=""; mkdir -p $(BUILD); \
-	( $(MAKE) test > $(BUILD)/ci_test.log 2>&1; echo $$? > $(BUILD)/ci_test.status ) & \
+	( status=0; $(MAKE) test > $(BUILD)/ci_test.log 2>&1 || status=$$?; echo $$status > $(BUILD)/ci_test.status ) & \
 	for target in $(CI_BESIDE_TEST); do \
 	  $(MAKE) $$target || failed="$$failed $$target"; \
 	done; \
