@@ -10,21 +10,27 @@ Failing tests
 The tests below fail and stay in the suite. ``make test`` reports them as
 known issues and does not fail on them.
 
-- ``top_smoke_m512`` The simulator does not finish loading the 512 x 512
-  build within the twenty minutes that CI gives the test. It cannot keep a
-  compiled model while the DUT starts from a state drawn from the seed, and
-  Verilator was not tried on this build, because its first pass elaborates
-  the whole design (5.2 GB at 256 x 256) when the parameterized column cannot
-  be a hierarchical block.
+- ``top_bx_reset_late:2`` The test requires a late record of an earlier time
+  base, delivered or counted, and its stimulus (one lane at full load and a
+  burst on column 0 up to the bx reset) does not make one certain. On seed 2
+  the ends of column sent the excess to gap crossings and no packet of the
+  old time base reached the sorter late, so the check has nothing to check.
+  Every hit was delivered or accounted for by the scoreboard. Seeds 1 and 3
+  produce late records and pass.
 
 Missed targets
 ==============
 
-- The CI run (``make ci``) takes far longer than its ten-minute aim and the
-  twenty minutes asked of it. The last run of ``.ci/run`` took 4,232 s on 8
-  cores. The simulator loads each full-size build once per test (five to
-  seven minutes each), ``top_peak`` and ``top_trigger_target`` ran for 914 s
-  and 670 s, and the 512 x 512 smoke test runs to its twenty-minute limit.
+- The CI run (``make ci``) takes longer than its ten-minute aim and the
+  twenty minutes asked of it. The last run of ``.ci/run`` took 2,989 s on 8
+  cores. Its test step builds the Verilator models of the default and
+  512 x 512 builds (856 s and 1,270 s, each holding a memory slot), runs
+  ``top_matrix_config_sample`` (1,064 s) and ``top_peak`` (816 s) from the
+  default model, and runs six full-size tests in the simulator, which loads
+  the design for each (398 s to 720 s per run), in the two memory slots. The
+  elaboration check follows the tests (about six minutes). Runs that wait for
+  a memory slot also hold a make job slot, so the machine is not fully used
+  while they wait.
 - Synthesis of the top with the columns as black boxes (``make synth-top``)
   misses the 384 MHz periphery clock by 308 ps (257 ps in the layout
   estimate) on 60 endpoints of the framer's first stage (``s1_label_r``,
