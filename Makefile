@@ -104,7 +104,7 @@ TESTS :=
 include $(wildcard dv/unit/*/test.mk dv/top/*.mk)
 
 SIM              ?=
-VERILATOR_BUILDS ?= default m512
+VERILATOR_BUILDS ?= $(filter-out m32,$(BUILDS))
 
 # The longest full-size runs and the runs of the slowest model take their
 # memory slots first, so that they do not close the run
@@ -156,7 +156,8 @@ VERILATOR_RUN      = +verilator+rand+reset+2
 # pass holds the whole matrix. Verilator's --hierarchical mode cannot serve
 # here: its first pass elaborates the whole design (5.7 GB on the 256 x 256
 # build), and it replaces a parameterized block only when it is given a
-# parameter file, hence the empty one.
+# parameter file, hence the empty one. Builds with the same column height
+# and super-pixel shape share one library.
 #
 # The column and the design are compiled at COLUMN_OPT and MODEL_OPT. C++
 # files over LARGE_CPP_KB hold the initial process of tb_top and are compiled
@@ -169,23 +170,31 @@ build_define = $(or $(shell sed -n 's/.*+define+$(2)=\([0-9]*\).*/\1/p' rtl/buil
                  $(shell sed -n 's/^.define $(2) \([0-9]*\).*/\1/p' rtl/pkg/oq_config.svh))
 SP_ROWS         := $(shell sed -n 's/.*localparam int SP_ROWS *= *\([0-9]*\);.*/\1/p' rtl/pkg/oq_pkg.sv)
 column_stations  = $(shell echo $$(( $(call build_define,$(1),OQ_N_ROWS) / $(SP_ROWS) )))
+column_key       = $(call build_define,$(1),OQ_N_ROWS)x$(call build_define,$(1),OQ_SP_COLS)
 
 model_name  = $($(1)_TOP)-$(call test_build,$(1))-$(subst $(eval) ,.,$(basename $(notdir $($(1)_FILES))))
 model_dir   = $(BUILD)/model/$(call model_name,$(1))
+column_dir  = $(BUILD)/model/column-$(call column_key,$(call test_build,$(1)))
 # A full-size model peaks at about 5 GB, while gcc compiles the initial
 # process of tb_top, and holds one memory slot
 model_slots = $(if $(call full_size,$(1)),1,0)
 
-# $(call column_model,TEST,DIR,STATIONS): steps of a full-size model of oq_top
-column_model = \
+# $(call column_library,BUILD,DIR): steps of the column library
+column_library = \
   verilator --cc $(VERILATOR_FLAGS) --lib-create oq_column_lib --top-module oq_column \
-    -GN_STATIONS=$(3) -Mdir $(2)/column $(call design_files,$(call test_build,$(1))) \
-  --then verilator --cc --exe --main $(VERILATOR_FLAGS) --hierarchical-params-file /dev/null \
-    --hierarchical-block oq_column,oq_column_lib,N_STATIONS,$(3) -Mdir $(2) -o sim \
-    $(2)/column/oq_column_lib.sv -f rtl/builds/$(call test_build,$(1)).f \
+    -GN_STATIONS=$(call column_stations,$(1)) -Mdir $(2) $(call design_files,$(1)) \
+  --then make -C $(2) -f Voq_column.mk liboq_column_lib.a -j $(VERILATOR_JOBS) \
+    OPT_FAST=$(COLUMN_OPT) OPT_SLOW=$(COLUMN_OPT)
+
+# $(call column_model,TEST,DIR,COLUMN_DIR,STATIONS): steps of a full-size
+# model of oq_top
+column_model = \
+  verilator --cc --exe --main $(VERILATOR_FLAGS) --hierarchical-params-file /dev/null \
+    --hierarchical-block oq_column,oq_column_lib,N_STATIONS,$(4) -Mdir $(2) -o sim \
+    $(3)/oq_column_lib.sv -f rtl/builds/$(call test_build,$(1)).f \
     $(call test_files,$($(1)_FILES)) --top-module $($(1)_TOP) \
   --then $(PYTHON) scripts/testrun.py model-make --dir $(2) --prefix V$($(1)_TOP) \
-    --library column/liboq_column_lib.a --library-makefile Voq_column.mk \
+    --library $(abspath $(3))/liboq_column_lib.a --library-makefile Voq_column.mk \
     --library-opt=$(COLUMN_OPT) --large-kb $(LARGE_CPP_KB) \
   --then make -C $(2) -f V$($(1)_TOP).mk -j $(VERILATOR_JOBS) OPT_FAST=$(MODEL_OPT) OPT_SLOW=$(MODEL_OPT)
 
@@ -196,21 +205,33 @@ flat_model = \
     $(call test_files,$($(1)_FILES)) --top-module $($(1)_TOP)
 
 model_steps = $(if $(call full_size,$(1)), \
-                $(call column_model,$(1),$(2),$(call column_stations,$(call test_build,$(1)))), \
+                $(call column_model,$(1),$(2),$(call column_dir,$(1)),$(call column_stations,$(call test_build,$(1)))), \
                 $(call flat_model,$(1),$(2)))
+model_needs = $(if $(call full_size,$(1)),$(call column_dir,$(1))/status)
 
 define verilator_model
 MODELS += $(call model_name,$(1))
 
-$(call model_dir,$(1))/status: FORCE
+$(call model_dir,$(1))/status: $(call model_needs,$(1)) FORCE
 	-@$$(PYTHON) scripts/testrun.py model --name $(call model_name,$(1)) --status $$@ \
-	  --slots $(call model_slots,$(1)) --slot-count $$(HEAVY_SLOTS) --slot-dir $$(BUILD)/test/.slots -- \
+	  --slots $(call model_slots,$(1)) --slot-count $$(HEAVY_SLOTS) --slot-dir $$(BUILD)/test/.slots \
+	  $(if $(call model_needs,$(1)),--needs $(call model_needs,$(1))) -- \
 	  $$(call model_steps,$(1),$(call model_dir,$(1)))
 endef
 
-MODELS :=
+define column_rule
+COLUMNS += $(call column_dir,$(1))
+
+$(call column_dir,$(1))/status: FORCE
+	-@$$(PYTHON) scripts/testrun.py model --name column-$(call column_key,$(call test_build,$(1))) --status $$@ -- \
+	  $$(call column_library,$(call test_build,$(1)),$(call column_dir,$(1)))
+endef
+
+MODELS  :=
+COLUMNS :=
 $(foreach test,$(TESTS),$(if $(filter verilator,$(call test_sim,$(test))), \
-  $(if $(filter $(call model_name,$(test)),$(MODELS)),,$(eval $(call verilator_model,$(test))))))
+  $(if $(filter $(call model_name,$(test)),$(MODELS)),,$(eval $(call verilator_model,$(test)))) \
+  $(if $(call full_size,$(test)),$(if $(filter $(call column_dir,$(test)),$(COLUMNS)),,$(eval $(call column_rule,$(test)))))))
 
 # -----------------------------------------------------------------------------
 # Runs
@@ -226,6 +247,13 @@ run_command = $(if $(filter verilator,$(call test_sim,$(1))), \
 
 test: $(RUN_FILES)
 	@$(PYTHON) scripts/testrun.py report --build $(BUILD)/test --known "$(KNOWN_ISSUES)" $(RUNS)
+
+# A run or model build that waits for a memory slot holds a make job, so the
+# test step of make ci gets one job more for each of them
+SLOT_HOLDERS = $(foreach run,$(RUNS),$(if $(filter-out 0,$(call test_slots,$(call run_test,$(subst :,/,$(run))))),$(run))) \
+               $(foreach test,$(TESTS),$(if $(filter verilator,$(call test_sim,$(test))), \
+                 $(if $(call full_size,$(test)),$(call model_name,$(test)))))
+TEST_JOBS   ?= $(shell echo $$(( $(JOBS) + $(words $(sort $(SLOT_HOLDERS))) )))
 
 # A run that cannot record its result is reported as such, so make goes on
 .SECONDEXPANSION:
@@ -250,12 +278,18 @@ ELAB_JOBS  ?= 4
 elab:
 	@$(MAKE) -j$(ELAB_JOBS) $(addprefix elab-,$(filter $(ELAB_FIRST),$(BUILDS)) $(filter-out $(ELAB_FIRST),$(BUILDS)))
 
+# The largest build holds a memory slot of the test runs, so that make ci
+# can run the elaboration beside the tests
+ELAB_SLOTS ?= m512
+elab_hold   = $(PYTHON) scripts/testrun.py hold --slots $(if $(filter $(1),$(ELAB_SLOTS)),1,0) \
+                --slot-count $(HEAVY_SLOTS) --slot-dir $(BUILD)/test/.slots --
+
 elab-%: FORCE
 	@mkdir -p $(BUILD)/elab/$*
 	@echo "elab $* ($(words $(DESIGN_TOPS)) tops)"
 	@start=$$SECONDS; \
 	for top in $(DESIGN_TOPS); do \
-	  $(call synth_lint,$(BUILD)/elab/$*/$$top.json,$$top) $(call design_files,$*) \
+	  $(call elab_hold,$*) $(call synth_lint,$(BUILD)/elab/$*/$$top.json,$$top) $(call design_files,$*) \
 	    > $(BUILD)/elab/$*/$$top.log 2>&1 || { cat $(BUILD)/elab/$*/$$top.log; exit 1; }; \
 	done; \
 	echo "elab $* clean in $$((SECONDS - start)) s"
@@ -390,15 +424,14 @@ synth-column:
 # CI
 # -----------------------------------------------------------------------------
 
-# The tests run beside lint and the mutants, which need little memory. The
-# elaboration check of the 512 x 512 build takes about 8 GB, so it waits
-# until the tests have ended.
-CI_BESIDE_TEST ?= lint mutants
-CI_AFTER_TEST  ?= elab
+# The tests run beside lint, the mutants and the elaboration check, whose
+# 512 x 512 build takes a memory slot of the tests
+CI_BESIDE_TEST ?= lint mutants elab
+CI_AFTER_TEST  ?=
 
 ci:
 	@start=$$SECONDS; failed=""; mkdir -p $(BUILD); \
-	( status=0; $(MAKE) test > $(BUILD)/ci_test.log 2>&1 || status=$$?; echo $$status > $(BUILD)/ci_test.status ) & \
+	( status=0; $(MAKE) -j$(TEST_JOBS) test > $(BUILD)/ci_test.log 2>&1 || status=$$?; echo $$status > $(BUILD)/ci_test.status ) & \
 	for target in $(CI_BESIDE_TEST); do \
 	  $(MAKE) $$target || failed="$$failed $$target"; \
 	done; \

@@ -157,6 +157,11 @@ def model(args):
     status_file = Path(args.status)
     status_file.parent.mkdir(parents=True, exist_ok=True)
     status_file.unlink(missing_ok=True)
+    for needed in args.needs:
+        if model_state(Path(needed)) != "built":
+            status_file.write_text("failed\t0.0\n")
+            print(f"model {args.name:<40} failed: {needed} was not built")
+            return
     slots = []
     if args.slots > 0:
         slots = take_slots(Path(args.slot_dir), min(args.slots, args.slot_count),
@@ -208,6 +213,16 @@ def model_make(args):
     (model_dir / f"{args.prefix}_hier.mk").write_text("\n".join(lines) + "\n")
     sizes = ", ".join(f"{path.name} ({path.stat().st_size // 1024} kB)" for path in large)
     print(f"compiled without optimization: {sizes or 'none'}")
+
+
+def hold(args):
+    """Run a command while holding memory slots, with its exit code"""
+    slots = []
+    if args.slots > 0:
+        slots = take_slots(Path(args.slot_dir), min(args.slots, args.slot_count),
+                           args.slot_count)
+    command = args.command[1:] if args.command[:1] == ["--"] else args.command
+    return subprocess.run(command).returncode
 
 
 # -----------------------------------------------------------------------------
@@ -296,6 +311,7 @@ def main():
     model_parser.add_argument("--slots", type=int, default=0)
     model_parser.add_argument("--slot-count", type=int, default=2)
     model_parser.add_argument("--slot-dir", default="build/test/.slots")
+    model_parser.add_argument("--needs", action="append", default=[])
     model_parser.add_argument("command", nargs=argparse.REMAINDER)
 
     model_make_parser = commands.add_parser("model-make")
@@ -305,6 +321,12 @@ def main():
     model_make_parser.add_argument("--library-makefile", required=True)
     model_make_parser.add_argument("--library-opt", required=True)
     model_make_parser.add_argument("--large-kb", type=int, required=True)
+
+    hold_parser = commands.add_parser("hold")
+    hold_parser.add_argument("--slots", type=int, default=0)
+    hold_parser.add_argument("--slot-count", type=int, default=2)
+    hold_parser.add_argument("--slot-dir", default="build/test/.slots")
+    hold_parser.add_argument("command", nargs=argparse.REMAINDER)
 
     report_parser = commands.add_parser("report")
     report_parser.add_argument("--build", required=True)
@@ -321,6 +343,8 @@ def main():
     if args.action == "model-make":
         model_make(args)
         return 0
+    if args.action == "hold":
+        return hold(args)
     return report(args)
 
 
