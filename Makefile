@@ -136,7 +136,9 @@ test_slots   = $(or $($(1)_SLOTS),$(if $(filter verilator,$(call test_sim,$(1)))
 # assertion, before the testbench prints its verdict, because a run that went
 # on past one would end with exit code 0.
 #
-# Models of oq_top on the 32 x 32 build verilate the super-pixel as a
+# Models of oq_top on the 32 x 32 build verilate the column as a
+# hierarchical block. The super-pixel cannot be one, because the column's
+# assertions read signals inside it, which Verilator does not allow across a
 # hierarchical block. Their C++ is compiled without optimization, because gcc
 # takes minutes over the one initial process into which Verilator inlines the
 # tasks of tb_top at any higher level.

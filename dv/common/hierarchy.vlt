@@ -4,4 +4,4 @@
 
 `verilator_config
 
-hier_block -module "oq_superpixel"
+hier_block -module "oq_column"

@@ -27,6 +27,8 @@ module oq_column #(
 );
 
   import oq_pkg::HITS_W;
+  import oq_pkg::HITMAP_W;
+  import oq_pkg::TOT_BITS;
   import oq_pkg::oq_bus_packet_t;
 
   localparam int PACKET_W = $bits(oq_bus_packet_t);
@@ -190,6 +192,67 @@ module oq_column #(
   a_one_rewrite_per_source :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $countones(station_cfg_we) <= 2)
   else $error("oq_column: %0d stations rewritten in one cycle", $countones(station_cfg_we));
+
+  // Station checks
+  localparam int N_SLOTS = 2;
+
+  logic [N_STATIONS-1:0][ HITMAP_W-1:0]                packet_hitmap;
+  logic [N_STATIONS-1:0][  N_SLOTS-1:0]                slot_free;
+  logic [N_STATIONS-1:0][  N_SLOTS-1:0]                slot_filling;
+  logic [N_STATIONS-1:0][  N_SLOTS-1:0]                slot_ready;
+  logic [N_STATIONS-1:0][  N_SLOTS-1:0][HITMAP_W-1:0]  slot_hitmap;
+  logic [N_STATIONS-1:0]                               waiting;
+  logic [N_STATIONS-1:0][ HITMAP_W-1:0]                waiting_hitmap;
+  logic [N_STATIONS-1:0][SP_PIXELS-1:0]                orphan;
+  logic [N_STATIONS-1:0][SP_PIXELS-1:0]                hit;
+  logic [N_STATIONS-1:0][SP_PIXELS-1:0]                lost;
+  logic [N_STATIONS-1:0][SP_PIXELS-1:0]                done;
+  logic [N_STATIONS-1:0][SP_PIXELS-1:0]                release_pixel;
+  logic [N_STATIONS-1:0][SP_PIXELS-1:0][ TOT_BITS-1:0] tot;
+  logic [N_STATIONS-1:0][SP_PIXELS-1:0]                state_legal;
+
+  for (genvar s = 0; s < N_STATIONS; s++) begin : g_probe
+    assign packet_hitmap[s]  = station_packet[s].hitmap;
+    assign slot_free[s]      = g_station[s].u_superpixel.slot_free;
+    assign slot_filling[s]   = g_station[s].u_superpixel.slot_filling;
+    assign slot_ready[s]     = g_station[s].u_superpixel.slot_ready;
+    assign slot_hitmap[s]    = g_station[s].u_superpixel.slot_hitmap_r;
+    assign waiting[s]        = g_station[s].u_superpixel.control.waiting;
+    assign waiting_hitmap[s] = g_station[s].u_superpixel.waiting_hitmap_r;
+    assign orphan[s]         = g_station[s].u_superpixel.orphan;
+    assign hit[s]            = g_station[s].u_superpixel.hit;
+    assign lost[s]           = g_station[s].u_superpixel.lost;
+    assign done[s]           = g_station[s].u_superpixel.done;
+    assign release_pixel[s]  = g_station[s].u_superpixel.release_pixel;
+    assign tot[s]            = g_station[s].u_superpixel.pixel_tot;
+    for (genvar p = 0; p < SP_PIXELS; p++) begin : g_pixel
+      assign state_legal[s][p] = g_station[s].u_superpixel.g_pixel[p].u_pixel.state_legal;
+    end
+  end
+
+  oq_station_checks #(
+      .N_STATIONS(N_STATIONS),
+      .N_SLOTS   (N_SLOTS)
+  ) u_station_checks (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_request       (request),
+      .i_grant         (grant),
+      .i_packet_hitmap (packet_hitmap),
+      .i_slot_free     (slot_free),
+      .i_slot_filling  (slot_filling),
+      .i_slot_ready    (slot_ready),
+      .i_slot_hitmap   (slot_hitmap),
+      .i_waiting       (waiting),
+      .i_waiting_hitmap(waiting_hitmap),
+      .i_orphan        (orphan),
+      .i_hit           (hit),
+      .i_lost          (lost),
+      .i_done          (done),
+      .i_release       (release_pixel),
+      .i_tot           (tot),
+      .i_state_legal   (state_legal)
+  );
 `endif
 
 endmodule

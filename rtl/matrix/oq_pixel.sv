@@ -170,30 +170,12 @@ module oq_pixel
   // Assertions
   // ---------------------------------------------------------------------------
 
+  // The column asserts the pixel properties of all of its pixels at once
+  // (oq_station_checks), from the ports and this decode
 `ifndef SYNTHESIS
-  a_release_when_done_or_hit :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_release |-> (o_done || o_hit))
-  else $error("oq_pixel: release while neither done nor hit");
+  logic state_legal;
 
-  a_hit_or_lost :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(o_hit && o_lost))
-  else $error("oq_pixel: hit and lost together");
-
-  a_done_holds :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_done && !i_release |=> o_done && $stable(
-      o_tot
-  ))
-  else $error("oq_pixel: done dropped or ToT changed before release");
-
-  a_tot_nonzero :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_done |-> (o_tot != '0))
-  else $error("oq_pixel: done with zero ToT");
-
-  a_state_legal :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    state inside {PIX_IDLE, PIX_COUNT, PIX_DONE})
-  else $error("oq_pixel: illegal state");
+  assign state_legal = state inside {PIX_IDLE, PIX_COUNT, PIX_DONE};
 `endif
 
 endmodule

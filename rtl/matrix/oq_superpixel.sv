@@ -359,53 +359,7 @@ module oq_superpixel
   // Assertions
   // ---------------------------------------------------------------------------
 
-`ifndef SYNTHESIS
-  a_grant_needs_request :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_grant |-> o_request)
-  else $error("oq_superpixel: grant without request");
-
-  a_request_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_request && !i_grant |=> o_request)
-  else $error("oq_superpixel: request dropped before grant");
-
-  a_packet_has_hits :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_grant |-> (o_packet.hitmap != '0))
-  else $error("oq_superpixel: granted packet with empty hitmap");
-
-  for (genvar i = 0; i < N_SLOTS; i++) begin : g_slot_assert
-    a_slot_legal :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      control.slot[i] inside {SLOT_FREE, SLOT_FILLING, SLOT_READY})
-    else $error("oq_superpixel: illegal slot state");
-
-    a_slot_hitmap :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (control.slot[i] == SLOT_READY) |-> (slot_hitmap_r[i] != '0))
-    else $error("oq_superpixel: ready slot %0d with empty hitmap", i);
-
-    a_slot_frees :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      slot_filling[i] [* SLOT_TIMEOUT + 1] |=> !slot_filling[i])
-    else $error("oq_superpixel: slot %0d filling beyond %0d crossings", i, SLOT_TIMEOUT);
-
-    a_slot_waiting_disjoint :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (control.slot[i] == SLOT_FILLING) && control.waiting |->
-        ((slot_hitmap_r[i] & waiting_hitmap_r) == '0))
-    else $error("oq_superpixel: pixel in slot %0d and in the waiting group", i);
-  end
-
-  a_orphan_released :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (orphan != '0) |=> ((done & $past(
-      orphan
-  )) == '0))
-  else $error("oq_superpixel: orphan pixel still done after its release");
-
-  a_slots_disjoint :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (control.slot[0] == SLOT_FILLING) && (control.slot[1] == SLOT_FILLING) |->
-      ((slot_hitmap_r[0] & slot_hitmap_r[1]) == '0))
-  else $error("oq_superpixel: pixel in both slots");
-`endif
+  // The column asserts the super-pixel and pixel properties of all of its
+  // stations at once (oq_station_checks)
 
 endmodule

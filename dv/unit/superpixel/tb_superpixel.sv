@@ -58,6 +58,40 @@ module tb_superpixel;
   );
 
   // ---------------------------------------------------------------------------
+  // Super-pixel and pixel assertions
+  // ---------------------------------------------------------------------------
+
+  // In the design the column holds these checks for all of its stations
+  logic [SP_PIXELS-1:0] state_legal;
+
+  for (genvar p = 0; p < SP_PIXELS; p++) begin : g_pixel_probe
+    assign state_legal[p] = dut.g_pixel[p].u_pixel.state_legal;
+  end
+
+  oq_station_checks #(
+      .N_STATIONS(1)
+  ) u_station_checks (
+      .i_clk           (clk),
+      .i_rst_n         (rst_n),
+      .i_request       (request),
+      .i_grant         (grant),
+      .i_packet_hitmap (packet.hitmap),
+      .i_slot_free     (dut.slot_free),
+      .i_slot_filling  (dut.slot_filling),
+      .i_slot_ready    (dut.slot_ready),
+      .i_slot_hitmap   (dut.slot_hitmap_r),
+      .i_waiting       (dut.control.waiting),
+      .i_waiting_hitmap(dut.waiting_hitmap_r),
+      .i_orphan        (dut.orphan),
+      .i_hit           (dut.hit),
+      .i_lost          (dut.lost),
+      .i_done          (dut.done),
+      .i_release       (dut.release_pixel),
+      .i_tot           (dut.pixel_tot),
+      .i_state_legal   (state_legal)
+  );
+
+  // ---------------------------------------------------------------------------
   // Watchdog
   // ---------------------------------------------------------------------------
 
