@@ -163,7 +163,14 @@ VERILATOR_RUN      = +verilator+rand+reset+2
 # The column and the design are compiled at COLUMN_OPT and MODEL_OPT. C++
 # files over LARGE_CPP_KB hold the initial process of tb_top and are compiled
 # without optimization.
+#
+# COLUMN_FLAGS let every station of the column run one shared super-pixel
+# function. Without them, wire substitution, the data-flow pass, function
+# inlining and lookup tables each leave the names or bit offsets of one
+# station in its code, and the library holds a copy of the super-pixel for
+# each station, which overflows the instruction cache.
 COLUMN_OPT   ?= -O1
+COLUMN_FLAGS ?= -fno-gate -fno-dfg -fno-inline-funcs -fno-table
 MODEL_OPT    ?= -O1
 LARGE_CPP_KB ?= 4096
 
@@ -180,7 +187,7 @@ model_slots = $(if $(call full_size,$(1)),1,0)
 
 # $(call column_model,TEST,DIR,STATIONS): steps of a full-size model of oq_top
 column_model = \
-  verilator --cc $(VERILATOR_FLAGS) --lib-create oq_column_lib --top-module oq_column \
+  verilator --cc $(VERILATOR_FLAGS) $(COLUMN_FLAGS) --lib-create oq_column_lib --top-module oq_column \
     -GN_STATIONS=$(3) -Mdir $(2)/column $(call design_files,$(call test_build,$(1))) \
   --then verilator --cc --exe --main $(VERILATOR_FLAGS) --hierarchical-params-file /dev/null \
     --hierarchical-block oq_column,oq_column_lib,N_STATIONS,$(3) -Mdir $(2) -o sim \
