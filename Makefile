@@ -136,7 +136,9 @@ test_slots   = $(or $($(1)_SLOTS),$(if $(filter verilator,$(call test_sim,$(1)))
 # assertion, before the testbench prints its verdict, because a run that went
 # on past one would end with exit code 0.
 #
-# Models of oq_top on the 32 x 32 build verilate the super-pixel as a
+# Models of oq_top on the 32 x 32 build verilate the column as a
+# hierarchical block. The super-pixel cannot be one, because the column's
+# assertions read signals inside it, which Verilator does not allow across a
 # hierarchical block. Their C++ is compiled without optimization, because gcc
 # takes minutes over the one initial process into which Verilator inlines the
 # tasks of tb_top at any higher level.
@@ -162,7 +164,14 @@ VERILATOR_RUN      = +verilator+rand+reset+2
 # The column and the design are compiled at COLUMN_OPT and MODEL_OPT. C++
 # files over LARGE_CPP_KB hold the initial process of tb_top and are compiled
 # without optimization.
+#
+# COLUMN_FLAGS let every station of the column run one shared super-pixel
+# function. Without them, wire substitution, the data-flow pass, function
+# inlining and lookup tables each leave the names or bit offsets of one
+# station in its code, and the library holds a copy of the super-pixel for
+# each station, which overflows the instruction cache.
 COLUMN_OPT   ?= -O1
+COLUMN_FLAGS ?= -fno-gate -fno-dfg -fno-inline-funcs -fno-table
 MODEL_OPT    ?= -O1
 LARGE_CPP_KB ?= 4096
 
@@ -181,7 +190,7 @@ model_slots = $(if $(call full_size,$(1)),1,0)
 
 # $(call column_library,BUILD,DIR): steps of the column library
 column_library = \
-  verilator --cc $(VERILATOR_FLAGS) --lib-create oq_column_lib --top-module oq_column \
+  verilator --cc $(VERILATOR_FLAGS) $(COLUMN_FLAGS) --lib-create oq_column_lib --top-module oq_column \
     -GN_STATIONS=$(call column_stations,$(1)) -Mdir $(2) $(call design_files,$(1)) \
   --then make -C $(2) -f Voq_column.mk liboq_column_lib.a -j $(VERILATOR_JOBS) \
     OPT_FAST=$(COLUMN_OPT) OPT_SLOW=$(COLUMN_OPT)
