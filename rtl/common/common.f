@@ -1,3 +1,4 @@
+rtl/common/oq_assert_start.sv
 rtl/common/oq_voter.sv
 rtl/common/oq_tmr_reg.sv
 rtl/common/oq_sync.sv
