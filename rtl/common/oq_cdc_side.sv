@@ -252,14 +252,12 @@ module oq_cdc_side #(
 
   // verilog_format: off
 `ifndef SYNTHESIS
-  // Set from the first edge on, so that $past never reads the history before
-  // it. The initial value is wanted here: a simulator may start that history
-  // from random values.
   logic past_valid_r;
 
-  initial past_valid_r = 1'b0;
-
-  always @(posedge i_clk) past_valid_r <= 1'b1;
+  oq_assert_start u_assert_start (
+    .i_clk       (i_clk),
+    .o_past_valid(past_valid_r)
+  );
 
   // Sampled rather than in disable iff, so an unknown pointer before the
   // first restart is never compared

@@ -245,14 +245,12 @@ module oq_ram_sp #(
     else $fatal(1, "oq_ram_sp: READ_LATENCY must be 1 or 2");
   end
 
-  // Off at the first edge, whose sampled inputs come from before any reset.
-  // $sampled keeps the disable on the value before the edge. The initial
-  // value is wanted here.
   logic past_valid_r;
 
-  initial past_valid_r = 1'b0;
-
-  always @(posedge i_clk) past_valid_r <= 1'b1;
+  oq_assert_start u_assert_start (
+    .i_clk       (i_clk),
+    .o_past_valid(past_valid_r)
+  );
 
   a_addr_in_range :
   assert property (@(posedge i_clk) disable iff (!$sampled(past_valid_r))

@@ -337,20 +337,18 @@ module oq_bridge
   // ---------------------------------------------------------------------------
 
 `ifndef SYNTHESIS
-  // Set from the first edge of each clock on, so that $past never reads the
-  // history before it. The initial values are wanted here: a simulator may
-  // start that history from random values.
   logic bx_past_valid_r;
   logic per_past_valid_r;
 
-  initial begin
-    bx_past_valid_r  = 1'b0;
-    per_past_valid_r = 1'b0;
-  end
+  oq_assert_start u_bx_assert_start (
+    .i_clk       (i_bx_clk),
+    .o_past_valid(bx_past_valid_r)
+  );
 
-  always @(posedge i_bx_clk) bx_past_valid_r <= 1'b1;
-
-  always @(posedge i_per_clk) per_past_valid_r <= 1'b1;
+  oq_assert_start u_per_assert_start (
+    .i_clk       (i_per_clk),
+    .o_past_valid(per_past_valid_r)
+  );
 
   // Request rises only after the last acknowledge has dropped
   property p_bx_request_after_ack_low;

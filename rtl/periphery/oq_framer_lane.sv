@@ -259,16 +259,14 @@ module oq_framer_lane
   // Assertions
   // ---------------------------------------------------------------------------
 
-  // Every check is off at the first edge, whose sampled state and $past
-  // history come from before any reset, since the reset reaching this block
-  // is itself a register. $sampled keeps the disable on the value before the
-  // edge. Bit 1 is set one edge later for a look two edges back. The initial
-  // value is wanted here.
   logic [1:0] past_valid_r;
 
-  initial past_valid_r = '0;
-
-  always @(posedge i_clk) past_valid_r <= {past_valid_r[0], 1'b1};
+  oq_assert_start #(
+    .EDGES(2)
+  ) u_assert_start (
+    .i_clk       (i_clk),
+    .o_past_valid(past_valid_r)
+  );
 
   a_no_overflow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(past_valid_r[0]))

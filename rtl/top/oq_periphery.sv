@@ -246,15 +246,12 @@ module oq_periphery
   // Assertions
   // ---------------------------------------------------------------------------
 
-  // Every check is off at the first edge, whose sampled state and $past
-  // history come from before any reset, since the reset reaching this block
-  // is itself a register. $sampled keeps the disable on the value before the
-  // edge. The initial value is wanted here.
   logic past_valid_r;
 
-  initial past_valid_r = 1'b0;
-
-  always @(posedge i_clk) past_valid_r <= 1'b1;
+  oq_assert_start u_assert_start (
+    .i_clk       (i_clk),
+    .o_past_valid(past_valid_r)
+  );
 
   a_closed_in_reset :
   assert property (@(posedge i_clk) !run_rst_n_r |-> o_eoc_ready == '0)
