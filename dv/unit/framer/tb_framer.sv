@@ -113,8 +113,6 @@ module tb_framer;
 
   bit upsets_on;
   bit upsets_running;
-  int upsets_injected;
-  int upset_cycles;
 
   // ---------------------------------------------------------------------------
   // Watchdog and error count
@@ -993,6 +991,7 @@ module tb_framer;
     set_scenario();
     build_timeline();
     $display("scenario %s: %0d crossings, %0d lanes", scenario, crossings, lanes_start);
+    u_upsets.start("tb_framer");
 
     rst_n            = 1'b0;
     lanes            = LANES_W'(lanes_start);
@@ -1013,9 +1012,7 @@ module tb_framer;
       rx[i].strict = !allow_loss;
     end
 
-    upsets_injected = 0;
-    upset_cycles    = 0;
-    upsets_running  = upsets_on;
+    upsets_running = upsets_on;
     fork
       drive_crossings();
     join_none
@@ -1125,12 +1122,8 @@ module tb_framer;
                checked_normal, sent_packets, received_hits, checked_special, specials_across);
       $display("lane utilization %0.1f %%, output bits per hit %0.2f", utilization, bits_per_hit);
     end
-    if (upsets_on) begin
-      $display("upsets: %0d single-copy upsets, %0d cycles of o_upset, outputs compared with the twin",
-               upsets_injected, upset_cycles);
-      if (upsets_injected < 5 || upset_cycles != upsets_injected)
-        fail($sformatf("%0d upsets injected, %0d cycles of o_upset", upsets_injected, upset_cycles));
-    end
+    if (upsets_on) u_upsets.report(5);
+    errors += u_upsets.errors;
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED: %0d errors", errors);
     $finish;
@@ -1167,50 +1160,31 @@ module tb_framer;
 
   initial upsets_on = $test$plusargs("upsets");
 
+  oq_upset_check u_upsets (
+    .i_clk       (clk),
+    .i_check     (rst_n === 1'b1),
+    .i_on        (upsets_on),
+    .i_upset     (upset),
+    .i_twin_upset(twin_upset),
+    .i_running   (upsets_running),
+    .i_allowed   (upsets_running),
+    .i_phase     (1'b1)
+  );
+
   always @(posedge clk) begin
-    if (rst_n === 1'b1) begin
-      upset_cycles += int'(upset === 1'b1);
-      if (!upsets_on && upset !== 1'b0) fail("o_upset with no upset injected");
-      if (upsets_on) begin
-        if (twin_upset !== 1'b0) fail("o_upset of the twin");
-        if (ready !== twin_ready || loss_inc !== twin_loss_inc
-            || (twin_loss_inc && (loss_packets !== twin_loss_packets || loss_hits !== twin_loss_hits)))
-          fail($sformatf("ready or loss differs from the twin at cycle %0d", cycles));
-        for (int i = 0; i < N_LANES; i++) begin
-          if (lane_data[i] !== twin_lane_data[i] || lane_state[i] !== twin_lane_state[i])
-            fail($sformatf("lane %0d differs from the twin at cycle %0d", i, cycles));
-        end
+    if (rst_n === 1'b1 && upsets_on) begin
+      if (ready !== twin_ready || loss_inc !== twin_loss_inc
+          || (twin_loss_inc && (loss_packets !== twin_loss_packets || loss_hits !== twin_loss_hits)))
+        fail($sformatf("ready or loss differs from the twin at cycle %0d", cycles));
+      for (int i = 0; i < N_LANES; i++) begin
+        if (lane_data[i] !== twin_lane_data[i] || lane_state[i] !== twin_lane_state[i])
+          fail($sformatf("lane %0d differs from the twin at cycle %0d", i, cycles));
       end
     end
   end
 
   task automatic inject_upsets();
-    string fragments[$];
-    int    found    [$];
-    int    pick;
-    bit    done;
-    bit    agreed;
-    fragments = '{"tb_framer.u_dut."};
-    oq_upset_pkg::find(fragments, found);
-    if (found.size() == 0) begin
-      fail("no triplicated framer register found");
-      return;
-    end
-    while (upsets_running) begin
-      repeat ($urandom_range(20, 200)) @(negedge clk);
-      if (!upsets_running) break;
-      oq_upset_pkg::flip_any(found, pick, done);
-      if (!done) fail($sformatf("%s not flipped", oq_upset_pkg::paths[pick]));
-      upsets_injected++;
-      repeat (3) @(posedge clk);
-      #0;
-      oq_upset_pkg::settled(pick, agreed);
-      if (!agreed) fail($sformatf("copies of %s still disagree", oq_upset_pkg::paths[pick]));
-      if (upset_cycles != upsets_injected) begin
-        fail($sformatf("%0d upsets injected, %0d cycles of o_upset", upsets_injected, upset_cycles));
-        upset_cycles = upsets_injected;
-      end
-    end
+    if (u_upsets.find("tb_framer.u_dut.", "framer") != 0) u_upsets.inject(20, 200);
   endtask
 
 endmodule
