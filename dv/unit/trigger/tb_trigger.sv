@@ -76,6 +76,7 @@ module tb_trigger;
   logic [COL_W-1:0]       unmatched_column;
   logic                   truncated_inc;
   logic                   upset;
+  bit                     generating;
 
   initial clk = 1'b0;
   always #1.3 clk = ~clk;
@@ -161,57 +162,33 @@ module tb_trigger;
   );
 
   bit upsets_on;
-  int upsets_injected;
-  int upset_cycles;
 
   initial upsets_on = $test$plusargs("upsets");
 
+  oq_upset_check u_upsets (
+      .i_clk       (clk),
+      .i_check     (rst_n === 1'b1),
+      .i_on        (upsets_on),
+      .i_upset     (upset),
+      .i_twin_upset(twin_upset),
+      .i_running   (generating),
+      .i_allowed   (generating && rst_n === 1'b1),
+      .i_phase     (1'b1)
+  );
+
   always @(posedge clk) begin
-    if (rst_n === 1'b1) begin
-      upset_cycles += int'(upset === 1'b1);
-      if (!upsets_on && upset !== 1'b0) fail("o_upset with no upset injected");
-      if (upsets_on && twin_upset !== 1'b0) fail("o_upset of the twin");
-      if (upsets_on && (in_ready !== twin_ready || out_valid !== twin_valid
-                        || (twin_valid && out_data !== twin_data)
-                        || out_released_valid !== twin_released_valid
-                        || (twin_released_valid && out_released !== twin_released)
-                        || out_released_restart !== twin_released_restart
-                        || accepted_inc !== twin_accepted_inc || refused_inc !== twin_refused_inc
-                        || unmatched_inc !== twin_unmatched_inc
-                        || (twin_unmatched_inc && unmatched_column !== twin_unmatched_column)
-                        || truncated_inc !== twin_truncated_inc))
+    if (rst_n === 1'b1 && upsets_on) begin
+      if (in_ready !== twin_ready || out_valid !== twin_valid || (twin_valid && out_data !== twin_data)
+          || out_released_valid !== twin_released_valid
+          || (twin_released_valid && out_released !== twin_released)
+          || out_released_restart !== twin_released_restart
+          || accepted_inc !== twin_accepted_inc || refused_inc !== twin_refused_inc
+          || unmatched_inc !== twin_unmatched_inc
+          || (twin_unmatched_inc && unmatched_column !== twin_unmatched_column)
+          || truncated_inc !== twin_truncated_inc)
         fail($sformatf("outputs differ from the twin at cycle %0d", cycle));
     end
   end
-
-  task automatic inject_upsets();
-    string fragments[$];
-    int    found    [$];
-    int    pick;
-    bit    done;
-    bit    agreed;
-    fragments = '{"tb_trigger.dut."};
-    oq_upset_pkg::find(fragments, found);
-    if (found.size() == 0) begin
-      fail("no triplicated matcher register found");
-      return;
-    end
-    while (generating) begin
-      repeat ($urandom_range(100, 1500)) @(negedge clk);
-      if (!generating || rst_n !== 1'b1) continue;
-      oq_upset_pkg::flip_any(found, pick, done);
-      if (!done) fail($sformatf("%s not flipped", oq_upset_pkg::paths[pick]));
-      upsets_injected++;
-      repeat (3) @(posedge clk);
-      #0;
-      oq_upset_pkg::settled(pick, agreed);
-      if (!agreed) fail($sformatf("copies of %s still disagree", oq_upset_pkg::paths[pick]));
-      if (upset_cycles != upsets_injected) begin
-        fail($sformatf("%0d upsets injected, %0d cycles of o_upset", upsets_injected, upset_cycles));
-        upset_cycles = upsets_injected;
-      end
-    end
-  endtask
 
   // ---------------------------------------------------------------------------
   // Matching properties
@@ -465,7 +442,6 @@ module tb_trigger;
   // matcher must copy them from the crossing record.
   int                 now_n;
   int                 event_count;
-  bit                 generating;
   int                 trigger_crossings[int];
   int                 ecr_crossings[int];
   int                 restart_crossings[int];
@@ -954,15 +930,14 @@ module tb_trigger;
     generating = 0;
     drain_before = -1000000;
     restart_due  = 0;
-    upsets_injected = 0;
-    upset_cycles    = 0;
+    u_upsets.start("tb_trigger");
     repeat (RESET_CYCLES) @(posedge clk);
     rst_n <= 1'b1;
     @(posedge clk);
     generating = 1;
     if (upsets_on) begin
       fork
-        inject_upsets();
+        if (u_upsets.find("tb_trigger.dut.", "matcher") != 0) u_upsets.inject(100, 1500);
       join_none
     end
 
@@ -1063,13 +1038,8 @@ module tb_trigger;
     $display("tb_trigger: matching properties %s, watching accepted trigger %0d and input record %0d%s",
              (mode_trigger && latency_at.size() == 0 && restart_at.size() == 0) ? "on" : "off",
              watch_trigger, watch_record, watch_record_set ? " of its window" : "");
-    if (upsets_on) begin
-      $display("tb_trigger: %0d single-copy upsets, %0d cycles of o_upset, outputs compared with the twin",
-               upsets_injected, upset_cycles);
-      if (upsets_injected < 5 || upset_cycles != upsets_injected)
-        fail($sformatf("%0d upsets injected, %0d cycles of o_upset", upsets_injected, upset_cycles));
-    end
-    errors += model.errors;
+    if (upsets_on) u_upsets.report(5);
+    errors += model.errors + u_upsets.errors;
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED: %0d errors", errors);
     $finish;
