@@ -1,2 +1,3 @@
+dv/common/oq_upset_check.sv
 dv/unit/merge/tb_merge_tree.sv
 dv/unit/merge/tb_merge.sv

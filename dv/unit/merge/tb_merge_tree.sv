@@ -85,19 +85,12 @@ module tb_merge_tree
   );
 
   // Upsets go into copies of dut only, so every output must match the twin
-  int    upsets_injected;
-  int    upset_cycles;
   string tree_path;
 
   initial tree_path = $sformatf("%m");
 
   always @(posedge clk) begin
     if (rst_n) begin
-      upset_cycles += int'(upset === 1'b1);
-      if (twin_upset !== 1'b0) begin
-        $error("tb_merge: %0d inputs, upset flagged by the twin", N);
-        errors++;
-      end
       if (out_valid !== twin_valid || (twin_valid && out_record !== twin_record)) begin
         $error("tb_merge: %0d inputs, output differs from the twin at cycle %0d", N, cycle);
         errors++;
@@ -110,47 +103,6 @@ module tb_merge_tree
       end
     end
   end
-
-  // One bit of one copy of a random node register at a time, under traffic
-  task automatic inject_upsets();
-    string fragments[$];
-    int    found    [$];
-    int    pick;
-    bit    done;
-    bit    agreed;
-    fragments = '{{tree_path, ".dut."}};
-    oq_upset_pkg::find(fragments, found);
-    if (found.size() == 0) begin
-      $error("tb_merge: %0d inputs, no triplicated register found in the tree", N);
-      errors++;
-      return;
-    end
-    while (cycle < BUSY_END - 400) begin
-      // Trees of one testbench flip on cycles of their own phase, because the
-      // probes serve one request per time step
-      repeat ($urandom_range(50, 300)) @(negedge clk);
-      while ((cycle % 2) != UPSET_PHASE) @(negedge clk);
-      oq_upset_pkg::flip_any(found, pick, done);
-      if (!done) begin
-        $error("tb_merge: %s not flipped", oq_upset_pkg::paths[pick]);
-        errors++;
-      end
-      upsets_injected++;
-      repeat (3) @(posedge clk);
-      #0;
-      oq_upset_pkg::settled(pick, agreed);
-      if (!agreed) begin
-        $error("tb_merge: copies of %s still disagree", oq_upset_pkg::paths[pick]);
-        errors++;
-      end
-      if (upset_cycles != upsets_injected) begin
-        $error("tb_merge: %0d inputs, %0d upsets injected, %0d cycles of o_upset", N, upsets_injected,
-               upset_cycles);
-        errors++;
-        upset_cycles = upsets_injected;
-      end
-    end
-  endtask
 
   // ---------------------------------------------------------------------------
   // Testbench state
@@ -171,6 +123,20 @@ module tb_merge_tree
   int aged_out_before[int];
   int held_before    [int];
   int held_cycles;
+
+  // One bit of one copy of a random node register at a time, under traffic.
+  // Trees of one testbench flip on cycles of their own phase, because the
+  // probes serve one request per time step.
+  oq_upset_check u_upsets (
+      .i_clk       (clk),
+      .i_check     (rst_n),
+      .i_on        (1'b1),
+      .i_upset     (upset),
+      .i_twin_upset(twin_upset),
+      .i_running   (cycle < BUSY_END - 400),
+      .i_allowed   (1'b1),
+      .i_phase     ((cycle % 2) == UPSET_PHASE)
+  );
 
   function automatic oq_record_t make_record(int source, int seq, bit aged, bit gap);
     oq_record_t rec;
@@ -325,13 +291,12 @@ module tb_merge_tree
       fair_count[i] = 0;
       in_record[i]  = '0;
     end
-    upsets_injected  = 0;
-    upset_cycles     = 0;
+    u_upsets.start($sformatf("tb_merge: %0d inputs", N));
     rst_n = 1'b0;
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
     fork
-      inject_upsets();
+      if (u_upsets.find({tree_path, ".dut."}, "merge") != 0) u_upsets.inject(50, 300);
     join_none
 
     wait (cycle == BUSY_END + 10 * N + 200);
@@ -379,19 +344,13 @@ module tb_merge_tree
       $error("tb_merge: %0d inputs, no record sent", N);
       errors++;
     end
-    if (upsets_injected < 5 || upset_cycles != upsets_injected) begin
-      $error("tb_merge: %0d inputs, %0d upsets injected, %0d cycles of o_upset", N, upsets_injected,
-             upset_cycles);
-      errors++;
-    end
 
     $display("tb_merge: %0d inputs, %0d records, share %0d..%0d, %0d aged with latency up to %0d",
              N, total_received, fair_min, fair_max, aged_received, aged_latency_max);
     $display("tb_merge: %0d inputs, bound %0d + %0d per other aged record, up to %0d others, least margin %0d",
              N, AGED_BASE, AGED_EACH, aged_others_max, aged_margin_min);
-    $display("tb_merge: %0d inputs, %0d single-copy upsets, each counted once with the outputs of the twin",
-             N, upsets_injected);
-    o_errors = errors;
+    u_upsets.report(5);
+    o_errors = errors + u_upsets.errors;
     o_done   = 1'b1;
   end
 
