@@ -343,85 +343,81 @@ module tb_bridge;
 
   // One copy of a triplicated register flipped until the next edge of its
   // clock, which must leave every output unchanged and give one cycle of
-  // the upset flag of its side. A released variable keeps the forced value
-  // until that edge loads it.
-  logic [ 7:0] upset_bx_state;
-  logic [ 5:0] upset_per_state;
-  logic [26:0] upset_per_cfg;
-  logic [26:0] upset_snapshot;
-  logic [26:0] upset_shadow;
-  int          upsets_injected;
-  int          bx_upsets_injected;
-  int          per_upsets_injected;
-  int          bx_upset_cycles;
-  int          per_upset_cycles;
+  // the upset flag of its side. The registers are drawn in this order, each
+  // with its own copy.
+  localparam int TARGETS = 5;
+  localparam string TARGET_NAME[TARGETS] = '{
+      "u_bx_state",
+      "u_per_state",
+      "u_per_cfg",
+      "u_bx_snapshot",
+      "u_per_shadow"
+  };
+  localparam int TARGET_COPY[TARGETS] = '{1, 0, 2, 0, 1};
+  localparam bit TARGET_BX[TARGETS] = '{1'b1, 1'b0, 1'b0, 1'b1, 1'b0};
+
+  int target_index[TARGETS];
+
+  oq_upset_check #(
+      .FLAG("o_bx_upset")
+  ) u_bx_upsets (
+      .i_clk       (bx_clk),
+      .i_check     (bx_started && bx_rst_n),
+      .i_on        (1'b1),
+      .i_upset     (bx_upset),
+      .i_twin_upset(twin_bx_upset),
+      .i_running   (1'b0),
+      .i_allowed   (1'b0),
+      .i_phase     (1'b0)
+  );
+
+  oq_upset_check #(
+      .FLAG("o_per_upset")
+  ) u_per_upsets (
+      .i_clk       (per_clk),
+      .i_check     (per_started && per_rst_n),
+      .i_on        (1'b1),
+      .i_upset     (per_upset),
+      .i_twin_upset(twin_per_upset),
+      .i_running   (1'b0),
+      .i_allowed   (1'b0),
+      .i_phase     (1'b0)
+  );
+
+  function automatic void find_targets();
+    string path;
+    for (int target = 0; target < TARGETS; target++) begin
+      path = {"tb_bridge.u_dut.", TARGET_NAME[target], "."};
+      target_index[target] = -1;
+      if (u_bx_upsets.find(path, TARGET_NAME[target]) != 0) begin
+        target_index[target] = u_bx_upsets.found[0];
+      end
+    end
+  endfunction
 
   task automatic inject_upset();
-    upsets_injected++;
-    case ($urandom_range(
-        0, 4
-    ))
-      3: begin
-        @(negedge bx_clk);
-        upset_snapshot = u_dut.u_bx_snapshot.copy0_r ^ (27'd1 << $urandom_range(0, 26));
-        force u_dut.u_bx_snapshot.copy0_r = upset_snapshot;
-        #0.1;
-        release u_dut.u_bx_snapshot.copy0_r;
-        bx_upsets_injected++;
-      end
-      4: begin
-        @(negedge per_clk);
-        upset_shadow = u_dut.u_per_shadow.copy1_r ^ (27'd1 << $urandom_range(0, 26));
-        force u_dut.u_per_shadow.copy1_r = upset_shadow;
-        #0.1;
-        release u_dut.u_per_shadow.copy1_r;
-        per_upsets_injected++;
-      end
-      0: begin
-        @(negedge bx_clk);
-        upset_bx_state = u_dut.u_bx_state.copy1_r ^ (8'd1 << $urandom_range(0, 7));
-        force u_dut.u_bx_state.copy1_r = upset_bx_state;
-        #0.1;
-        release u_dut.u_bx_state.copy1_r;
-        bx_upsets_injected++;
-      end
-      1: begin
-        @(negedge per_clk);
-        upset_per_state = u_dut.u_per_state.copy0_r ^ (6'd1 << $urandom_range(0, 5));
-        force u_dut.u_per_state.copy0_r = upset_per_state;
-        #0.1;
-        release u_dut.u_per_state.copy0_r;
-        per_upsets_injected++;
-      end
-      default: begin
-        @(negedge per_clk);
-        upset_per_cfg = u_dut.u_per_cfg.copy2_r ^ (27'd1 << $urandom_range(0, 26));
-        force u_dut.u_per_cfg.copy2_r = upset_per_cfg;
-        #0.1;
-        release u_dut.u_per_cfg.copy2_r;
-        per_upsets_injected++;
-      end
-    endcase
+    int target;
+    target = $urandom_range(0, TARGETS - 1);
+    if (TARGET_BX[target]) begin
+      @(negedge bx_clk);
+      u_bx_upsets.flip(target_index[target], TARGET_COPY[target]);
+    end else begin
+      @(negedge per_clk);
+      u_per_upsets.flip(target_index[target], TARGET_COPY[target]);
+    end
 
     // The flag is counted before a reset of a later episode can clear it
     repeat (3) @(posedge bx_clk);
   endtask
 
   always @(posedge bx_clk) begin
-    if (bx_started && bx_rst_n) begin
-      bx_upset_cycles += int'(bx_upset === 1'b1);
-      if (twin_bx_upset !== 1'b0) fail("bx upset flag of the twin");
-      if (bx_per_ready !== twin_bx_per_ready) fail("o_bx_per_ready differs from the twin");
-    end
+    if (bx_started && bx_rst_n && bx_per_ready !== twin_bx_per_ready)
+      fail("o_bx_per_ready differs from the twin");
   end
 
   always @(posedge per_clk) begin
-    if (per_started && per_rst_n) begin
-      per_upset_cycles += int'(per_upset === 1'b1);
-      if (twin_per_upset !== 1'b0) fail("periphery upset flag of the twin");
-      if (per_cfg !== twin_per_cfg || per_cfg_valid !== twin_per_cfg_valid)
-        fail("periphery image differs from the twin");
-    end
+    if (per_started && per_rst_n && (per_cfg !== twin_per_cfg || per_cfg_valid !== twin_per_cfg_valid))
+      fail("periphery image differs from the twin");
   end
 
   task automatic episode();
@@ -472,13 +468,10 @@ module tb_bridge;
   // ---------------------------------------------------------------------------
 
   initial begin
+    int upsets_injected;
+
     errors                  = 0;
     bx_cycles               = 0;
-    upsets_injected         = 0;
-    bx_upsets_injected      = 0;
-    per_upsets_injected     = 0;
-    bx_upset_cycles         = 0;
-    per_upset_cycles        = 0;
     applied_gen             = 0;
     bx_reset_gen            = 0;
     invalid_since_per_reset = 1'b1;
@@ -488,19 +481,8 @@ module tb_bridge;
     per_rst_n               = 1'b0;
     history.delete();
     offer(CFG_RESET);
-    if ($bits(
-            u_dut.u_bx_state.copy0_r
-        ) != 8 || $bits(
-            u_dut.u_per_state.copy0_r
-        ) != 6 || $bits(
-            u_dut.u_per_cfg.copy0_r
-        ) != 27 || $bits(
-            u_dut.u_bx_snapshot.copy0_r
-        ) != 27 || $bits(
-            u_dut.u_per_shadow.copy0_r
-        ) != 27) begin
-      $fatal(1, "bridge register widths changed, update the upset injection");
-    end
+    u_bx_upsets.start("tb_bridge");
+    u_per_upsets.start("tb_bridge");
 
     fork
       begin
@@ -512,6 +494,7 @@ module tb_bridge;
         per_rst_n = 1'b1;
       end
     join
+    find_targets();
     check_converged("after power-up");
 
     for (int i = 0; i < EPISODES; i++) begin
@@ -519,16 +502,15 @@ module tb_bridge;
     end
     check_converged("end");
 
+    upsets_injected = u_bx_upsets.injected + u_per_upsets.injected;
     $display("images applied %0d, valid rises %0d, convergence checks %0d, upsets %0d",
              images_applied, valid_rises, convergence_checks, upsets_injected);
-    $display("bx upsets %0d with %0d cycles of o_bx_upset, periphery upsets %0d with %0d cycles of o_per_upset",
-             bx_upsets_injected, bx_upset_cycles, per_upsets_injected, per_upset_cycles);
-    if (bx_upset_cycles != bx_upsets_injected || per_upset_cycles != per_upsets_injected) begin
-      fail("upset flags do not match the upsets injected");
-    end
+    u_bx_upsets.report(0);
+    u_per_upsets.report(0);
     if (images_applied < EPISODES / 4 || valid_rises < EPISODES / 10 || upsets_injected == 0) begin
       fail("too few images delivered");
     end
+    errors += u_bx_upsets.errors + u_per_upsets.errors;
     if (errors == 0) begin
       $display("TEST PASSED");
     end else begin
