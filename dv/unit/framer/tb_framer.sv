@@ -744,16 +744,23 @@ module tb_framer;
   int             training_start[N_LANES];
   int             trainings[N_LANES];
 
+  // Training is timed from the end of the reset at the earliest. Verilator
+  // starts the lane states and this history from random values, which can
+  // show a finished training at time 0.
   always @(negedge clk) begin
     for (int i = 0; i < N_LANES; i++) begin
-      if (lane_state[i] == LANE_TRAINING && state_before[i] == LANE_OFF) begin
+      if (rst_n !== 1'b1) begin
         training_start[i] = cycles;
-        trainings[i]++;
-      end
-      if (lane_state[i] == LANE_ACTIVE && state_before[i] == LANE_TRAINING &&
-          cycles - training_start[i] < TRAINING_CYCLES) begin
-        fail($sformatf("lane %0d active after %0d cycles of training", i,
-                       cycles - training_start[i]));
+      end else begin
+        if (lane_state[i] == LANE_TRAINING && state_before[i] == LANE_OFF) begin
+          training_start[i] = cycles;
+          trainings[i]++;
+        end
+        if (lane_state[i] == LANE_ACTIVE && state_before[i] == LANE_TRAINING &&
+            cycles - training_start[i] < TRAINING_CYCLES) begin
+          fail($sformatf("lane %0d active after %0d cycles of training", i,
+                         cycles - training_start[i]));
+        end
       end
     end
   end
