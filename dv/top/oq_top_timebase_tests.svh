@@ -203,21 +203,93 @@ endtask
 // Late records across a bx reset
 // =============================================================================
 
-// One lane carries more than it can, so the sorter input stalls and the
-// ends of column and the merge hold records for long. A burst on column 0
-// keeps its end of column busy up to the bx reset. Records of the old time
-// base that reach the sorter after its release are late, and each must carry
-// the label and epoch of its own time base, or be dropped and counted.
+// Blocks that one lane sends per crossing: 9.6 words of 16 bits, 66 bits each
+localparam real TB_LANE_BLOCKS = 384.0 / 40.0 * 16.0 / 66.0;
+
+// Nibbles of a packet token with every pixel hit: tag, column, station,
+// hitmap and one ToT per pixel
+localparam int TB_FULL_PACKET = 5 + TEST_SP_COLS + TEST_HITMAP_W;
+
+// Blocks of a crossing in which every column sends a full packet. The
+// CROSSING block carries the first nine nibbles, and END closes the tokens.
+localparam int TB_HOLD_BLOCKS = 1 + (TEST_SP_COLUMNS * TB_FULL_PACKET + 1 - 9 + 15) / 16;
+
+// Margins in crossings of the late records and in held crossings, and the
+// crossings from the sorter stall to the bx reset
+localparam int TB_LATE_MARGIN = 32;
+localparam int TB_HOLD_MARGIN = 40;
+localparam int TB_STALL       = 64;
+
+// Late crossings of time bases before the given one whose crossing is after
+// the given crossing
+function automatic longint tb_late_after(int crossing, int base);
+  longint count;
+  int     late_crossing;
+  count = 0;
+  foreach (rx[lane]) begin
+    foreach (rx[lane].done[i]) begin
+      if (!rx[lane].done[i].late) continue;
+      late_crossing = model.crossing_of(rx[lane].done[i].epoch, rx[lane].done[i].label, 0);
+      if (late_crossing != NO_CROSSING && late_crossing > crossing && model.info[late_crossing].time_base < base)
+        count++;
+    end
+  end
+  return count;
+endfunction
+
+// A hold of the given number of crossings from the given offset, with one
+// station of every column per crossing and every pixel hit. Column 0 is then
+// fed every other crossing from just before a sort window after the hold
+// began up to the given offset.
+task automatic tb_hold(int first, int length, int feed_end);
+  int station;
+  for (int k = 0; k < length; k++) begin
+    for (int column = 0; column < TEST_SP_COLUMNS; column++) begin
+      station = (k + column) % TEST_STATIONS;
+      for (int p = 0; p < TEST_HITMAP_W; p++) begin
+        add_hit(4 * station + p / TEST_SP_COLS, column * TEST_SP_COLS + p % TEST_SP_COLS, first + k,
+                1 + (k + p) % 3);
+      end
+    end
+  end
+  for (int k = TEST_WINDOW - 16; k < feed_end; k += 2) begin
+    station = (k / 2) % TEST_STATIONS;
+    add_hit(4 * station + (k / 16) % 4, (k / 64) % TEST_SP_COLS, first + k, 1);
+  end
+endtask
+
+// Every column sends a full packet in every crossing of a hold, and a
+// crossing is released no earlier than a sort window after it. One lane
+// takes hold_rate crossings to send a crossing of the hold, so crossing k of
+// a hold leaves no earlier than SORT_WINDOW + hold_rate * k crossings after
+// the hold began. A packet that comes a sort window after the hold waits at
+// the sorter input while the crossing whose place it takes is still held.
+//
+// The first hold makes late records before the bx reset: the packets of
+// column 0 from late_offset on still wait when they reach the age of a sort
+// window. It drains before the second hold, which stalls the sorter input
+// from a sort window after it up to the bx reset, TB_STALL crossings later.
+// The records of the old time base that then wait in the merge and the ends
+// of column are younger than a sort window, so they are late only because
+// they reach the sorter after the bx reset. Each must carry the label and
+// epoch of its own time base, or be dropped and counted.
 task automatic tb_bx_reset_late(string what);
   int     old_base;
   int     second_gap;
   real    load;
+  real    hold_rate;
+  int     late_offset;
+  int     first;
+  int     hold_end;
+  int     waited;
+  int     reset_crossing;
+  longint late_before;
+  longint late_across;
   longint per_lost_packets;
-  longint late;
   test_start();
   scoreboard.strict_gaps = 1;
   old_base   = model.time_base;
-  load       = 1.0;
+  load       = TB_LOAD;
   second_gap = 0;
   void'($value$plusargs("LATE_LOAD=%f", load));
   void'($value$plusargs("SECOND_RESET=%d", second_gap));
@@ -225,16 +297,36 @@ task automatic tb_bx_reset_late(string what);
   start_random_tracks(load);
   wait_bx(TEST_WINDOW + 300);
 
-  // Every station of column 0 in every crossing up to the reset
-  for (int i = 0; i < 80; i++) begin
-    for (int station = 0; station < TEST_STATIONS; station++) begin
-      add_hit(4 * station + (i / 4) % 4, i % TEST_SP_COLS, model.next_internal + 2 + i, 1 + (i + station) % 4);
-    end
+  hold_rate   = real'(TB_HOLD_BLOCKS) / TB_LANE_BLOCKS;
+  late_offset = int'($ceil(real'(TEST_WINDOW + TB_LATE_MARGIN) / (hold_rate - 1.0)));
+  $display("%s: holds at %0d blocks per crossing (%.2f crossings of one lane), late from offset %0d", what,
+           TB_HOLD_BLOCKS, hold_rate, TEST_WINDOW + late_offset);
+  if (hold_rate < 2.0) test_fail($sformatf("%s: a hold does not outrun one lane", what));
+
+  // First hold, drained up to its last fed crossing
+  first = model.next_internal + 4;
+  tb_hold(first, late_offset + TB_HOLD_MARGIN, TEST_WINDOW + late_offset + TB_LATE_MARGIN);
+  hold_end = model.next_crossing - model.next_internal + first + TEST_WINDOW + late_offset + TB_LATE_MARGIN;
+  wait_bx(first + TEST_WINDOW + late_offset + TB_LATE_MARGIN - model.next_internal);
+  waited = 0;
+  while (due_crossing() < hold_end && waited < drain_limit()) begin
+    wait_bx(1);
+    waited++;
   end
-  wait_bx(80);
+  if (waited >= drain_limit()) test_fail($sformatf("%s: the first hold did not drain", what));
+  wait_bx(TB_LATE_MARGIN);
+  late_before = tb_late_count(old_base);
+  $display("%s: %0d late crossings before the bx reset", what, late_before);
+  if (late_before == 0) test_fail($sformatf("%s: the first hold made no late record", what));
+
+  // Second hold, up to the bx reset
+  first = model.next_internal + 4;
+  tb_hold(first, TB_STALL + TB_HOLD_MARGIN, TEST_WINDOW + TB_STALL - 4);
+  wait_bx(first + TEST_WINDOW + TB_STALL - model.next_internal);
   fastcmd.send_sync(24);
   bx_reset(3);
   tb_note_base();
+  reset_crossing = tb_base_first[model.time_base];
   if (second_gap > 0) begin
     wait_bx(second_gap);
     fastcmd.send_sync(24);
@@ -249,10 +341,12 @@ task automatic tb_bx_reset_late(string what);
   tb_take_periphery_losses(what, per_lost_packets);
   tb_finish(what);
   tb_report_bases(what);
-  late = 0;
-  for (int base = old_base; base < model.time_base; base++) late += tb_late_count(base);
-  if (late == 0 && per_lost_packets <= 0)
-    test_fail($sformatf("%s: no late record of an earlier time base, delivered or counted", what));
+  late_across = tb_late_after(reset_crossing - TEST_WINDOW, model.time_base);
+  $display("%s: %0d late crossings of earlier time bases younger than a sort window at the bx reset", what,
+           late_across);
+  if (late_across == 0 && per_lost_packets <= 0)
+    test_fail($sformatf("%s: no late record of an earlier time base after the bx reset, delivered or counted",
+                        what));
 endtask
 
 // =============================================================================

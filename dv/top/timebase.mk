@@ -25,4 +25,4 @@ endef
 $(foreach entry,$(TIMEBASE_TESTS),$(eval $(call top_timebase_test,$(word 1,$(subst :, ,$(entry))),$(word 2,$(subst :, ,$(entry))))))
 
 # The second bx reset falls while the old time base still drains
-top_bx_reset_late_twice_ARGS += +LATE_LOAD=0.6 +SECOND_RESET=20
+top_bx_reset_late_twice_ARGS += +SECOND_RESET=20
