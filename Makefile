@@ -88,6 +88,8 @@ lint-%: FORCE
 #   NAME_TIMEOUT  wall-clock limit of one run in seconds (TEST_TIMEOUT)
 #   NAME_SLOTS    memory slots that one run holds (optional)
 #   NAME_SIM      simulator or verilator (optional, see below)
+#   NAME_VERILATOR_HIER  hierarchical blocks of its Verilator model of oq_top
+#                 (VERILATOR_HIER unless set, none when set empty)
 #
 # The simulator compiles the design on every run, because it keeps no
 # compiled model of a DUT that starts from a random state. Verilator compiles
@@ -137,9 +139,10 @@ test_slots   = $(or $($(1)_SLOTS),$(if $(filter verilator,$(call test_sim,$(1)))
 # on past one would end with exit code 0.
 #
 # Models of oq_top on the 32 x 32 build verilate the super-pixel as a
-# hierarchical block. Their C++ is compiled without optimization, because gcc
-# takes minutes over the one initial process into which Verilator inlines the
-# tasks of tb_top at any higher level.
+# hierarchical block, unless the test sets NAME_VERILATOR_HIER empty, and a
+# model without blocks is named apart. Their C++ is compiled without
+# optimization, because gcc takes minutes over the one initial process into
+# which Verilator inlines the tasks of tb_top at any higher level.
 VERILATOR_HIER    ?= dv/common/hierarchy.vlt
 VERILATOR_JOBS    ?= 4
 VERILATOR_OPT     ?= -O0
@@ -170,7 +173,10 @@ build_define = $(or $(shell sed -n 's/.*+define+$(2)=\([0-9]*\).*/\1/p' rtl/buil
 SP_ROWS         := $(shell sed -n 's/.*localparam int SP_ROWS *= *\([0-9]*\);.*/\1/p' rtl/pkg/oq_pkg.sv)
 column_stations  = $(shell echo $$(( $(call build_define,$(1),OQ_N_ROWS) / $(SP_ROWS) )))
 
-model_name  = $($(1)_TOP)-$(call test_build,$(1))-$(subst $(eval) ,.,$(basename $(notdir $($(1)_FILES))))
+verilator_hier = $(if $(filter undefined,$(origin $(1)_VERILATOR_HIER)),$(VERILATOR_HIER),$($(1)_VERILATOR_HIER))
+
+model_flat  = $(if $(and $(filter oq_top,$($(1)_DUT)),$(if $(call verilator_hier,$(1)),,flat)),-flat)
+model_name  = $($(1)_TOP)-$(call test_build,$(1))-$(subst $(eval) ,.,$(basename $(notdir $($(1)_FILES))))$(call model_flat,$(1))
 model_dir   = $(BUILD)/model/$(call model_name,$(1))
 # A full-size model peaks at about 5 GB, while gcc compiles the initial
 # process of tb_top, and holds one memory slot
@@ -191,7 +197,8 @@ column_model = \
 
 # $(call flat_model,TEST,DIR): one verilation and build of any other model
 flat_model = \
-  $(VERILATOR_COMPILE) $(if $(filter oq_top,$($(1)_DUT)),--hierarchical $(VERILATOR_HIER)) \
+  $(VERILATOR_COMPILE) $(if $(and $(filter oq_top,$($(1)_DUT)),$(call verilator_hier,$(1))), \
+    --hierarchical $(call verilator_hier,$(1))) \
     -Mdir $(2) -o sim -f rtl/builds/$(call test_build,$(1)).f \
     $(call test_files,$($(1)_FILES)) --top-module $($(1)_TOP)
 

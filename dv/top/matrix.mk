@@ -33,3 +33,9 @@ $(foreach entry,$(MATRIX_TESTS),$(eval $(call top_matrix_test,$(word 1,$(subst :
 # they carry them
 top_upset_FILES          += dv/common/oq_upset_probe.sv
 top_counter_resets_FILES += dv/common/oq_upset_probe.sv
+
+# A hierarchical block keeps its own copy of the upset package, where probes
+# bound inside it would register out of the testbench's sight, so the
+# Verilator models of these tests have none
+top_upset_VERILATOR_HIER          :=
+top_counter_resets_VERILATOR_HIER :=
