@@ -10,13 +10,7 @@ Failing tests
 The tests below fail and stay in the suite. ``make test`` reports them as
 known issues and does not fail on them.
 
-- ``top_bx_reset_late:2`` The test requires a late record of an earlier time
-  base, delivered or counted, and its stimulus (one lane at full load and a
-  burst on column 0 up to the bx reset) does not make one certain. On seed 2
-  the ends of column sent the excess to gap crossings and no packet of the
-  old time base reached the sorter late, so the check has nothing to check.
-  Every hit was delivered or accounted for by the scoreboard. Seeds 1 and 3
-  produce late records and pass.
+No test of the suite is listed as failing.
 
 Missed targets
 ==============
@@ -62,19 +56,11 @@ Features not built yet
 - The trigger-matching proofs are bounded at 16 cycles (general case) and 20
   cycles (overlapping windows), on a buffer of 4 entries and 2 pending
   triggers, without mode changes or bx resets.
-- Under Verilator, ``top_upset`` (32 x 32, seeds 1 and 2) fails with "no
-  pixel configuration register found". The super-pixel is verilated as a
-  hierarchical block whose model keeps its own copy of the testbench's upset
-  package, so the probes bound inside it register where the testbench cannot
-  see them. The test passes in the simulator, where CI runs it.
-  ``top_bx_reset_late`` seed 1 fails under Verilator, whose random draws from
-  the same seed differ: its stimulus gave no late record of an earlier time
-  base, which the test requires. Its stimulus does not make one certain.
-  Every other
-  unit and 32 x 32 top-level testbench passes under Verilator, as listed in
-  ``tools/README.rst``. The smoke tests of the sp2x4, lane1, win64 and
-  win1024 builds and ``top_trigger_latency_buffer`` were not run under
-  Verilator, and stay in the simulator.
+- A Verilator model of ``oq_top`` on the 32 x 32 build that has a
+  hierarchical block cannot be built again in its folder: Verilator 5.052
+  calls itself through the folder's makefile until it stops with "re-entered
+  17 levels deep", and the runs become build errors. CI builds into an empty
+  folder. Removing the model's folder under ``build/model`` first avoids it.
 
 Weaknesses found by reasoning
 =============================
@@ -91,10 +77,19 @@ Weaknesses found by reasoning
   time base is sent as late. It is labelled if the framer holds a boundary of
   that time base by then, and otherwise dropped and counted. This was found
   by reasoning and not seen in the tests.
-- No stimulus of ``top_bx_reset_late`` produced a late record before a bx
-  reset, so only late records after it are covered at the top level. The bx
-  reset clears the bx-domain counters, so that test bounds ``PER_LOST_HITS``
-  by the missing hits rather than balancing it exactly.
+- The bx reset clears the bx-domain counters, so ``top_bx_reset_late``
+  bounds ``PER_LOST_HITS`` by the missing hits rather than balancing it
+  exactly. Its holds hit every super-pixel every eight crossings, so the
+  testbench's busy rules put those hits at risk, and the test checks every
+  delivered hit and the labels and epochs of the late records but not that
+  every hit of a hold arrives or is counted.
+- At a bx reset with the sorter input stalled, packets held in the
+  end-of-column buffers were seen not to reach the lanes and not to be
+  reported by a gap record or a counter. It was seen through the lanes only,
+  in a probe copy of ``top_bx_reset_late`` (seed 1: 22 groups of column 0 in
+  the 50 crossings before the reset, 3 delivered, all as late records), and
+  the end of column was not traced. The interface does not state whether a
+  bx reset empties that buffer.
 - Crossings before the first crossing record after a periphery reset are
   labelled by counting back from it. A BCR or ECR that acted while the
   periphery discarded crossing records makes those labels wrong.
@@ -150,9 +145,10 @@ Weaknesses found by reasoning
 - The periphery's upset popcount takes at most 256 inputs. A build with 256
   super-pixel columns would need a third stage. No shipped build reaches it.
 - The assertion sections that read ``$past`` or sit under the periphery's
-  internal reset are held off at the first clock edge by a flop that starts
-  from an initial value. It is verification code outside synthesis, and the
-  only place that relies on an initial value.
+  internal reset are held off at the first clock edge by one
+  verification-only module, ``oq_assert_start``, whose flop starts from an
+  initial value. It is outside synthesis, and the only place that relies on
+  an initial value.
 - The testbench's lane merge takes a lane's newest IDLE block when one has
   arrived since the lane's last crossing, and otherwise still compares with
   the lane's older released label. A lane that sends crossings back to back
