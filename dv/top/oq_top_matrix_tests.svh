@@ -98,53 +98,6 @@ function automatic int mtx_edge_after_fall(int n);
   return mtx_reference_crossing + int'(first - mtx_reference_edge) + n - 1;
 endfunction
 
-// Whole window in one transfer; the image and the model follow a write that
-// selects a station of the matrix
-task automatic mtx_write_station(int column, int station, logic [15:0] mask, logic [15:0] tp);
-  logic [15:0] words[$];
-  bit          ok;
-  int          key;
-  int          pixel;
-  words = '{16'(column), 16'(station), mask, tp};
-  i2c.write_words(i2c.chip_address(chip_id), MTX_ADDR_COLUMN, words, ok);
-  if (!ok) test_fail($sformatf("configuration write of column %0d station %0d not acknowledged", column, station));
-  if (column >= TEST_SP_COLUMNS || station >= TEST_STATIONS) return;
-  key           = mtx_station_key(column, station);
-  mtx_mask[key] = mask & MTX_PIXEL_BITS;
-  mtx_tp[key]   = tp & MTX_PIXEL_BITS;
-  for (int p = 0; p < MTX_SP_PIXELS; p++) begin
-    pixel = mtx_pixel(column, station, p);
-    if (mask[p]) model.masked[pixel] = 1;
-    else if (model.masked.exists(pixel)) model.masked.delete(pixel);
-  end
-endtask
-
-task automatic mtx_read_station(int column, int station, output logic [15:0] mask, output logic [15:0] tp);
-  logic [15:0] words[$];
-  bit          ok;
-  words = '{16'(column), 16'(station)};
-  i2c.write_words(i2c.chip_address(chip_id), MTX_ADDR_COLUMN, words, ok);
-  if (!ok) test_fail($sformatf("selection of column %0d station %0d not acknowledged", column, station));
-  i2c.read_words(i2c.chip_address(chip_id), MTX_ADDR_MASK, 2, words, ok);
-  if (!ok || words.size() != 2) begin
-    test_fail($sformatf("window read of column %0d station %0d not acknowledged", column, station));
-    mask = 16'hxxxx;
-    tp   = 16'hxxxx;
-  end else begin
-    mask = words[0];
-    tp   = words[1];
-  end
-endtask
-
-task automatic mtx_check_station(int column, int station, string what);
-  logic [15:0] mask;
-  logic [15:0] tp;
-  mtx_read_station(column, station, mask, tp);
-  if (mask !== mtx_mask_of(column, station) || tp !== mtx_tp_of(column, station))
-    test_fail($sformatf("%s: column %0d station %0d reads mask %h enable %h, expected %h and %h", what,
-                        column, station, mask, tp, mtx_mask_of(column, station), mtx_tp_of(column, station)));
-endtask
-
 // =============================================================================
 // Counters
 // =============================================================================
@@ -152,25 +105,6 @@ endtask
 function automatic logic [15:0] mtx_column_address(int column, int index);
   return MTX_ADDR_COUNTERS + 16'(16 * column + 2 * index);
 endfunction
-
-// The six counters of a column in one transfer, each low half before its
-// high half
-task automatic mtx_read_column(int column, output longint values[MTX_COLUMN_COUNTERS]);
-  logic [15:0] words[$];
-  bit          ok;
-  i2c.read_words(i2c.chip_address(chip_id), mtx_column_address(column, 0), 2 * MTX_COLUMN_COUNTERS, words,
-                 ok);
-  if (!ok || words.size() != 2 * MTX_COLUMN_COUNTERS) begin
-    test_fail($sformatf("counters of column %0d not read", column));
-    foreach (values[k]) values[k] = -1;
-    return;
-  end
-  foreach (values[k]) values[k] = longint'({words[2*k+1], words[2*k]});
-endtask
-
-task automatic mtx_clear_counters(logic [1:0] domains);
-  test_write(MTX_ADDR_CLEAR, {14'h0, domains});
-endtask
 
 // Hits per column that the model expects, and those delivered, from a
 // crossing on
@@ -198,193 +132,306 @@ function automatic void mtx_late_packets(ref longint late[int]);
   end
 endfunction
 
-// After a drain: for every column, delivered hits plus LOST_HITS and
-// OVERFLOW_HITS equal the hits on unmasked pixels, HITS equals the delivered
-// hits and LATE_PACKETS the late packets on the lanes. With no upset
-// injected every upset counter reads 0. Reading a column takes about 10,000
-// bx cycles, so +RECONCILE_COLUMNS=N limits a large build to the first
-// column, the last and N - 2 columns drawn at random.
-task automatic mtx_reconcile(string what, int from_crossing, bit no_upsets);
-  int     sample;
-  bit     chosen[int];
-  longint expected[int];
-  longint delivered[int];
-  longint late[int];
-  longint values[MTX_COLUMN_COUNTERS];
-  longint total_expected;
-  longint total_delivered;
-  longint total_lost;
-  longint total_overflow;
-  longint bx_upsets;
-  longint per_upsets;
-  longint per_lost;
-  int     unbalanced;
-
-  mtx_model_hits(from_crossing, expected, delivered);
-  mtx_late_packets(late);
-  sample = TEST_SP_COLUMNS;
-  void'($value$plusargs("RECONCILE_COLUMNS=%d", sample));
-  if (sample >= TEST_SP_COLUMNS) begin
-    for (int c = 0; c < TEST_SP_COLUMNS; c++) chosen[c] = 1;
-  end else begin
-    chosen[0] = 1;
-    if (sample > 1) chosen[TEST_SP_COLUMNS - 1] = 1;
-    while (chosen.num() < sample) chosen[$urandom_range(TEST_SP_COLUMNS - 1)] = 1;
-  end
-  total_expected  = 0;
-  total_delivered = 0;
-  total_lost      = 0;
-  total_overflow  = 0;
-  unbalanced      = 0;
-  $display("%s: counters of %0d of %0d columns read over I2C at the end of the run", what, chosen.num(),
-           TEST_SP_COLUMNS);
-  $display("  column      hits  delivered       lost   overflow  late  upsets   balance");
-  for (int c = 0; c < TEST_SP_COLUMNS; c++) begin
-    if (!chosen.exists(c)) continue;
-    mtx_read_column(c, values);
-    total_expected  += expected[c];
-    total_delivered += delivered[c];
-    total_lost      += values[MTX_LOST_HITS];
-    total_overflow  += values[MTX_OVERFLOW_HITS];
-    $display("  %6d %9d  %9d  %9d  %9d  %4d  %6d  %8d", c, expected[c], delivered[c], values[MTX_LOST_HITS],
-             values[MTX_OVERFLOW_HITS], values[MTX_LATE_PACKETS], values[MTX_UPSETS],
-             delivered[c] + values[MTX_LOST_HITS] + values[MTX_OVERFLOW_HITS] - expected[c]);
-    if (delivered[c] + values[MTX_LOST_HITS] + values[MTX_OVERFLOW_HITS] != expected[c]) begin
-      unbalanced++;
-      test_fail($sformatf("%s: column %0d delivered %0d, lost %0d and overflow %0d hits of %0d", what, c,
-                          delivered[c], values[MTX_LOST_HITS], values[MTX_OVERFLOW_HITS], expected[c]));
-    end
-    if (values[MTX_HITS] != delivered[c])
-      test_fail($sformatf("%s: column %0d HITS %0d, %0d hits delivered", what, c, values[MTX_HITS],
-                          delivered[c]));
-    if (values[MTX_LATE_PACKETS] != late[c])
-      test_fail($sformatf("%s: column %0d LATE_PACKETS %0d, %0d late packets on the lanes", what, c,
-                          values[MTX_LATE_PACKETS], late[c]));
-    if (no_upsets && values[MTX_UPSETS] != 0)
-      test_fail($sformatf("%s: column %0d UPSETS %0d with no upset injected", what, c, values[MTX_UPSETS]));
-  end
-  test_read_counter(MTX_ADDR_BX_UPSETS, bx_upsets);
-  test_read_counter(MTX_ADDR_PER_UPSETS, per_upsets);
-  test_read_counter(MTX_ADDR_PER_LOST_HITS, per_lost);
-  if (no_upsets && (bx_upsets != 0 || per_upsets != 0))
-    test_fail($sformatf("%s: BX_UPSETS %0d and PER_UPSETS %0d with no upset injected", what, bx_upsets,
-                        per_upsets));
-  if (per_lost != 0)
-    test_fail($sformatf("%s: PER_LOST_HITS %0d, the sorter discarded its store or the framer dropped records", what,
-                        per_lost));
-  $display("  delivered hits + counted losses: %0d + %0d + %0d = %0d of %0d hits on unmasked pixels (%0.3f %% delivered), %0d columns unbalanced",
-           total_delivered, total_lost, total_overflow, total_delivered + total_lost + total_overflow,
-           total_expected, (total_expected == 0) ? 0.0 : 100.0 * real'(total_delivered) / real'(total_expected),
-           unbalanced);
-  $display("  BX_UPSETS %0d, PER_UPSETS %0d, PER_LOST_HITS %0d", bx_upsets, per_upsets, per_lost);
-endtask
-
 // =============================================================================
 // Test-pulse helpers
 // =============================================================================
 
-// CALs in consecutive crossings from the given internal crossing, or soon
-// for a negative one; the crossing at which the last of them acted is
-// returned. The latency from queueing to action is taken from the first CAL.
-task automatic mtx_send_cal(int target, output int acted, input int count = 1);
-  int pad;
-  int first;
-  int base;
-  int seen[$];
-  wait_bx(1);
-  pad = 2;
-  if (target >= 0) begin
-    if (mtx_cal_latency == -1000) test_fail("a CAL aimed at a crossing before the latency was measured");
-    pad = target - mtx_cal_latency - test_crossing - fastcmd.cycles_to_drain();
-    if (pad < 0) begin
-      test_fail($sformatf("CAL for crossing %0d asked too late", target));
-      pad = 0;
+class matrix_tasks;
+
+  // Whole window in one transfer; the image and the model follow a write that
+  // selects a station of the matrix
+  static task automatic mtx_write_station(int column, int station, logic [15:0] mask, logic [15:0] tp);
+    logic [15:0] words[$];
+    bit          ok;
+    int          key;
+    int          pixel;
+    words = '{16'(column), 16'(station), mask, tp};
+    i2c.write_words(i2c.chip_address(chip_id), MTX_ADDR_COLUMN, words, ok);
+    if (!ok) test_fail($sformatf("configuration write of column %0d station %0d not acknowledged", column, station));
+    if (column >= TEST_SP_COLUMNS || station >= TEST_STATIONS) return;
+    key           = mtx_station_key(column, station);
+    mtx_mask[key] = mask & MTX_PIXEL_BITS;
+    mtx_tp[key]   = tp & MTX_PIXEL_BITS;
+    for (int p = 0; p < MTX_SP_PIXELS; p++) begin
+      pixel = mtx_pixel(column, station, p);
+      if (mask[p]) model.masked[pixel] = 1;
+      else if (model.masked.exists(pixel)) model.masked.delete(pixel);
     end
-  end
-  fastcmd.send_idle(pad);
-  base  = test_crossing + fastcmd.cycles_to_drain();
-  first = test_acted.size();
-  repeat (count) fastcmd.send(FC_CAL);
-  fastcmd.send_idle(2);
-  test_wait_drained();
-  for (int i = first; i < test_acted.size(); i++) if (test_acted[i] == int'(FC_CAL)) seen.push_back(test_acted_at[i]);
-  acted = (seen.size() > 0) ? seen[seen.size() - 1] : -1;
-  if (seen.size() != count) begin
-    test_fail($sformatf("%0d of %0d CALs acted in the decoder model", seen.size(), count));
-  end else if (mtx_cal_latency == -1000) begin
-    mtx_cal_latency = seen[0] - base;
-  end else if (target >= 0 && seen[0] != target) begin
-    test_fail($sformatf("CAL aimed at crossing %0d acted at %0d", target, seen[0]));
-  end
+  endtask
+
+  static task automatic mtx_read_station(int column, int station, output logic [15:0] mask, output logic [15:0] tp);
+    logic [15:0] words[$];
+    bit          ok;
+    words = '{16'(column), 16'(station)};
+    i2c.write_words(i2c.chip_address(chip_id), MTX_ADDR_COLUMN, words, ok);
+    if (!ok) test_fail($sformatf("selection of column %0d station %0d not acknowledged", column, station));
+    i2c.read_words(i2c.chip_address(chip_id), MTX_ADDR_MASK, 2, words, ok);
+    if (!ok || words.size() != 2) begin
+      test_fail($sformatf("window read of column %0d station %0d not acknowledged", column, station));
+      mask = 16'hxxxx;
+      tp   = 16'hxxxx;
+    end else begin
+      mask = words[0];
+      tp   = words[1];
+    end
+  endtask
+
+  static task automatic mtx_check_station(int column, int station, string what);
+    logic [15:0] mask;
+    logic [15:0] tp;
+    mtx_read_station(column, station, mask, tp);
+    if (mask !== mtx_mask_of(column, station) || tp !== mtx_tp_of(column, station))
+      test_fail($sformatf("%s: column %0d station %0d reads mask %h enable %h, expected %h and %h", what,
+                          column, station, mask, tp, mtx_mask_of(column, station), mtx_tp_of(column, station)));
+  endtask
+
+  // The six counters of a column in one transfer, each low half before its
+  // high half
+  static task automatic mtx_read_column(int column, output longint values[MTX_COLUMN_COUNTERS]);
+    logic [15:0] words[$];
+    bit          ok;
+    i2c.read_words(i2c.chip_address(chip_id), mtx_column_address(column, 0), 2 * MTX_COLUMN_COUNTERS, words,
+                   ok);
+    if (!ok || words.size() != 2 * MTX_COLUMN_COUNTERS) begin
+      test_fail($sformatf("counters of column %0d not read", column));
+      foreach (values[k]) values[k] = -1;
+      return;
+    end
+    foreach (values[k]) values[k] = longint'({words[2*k+1], words[2*k]});
+  endtask
+
+  static task automatic mtx_clear_counters(logic [1:0] domains);
+    test_write(MTX_ADDR_CLEAR, {14'h0, domains});
+  endtask
+
+  // After a drain: for every column, delivered hits plus LOST_HITS and
+  // OVERFLOW_HITS equal the hits on unmasked pixels, HITS equals the delivered
+  // hits and LATE_PACKETS the late packets on the lanes. With no upset
+  // injected every upset counter reads 0. Reading a column takes about 10,000
+  // bx cycles, so +RECONCILE_COLUMNS=N limits a large build to the first
+  // column, the last and N - 2 columns drawn at random.
+  static task automatic mtx_reconcile(string what, int from_crossing, bit no_upsets);
+    int     sample;
+    bit     chosen[int];
+    longint expected[int];
+    longint delivered[int];
+    longint late[int];
+    longint values[MTX_COLUMN_COUNTERS];
+    longint total_expected;
+    longint total_delivered;
+    longint total_lost;
+    longint total_overflow;
+    longint bx_upsets;
+    longint per_upsets;
+    longint per_lost;
+    int     unbalanced;
+
+    mtx_model_hits(from_crossing, expected, delivered);
+    mtx_late_packets(late);
+    sample = TEST_SP_COLUMNS;
+    void'($value$plusargs("RECONCILE_COLUMNS=%d", sample));
+    if (sample >= TEST_SP_COLUMNS) begin
+      for (int c = 0; c < TEST_SP_COLUMNS; c++) chosen[c] = 1;
+    end else begin
+      chosen[0] = 1;
+      if (sample > 1) chosen[TEST_SP_COLUMNS - 1] = 1;
+      while (chosen.num() < sample) chosen[$urandom_range(TEST_SP_COLUMNS - 1)] = 1;
+    end
+    total_expected  = 0;
+    total_delivered = 0;
+    total_lost      = 0;
+    total_overflow  = 0;
+    unbalanced      = 0;
+    $display("%s: counters of %0d of %0d columns read over I2C at the end of the run", what, chosen.num(),
+             TEST_SP_COLUMNS);
+    $display("  column      hits  delivered       lost   overflow  late  upsets   balance");
+    for (int c = 0; c < TEST_SP_COLUMNS; c++) begin
+      if (!chosen.exists(c)) continue;
+      mtx_read_column(c, values);
+      total_expected  += expected[c];
+      total_delivered += delivered[c];
+      total_lost      += values[MTX_LOST_HITS];
+      total_overflow  += values[MTX_OVERFLOW_HITS];
+      $display("  %6d %9d  %9d  %9d  %9d  %4d  %6d  %8d", c, expected[c], delivered[c], values[MTX_LOST_HITS],
+               values[MTX_OVERFLOW_HITS], values[MTX_LATE_PACKETS], values[MTX_UPSETS],
+               delivered[c] + values[MTX_LOST_HITS] + values[MTX_OVERFLOW_HITS] - expected[c]);
+      if (delivered[c] + values[MTX_LOST_HITS] + values[MTX_OVERFLOW_HITS] != expected[c]) begin
+        unbalanced++;
+        test_fail($sformatf("%s: column %0d delivered %0d, lost %0d and overflow %0d hits of %0d", what, c,
+                            delivered[c], values[MTX_LOST_HITS], values[MTX_OVERFLOW_HITS], expected[c]));
+      end
+      if (values[MTX_HITS] != delivered[c])
+        test_fail($sformatf("%s: column %0d HITS %0d, %0d hits delivered", what, c, values[MTX_HITS],
+                            delivered[c]));
+      if (values[MTX_LATE_PACKETS] != late[c])
+        test_fail($sformatf("%s: column %0d LATE_PACKETS %0d, %0d late packets on the lanes", what, c,
+                            values[MTX_LATE_PACKETS], late[c]));
+      if (no_upsets && values[MTX_UPSETS] != 0)
+        test_fail($sformatf("%s: column %0d UPSETS %0d with no upset injected", what, c, values[MTX_UPSETS]));
+    end
+    test_read_counter(MTX_ADDR_BX_UPSETS, bx_upsets);
+    test_read_counter(MTX_ADDR_PER_UPSETS, per_upsets);
+    test_read_counter(MTX_ADDR_PER_LOST_HITS, per_lost);
+    if (no_upsets && (bx_upsets != 0 || per_upsets != 0))
+      test_fail($sformatf("%s: BX_UPSETS %0d and PER_UPSETS %0d with no upset injected", what, bx_upsets,
+                          per_upsets));
+    if (per_lost != 0)
+      test_fail($sformatf("%s: PER_LOST_HITS %0d, the sorter discarded its store or the framer dropped records", what,
+                          per_lost));
+    $display("  delivered hits + counted losses: %0d + %0d + %0d = %0d of %0d hits on unmasked pixels (%0.3f %% delivered), %0d columns unbalanced",
+             total_delivered, total_lost, total_overflow, total_delivered + total_lost + total_overflow,
+             total_expected, (total_expected == 0) ? 0.0 : 100.0 * real'(total_delivered) / real'(total_expected),
+             unbalanced);
+    $display("  BX_UPSETS %0d, PER_UPSETS %0d, PER_LOST_HITS %0d", bx_upsets, per_upsets, per_lost);
+  endtask
+
+  // CALs in consecutive crossings from the given internal crossing, or soon
+  // for a negative one; the crossing at which the last of them acted is
+  // returned. The latency from queueing to action is taken from the first CAL.
+  static task automatic mtx_send_cal(int target, output int acted, input int count = 1);
+    int pad;
+    int first;
+    int base;
+    int seen[$];
+    wait_bx(1);
+    pad = 2;
+    if (target >= 0) begin
+      if (mtx_cal_latency == -1000) test_fail("a CAL aimed at a crossing before the latency was measured");
+      pad = target - mtx_cal_latency - test_crossing - fastcmd.cycles_to_drain();
+      if (pad < 0) begin
+        test_fail($sformatf("CAL for crossing %0d asked too late", target));
+        pad = 0;
+      end
+    end
+    fastcmd.send_idle(pad);
+    base  = test_crossing + fastcmd.cycles_to_drain();
+    first = test_acted.size();
+    repeat (count) fastcmd.send(FC_CAL);
+    fastcmd.send_idle(2);
+    test_wait_drained();
+    for (int i = first; i < test_acted.size(); i++) if (test_acted[i] == int'(FC_CAL)) seen.push_back(test_acted_at[i]);
+    acted = (seen.size() > 0) ? seen[seen.size() - 1] : -1;
+    if (seen.size() != count) begin
+      test_fail($sformatf("%0d of %0d CALs acted in the decoder model", seen.size(), count));
+    end else if (mtx_cal_latency == -1000) begin
+      mtx_cal_latency = seen[0] - base;
+    end else if (target >= 0 && seen[0] != target) begin
+      test_fail($sformatf("CAL aimed at crossing %0d acted at %0d", target, seen[0]));
+    end
+  endtask
+
+  static task automatic mtx_pulse_registers(int delay, int count, int width, int period);
+    logic [15:0] words[$];
+    bit          ok;
+    words = '{16'(delay), 16'(count), 16'(width), 16'(period)};
+    i2c.write_words(i2c.chip_address(chip_id), MTX_ADDR_PULSE_DELAY, words, ok);
+    if (!ok) test_fail("write of the pulse registers not acknowledged");
+  endtask
+
+  // Several registers in one auto-incrementing read
+  static task automatic mtx_expect_words(logic [15:0] address, logic [15:0] expected[$], string what);
+    logic [15:0] words[$];
+    bit          ok;
+    i2c.read_words(i2c.chip_address(chip_id), address, expected.size(), words, ok);
+    if (!ok || words.size() != expected.size()) begin
+      test_fail($sformatf("%s: read of %0d words at %h not acknowledged", what, expected.size(), address));
+      return;
+    end
+    foreach (expected[i])
+      if (words[i] !== expected[i])
+        test_fail($sformatf("%s: register %h reads %h, expected %h", what, address + 16'(i), words[i],
+                            expected[i]));
+  endtask
+
+  // Expected hits of a sequence whose first pulse is at internal crossing
+  // first, on every unmasked pixel with its test-pulse enable set. A candidate
+  // start is marked optional.
+  static function automatic int mtx_expect_pulses(int first, int count, int width, int period, bit must);
+    test_hit_t hit;
+    int        base;
+    int        added;
+    int        pixel;
+    base  = model.next_crossing - model.next_internal;
+    added = 0;
+    foreach (mtx_tp[key]) begin
+      for (int p = 0; p < MTX_SP_PIXELS; p++) begin
+        if (!mtx_tp[key][p] || mtx_mask[key][p]) continue;
+        pixel = mtx_pixel(key / 256, key % 256, p);
+        for (int k = 0; k < count; k++) begin
+          hit.row        = pixel / TEST_COLS;
+          hit.col        = pixel % TEST_COLS;
+          hit.generation = test_generation;
+          hit.crossing   = first + k * period;
+          hit.tot        = (width > 15) ? 15 : width;
+          hit.must       = must;
+          hit.seen       = 0;
+          test_hits.push_back(hit);
+          model.add_internal_hit(pixel, base + hit.crossing, width, !must);
+          added++;
+        end
+      end
+    end
+    return added;
+  endfunction
+
+  // Exactly one of two candidate sequences, one crossing apart, was delivered
+  // whole, and nothing of the other
+  static function automatic void mtx_check_candidates(string what, int first_index, int per_candidate);
+    int seen[2];
+    seen = '{0, 0};
+    for (int c = 0; c < 2; c++) begin
+      for (int i = 0; i < per_candidate; i++) seen[c] += test_hits[first_index + c * per_candidate + i].seen;
+    end
+    if (!((seen[0] == per_candidate && seen[1] == 0) || (seen[1] == per_candidate && seen[0] == 0)))
+      test_fail($sformatf("%s: %0d and %0d of %0d hits of the two candidate starts delivered", what, seen[0],
+                          seen[1], per_candidate));
+    else
+      $display("%s: START taken at the %s edge at or after the SCL fall", what, seen[0] != 0 ? "fifth" : "sixth");
+  endfunction
+endclass
+
+task automatic mtx_write_station(int column, int station, logic [15:0] mask, logic [15:0] tp);
+  matrix_tasks::mtx_write_station(column, station, mask, tp);
+endtask
+
+task automatic mtx_read_station(int column, int station, output logic [15:0] mask, output logic [15:0] tp);
+  matrix_tasks::mtx_read_station(column, station, mask, tp);
+endtask
+
+task automatic mtx_check_station(int column, int station, string what);
+  matrix_tasks::mtx_check_station(column, station, what);
+endtask
+
+task automatic mtx_read_column(int column, output longint values[MTX_COLUMN_COUNTERS]);
+  matrix_tasks::mtx_read_column(column, values);
+endtask
+
+task automatic mtx_clear_counters(logic [1:0] domains);
+  matrix_tasks::mtx_clear_counters(domains);
+endtask
+
+task automatic mtx_reconcile(string what, int from_crossing, bit no_upsets);
+  matrix_tasks::mtx_reconcile(what, from_crossing, no_upsets);
+endtask
+
+task automatic mtx_send_cal(int target, output int acted, input int count = 1);
+  matrix_tasks::mtx_send_cal(target, acted, count);
 endtask
 
 task automatic mtx_pulse_registers(int delay, int count, int width, int period);
-  logic [15:0] words[$];
-  bit          ok;
-  words = '{16'(delay), 16'(count), 16'(width), 16'(period)};
-  i2c.write_words(i2c.chip_address(chip_id), MTX_ADDR_PULSE_DELAY, words, ok);
-  if (!ok) test_fail("write of the pulse registers not acknowledged");
+  matrix_tasks::mtx_pulse_registers(delay, count, width, period);
 endtask
 
-// Several registers in one auto-incrementing read
 task automatic mtx_expect_words(logic [15:0] address, logic [15:0] expected[$], string what);
-  logic [15:0] words[$];
-  bit          ok;
-  i2c.read_words(i2c.chip_address(chip_id), address, expected.size(), words, ok);
-  if (!ok || words.size() != expected.size()) begin
-    test_fail($sformatf("%s: read of %0d words at %h not acknowledged", what, expected.size(), address));
-    return;
-  end
-  foreach (expected[i])
-    if (words[i] !== expected[i])
-      test_fail($sformatf("%s: register %h reads %h, expected %h", what, address + 16'(i), words[i],
-                          expected[i]));
+  matrix_tasks::mtx_expect_words(address, expected, what);
 endtask
 
-// Expected hits of a sequence whose first pulse is at internal crossing
-// first, on every unmasked pixel with its test-pulse enable set. A candidate
-// start is marked optional.
 function automatic int mtx_expect_pulses(int first, int count, int width, int period, bit must);
-  test_hit_t hit;
-  int        base;
-  int        added;
-  int        pixel;
-  base  = model.next_crossing - model.next_internal;
-  added = 0;
-  foreach (mtx_tp[key]) begin
-    for (int p = 0; p < MTX_SP_PIXELS; p++) begin
-      if (!mtx_tp[key][p] || mtx_mask[key][p]) continue;
-      pixel = mtx_pixel(key / 256, key % 256, p);
-      for (int k = 0; k < count; k++) begin
-        hit.row        = pixel / TEST_COLS;
-        hit.col        = pixel % TEST_COLS;
-        hit.generation = test_generation;
-        hit.crossing   = first + k * period;
-        hit.tot        = (width > 15) ? 15 : width;
-        hit.must       = must;
-        hit.seen       = 0;
-        test_hits.push_back(hit);
-        model.add_internal_hit(pixel, base + hit.crossing, width, !must);
-        added++;
-      end
-    end
-  end
-  return added;
+  return matrix_tasks::mtx_expect_pulses(first, count, width, period, must);
 endfunction
 
-// Exactly one of two candidate sequences, one crossing apart, was delivered
-// whole, and nothing of the other
 function automatic void mtx_check_candidates(string what, int first_index, int per_candidate);
-  int seen[2];
-  seen = '{0, 0};
-  for (int c = 0; c < 2; c++) begin
-    for (int i = 0; i < per_candidate; i++) seen[c] += test_hits[first_index + c * per_candidate + i].seen;
-  end
-  if (!((seen[0] == per_candidate && seen[1] == 0) || (seen[1] == per_candidate && seen[0] == 0)))
-    test_fail($sformatf("%s: %0d and %0d of %0d hits of the two candidate starts delivered", what, seen[0],
-                        seen[1], per_candidate));
-  else
-    $display("%s: START taken at the %s edge at or after the SCL fall", what, seen[0] != 0 ? "fifth" : "sixth");
+  matrix_tasks::mtx_check_candidates(what, first_index, per_candidate);
 endfunction
 
 // =============================================================================
@@ -900,17 +947,51 @@ endtask
 // Dispatch
 // =============================================================================
 
+// One static method per test, so that Verilator compiles each test as a
+// function of its own and not into the process that dispatches
+class matrix_tests;
+
+  static task automatic matrix_config(bit every_station);
+    test_matrix_config(every_station);
+  endtask
+
+  static task automatic mask();
+    test_mask();
+  endtask
+
+  static task automatic test_pulse();
+    test_test_pulse();
+  endtask
+
+  static task automatic counter_traffic();
+    test_counter_traffic();
+  endtask
+
+  static task automatic peak_counters();
+    test_peak_counters();
+  endtask
+
+  static task automatic upset();
+    test_upset();
+  endtask
+
+  static task automatic counter_resets();
+    test_counter_resets();
+  endtask
+
+endclass
+
 task automatic run_matrix_test(input string name, output bit known);
   known = 1;
   case (name)
-    "matrix_config":        test_matrix_config(1);
-    "matrix_config_sample": test_matrix_config(0);
-    "mask":                 test_mask();
-    "test_pulse":           test_test_pulse();
-    "counter_traffic":      test_counter_traffic();
-    "peak_counters":        test_peak_counters();
-    "upset":                test_upset();
-    "counter_resets":       test_counter_resets();
+    "matrix_config":        matrix_tests::matrix_config(1);
+    "matrix_config_sample": matrix_tests::matrix_config(0);
+    "mask":                 matrix_tests::mask();
+    "test_pulse":           matrix_tests::test_pulse();
+    "counter_traffic":      matrix_tests::counter_traffic();
+    "peak_counters":        matrix_tests::peak_counters();
+    "upset":                matrix_tests::upset();
+    "counter_resets":       matrix_tests::counter_resets();
     default:                known = 0;
   endcase
 endtask

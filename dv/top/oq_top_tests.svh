@@ -85,11 +85,6 @@ function automatic longint test_key(int generation, int crossing);
   return (longint'(generation) << 32) | longint'(crossing);
 endfunction
 
-function automatic void test_fail(string message);
-  test_errors++;
-  harness_fail($sformatf("directed: %s", message));
-endfunction
-
 // Internal time, decoder model, labels and epochs, kept apart from the
 // harness model.
 always @(posedge dut.i_bx_clk) begin
@@ -145,324 +140,406 @@ end
 // Helpers
 // =============================================================================
 
-task automatic test_start(int khz = 1000);
-  test_errors = 0;
-  test_hits.delete();
-  power_up();
-  i2c.set_rate(khz);
-endtask
-
-// Hit a number of crossings ahead in the present time base
-task automatic test_hit(int row, int col, int ahead, int tot, bit must = 1);
-  test_hit_t hit;
-  bit        reset_pending;
-
-  // Called at the edge that samples a one-cycle reset, the monitor above may
-  // not have run yet. The harness has already moved to the new time base, so
-  // the hit is named in it too.
-  reset_pending  = (dut.i_bx_rst_n !== 1'b1) && test_bx_running;
-  hit.row        = row;
-  hit.col        = col;
-  hit.generation = reset_pending ? test_generation + 1 : test_generation;
-  hit.crossing   = (reset_pending ? -1 : test_crossing) + ahead;
-  hit.tot        = tot;
-  hit.must       = must;
-  hit.seen       = 0;
-  test_hits.push_back(hit);
-  add_hit(row, col, hit.crossing, tot);
-endtask
-
-task automatic test_write(logic [15:0] address, logic [15:0] data);
-  i2c_write(address, data);
-  if (!i2c_ok) test_fail($sformatf("write of %h to register %h not acknowledged", data, address));
-  if (address == TEST_ADDR_BCR_VALUE) test_bcr_value = int'(data[13:0]);
-  if (address == TEST_ADDR_LOCK_COUNT) test_decoder.lock_count = int'(data[7:0]);
-  if (address == TEST_ADDR_UNLOCK_COUNT) test_decoder.unlock_count = int'(data[7:0]);
-endtask
-
-task automatic test_read(logic [15:0] address, output logic [15:0] data);
-  i2c_read(address, data);
-  if (!i2c_ok) test_fail($sformatf("read of register %h not acknowledged", address));
-endtask
-
-task automatic test_expect_reg(logic [15:0] address, logic [15:0] expected, string what);
-  logic [15:0] data;
-  test_read(address, data);
-  if (data !== expected)
-    test_fail($sformatf("%s: register %h reads %h, expected %h", what, address, data, expected));
-endtask
-
-// Both halves in one transfer, low half first
-task automatic test_read_counter(logic [15:0] low_address, output longint value);
-  logic [15:0] words[$];
-  bit          ok;
-  i2c.read_words(i2c.chip_address(chip_id), low_address, 2, words, ok);
-  if (!ok || words.size() != 2) begin
-    test_fail($sformatf("counter read at %h not acknowledged", low_address));
-    value = -1;
-  end else begin
-    value = longint'({words[1], words[0]});
-  end
-endtask
-
-task automatic test_check_counters(string what);
-  longint corrected;
-  longint dropped;
-  test_read_counter(TEST_ADDR_CORRECTED_LO, corrected);
-  test_read_counter(TEST_ADDR_DROPPED_LO, dropped);
-  if (corrected != test_decoder.corrected)
-    test_fail($sformatf("%s: CORRECTED %0d, expected %0d", what, corrected, test_decoder.corrected));
-  if (dropped < test_decoder.dropped_min || dropped > test_decoder.dropped_max)
-    test_fail($sformatf("%s: DROPPED %0d, expected %0d to %0d", what, dropped,
-                        test_decoder.dropped_min, test_decoder.dropped_max));
-endtask
-
-task automatic test_wait_drained();
-  wait_bx(fastcmd.cycles_to_drain() + 4);
-endtask
-
-// The output must rise no earlier than the edge of the last SYNC, and at
-// most three bx cycles after it.
-task automatic test_check_lock_time(string what);
-  if (test_decoder.lock_late < 0) begin
-    test_fail($sformatf("%s: decoder model did not lock", what));
-  end else if (test_locked_at < test_decoder.lock_early ||
-               test_locked_at > test_decoder.lock_late + 3) begin
-    test_fail($sformatf("%s: o_fastcmd_locked rose at crossing %0d, expected %0d to %0d", what,
-                        test_locked_at, test_decoder.lock_early, test_decoder.lock_late + 3));
-  end
-endtask
-
-task automatic test_lock(int offset, int syncs = 8);
-  test_decoder.clear_lock_marks();
-  test_locked_at = -1;
-  fastcmd.set_offset(offset);
-  fastcmd.send_sync(syncs);
-  fastcmd.send_idle(4);
-  test_wait_drained();
-  test_check_lock_time($sformatf("lock at offset %0d", offset));
-endtask
-
-// Symbol acting about ahead crossings from now; returns the crossing at
-// which the decoder model saw it act, or -1.
-task automatic test_command(logic [3:0] value, int ahead, output int crossing,
-                            input logic [7:0] flip = 8'h00);
-  int first;
-  int pad;
-  pad = ahead - fastcmd.cycles_to_drain() - 2;
-  fastcmd.send_idle(pad > 0 ? pad : 0);
-  first = test_acted.size();
-  fastcmd.send(value, flip);
-  fastcmd.send_idle(2);
-  test_wait_drained();
-  crossing = -1;
-  for (int i = first; i < test_acted.size(); i++) begin
-    if (test_acted[i] == int'(value)) crossing = test_acted_at[i];
-  end
-endtask
-
 function automatic void test_pixel_of(int column, int station, int p, output int row, output int col);
   row = station * 4 + p / TEST_SP_COLS;
   col = column * TEST_SP_COLS + p % TEST_SP_COLS;
 endfunction
 
-// Every directed hit must arrive once with the label and epoch of its
-// crossing. Random traffic can also hit a directed pixel, so only exclusive
-// tests treat an unmatched delivery of a directed pixel as wrong. Where a
-// test lets full ends of column drop hits, a missing hit passes if the gap
-// crossings of its column and time base account for it.
-function automatic void test_check_hits(string what, bit gaps_allowed = 0);
-  int         row;
-  int         col;
-  int         tot_index;
-  bit         matched;
-  longint     key;
-  test_time_t time_of;
-  oq_rx_crossing crossing;
-  foreach (rx[lane]) begin
-    foreach (rx[lane].done[i]) begin
-      crossing = rx[lane].done[i];
-      if (crossing.gap) continue;
-      foreach (crossing.packets[j]) begin
-        tot_index = 0;
-        for (int p = 0; p < TEST_HITMAP_W; p++) begin
-          if (!crossing.packets[j].hitmap[p]) continue;
-          test_pixel_of(crossing.packets[j].column, crossing.packets[j].station, p, row, col);
-          matched = 0;
-          foreach (test_hits[h]) begin
-            if (test_hits[h].row != row || test_hits[h].col != col) continue;
-            key = test_key(test_hits[h].generation, test_hits[h].crossing);
-            if (!test_times.exists(key)) continue;
-            time_of = test_times[key];
-            if (time_of.label != crossing.label || time_of.epoch != crossing.epoch) continue;
-            matched = 1;
-            test_hits[h].seen++;
-            if (test_hits[h].seen > 1)
-              test_fail($sformatf("%s: pixel (%0d,%0d) of crossing %0d delivered again on lane %0d",
-                                  what, row, col, test_hits[h].crossing, lane));
-            if (tot_index < crossing.packets[j].tot.size() &&
-                crossing.packets[j].tot[tot_index] != test_hits[h].tot)
-              test_fail($sformatf("%s: pixel (%0d,%0d) of crossing %0d has ToT %0d, expected %0d",
-                                  what, row, col, test_hits[h].crossing,
-                                  crossing.packets[j].tot[tot_index], test_hits[h].tot));
-            break;
+class directed_tasks;
+
+  static function automatic void test_fail(string message);
+    test_errors++;
+    harness_fail($sformatf("directed: %s", message));
+  endfunction
+
+  static task automatic test_start(int khz = 1000);
+    test_errors = 0;
+    test_hits.delete();
+    power_up();
+    i2c.set_rate(khz);
+  endtask
+
+  // Hit a number of crossings ahead in the present time base
+  static task automatic test_hit(int row, int col, int ahead, int tot, bit must = 1);
+    test_hit_t hit;
+    bit        reset_pending;
+
+    // Called at the edge that samples a one-cycle reset, the monitor above may
+    // not have run yet. The harness has already moved to the new time base, so
+    // the hit is named in it too.
+    reset_pending  = (dut.i_bx_rst_n !== 1'b1) && test_bx_running;
+    hit.row        = row;
+    hit.col        = col;
+    hit.generation = reset_pending ? test_generation + 1 : test_generation;
+    hit.crossing   = (reset_pending ? -1 : test_crossing) + ahead;
+    hit.tot        = tot;
+    hit.must       = must;
+    hit.seen       = 0;
+    test_hits.push_back(hit);
+    add_hit(row, col, hit.crossing, tot);
+  endtask
+
+  static task automatic test_write(logic [15:0] address, logic [15:0] data);
+    i2c_write(address, data);
+    if (!i2c_ok) test_fail($sformatf("write of %h to register %h not acknowledged", data, address));
+    if (address == TEST_ADDR_BCR_VALUE) test_bcr_value = int'(data[13:0]);
+    if (address == TEST_ADDR_LOCK_COUNT) test_decoder.lock_count = int'(data[7:0]);
+    if (address == TEST_ADDR_UNLOCK_COUNT) test_decoder.unlock_count = int'(data[7:0]);
+  endtask
+
+  static task automatic test_read(logic [15:0] address, output logic [15:0] data);
+    i2c_read(address, data);
+    if (!i2c_ok) test_fail($sformatf("read of register %h not acknowledged", address));
+  endtask
+
+  static task automatic test_expect_reg(logic [15:0] address, logic [15:0] expected, string what);
+    logic [15:0] data;
+    test_read(address, data);
+    if (data !== expected)
+      test_fail($sformatf("%s: register %h reads %h, expected %h", what, address, data, expected));
+  endtask
+
+  // Both halves in one transfer, low half first
+  static task automatic test_read_counter(logic [15:0] low_address, output longint value);
+    logic [15:0] words[$];
+    bit          ok;
+    i2c.read_words(i2c.chip_address(chip_id), low_address, 2, words, ok);
+    if (!ok || words.size() != 2) begin
+      test_fail($sformatf("counter read at %h not acknowledged", low_address));
+      value = -1;
+    end else begin
+      value = longint'({words[1], words[0]});
+    end
+  endtask
+
+  static task automatic test_check_counters(string what);
+    longint corrected;
+    longint dropped;
+    test_read_counter(TEST_ADDR_CORRECTED_LO, corrected);
+    test_read_counter(TEST_ADDR_DROPPED_LO, dropped);
+    if (corrected != test_decoder.corrected)
+      test_fail($sformatf("%s: CORRECTED %0d, expected %0d", what, corrected, test_decoder.corrected));
+    if (dropped < test_decoder.dropped_min || dropped > test_decoder.dropped_max)
+      test_fail($sformatf("%s: DROPPED %0d, expected %0d to %0d", what, dropped,
+                          test_decoder.dropped_min, test_decoder.dropped_max));
+  endtask
+
+  static task automatic test_wait_drained();
+    wait_bx(fastcmd.cycles_to_drain() + 4);
+  endtask
+
+  // The output must rise no earlier than the edge of the last SYNC, and at
+  // most three bx cycles after it.
+  static task automatic test_check_lock_time(string what);
+    if (test_decoder.lock_late < 0) begin
+      test_fail($sformatf("%s: decoder model did not lock", what));
+    end else if (test_locked_at < test_decoder.lock_early ||
+                 test_locked_at > test_decoder.lock_late + 3) begin
+      test_fail($sformatf("%s: o_fastcmd_locked rose at crossing %0d, expected %0d to %0d", what,
+                          test_locked_at, test_decoder.lock_early, test_decoder.lock_late + 3));
+    end
+  endtask
+
+  static task automatic test_lock(int offset, int syncs = 8);
+    test_decoder.clear_lock_marks();
+    test_locked_at = -1;
+    fastcmd.set_offset(offset);
+    fastcmd.send_sync(syncs);
+    fastcmd.send_idle(4);
+    test_wait_drained();
+    test_check_lock_time($sformatf("lock at offset %0d", offset));
+  endtask
+
+  // Symbol acting about ahead crossings from now; returns the crossing at
+  // which the decoder model saw it act, or -1.
+  static task automatic test_command(logic [3:0] value, int ahead, output int crossing,
+                                     input logic [7:0] flip = 8'h00);
+    int first;
+    int pad;
+    pad = ahead - fastcmd.cycles_to_drain() - 2;
+    fastcmd.send_idle(pad > 0 ? pad : 0);
+    first = test_acted.size();
+    fastcmd.send(value, flip);
+    fastcmd.send_idle(2);
+    test_wait_drained();
+    crossing = -1;
+    for (int i = first; i < test_acted.size(); i++) begin
+      if (test_acted[i] == int'(value)) crossing = test_acted_at[i];
+    end
+  endtask
+
+  // Every directed hit must arrive once with the label and epoch of its
+  // crossing. Random traffic can also hit a directed pixel, so only exclusive
+  // tests treat an unmatched delivery of a directed pixel as wrong. Where a
+  // test lets full ends of column drop hits, a missing hit passes if the gap
+  // crossings of its column and time base account for it.
+  static function automatic void test_check_hits(string what, bit gaps_allowed = 0);
+    int         row;
+    int         col;
+    int         tot_index;
+    bit         matched;
+    longint     key;
+    test_time_t time_of;
+    oq_rx_crossing crossing;
+    foreach (rx[lane]) begin
+      foreach (rx[lane].done[i]) begin
+        crossing = rx[lane].done[i];
+        if (crossing.gap) continue;
+        foreach (crossing.packets[j]) begin
+          tot_index = 0;
+          for (int p = 0; p < TEST_HITMAP_W; p++) begin
+            if (!crossing.packets[j].hitmap[p]) continue;
+            test_pixel_of(crossing.packets[j].column, crossing.packets[j].station, p, row, col);
+            matched = 0;
+            foreach (test_hits[h]) begin
+              if (test_hits[h].row != row || test_hits[h].col != col) continue;
+              key = test_key(test_hits[h].generation, test_hits[h].crossing);
+              if (!test_times.exists(key)) continue;
+              time_of = test_times[key];
+              if (time_of.label != crossing.label || time_of.epoch != crossing.epoch) continue;
+              matched = 1;
+              test_hits[h].seen++;
+              if (test_hits[h].seen > 1)
+                test_fail($sformatf("%s: pixel (%0d,%0d) of crossing %0d delivered again on lane %0d",
+                                    what, row, col, test_hits[h].crossing, lane));
+              if (tot_index < crossing.packets[j].tot.size() &&
+                  crossing.packets[j].tot[tot_index] != test_hits[h].tot)
+                test_fail($sformatf("%s: pixel (%0d,%0d) of crossing %0d has ToT %0d, expected %0d",
+                                    what, row, col, test_hits[h].crossing,
+                                    crossing.packets[j].tot[tot_index], test_hits[h].tot));
+              break;
+            end
+            if (!matched && test_exclusive)
+              test_fail($sformatf("%s: pixel (%0d,%0d) on lane %0d with epoch %0d label %0d matches no hit",
+                                  what, row, col, lane, crossing.epoch, crossing.label));
+            tot_index++;
           end
-          if (!matched && test_exclusive)
-            test_fail($sformatf("%s: pixel (%0d,%0d) on lane %0d with epoch %0d label %0d matches no hit",
-                                what, row, col, lane, crossing.epoch, crossing.label));
-          tot_index++;
         end
       end
     end
-  end
-  if (gaps_allowed) begin
-    test_check_gaps(what);
-    return;
-  end
-  foreach (test_hits[h]) begin
-    if (!test_hits[h].must || test_hits[h].seen != 0) continue;
-    key = test_key(test_hits[h].generation, test_hits[h].crossing);
-    time_of = test_times.exists(key) ? test_times[key] : '{label: -1, epoch: -1};
-    test_fail($sformatf("%s: pixel (%0d,%0d) of crossing %0d (epoch %0d label %0d) not delivered",
-                        what, test_hits[h].row, test_hits[h].col, test_hits[h].crossing,
-                        time_of.epoch, time_of.label));
-  end
+    if (gaps_allowed) begin
+      test_check_gaps(what);
+      return;
+    end
+    foreach (test_hits[h]) begin
+      if (!test_hits[h].must || test_hits[h].seen != 0) continue;
+      key = test_key(test_hits[h].generation, test_hits[h].crossing);
+      time_of = test_times.exists(key) ? test_times[key] : '{label: -1, epoch: -1};
+      test_fail($sformatf("%s: pixel (%0d,%0d) of crossing %0d (epoch %0d label %0d) not delivered",
+                          what, test_hits[h].row, test_hits[h].col, test_hits[h].crossing,
+                          time_of.epoch, time_of.label));
+    end
+  endfunction
+
+  // Time base and crossing named by a label and epoch seen on a lane, newest
+  // first; false if none
+  static function automatic bit test_crossing_of(int epoch, int label, output int generation,
+                                                 output int crossing);
+    bit found;
+    found = 0;
+    foreach (test_times[key]) begin
+      if (test_times[key].label != label || test_times[key].epoch != epoch) continue;
+      generation = int'(key >> 32);
+      crossing   = int'(key & 64'hFFFF_FFFF);
+      found      = 1;
+    end
+    return found;
+  endfunction
+
+  // Gap accounting per column and time base: the gaps report at least the
+  // missing hits and packets that had to arrive, at most every missing one,
+  // and no missing hit is older than the first loss a gap names.
+  static function automatic void test_check_gaps(string what);
+    longint gap_hits[longint];
+    longint gap_packets[longint];
+    int     gap_first[longint];
+    longint must_hits[longint];
+    longint all_hits[longint];
+    int     must_groups[longint];
+    int     all_groups[longint];
+    int     must_first[longint];
+    bit     group_seen[string];
+    bit     group_must[string];
+    longint slot;
+    string  group;
+    int     generation;
+    int     crossing;
+    oq_rx_crossing rx_crossing;
+
+    foreach (rx[lane]) begin
+      foreach (rx[lane].done[i]) begin
+        rx_crossing = rx[lane].done[i];
+        if (!rx_crossing.gap) continue;
+        if (!test_crossing_of(rx_crossing.epoch, rx_crossing.label, generation, crossing)) begin
+          test_fail($sformatf("%s: gap crossing epoch %0d label %0d on lane %0d names no crossing", what,
+                              rx_crossing.epoch, rx_crossing.label, lane));
+          continue;
+        end
+        slot = test_key(generation, rx_crossing.gap_column);
+        if (!gap_hits.exists(slot)) begin
+          gap_hits[slot]    = 0;
+          gap_packets[slot] = 0;
+          gap_first[slot]   = crossing;
+        end
+        gap_hits[slot]    += rx_crossing.gap_hits;
+        gap_packets[slot] += rx_crossing.gap_packets;
+        if (crossing < gap_first[slot]) gap_first[slot] = crossing;
+      end
+    end
+
+    foreach (test_hits[h]) begin
+      if (test_hits[h].seen != 0) continue;
+      slot  = test_key(test_hits[h].generation, test_hits[h].col / TEST_SP_COLS);
+      group = $sformatf("%0d/%0d/%0d/%0d", test_hits[h].generation, test_hits[h].col / TEST_SP_COLS,
+                        test_hits[h].row / 4, test_hits[h].crossing);
+      if (!all_hits.exists(slot)) begin
+        all_hits[slot]    = 0;
+        must_hits[slot]   = 0;
+        all_groups[slot]  = 0;
+        must_groups[slot] = 0;
+        must_first[slot]  = -1;
+      end
+      all_hits[slot]++;
+      if (!group_seen.exists(group)) all_groups[slot]++;
+      group_seen[group] = 1;
+      if (!test_hits[h].must) continue;
+      must_hits[slot]++;
+      if (!group_must.exists(group)) must_groups[slot]++;
+      group_must[group] = 1;
+      if (must_first[slot] < 0 || test_hits[h].crossing < must_first[slot])
+        must_first[slot] = test_hits[h].crossing;
+    end
+
+    foreach (gap_hits[slot]) begin
+      if (!all_hits.exists(slot) || gap_hits[slot] > all_hits[slot] || gap_packets[slot] > all_groups[slot])
+        test_fail($sformatf("%s: time base %0d column %0d: gaps report %0d hits in %0d packets, %0d hits in %0d packets missing",
+                            what, int'(slot >> 32), int'(slot & 64'hFFFF_FFFF), gap_hits[slot], gap_packets[slot],
+                            all_hits.exists(slot) ? all_hits[slot] : 0, all_hits.exists(slot) ? all_groups[slot] : 0));
+    end
+    foreach (must_hits[slot]) begin
+      if (must_hits[slot] == 0) continue;
+      if (!gap_hits.exists(slot)) begin
+        test_fail($sformatf("%s: time base %0d column %0d: %0d hits of %0d packets missing, first at crossing %0d, and no gap",
+                            what, int'(slot >> 32), int'(slot & 64'hFFFF_FFFF), must_hits[slot],
+                            must_groups[slot], must_first[slot]));
+      end else if (must_hits[slot] > gap_hits[slot] || must_groups[slot] > gap_packets[slot] ||
+                   must_first[slot] < gap_first[slot]) begin
+        test_fail($sformatf("%s: time base %0d column %0d: %0d hits of %0d packets missing from crossing %0d, gaps report %0d hits of %0d packets from crossing %0d",
+                            what, int'(slot >> 32), int'(slot & 64'hFFFF_FFFF), must_hits[slot],
+                            must_groups[slot], must_first[slot], gap_hits[slot], gap_packets[slot],
+                            gap_first[slot]));
+      end
+    end
+    foreach (gap_hits[slot]) begin
+      $display("%s: time base %0d column %0d: gaps report %0d hits in %0d packets from crossing %0d",
+               what, int'(slot >> 32), int'(slot & 64'hFFFF_FFFF), gap_hits[slot], gap_packets[slot],
+               gap_first[slot]);
+    end
+  endfunction
+
+  static function automatic int test_lanes_used();
+    int used;
+    used = 0;
+    foreach (rx[lane]) if (rx[lane].done.size() != 0) used++;
+    return used;
+  endfunction
+
+  // The harness runs the scoreboard check and gives the verdict afterwards.
+  static task automatic test_finish(string what, bit gaps_allowed = 0);
+    drain();
+    test_check_hits(what, gaps_allowed);
+    $display("directed %s: %0d directed hits, %0d own check errors", what, test_hits.size(), test_errors);
+  endtask
+
+  // A burst of exclusive hits on half the super-pixel columns per crossing,
+  // four pixels each, so that crossings are large enough to spread over lanes.
+  static task automatic test_burst(int first_ahead, int crossings, bit must = 1);
+    int station;
+    int row;
+    for (int i = 0; i < crossings; i++) begin
+      station = (i / 2) % TEST_STATIONS;
+      row     = 4 * station + (i / (2 * TEST_STATIONS)) % 4;
+      for (int column = i % 2; column < TEST_SP_COLUMNS; column += 2) begin
+        for (int k = 0; k < TEST_SP_COLS; k++) begin
+          test_hit(row, column * TEST_SP_COLS + k, first_ahead + i, 1 + (i + k) % 3, must);
+        end
+      end
+    end
+  endtask
+endclass
+
+function automatic void test_fail(string message);
+  directed_tasks::test_fail(message);
 endfunction
 
-// Time base and crossing named by a label and epoch seen on a lane, newest
-// first; false if none
+task automatic test_start(int khz = 1000);
+  directed_tasks::test_start(khz);
+endtask
+
+task automatic test_hit(int row, int col, int ahead, int tot, bit must = 1);
+  directed_tasks::test_hit(row, col, ahead, tot, must);
+endtask
+
+task automatic test_write(logic [15:0] address, logic [15:0] data);
+  directed_tasks::test_write(address, data);
+endtask
+
+task automatic test_read(logic [15:0] address, output logic [15:0] data);
+  directed_tasks::test_read(address, data);
+endtask
+
+task automatic test_expect_reg(logic [15:0] address, logic [15:0] expected, string what);
+  directed_tasks::test_expect_reg(address, expected, what);
+endtask
+
+task automatic test_read_counter(logic [15:0] low_address, output longint value);
+  directed_tasks::test_read_counter(low_address, value);
+endtask
+
+task automatic test_check_counters(string what);
+  directed_tasks::test_check_counters(what);
+endtask
+
+task automatic test_wait_drained();
+  directed_tasks::test_wait_drained();
+endtask
+
+task automatic test_check_lock_time(string what);
+  directed_tasks::test_check_lock_time(what);
+endtask
+
+task automatic test_lock(int offset, int syncs = 8);
+  directed_tasks::test_lock(offset, syncs);
+endtask
+
+task automatic test_command(logic [3:0] value, int ahead, output int crossing,
+                            input logic [7:0] flip = 8'h00);
+  directed_tasks::test_command(value, ahead, crossing, flip);
+endtask
+
+function automatic void test_check_hits(string what, bit gaps_allowed = 0);
+  directed_tasks::test_check_hits(what, gaps_allowed);
+endfunction
+
 function automatic bit test_crossing_of(int epoch, int label, output int generation,
                                         output int crossing);
-  bit found;
-  found = 0;
-  foreach (test_times[key]) begin
-    if (test_times[key].label != label || test_times[key].epoch != epoch) continue;
-    generation = int'(key >> 32);
-    crossing   = int'(key & 64'hFFFF_FFFF);
-    found      = 1;
-  end
-  return found;
+  return directed_tasks::test_crossing_of(epoch, label, generation, crossing);
 endfunction
 
-// Gap accounting per column and time base: the gaps report at least the
-// missing hits and packets that had to arrive, at most every missing one,
-// and no missing hit is older than the first loss a gap names.
 function automatic void test_check_gaps(string what);
-  longint gap_hits[longint];
-  longint gap_packets[longint];
-  int     gap_first[longint];
-  longint must_hits[longint];
-  longint all_hits[longint];
-  int     must_groups[longint];
-  int     all_groups[longint];
-  int     must_first[longint];
-  bit     group_seen[string];
-  bit     group_must[string];
-  longint slot;
-  string  group;
-  int     generation;
-  int     crossing;
-  oq_rx_crossing rx_crossing;
-
-  foreach (rx[lane]) begin
-    foreach (rx[lane].done[i]) begin
-      rx_crossing = rx[lane].done[i];
-      if (!rx_crossing.gap) continue;
-      if (!test_crossing_of(rx_crossing.epoch, rx_crossing.label, generation, crossing)) begin
-        test_fail($sformatf("%s: gap crossing epoch %0d label %0d on lane %0d names no crossing", what,
-                            rx_crossing.epoch, rx_crossing.label, lane));
-        continue;
-      end
-      slot = test_key(generation, rx_crossing.gap_column);
-      if (!gap_hits.exists(slot)) begin
-        gap_hits[slot]    = 0;
-        gap_packets[slot] = 0;
-        gap_first[slot]   = crossing;
-      end
-      gap_hits[slot]    += rx_crossing.gap_hits;
-      gap_packets[slot] += rx_crossing.gap_packets;
-      if (crossing < gap_first[slot]) gap_first[slot] = crossing;
-    end
-  end
-
-  foreach (test_hits[h]) begin
-    if (test_hits[h].seen != 0) continue;
-    slot  = test_key(test_hits[h].generation, test_hits[h].col / TEST_SP_COLS);
-    group = $sformatf("%0d/%0d/%0d/%0d", test_hits[h].generation, test_hits[h].col / TEST_SP_COLS,
-                      test_hits[h].row / 4, test_hits[h].crossing);
-    if (!all_hits.exists(slot)) begin
-      all_hits[slot]    = 0;
-      must_hits[slot]   = 0;
-      all_groups[slot]  = 0;
-      must_groups[slot] = 0;
-      must_first[slot]  = -1;
-    end
-    all_hits[slot]++;
-    if (!group_seen.exists(group)) all_groups[slot]++;
-    group_seen[group] = 1;
-    if (!test_hits[h].must) continue;
-    must_hits[slot]++;
-    if (!group_must.exists(group)) must_groups[slot]++;
-    group_must[group] = 1;
-    if (must_first[slot] < 0 || test_hits[h].crossing < must_first[slot])
-      must_first[slot] = test_hits[h].crossing;
-  end
-
-  foreach (gap_hits[slot]) begin
-    if (!all_hits.exists(slot) || gap_hits[slot] > all_hits[slot] || gap_packets[slot] > all_groups[slot])
-      test_fail($sformatf("%s: time base %0d column %0d: gaps report %0d hits in %0d packets, %0d hits in %0d packets missing",
-                          what, int'(slot >> 32), int'(slot & 64'hFFFF_FFFF), gap_hits[slot], gap_packets[slot],
-                          all_hits.exists(slot) ? all_hits[slot] : 0, all_hits.exists(slot) ? all_groups[slot] : 0));
-  end
-  foreach (must_hits[slot]) begin
-    if (must_hits[slot] == 0) continue;
-    if (!gap_hits.exists(slot)) begin
-      test_fail($sformatf("%s: time base %0d column %0d: %0d hits of %0d packets missing, first at crossing %0d, and no gap",
-                          what, int'(slot >> 32), int'(slot & 64'hFFFF_FFFF), must_hits[slot],
-                          must_groups[slot], must_first[slot]));
-    end else if (must_hits[slot] > gap_hits[slot] || must_groups[slot] > gap_packets[slot] ||
-                 must_first[slot] < gap_first[slot]) begin
-      test_fail($sformatf("%s: time base %0d column %0d: %0d hits of %0d packets missing from crossing %0d, gaps report %0d hits of %0d packets from crossing %0d",
-                          what, int'(slot >> 32), int'(slot & 64'hFFFF_FFFF), must_hits[slot],
-                          must_groups[slot], must_first[slot], gap_hits[slot], gap_packets[slot],
-                          gap_first[slot]));
-    end
-  end
-  foreach (gap_hits[slot]) begin
-    $display("%s: time base %0d column %0d: gaps report %0d hits in %0d packets from crossing %0d",
-             what, int'(slot >> 32), int'(slot & 64'hFFFF_FFFF), gap_hits[slot], gap_packets[slot],
-             gap_first[slot]);
-  end
+  directed_tasks::test_check_gaps(what);
 endfunction
 
 function automatic int test_lanes_used();
-  int used;
-  used = 0;
-  foreach (rx[lane]) if (rx[lane].done.size() != 0) used++;
-  return used;
+  return directed_tasks::test_lanes_used();
 endfunction
 
-// The harness runs the scoreboard check and gives the verdict afterwards.
 task automatic test_finish(string what, bit gaps_allowed = 0);
-  drain();
-  test_check_hits(what, gaps_allowed);
-  $display("directed %s: %0d directed hits, %0d own check errors", what, test_hits.size(), test_errors);
+  directed_tasks::test_finish(what, gaps_allowed);
 endtask
 
-// A burst of exclusive hits on half the super-pixel columns per crossing,
-// four pixels each, so that crossings are large enough to spread over lanes.
 task automatic test_burst(int first_ahead, int crossings, bit must = 1);
-  int station;
-  int row;
-  for (int i = 0; i < crossings; i++) begin
-    station = (i / 2) % TEST_STATIONS;
-    row     = 4 * station + (i / (2 * TEST_STATIONS)) % 4;
-    for (int column = i % 2; column < TEST_SP_COLUMNS; column += 2) begin
-      for (int k = 0; k < TEST_SP_COLS; k++) begin
-        test_hit(row, column * TEST_SP_COLS + k, first_ahead + i, 1 + (i + k) % 3, must);
-      end
-    end
-  end
+  directed_tasks::test_burst(first_ahead, crossings, must);
 endtask
 
 // =============================================================================
@@ -988,6 +1065,64 @@ endtask
 // Dispatch
 // =============================================================================
 
+// One static method per test, so that Verilator compiles each test as a
+// function of its own and not into the process that dispatches
+class directed_tests;
+
+  static task automatic fastcmd_align();
+    test_fastcmd_align();
+  endtask
+
+  static task automatic fastcmd_lock();
+    test_fastcmd_lock();
+  endtask
+
+  static task automatic counter_atomic();
+    test_counter_atomic();
+  endtask
+
+  static task automatic registers(int khz);
+    test_registers(khz);
+  endtask
+
+  static task automatic command_in_flight(logic [3:0] value, string what);
+    test_command_in_flight(value, what);
+  endtask
+
+  static task automatic wrap();
+    test_wrap();
+  endtask
+
+  static task automatic all_stations();
+    test_all_stations();
+  endtask
+
+  static task automatic busy_full();
+    test_busy_full();
+  endtask
+
+  static task automatic bx_reset_alone();
+    test_bx_reset_alone();
+  endtask
+
+  static task automatic per_reset_alone(bit after_bcr);
+    test_per_reset_alone(after_bcr);
+  endtask
+
+  static task automatic bx_reset_in_flight();
+    test_bx_reset_in_flight();
+  endtask
+
+  static task automatic bx_reset_peak();
+    test_bx_reset_peak();
+  endtask
+
+  static task automatic lane_change();
+    test_lane_change();
+  endtask
+
+endclass
+
 task automatic run_other_test(input string name);
   bit known;
   run_matrix_test(name, known);
@@ -997,24 +1132,24 @@ endtask
 
 task automatic run_named_test(input string name);
   case (name)
-    "fastcmd_align":       test_fastcmd_align();
-    "fastcmd_lock":        test_fastcmd_lock();
-    "counter_atomic":      test_counter_atomic();
-    "registers_100k":      test_registers(100);
-    "registers_400k":      test_registers(400);
-    "registers_1m":        test_registers(1000);
-    "bcr_in_flight":       test_command_in_flight(FC_BCR, "bcr_in_flight");
-    "ecr_in_flight":       test_command_in_flight(FC_ECR, "ecr_in_flight");
-    "wrap":                test_wrap();
-    "all_stations":        test_all_stations();
-    "busy_full":           test_busy_full();
-    "bx_reset_alone":      test_bx_reset_alone();
-    "per_reset_alone":     test_per_reset_alone(0);
-    "per_reset_after_bcr": test_per_reset_alone(1);
-    "bx_reset_in_flight":  test_bx_reset_in_flight();
-    "bx_reset_peak":       test_bx_reset_peak();
-    "bx_reset_peak_m32":   test_bx_reset_peak();
-    "lane_change":         test_lane_change();
+    "fastcmd_align":       directed_tests::fastcmd_align();
+    "fastcmd_lock":        directed_tests::fastcmd_lock();
+    "counter_atomic":      directed_tests::counter_atomic();
+    "registers_100k":      directed_tests::registers(100);
+    "registers_400k":      directed_tests::registers(400);
+    "registers_1m":        directed_tests::registers(1000);
+    "bcr_in_flight":       directed_tests::command_in_flight(FC_BCR, "bcr_in_flight");
+    "ecr_in_flight":       directed_tests::command_in_flight(FC_ECR, "ecr_in_flight");
+    "wrap":                directed_tests::wrap();
+    "all_stations":        directed_tests::all_stations();
+    "busy_full":           directed_tests::busy_full();
+    "bx_reset_alone":      directed_tests::bx_reset_alone();
+    "per_reset_alone":     directed_tests::per_reset_alone(0);
+    "per_reset_after_bcr": directed_tests::per_reset_alone(1);
+    "bx_reset_in_flight":  directed_tests::bx_reset_in_flight();
+    "bx_reset_peak":       directed_tests::bx_reset_peak();
+    "bx_reset_peak_m32":   directed_tests::bx_reset_peak();
+    "lane_change":         directed_tests::lane_change();
     default:               run_other_test(name);
   endcase
 endtask

@@ -396,6 +396,24 @@ endtask
 // Dispatch
 // =============================================================================
 
+// One static method per test, so that Verilator compiles each test as a
+// function of its own and not into the process that dispatches
+class timebase_tests;
+
+  static task automatic bx_reset_twice(int gap, string what);
+    tb_bx_reset_twice(gap, what);
+  endtask
+
+  static task automatic bx_reset_late(string what);
+    tb_bx_reset_late(what);
+  endtask
+
+  static task automatic framer_loss_counted(logic [3:0] command, string what);
+    tb_framer_loss_counted(command, what);
+  endtask
+
+endclass
+
 task automatic run_timebase_test(input string name, output bit known);
   int gap;
   known = 1;
@@ -403,17 +421,17 @@ task automatic run_timebase_test(input string name, output bit known);
     "bx_reset_twice": begin
       gap = 1;
       void'($value$plusargs("RESET_GAP=%d", gap));
-      tb_bx_reset_twice(gap, "bx_reset_twice");
+      timebase_tests::bx_reset_twice(gap, "bx_reset_twice");
     end
     "bx_reset_twice_apart": begin
       gap = 40;
       void'($value$plusargs("RESET_GAP=%d", gap));
-      tb_bx_reset_twice(gap, "bx_reset_twice_apart");
+      timebase_tests::bx_reset_twice(gap, "bx_reset_twice_apart");
     end
-    "bx_reset_late":        tb_bx_reset_late("bx_reset_late");
-    "bx_reset_late_twice":  tb_bx_reset_late("bx_reset_late_twice");
-    "framer_loss_counted":  tb_framer_loss_counted(FC_ECR, "framer_loss_counted");
-    "framer_loss_bcr":      tb_framer_loss_counted(FC_BCR, "framer_loss_bcr");
+    "bx_reset_late":        timebase_tests::bx_reset_late("bx_reset_late");
+    "bx_reset_late_twice":  timebase_tests::bx_reset_late("bx_reset_late_twice");
+    "framer_loss_counted":  timebase_tests::framer_loss_counted(FC_ECR, "framer_loss_counted");
+    "framer_loss_bcr":      timebase_tests::framer_loss_counted(FC_BCR, "framer_loss_bcr");
     default:                known = 0;
   endcase
 endtask

@@ -64,94 +64,6 @@ end
 // Helpers
 // =============================================================================
 
-task automatic trig_write(logic [15:0] address, logic [15:0] data);
-  i2c_write(address, data);
-  if (!i2c_ok) harness_fail($sformatf("trigger: write of %h to register %h not acknowledged", data, address));
-endtask
-
-// The change acts somewhere inside the write, so triggers during it and
-// shortly after may meet either setting
-task automatic trig_set_mode(bit trigger_mode);
-  int start;
-  bit old_mode;
-  start    = model.next_crossing;
-  old_mode = trig_board.trigger_mode;
-  trig_board.set_unsure(1000000);
-  trig_write(TRIG_ADDR_MODE, 16'(trigger_mode));
-  trig_board.trigger_mode = trigger_mode;
-  trig_board.settle_change(start, model.next_crossing - TRIG_WRITE_TAIL, old_mode, TRIG_SETTLE);
-endtask
-
-task automatic trig_set_latency(int latency, int window);
-  logic [15:0] words[$];
-  trig_board.set_unsure(1000000);
-  words.push_back(16'(latency));
-  words.push_back(16'(window));
-  i2c.write_words(i2c.chip_address(chip_id), TRIG_ADDR_LATENCY, words, i2c_ok);
-  if (!i2c_ok) harness_fail("trigger: latency and window write not acknowledged");
-  trig_board.raise_latency(trig_board.latency_in_use(latency));
-  trig_board.latency = trig_board.latency_in_use(latency);
-  trig_board.window  = trig_board.window_in_use(window);
-  trig_board.set_unsure(TRIG_SETTLE);
-endtask
-
-task automatic trig_start(int crossings);
-  set_watchdog(crossings + TRIG_DRAIN + 15000);
-  trig_board = new(cfg, model, scoreboard);
-  power_up();
-  i2c.set_rate(1000);
-endtask
-
-// Waits for every owed event, then prints the accounting; returns the
-// unexplained misses
-task automatic trig_finish(string what, output longint unexplained);
-  int     waited;
-  int     due;
-  longint window_hits;
-  longint delivered;
-  longint at_risk;
-  longint sure;
-  longint required_missing;
-
-  trig_period = 0;
-  stop_tracks();
-  waited = 0;
-  while (trig_owed() > 0 && waited < TRIG_DRAIN) begin
-    wait_bx(10);
-    waited += 10;
-  end
-  wait_bx(200);
-  merge.flush(rx);
-  while (merge.merged.size() > 0) scoreboard.take_merged(merge.merged.pop_front());
-
-  for (int l = 0; l < N_LANES; l++) begin
-    if (rx[l].header_errors != 0 || rx[l].format_errors != 0) begin
-      scoreboard.fail($sformatf("lane %0d: %0d header errors, %0d format errors", l,
-                                rx[l].header_errors, rx[l].format_errors));
-    end
-  end
-  if (merge.order_errors != 0) scoreboard.fail($sformatf("%0d lane merge order errors", merge.order_errors));
-
-  due = model.next_crossing;
-  unexplained = trig_board.account(due, window_hits, delivered, at_risk, sure, required_missing);
-  trig_missing_events   = required_missing;
-  trig_window_hits      = window_hits;
-  trig_delivered_copies = delivered;
-  trig_at_risk          = at_risk;
-  $display("%s: %0d triggers acted, %0d events received (%0d empty, %0d truncated), %0d owed events missing",
-           what, trig_board.triggers.size(), trig_board.events_received, trig_board.events_empty,
-           trig_board.events_truncated, required_missing);
-  $display("%s: %0d hit copies in the windows of received events, %0d delivered, %0d missing after a busy-pixel risk, %0d missing otherwise",
-           what, window_hits, delivered, at_risk, sure);
-  trig_board.print_needs(what);
-  $display("%s: released-through of lane 0 at most %0d crossings behind now", what, trig_max_lag);
-  $display("%s: %0d crossings outside events (%0d late, %0d gap), %0d hits in them",
-           what, scoreboard.normal_crossings + scoreboard.late_crossings, scoreboard.late_crossings,
-           scoreboard.gap_crossings, scoreboard.delivered_hits);
-  final_checked = 1;
-  final_not_due = 0;
-endtask
-
 function automatic int trig_owed();
   int owed;
   owed = 0;
@@ -182,6 +94,117 @@ function automatic longint trig_delivered(int first, int last);
   end
   return count;
 endfunction
+
+class trigger_tasks;
+
+  static task automatic trig_write(logic [15:0] address, logic [15:0] data);
+    i2c_write(address, data);
+    if (!i2c_ok) harness_fail($sformatf("trigger: write of %h to register %h not acknowledged", data, address));
+  endtask
+
+  // The change acts somewhere inside the write, so triggers during it and
+  // shortly after may meet either setting
+  static task automatic trig_set_mode(bit trigger_mode);
+    int start;
+    bit old_mode;
+    start    = model.next_crossing;
+    old_mode = trig_board.trigger_mode;
+    trig_board.set_unsure(1000000);
+    trig_write(TRIG_ADDR_MODE, 16'(trigger_mode));
+    trig_board.trigger_mode = trigger_mode;
+    trig_board.settle_change(start, model.next_crossing - TRIG_WRITE_TAIL, old_mode, TRIG_SETTLE);
+  endtask
+
+  static task automatic trig_set_latency(int latency, int window);
+    logic [15:0] words[$];
+    trig_board.set_unsure(1000000);
+    words.push_back(16'(latency));
+    words.push_back(16'(window));
+    i2c.write_words(i2c.chip_address(chip_id), TRIG_ADDR_LATENCY, words, i2c_ok);
+    if (!i2c_ok) harness_fail("trigger: latency and window write not acknowledged");
+    trig_board.raise_latency(trig_board.latency_in_use(latency));
+    trig_board.latency = trig_board.latency_in_use(latency);
+    trig_board.window  = trig_board.window_in_use(window);
+    trig_board.set_unsure(TRIG_SETTLE);
+  endtask
+
+  static task automatic trig_start(int crossings);
+    set_watchdog(crossings + TRIG_DRAIN + 15000);
+    trig_board = new(cfg, model, scoreboard);
+    power_up();
+    i2c.set_rate(1000);
+  endtask
+
+  // Waits for every owed event, then prints the accounting; returns the
+  // unexplained misses
+  static task automatic trig_finish(string what, output longint unexplained);
+    int     waited;
+    int     due;
+    longint window_hits;
+    longint delivered;
+    longint at_risk;
+    longint sure;
+    longint required_missing;
+
+    trig_period = 0;
+    stop_tracks();
+    waited = 0;
+    while (trig_owed() > 0 && waited < TRIG_DRAIN) begin
+      wait_bx(10);
+      waited += 10;
+    end
+    wait_bx(200);
+    merge.flush(rx);
+    while (merge.merged.size() > 0) scoreboard.take_merged(merge.merged.pop_front());
+
+    for (int l = 0; l < N_LANES; l++) begin
+      if (rx[l].header_errors != 0 || rx[l].format_errors != 0) begin
+        scoreboard.fail($sformatf("lane %0d: %0d header errors, %0d format errors", l,
+                                  rx[l].header_errors, rx[l].format_errors));
+      end
+    end
+    if (merge.order_errors != 0) scoreboard.fail($sformatf("%0d lane merge order errors", merge.order_errors));
+
+    due = model.next_crossing;
+    unexplained = trig_board.account(due, window_hits, delivered, at_risk, sure, required_missing);
+    trig_missing_events   = required_missing;
+    trig_window_hits      = window_hits;
+    trig_delivered_copies = delivered;
+    trig_at_risk          = at_risk;
+    $display("%s: %0d triggers acted, %0d events received (%0d empty, %0d truncated), %0d owed events missing",
+             what, trig_board.triggers.size(), trig_board.events_received, trig_board.events_empty,
+             trig_board.events_truncated, required_missing);
+    $display("%s: %0d hit copies in the windows of received events, %0d delivered, %0d missing after a busy-pixel risk, %0d missing otherwise",
+             what, window_hits, delivered, at_risk, sure);
+    trig_board.print_needs(what);
+    $display("%s: released-through of lane 0 at most %0d crossings behind now", what, trig_max_lag);
+    $display("%s: %0d crossings outside events (%0d late, %0d gap), %0d hits in them",
+             what, scoreboard.normal_crossings + scoreboard.late_crossings, scoreboard.late_crossings,
+             scoreboard.gap_crossings, scoreboard.delivered_hits);
+    final_checked = 1;
+    final_not_due = 0;
+  endtask
+endclass
+
+task automatic trig_write(logic [15:0] address, logic [15:0] data);
+  trigger_tasks::trig_write(address, data);
+endtask
+
+task automatic trig_set_mode(bit trigger_mode);
+  trigger_tasks::trig_set_mode(trigger_mode);
+endtask
+
+task automatic trig_set_latency(int latency, int window);
+  trigger_tasks::trig_set_latency(latency, window);
+endtask
+
+task automatic trig_start(int crossings);
+  trigger_tasks::trig_start(crossings);
+endtask
+
+task automatic trig_finish(string what, output longint unexplained);
+  trigger_tasks::trig_finish(what, unexplained);
+endtask
 
 // =============================================================================
 // Tests
@@ -377,6 +400,40 @@ endtask
 // Dispatch
 // =============================================================================
 
+// One static method per test, so that Verilator compiles each test as a
+// function of its own and not into the process that dispatches
+class trigger_tests;
+
+  static task automatic target();
+    trig_target();
+  endtask
+
+  static task automatic empty();
+    trig_empty();
+  endtask
+
+  static task automatic latency_buffer(int crossings);
+    trig_latency_buffer(crossings);
+  endtask
+
+  static task automatic per_reset();
+    trig_per_reset();
+  endtask
+
+  static task automatic mode_change();
+    trig_mode_change();
+  endtask
+
+  static task automatic release_lag();
+    trig_release_lag();
+  endtask
+
+  static task automatic bcr_ecr();
+    trig_bcr_ecr();
+  endtask
+
+endclass
+
 function automatic bit trig_test_known(string name);
   return name inside {"trigger_target", "trigger_empty", "trigger_latency_buffer",
                       "trigger_per_reset", "trigger_mode_change", "trigger_release_lag",
@@ -385,13 +442,13 @@ endfunction
 
 task automatic run_trigger_test(string name);
   case (name)
-    "trigger_target":         trig_target();
-    "trigger_empty":          trig_empty();
-    "trigger_latency_buffer": trig_latency_buffer(2000);
-    "trigger_per_reset":      trig_per_reset();
-    "trigger_mode_change":    trig_mode_change();
-    "trigger_release_lag":    trig_release_lag();
-    "trigger_bcr_ecr":        trig_bcr_ecr();
+    "trigger_target":         trigger_tests::target();
+    "trigger_empty":          trigger_tests::empty();
+    "trigger_latency_buffer": trigger_tests::latency_buffer(2000);
+    "trigger_per_reset":      trigger_tests::per_reset();
+    "trigger_mode_change":    trigger_tests::mode_change();
+    "trigger_release_lag":    trigger_tests::release_lag();
+    "trigger_bcr_ecr":        trigger_tests::bcr_ecr();
     default:                  harness_fail($sformatf("unknown test %s", name));
   endcase
 endtask

@@ -110,11 +110,6 @@ module tb_top;
   bit     window_open;
   int     per_reset_edges;
 
-  function automatic void harness_fail(string message);
-    harness_errors++;
-    $error("harness: %s", message);
-  endfunction
-
   initial begin
     cfg            = new(N_COLS, N_ROWS, SP_COLS, N_LANES, SORT_WINDOW);
     tracks         = new(cfg);
@@ -352,71 +347,6 @@ module tb_top;
   // Harness tasks
   // ===========================================================================
 
-  task automatic wait_bx(input int n);
-    repeat (n) @(posedge bx_clk);
-  endtask
-
-  task automatic wait_per(input int n);
-    repeat (n) @(posedge per_clk);
-  endtask
-
-  // The periphery leaves its reset with the bx domain, or after it
-  task automatic bx_reset(input int cycles);
-    @(posedge bx_clk);
-    bx_reset_left = (cycles < 1) ? 1 : cycles;
-    wait (bx_reset_left == 0);
-    @(posedge bx_clk);
-  endtask
-
-  task automatic per_reset(input int cycles);
-    @(posedge per_clk);
-    per_reset_left = (cycles < 1) ? 1 : cycles;
-    wait (per_reset_left == 0);
-    @(posedge per_clk);
-  endtask
-
-  // Crossing counts from the first crossing after the latest bx reset
-  task automatic add_hit(input int row, input int col, input int crossing, input int tot);
-    oq_pulse pulse;
-    int      start;
-    start = model.next_crossing - model.next_internal + crossing;
-    if (row < 0 || row >= N_ROWS || col < 0 || col >= N_COLS || tot < 1) begin
-      harness_fail($sformatf("add_hit: row %0d col %0d tot %0d out of range", row, col, tot));
-      return;
-    end
-    if (start <= driven_crossing) begin
-      harness_fail($sformatf("add_hit: crossing %0d has already been driven", crossing));
-      return;
-    end
-    pulse = new(cfg.pixel_index(row, col), start, tot);
-    matrix.add_pulse(pulse);
-  endtask
-
-  function automatic longint lane_blocks(bit busy_only);
-    longint total;
-    total = 0;
-    for (int l = 0; l < enabled_lanes; l++) begin
-      total += busy_only ? rx[l].data_and_control_blocks : rx[l].blocks;
-    end
-    return total;
-  endfunction
-
-  function automatic void start_random_tracks(input real hits_per_col_per_crossing);
-    tracks.hits_per_col = hits_per_col_per_crossing;
-    window_start_blocks = lane_blocks(0);
-    window_start_busy   = lane_blocks(1);
-    window_open         = 1;
-  endfunction
-
-  function automatic void stop_tracks();
-    tracks.hits_per_col = 0.0;
-    if (window_open) begin
-      window_blocks += lane_blocks(0) - window_start_blocks;
-      window_busy   += lane_blocks(1) - window_start_busy;
-      window_open    = 0;
-    end
-  endfunction
-
   task automatic set_fastcmd_symbol(input logic [3:0] value, input logic [7:0] flip = 8'h00);
     fastcmd.send(value, flip);
   endtask
@@ -424,130 +354,301 @@ module tb_top;
   // The last I2C transfer's outcome is left in i2c_ok for the tests
   bit i2c_ok;
 
+  // Once a drain has run out, age alone decides which crossings are due
+  bit drain_ran_out;
+
+  // ===========================================================================
+  // Shared tasks
+  // ===========================================================================
+
+  // Each call of a module task or function is inlined by Verilator, which
+  // put every test into one function of about 400,000 lines of C++. The
+  // shared tasks are therefore static methods of a class, which it compiles
+  // once, and the module tasks of the same names forward to them.
+  class harness_tasks;
+
+    static function automatic void harness_fail(string message);
+      harness_errors++;
+      $error("harness: %s", message);
+    endfunction
+
+    static task automatic wait_bx(input int n);
+      repeat (n) @(posedge bx_clk);
+    endtask
+
+    static task automatic wait_per(input int n);
+      repeat (n) @(posedge per_clk);
+    endtask
+
+    // The periphery leaves its reset with the bx domain, or after it
+    static task automatic bx_reset(input int cycles);
+      @(posedge bx_clk);
+      bx_reset_left = (cycles < 1) ? 1 : cycles;
+      wait (bx_reset_left == 0);
+      @(posedge bx_clk);
+    endtask
+
+    static task automatic per_reset(input int cycles);
+      @(posedge per_clk);
+      per_reset_left = (cycles < 1) ? 1 : cycles;
+      wait (per_reset_left == 0);
+      @(posedge per_clk);
+    endtask
+
+    // Crossing counts from the first crossing after the latest bx reset
+    static task automatic add_hit(input int row, input int col, input int crossing, input int tot);
+      oq_pulse pulse;
+      int      start;
+      start = model.next_crossing - model.next_internal + crossing;
+      if (row < 0 || row >= N_ROWS || col < 0 || col >= N_COLS || tot < 1) begin
+        harness_fail($sformatf("add_hit: row %0d col %0d tot %0d out of range", row, col, tot));
+        return;
+      end
+      if (start <= driven_crossing) begin
+        harness_fail($sformatf("add_hit: crossing %0d has already been driven", crossing));
+        return;
+      end
+      pulse = new(cfg.pixel_index(row, col), start, tot);
+      matrix.add_pulse(pulse);
+    endtask
+
+    static function automatic longint lane_blocks(bit busy_only);
+      longint total;
+      total = 0;
+      for (int l = 0; l < enabled_lanes; l++) begin
+        total += busy_only ? rx[l].data_and_control_blocks : rx[l].blocks;
+      end
+      return total;
+    endfunction
+
+    static function automatic void start_random_tracks(input real hits_per_col_per_crossing);
+      tracks.hits_per_col = hits_per_col_per_crossing;
+      window_start_blocks = lane_blocks(0);
+      window_start_busy   = lane_blocks(1);
+      window_open         = 1;
+    endfunction
+
+    static function automatic void stop_tracks();
+      tracks.hits_per_col = 0.0;
+      if (window_open) begin
+        window_blocks += lane_blocks(0) - window_start_blocks;
+        window_busy   += lane_blocks(1) - window_start_busy;
+        window_open    = 0;
+      end
+    endfunction
+
+    static task automatic i2c_write(input logic [15:0] addr, input logic [15:0] data);
+      logic [15:0] words[$];
+      words.push_back(data);
+      i2c.write_words(i2c.chip_address(chip_id), addr, words, i2c_ok);
+    endtask
+
+    static task automatic i2c_read(input logic [15:0] addr, output logic [15:0] data);
+      logic [15:0] words[$];
+      i2c.read_words(i2c.chip_address(chip_id), addr, 1, words, i2c_ok);
+      data = (i2c_ok && words.size() > 0) ? words[0] : 16'hxxxx;
+    endtask
+
+    // Lanes train and fast commands lock after the resets of power-up
+    static task automatic power_up();
+      int waited;
+      wait (bx_reset_left == 0 && bx_rst_n && per_rst_n);
+
+      fastcmd.send_sync(8);
+      waited = 0;
+      while (!fastcmd_locked && waited < FASTCMD_WAIT) begin
+        wait_bx(1);
+        waited++;
+      end
+      if (!fastcmd_locked) harness_fail("fast commands did not lock on a SYNC train");
+
+      waited = 0;
+      while (!lanes_locked() && waited < LOCK_WAIT_BX) begin
+        wait_bx(1);
+        waited++;
+      end
+      if (!lanes_locked()) harness_fail("lane receivers did not lock after training");
+    endtask
+
+    static function automatic bit lanes_locked();
+      for (int l = 0; l < enabled_lanes; l++) if (!rx[l].locked) return 0;
+      return 1;
+    endfunction
+
+    // Newest crossing whose hits and gap records must all have arrived
+    static function automatic int due_crossing();
+      int due;
+      int released;
+      due = model.next_crossing - (TOT_MAX + 4 * N_STATIONS + 64);
+      if (drain_ran_out) return model.next_crossing - (2 * SORT_WINDOW + 4 * N_STATIONS + 64);
+      for (int l = 0; l < enabled_lanes; l++) begin
+        if (!rx[l].locked || rx[l].released_valid == 0) return NO_CROSSING;
+        released = model.crossing_of(rx[l].released_epoch, rx[l].released_label, 0);
+        if (released == NO_CROSSING) return NO_CROSSING;
+        if (released < due) due = released;
+      end
+      return due;
+    endfunction
+
+    static function automatic int drain_limit();
+      return 4 * SORT_WINDOW + 8 * N_STATIONS + 1000;
+    endfunction
+
+    // Waits until every hit so far is due, or gives up after the limit
+    static task automatic drain();
+      int waited;
+      int limit;
+      stop_tracks();
+      limit  = drain_limit();
+      waited = 0;
+      while ((matrix.pending() > 0 || due_crossing() < model.last_hit_crossing) && waited < limit) begin
+        wait_bx(1);
+        waited++;
+      end
+      if (waited >= limit) begin
+        drain_ran_out = 1;
+        $display("drain: released-through did not pass crossing %0d within %0d crossings",
+                 model.last_hit_crossing, limit);
+      end
+    endtask
+
+    // Scoreboard report; returns the error count. Hits after the due crossing
+    // are left unchecked and counted.
+    static function automatic int final_check();
+      longint missing_total;
+      longint missing_at_risk;
+      longint not_due;
+      int     due;
+
+      stop_tracks();
+      merge.flush(rx);
+      while (merge.merged.size() > 0) scoreboard.take_merged(merge.merged.pop_front());
+      due = due_crossing();
+      scoreboard.account_losses(due, missing_total, missing_at_risk, not_due);
+
+      // A test that puts four or more epoch steps into one sort window lets
+      // the epoch alias, so receivers cannot order by it and only report
+      for (int l = 0; l < N_LANES; l++) begin
+        if (epoch_alias_allowed && rx[l].behind_released != 0) begin
+          $display("lane %0d: %0d crossings behind the released crossing by epoch and label", l,
+                   rx[l].behind_released);
+        end
+        if (rx[l].header_errors != 0 || rx[l].format_errors != 0 ||
+            (rx[l].behind_released != 0 && !epoch_alias_allowed)) begin
+          scoreboard.fail($sformatf("lane %0d: %0d header errors, %0d format errors, %0d behind release",
+                                    l, rx[l].header_errors, rx[l].format_errors,
+                                    rx[l].behind_released));
+        end
+      end
+      if (merge.order_errors != 0 && epoch_alias_allowed) begin
+        $display("%0d lane merge order errors by epoch and label", merge.order_errors);
+      end else if (merge.order_errors != 0) begin
+        scoreboard.fail($sformatf("%0d lane merge order errors", merge.order_errors));
+      end
+
+      $display("scoreboard: %0d hits expected, %0d delivered, %0d missing (%0d at risk of a busy loss)",
+               model.hits.size(), scoreboard.delivered_hits, missing_total, missing_at_risk);
+      $display("scoreboard: %0d crossings, %0d late, %0d gap; %0d packets; %0d clusters, %0d pile-ups",
+               scoreboard.normal_crossings, scoreboard.late_crossings, scoreboard.gap_crossings,
+               scoreboard.delivered_packets, tracks.clusters, tracks.pileups);
+      if (not_due > 0) begin
+        $display("scoreboard: %0d hits after crossing %0d not yet due, left unchecked", not_due, due);
+      end
+      final_checked = 1;
+      final_not_due = not_due;
+      return scoreboard.errors + harness_errors;
+    endfunction
+
+    // Own tests bound their run by the traffic, the drain limit and power-up
+    static function automatic void set_watchdog(int crossings);
+      if (!watchdog_set) watchdog_bx = crossings + drain_limit() + LOCK_WAIT_BX + FASTCMD_WAIT + 1000;
+      $display("watchdog %0d bx cycles", watchdog_bx);
+    endfunction
+
+    // Every hit must be due once the lanes have drained
+    static task automatic finish_own_test();
+      int errors;
+      drain();
+      errors = final_check();
+      if (final_not_due > 0) harness_fail($sformatf("%0d hits still not due after the drain", final_not_due));
+    endtask
+  endclass
+
+  function automatic void harness_fail(string message);
+    harness_tasks::harness_fail(message);
+  endfunction
+
+  task automatic wait_bx(input int n);
+    harness_tasks::wait_bx(n);
+  endtask
+
+  task automatic wait_per(input int n);
+    harness_tasks::wait_per(n);
+  endtask
+
+  task automatic bx_reset(input int cycles);
+    harness_tasks::bx_reset(cycles);
+  endtask
+
+  task automatic per_reset(input int cycles);
+    harness_tasks::per_reset(cycles);
+  endtask
+
+  task automatic add_hit(input int row, input int col, input int crossing, input int tot);
+    harness_tasks::add_hit(row, col, crossing, tot);
+  endtask
+
+  function automatic longint lane_blocks(bit busy_only);
+    return harness_tasks::lane_blocks(busy_only);
+  endfunction
+
+  function automatic void start_random_tracks(input real hits_per_col_per_crossing);
+    harness_tasks::start_random_tracks(hits_per_col_per_crossing);
+  endfunction
+
+  function automatic void stop_tracks();
+    harness_tasks::stop_tracks();
+  endfunction
+
   task automatic i2c_write(input logic [15:0] addr, input logic [15:0] data);
-    logic [15:0] words[$];
-    words.push_back(data);
-    i2c.write_words(i2c.chip_address(chip_id), addr, words, i2c_ok);
+    harness_tasks::i2c_write(addr, data);
   endtask
 
   task automatic i2c_read(input logic [15:0] addr, output logic [15:0] data);
-    logic [15:0] words[$];
-    i2c.read_words(i2c.chip_address(chip_id), addr, 1, words, i2c_ok);
-    data = (i2c_ok && words.size() > 0) ? words[0] : 16'hxxxx;
+    harness_tasks::i2c_read(addr, data);
   endtask
 
-  // Lanes train and fast commands lock after the resets of power-up
   task automatic power_up();
-    int waited;
-    wait (bx_reset_left == 0 && bx_rst_n && per_rst_n);
-
-    fastcmd.send_sync(8);
-    waited = 0;
-    while (!fastcmd_locked && waited < FASTCMD_WAIT) begin
-      wait_bx(1);
-      waited++;
-    end
-    if (!fastcmd_locked) harness_fail("fast commands did not lock on a SYNC train");
-
-    waited = 0;
-    while (!lanes_locked() && waited < LOCK_WAIT_BX) begin
-      wait_bx(1);
-      waited++;
-    end
-    if (!lanes_locked()) harness_fail("lane receivers did not lock after training");
+    harness_tasks::power_up();
   endtask
 
   function automatic bit lanes_locked();
-    for (int l = 0; l < enabled_lanes; l++) if (!rx[l].locked) return 0;
-    return 1;
+    return harness_tasks::lanes_locked();
   endfunction
 
-  // Newest crossing whose hits and gap records must all have arrived. Once
-  // a drain has run out, age alone decides.
-  bit drain_ran_out;
-
   function automatic int due_crossing();
-    int due;
-    int released;
-    due = model.next_crossing - (TOT_MAX + 4 * N_STATIONS + 64);
-    if (drain_ran_out) return model.next_crossing - (2 * SORT_WINDOW + 4 * N_STATIONS + 64);
-    for (int l = 0; l < enabled_lanes; l++) begin
-      if (!rx[l].locked || rx[l].released_valid == 0) return NO_CROSSING;
-      released = model.crossing_of(rx[l].released_epoch, rx[l].released_label, 0);
-      if (released == NO_CROSSING) return NO_CROSSING;
-      if (released < due) due = released;
-    end
-    return due;
+    return harness_tasks::due_crossing();
   endfunction
 
   function automatic int drain_limit();
-    return 4 * SORT_WINDOW + 8 * N_STATIONS + 1000;
+    return harness_tasks::drain_limit();
   endfunction
 
-  // Waits until every hit so far is due, or gives up after the limit
   task automatic drain();
-    int waited;
-    int limit;
-    stop_tracks();
-    limit  = drain_limit();
-    waited = 0;
-    while ((matrix.pending() > 0 || due_crossing() < model.last_hit_crossing) && waited < limit) begin
-      wait_bx(1);
-      waited++;
-    end
-    if (waited >= limit) begin
-      drain_ran_out = 1;
-      $display("drain: released-through did not pass crossing %0d within %0d crossings",
-               model.last_hit_crossing, limit);
-    end
+    harness_tasks::drain();
   endtask
 
-  // Scoreboard report; returns the error count. Hits after the due crossing
-  // are left unchecked and counted.
   function automatic int final_check();
-    longint missing_total;
-    longint missing_at_risk;
-    longint not_due;
-    int     due;
-
-    stop_tracks();
-    merge.flush(rx);
-    while (merge.merged.size() > 0) scoreboard.take_merged(merge.merged.pop_front());
-    due = due_crossing();
-    scoreboard.account_losses(due, missing_total, missing_at_risk, not_due);
-
-    // A test that puts four or more epoch steps into one sort window lets
-    // the epoch alias, so receivers cannot order by it and only report
-    for (int l = 0; l < N_LANES; l++) begin
-      if (epoch_alias_allowed && rx[l].behind_released != 0) begin
-        $display("lane %0d: %0d crossings behind the released crossing by epoch and label", l,
-                 rx[l].behind_released);
-      end
-      if (rx[l].header_errors != 0 || rx[l].format_errors != 0 ||
-          (rx[l].behind_released != 0 && !epoch_alias_allowed)) begin
-        scoreboard.fail($sformatf("lane %0d: %0d header errors, %0d format errors, %0d behind release",
-                                  l, rx[l].header_errors, rx[l].format_errors,
-                                  rx[l].behind_released));
-      end
-    end
-    if (merge.order_errors != 0 && epoch_alias_allowed) begin
-      $display("%0d lane merge order errors by epoch and label", merge.order_errors);
-    end else if (merge.order_errors != 0) begin
-      scoreboard.fail($sformatf("%0d lane merge order errors", merge.order_errors));
-    end
-
-    $display("scoreboard: %0d hits expected, %0d delivered, %0d missing (%0d at risk of a busy loss)",
-             model.hits.size(), scoreboard.delivered_hits, missing_total, missing_at_risk);
-    $display("scoreboard: %0d crossings, %0d late, %0d gap; %0d packets; %0d clusters, %0d pile-ups",
-             scoreboard.normal_crossings, scoreboard.late_crossings, scoreboard.gap_crossings,
-             scoreboard.delivered_packets, tracks.clusters, tracks.pileups);
-    if (not_due > 0) begin
-      $display("scoreboard: %0d hits after crossing %0d not yet due, left unchecked", not_due, due);
-    end
-    final_checked = 1;
-    final_not_due = not_due;
-    return scoreboard.errors + harness_errors;
+    return harness_tasks::final_check();
   endfunction
+
+  function automatic void set_watchdog(int crossings);
+    harness_tasks::set_watchdog(crossings);
+  endfunction
+
+  task automatic finish_own_test();
+    harness_tasks::finish_own_test();
+  endtask
 
   // ===========================================================================
   // Tests
@@ -558,55 +659,46 @@ module tb_top;
   `include "oq_top_matrix_tests.svh"
   `include "oq_top_timebase_tests.svh"
 
-  // Own tests bound their run by the traffic, the drain limit and power-up
-  function automatic void set_watchdog(int crossings);
-    if (!watchdog_set) watchdog_bx = crossings + drain_limit() + LOCK_WAIT_BX + FASTCMD_WAIT + 1000;
-    $display("watchdog %0d bx cycles", watchdog_bx);
-  endfunction
+  // Peak load and smoke runs, one static method each as for the tests above
+  class own_tests;
 
-  // Every hit must be due once the lanes have drained
-  task automatic finish_own_test();
-    int errors;
-    drain();
-    errors = final_check();
-    if (final_not_due > 0) harness_fail($sformatf("%0d hits still not due after the drain", final_not_due));
-  endtask
+    static task automatic peak();
+      int missed;
+      set_watchdog(10000);
+      power_up();
+      model.measuring = 1;
+      start_random_tracks(0.22);
+      wait_bx(10000);
+      stop_tracks();
+      model.measuring = 0;
+      finish_own_test();
+      missed = scoreboard.report_figures("make test (top_peak)", lane_blocks(1), window_blocks,
+                                         window_busy);
+      if (missed > 0) harness_fail($sformatf("%0d of the four peak-load targets missed", missed));
+      i2c.set_rate(1000);
+      mtx_reconcile("top_peak", 0, 1);
+    endtask
 
-  task automatic run_peak();
-    int missed;
-    set_watchdog(10000);
-    power_up();
-    model.measuring = 1;
-    start_random_tracks(0.22);
-    wait_bx(10000);
-    stop_tracks();
-    model.measuring = 0;
-    finish_own_test();
-    missed = scoreboard.report_figures("make test (top_peak)", lane_blocks(1), window_blocks,
-                                       window_busy);
-    if (missed > 0) harness_fail($sformatf("%0d of the four peak-load targets missed", missed));
-    i2c.set_rate(1000);
-    mtx_reconcile("top_peak", 0, 1);
-  endtask
+    static task automatic smoke();
+      real rate;
+      int  crossings;
+      rate      = 0.05;
+      crossings = 400;
+      if ($value$plusargs("RATE=%f", rate)) $display("smoke: %f hits per column per crossing", rate);
+      if ($value$plusargs("CROSSINGS=%d", crossings)) $display("smoke: %0d crossings", crossings);
+      set_watchdog(crossings);
+      power_up();
+      tracks.pileup_fraction = 0.05;
+      model.measuring = 1;
+      start_random_tracks(rate);
+      wait_bx(crossings);
+      stop_tracks();
+      model.measuring = 0;
+      finish_own_test();
+      if (scoreboard.delivered_hits == 0) harness_fail("no hit was delivered");
+    endtask
 
-  task automatic run_smoke();
-    real rate;
-    int  crossings;
-    rate      = 0.05;
-    crossings = 400;
-    if ($value$plusargs("RATE=%f", rate)) $display("smoke: %f hits per column per crossing", rate);
-    if ($value$plusargs("CROSSINGS=%d", crossings)) $display("smoke: %0d crossings", crossings);
-    set_watchdog(crossings);
-    power_up();
-    tracks.pileup_fraction = 0.05;
-    model.measuring = 1;
-    start_random_tracks(rate);
-    wait_bx(crossings);
-    stop_tracks();
-    model.measuring = 0;
-    finish_own_test();
-    if (scoreboard.delivered_hits == 0) harness_fail("no hit was delivered");
-  endtask
+  endclass
 
   // Named tests print their own verdict when they call final_check
   initial begin
@@ -621,9 +713,9 @@ module tb_top;
 
     own = 1;
     if (name == "peak") begin
-      run_peak();
+      own_tests::peak();
     end else if (name == "smoke") begin
-      run_smoke();
+      own_tests::smoke();
     end else if (trig_test_known(name)) begin
       run_trigger_test(name);
     end else begin
