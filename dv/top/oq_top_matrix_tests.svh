@@ -133,9 +133,10 @@ function automatic void mtx_late_packets(ref longint late[int]);
 endfunction
 
 // =============================================================================
-// Test-pulse helpers
+// Shared tasks
 // =============================================================================
 
+// Bodies of the shared tasks, compiled once as static methods
 class matrix_tasks;
 
   // Whole window in one transfer; the image and the model follow a write that

@@ -145,6 +145,7 @@ function automatic void test_pixel_of(int column, int station, int p, output int
   col = column * TEST_SP_COLS + p % TEST_SP_COLS;
 endfunction
 
+// Bodies of the shared tasks, compiled once as static methods
 class directed_tasks;
 
   static function automatic void test_fail(string message);

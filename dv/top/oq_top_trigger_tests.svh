@@ -95,6 +95,7 @@ function automatic longint trig_delivered(int first, int last);
   return count;
 endfunction
 
+// Bodies of the shared tasks, compiled once as static methods
 class trigger_tasks;
 
   static task automatic trig_write(logic [15:0] address, logic [15:0] data);
