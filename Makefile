@@ -137,9 +137,7 @@ test_slots   = $(or $($(1)_SLOTS),$(if $(filter verilator,$(call test_sim,$(1)))
 # on past one would end with exit code 0.
 #
 # Models of oq_top on the 32 x 32 build verilate the super-pixel as a
-# hierarchical block. Their C++ is compiled without optimization, because gcc
-# takes minutes over the one initial process into which Verilator inlines the
-# tasks of tb_top at any higher level.
+# hierarchical block.
 VERILATOR_HIER    ?= dv/common/hierarchy.vlt
 VERILATOR_JOBS    ?= 4
 VERILATOR_OPT     ?= -O0
@@ -158,9 +156,8 @@ VERILATOR_RUN      = +verilator+rand+reset+2
 # build), and it replaces a parameterized block only when it is given a
 # parameter file, hence the empty one.
 #
-# The column and the design are compiled at COLUMN_OPT and MODEL_OPT. C++
-# files over LARGE_CPP_KB hold the initial process of tb_top and are compiled
-# without optimization.
+# The column and the design are compiled at COLUMN_OPT and MODEL_OPT, and
+# C++ files over LARGE_CPP_KB without optimization.
 COLUMN_OPT   ?= -O1
 MODEL_OPT    ?= -O1
 LARGE_CPP_KB ?= 4096
