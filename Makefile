@@ -169,8 +169,8 @@ column_stations  = $(shell echo $$(( $(call build_define,$(1),OQ_N_ROWS) / $(SP_
 
 model_name  = $($(1)_TOP)-$(call test_build,$(1))-$(subst $(eval) ,.,$(basename $(notdir $($(1)_FILES))))
 model_dir   = $(BUILD)/model/$(call model_name,$(1))
-# A full-size model peaks at about 5 GB, while gcc compiles the initial
-# process of tb_top, and holds one memory slot
+# A full-size model holds one memory slot (its largest process took 0.7 GB on
+# the default build)
 model_slots = $(if $(call full_size,$(1)),1,0)
 
 # $(call column_model,TEST,DIR,STATIONS): steps of a full-size model of oq_top
