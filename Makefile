@@ -142,9 +142,7 @@ test_slots   = $(or $($(1)_SLOTS),$(if $(filter verilator,$(call test_sim,$(1)))
 # hierarchical block, unless the test sets NAME_VERILATOR_HIER empty, and a
 # model without blocks is named apart. The super-pixel cannot be one, because
 # the column's assertions read signals inside it, which Verilator does not
-# allow across a hierarchical block. Their C++ is compiled without
-# optimization, because gcc takes minutes over the one initial process into
-# which Verilator inlines the tasks of tb_top at any higher level.
+# allow across a hierarchical block.
 VERILATOR_HIER    ?= dv/common/hierarchy.vlt
 VERILATOR_JOBS    ?= 4
 VERILATOR_OPT     ?= -O0
@@ -164,9 +162,8 @@ VERILATOR_RUN      = +verilator+rand+reset+2
 # parameter file, hence the empty one. Builds with the same column height
 # and super-pixel shape share one library.
 #
-# The column and the design are compiled at COLUMN_OPT and MODEL_OPT. C++
-# files over LARGE_CPP_KB hold the initial process of tb_top and are compiled
-# without optimization.
+# The column and the design are compiled at COLUMN_OPT and MODEL_OPT, and
+# C++ files over LARGE_CPP_KB without optimization.
 #
 # COLUMN_FLAGS let every station of the column run one shared super-pixel
 # function. Without them, wire substitution, the data-flow pass, function
@@ -190,9 +187,9 @@ model_flat  = $(if $(and $(filter oq_top,$($(1)_DUT)),$(if $(call verilator_hier
 model_name  = $($(1)_TOP)-$(call test_build,$(1))-$(subst $(eval) ,.,$(basename $(notdir $($(1)_FILES))))$(call model_flat,$(1))
 model_dir   = $(BUILD)/model/$(call model_name,$(1))
 column_dir  = $(BUILD)/model/column-$(call column_key,$(call test_build,$(1)))
-# A full-size model peaks at about 5 GB, while gcc compiles the initial
-# process of tb_top, and holds one memory slot
-model_slots = $(if $(call full_size,$(1)),1,0)
+# Model builds take no memory slot: the largest process of a full-size model
+# took 0.7 GB on the default build
+model_slots = 0
 
 # $(call column_library,BUILD,DIR): steps of the column library
 column_library = \
