@@ -261,11 +261,9 @@ run_command = $(if $(filter verilator,$(call test_sim,$(1))), \
 test: $(RUN_FILES)
 	@$(PYTHON) scripts/testrun.py report --build $(BUILD)/test --known "$(KNOWN_ISSUES)" $(RUNS)
 
-# A run or model build that waits for a memory slot holds a make job, so the
-# test step of make ci gets one job more for each of them
-SLOT_HOLDERS = $(foreach run,$(RUNS),$(if $(filter-out 0,$(call test_slots,$(call run_test,$(subst :,/,$(run))))),$(run))) \
-               $(foreach test,$(TESTS),$(if $(filter verilator,$(call test_sim,$(test))), \
-                 $(if $(call full_size,$(test)),$(call model_name,$(test)))))
+# A run that waits for a memory slot holds a make job, so the test step of
+# make ci gets one job more for each of them
+SLOT_HOLDERS = $(foreach run,$(RUNS),$(if $(filter-out 0,$(call test_slots,$(call run_test,$(subst :,/,$(run))))),$(run)))
 TEST_JOBS   ?= $(shell echo $$(( $(JOBS) + $(words $(sort $(SLOT_HOLDERS))) )))
 
 # A run that cannot record its result is reported as such, so make goes on
