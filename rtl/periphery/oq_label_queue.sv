@@ -67,7 +67,7 @@ module oq_label_queue
   logic [PTR_W-1:0] read_ptr_nxt;
   tail_t            tail;
   tail_t            tail_nxt;
-  logic [2:0]       mismatch;
+  logic [3:0]       mismatch;
 
   oq_tmr_reg #(
     .WIDTH       (PTR_W),
@@ -126,7 +126,6 @@ module oq_label_queue
   oq_epoch_t        next_epoch;
 
   assign used       = write_ptr - read_ptr;
-  assign full       = (used == PTR_W'(DEPTH));
   assign new_base   = tail.known && (i_xing.base != tail.base);
   assign step       = i_xing.bcr || i_xing.ecr || i_xing.restart || new_base;
   assign jump       = (i_xing.label != oq_label_t'(tail.label + 1'b1))
@@ -188,7 +187,6 @@ module oq_label_queue
   logic [DEPTH-1:0] restart_at;
   logic [DEPTH-1:0] first_at;
   logic [DEPTH-1:0] base_at;
-  logic             oldest_first;
 
   always_comb begin
     written = '0;
@@ -229,11 +227,6 @@ module oq_label_queue
     end
   end
 
-  // Crossings before the first record after a reset of either domain are
-  // counted back from it, because no record of that time was taken
-  assign oldest_first = entry_r[read_ptr[INDEX_W-1:0]].first
-                     || entry_r[read_ptr[INDEX_W-1:0]].restart;
-
   always_comb begin
     for (int i = 0; i < DEPTH; i++) begin
       restart_at[i] = entry_r[i].restart;
@@ -243,43 +236,142 @@ module oq_label_queue
   end
 
   // ---------------------------------------------------------------------------
-  // Entries in age order
+  // Entries in physical order
   // ---------------------------------------------------------------------------
 
+  // The queue masks are decoded from the next-state pointers a cycle early,
+  // so that no selection below waits for the voted pointers. They are
+  // triplicated like the pointers they come from.
+  typedef struct packed {
+    logic [DEPTH-1:0] present;
+    logic [DEPTH-1:0] after_head;
+  } masks_t;
+
+  masks_t           masks;
+  masks_t           masks_nxt;
   logic [DEPTH-1:0] present;
-  logic [DEPTH-1:0] lookup_passed;
-  logic [DEPTH-1:0] release_passed;
-  logic [DEPTH-1:0] restart_ordered;
-  logic [DEPTH-1:0] first_ordered;
-  logic [DEPTH-1:0] own_base;
-  logic [DEPTH-1:0] usable;
-  logic             restart_ahead;
+  logic [DEPTH-1:0] after_head;
+  logic [DEPTH-1:0] head;
+  logic [DEPTH-1:0] second;
 
   always_comb begin
-    logic [INDEX_W-1:0] index;
-    for (int k = 0; k < DEPTH; k++) begin
-      index              = INDEX_W'(read_ptr[INDEX_W-1:0] + INDEX_W'(k));
-      present[k]         = (PTR_W'(k) < used);
-      lookup_passed[k]   = lookup_passed_r[index] && !lookup_fresh_r[index];
-      release_passed[k]  = release_passed_r[index] && !release_fresh_r[index];
-      restart_ordered[k] = restart_at[index];
-      first_ordered[k]   = first_at[index];
-      own_base[k]        = present[k] && base_at[index];
+    logic [DEPTH-1:0] below_write;
+    for (int i = 0; i < DEPTH; i++) begin
+      masks_nxt.after_head[i] = INDEX_W'(i) >= read_ptr_nxt[INDEX_W-1:0];
+      below_write[i]          = INDEX_W'(i) < write_ptr_nxt[INDEX_W-1:0];
+    end
+    if (read_ptr_nxt[INDEX_W] != write_ptr_nxt[INDEX_W]) begin
+      masks_nxt.present = masks_nxt.after_head | below_write;
+    end else begin
+      masks_nxt.present = masks_nxt.after_head & below_write;
     end
   end
 
+  oq_tmr_reg #(
+    .WIDTH       ($bits(masks_t)),
+    .RESET_VALUE ({{DEPTH{1'b0}}, {DEPTH{1'b1}}}),
+    .SELF_CORRECT(1'b1)
+  ) u_masks (
+    .i_clk     (i_clk),
+    .i_rst_n   (i_rst_n),
+    .i_load    (1'b1),
+    .i_d       (masks_nxt),
+    .o_q       (masks),
+    .o_mismatch(mismatch[3])
+  );
+
+  assign present    = masks.present;
+  assign after_head = masks.after_head;
+
+  always_comb begin
+    head[0] = after_head[0];
+    for (int i = 1; i < DEPTH; i++) begin
+      head[i] = after_head[i] && !after_head[i-1];
+    end
+  end
+
+  assign second = {head[DEPTH-2:0], head[DEPTH-1]};
+
+  function automatic logic [DEPTH-1:0] lowest_of(logic [DEPTH-1:0] bits);
+    logic [DEPTH-1:0] one;
+    logic             seen;
+    seen = 1'b0;
+    for (int i = 0; i < DEPTH; i++) begin
+      one[i] = bits[i] && !seen;
+      seen   = seen || bits[i];
+    end
+    return one;
+  endfunction
+
+  function automatic logic [DEPTH-1:0] highest_of(logic [DEPTH-1:0] bits);
+    logic [DEPTH-1:0] one;
+    logic             seen;
+    seen = 1'b0;
+    for (int i = DEPTH - 1; i >= 0; i--) begin
+      one[i] = bits[i] && !seen;
+      seen   = seen || bits[i];
+    end
+    return one;
+  endfunction
+
+  // Entries at or after the head are older than those that wrapped below it
+  function automatic logic [DEPTH-1:0] oldest_of(logic [DEPTH-1:0] bits, logic [DEPTH-1:0] after);
+    return (|(bits & after)) ? lowest_of(bits & after) : lowest_of(bits & ~after);
+  endfunction
+
+  function automatic logic [DEPTH-1:0] newest_of(logic [DEPTH-1:0] bits, logic [DEPTH-1:0] after);
+    return (|(bits & ~after)) ? highest_of(bits & ~after) : highest_of(bits & after);
+  endfunction
+
+  function automatic boundary_t select_of(logic [DEPTH-1:0] one);
+    boundary_t chosen;
+    chosen = '0;
+    for (int i = 0; i < DEPTH; i++) begin
+      chosen = chosen | (one[i] ? entry_r[i] : '0);
+    end
+    return chosen;
+  endfunction
+
+  logic [DEPTH-1:0]   lookup_passed;
+  logic [DEPTH-1:0]   release_passed;
+  logic [DEPTH-1:0]   own_base;
+  logic [DEPTH-1:0]   restart_later;
+  logic [DEPTH-1:0]   restart_one;
+  logic [DEPTH-1:0]   before_restart;
+  logic [DEPTH-1:0]   usable;
+  logic               restart_ahead;
+  logic               restart_wraps;
+  logic [INDEX_W-1:0] restart_index;
+
+  assign lookup_passed  = lookup_passed_r & ~lookup_fresh_r;
+  assign release_passed = release_passed_r & ~release_fresh_r;
+  assign own_base       = present & base_at;
+
   // Entries from the oldest up to the next restart belong to the time base
   // of the records now at the framer
+  assign restart_later = present & restart_at & ~head;
+  assign restart_ahead = |restart_later;
+  assign restart_one   = oldest_of(restart_later, after_head);
+  assign restart_wraps = |(restart_one & ~after_head);
+
   always_comb begin
-    logic clear;
-    clear         = 1'b1;
-    restart_ahead = 1'b0;
-    for (int k = 0; k < DEPTH; k++) begin
-      if (k != 0 && present[k] && restart_ordered[k]) begin
-        clear         = 1'b0;
-        restart_ahead = 1'b1;
-      end
-      usable[k] = clear && present[k];
+    logic seen;
+    seen          = 1'b0;
+    restart_index = '0;
+    for (int i = DEPTH - 1; i >= 0; i--) begin
+      before_restart[i] = seen;
+      seen              = seen || restart_one[i];
+      restart_index     = restart_index | (restart_one[i] ? INDEX_W'(i) : '0);
+    end
+  end
+
+  always_comb begin
+    if (!restart_ahead) begin
+      usable = present;
+    end else if (restart_wraps) begin
+      usable = present & (after_head | before_restart);
+    end else begin
+      usable = present & after_head & before_restart;
     end
   end
 
@@ -287,43 +379,33 @@ module oq_label_queue
   // Boundary selection
   // ---------------------------------------------------------------------------
 
-  logic [INDEX_W-1:0] lookup_pick;
-  logic [INDEX_W-1:0] lookup_oldest;
-  logic               lookup_found;
-  logic               lookup_any_passed;
-  logic [INDEX_W-1:0] release_pick;
-  logic [INDEX_W-1:0] restart_pick;
-  logic               restart_found;
+  logic [DEPTH-1:0] lookup_candidates;
+  logic [DEPTH-1:0] lookup_oldest;
+  logic [DEPTH-1:0] lookup_one;
+  logic             lookup_found;
+  logic             lookup_any_passed;
+  logic [DEPTH-1:0] release_candidates;
+  logic [DEPTH-1:0] release_one;
 
+  assign lookup_candidates  = own_base & lookup_passed;
+  assign lookup_any_passed  = |lookup_candidates;
+  assign lookup_found       = |own_base;
+  assign lookup_oldest      = oldest_of(own_base, after_head);
+  assign release_candidates = usable & release_passed;
+
+  // Head entry by default
   always_comb begin
-    lookup_pick       = '0;
-    lookup_oldest     = '0;
-    lookup_found      = 1'b0;
-    lookup_any_passed = 1'b0;
-    release_pick      = '0;
-    restart_pick      = '0;
-    restart_found     = 1'b0;
-    for (int k = 0; k < DEPTH; k++) begin
-      if (own_base[k] && lookup_passed[k]) begin
-        lookup_pick       = INDEX_W'(k);
-        lookup_any_passed = 1'b1;
-      end
-      if (usable[k] && release_passed[k]) release_pick = INDEX_W'(k);
+    if (lookup_any_passed) begin
+      lookup_one = newest_of(lookup_candidates, after_head);
+    end else if (lookup_found) begin
+      lookup_one = lookup_oldest;
+    end else begin
+      lookup_one = head;
     end
-    for (int k = DEPTH - 1; k >= 0; k--) begin
-      if (own_base[k]) begin
-        lookup_oldest = INDEX_W'(k);
-        lookup_found  = 1'b1;
-      end
-    end
-    if (!lookup_any_passed) begin
-      lookup_pick = lookup_oldest;
-    end
-    for (int k = DEPTH - 1; k > 0; k--) begin
-      if (present[k] && restart_ordered[k]) begin
-        restart_pick  = INDEX_W'(k);
-        restart_found = 1'b1;
-      end
+    if (|release_candidates) begin
+      release_one = newest_of(release_candidates, after_head);
+    end else begin
+      release_one = head;
     end
   end
 
@@ -331,14 +413,21 @@ module oq_label_queue
   // The restart and first marks of a chosen boundary are not needed
   boundary_t lookup_base;
   boundary_t release_base;
+  boundary_t oldest_base;
   /* verilator lint_on UNUSEDSIGNAL */
   oq_time_t  now;
   logic      lookup_near;
   logic      release_near;
+  logic      oldest_first;
 
-  assign lookup_base  = entry_r[INDEX_W'(read_ptr[INDEX_W-1:0] + lookup_pick)];
-  assign release_base = entry_r[INDEX_W'(read_ptr[INDEX_W-1:0] + release_pick)];
+  assign lookup_base  = select_of(lookup_one);
+  assign release_base = select_of(release_one);
+  assign oldest_base  = select_of(head);
   assign now          = tail.crossing;
+
+  // Crossings before the first record after a reset of either domain are
+  // counted back from it, because no record of that time was taken
+  assign oldest_first = oldest_base.first || oldest_base.restart;
 
   // While an old time base drains, now belongs to the new one and says
   // nothing about the age of its records
@@ -349,12 +438,12 @@ module oq_label_queue
   assign o_lookup_crossing  = lookup_base.crossing;
   assign o_lookup_epoch     = lookup_base.epoch;
   assign o_known            = lookup_found && lookup_near
-                            && (lookup_any_passed || first_ordered[lookup_oldest]);
+                            && (lookup_any_passed || |(lookup_oldest & first_at));
   assign o_release_label    = release_base.label;
   assign o_release_crossing = release_base.crossing;
   assign o_release_epoch    = release_base.epoch;
-  assign o_release_known    = usable[0] && (release_passed[0] || oldest_first) && release_near
-                            && !i_release_restart && !tail.base_gone;
+  assign o_release_known    = |present && (|(head & release_passed) || oldest_first)
+                            && release_near && !i_release_restart && !tail.base_gone;
 
   // ---------------------------------------------------------------------------
   // Removal of old boundaries
@@ -362,30 +451,30 @@ module oq_label_queue
 
   // A restart release drops the old time base. Otherwise the oldest entry
   // leaves to make room or once it is too old to be compared with now.
-  logic             expire;
-  logic [PTR_W-1:0] pops;
+  logic expire;
+  logic pop_one;
 
-  assign expire = !restart_ahead && (used > PTR_W'(1))
-               && int'(age_of(now, entry_r[read_ptr[INDEX_W-1:0]].crossing)) > EXPIRE_AGE;
+  assign full   = &present;
+  assign expire = !restart_ahead && |(present & ~head)
+               && int'(age_of(now, oldest_base.crossing)) > EXPIRE_AGE;
 
   // Dropping the last entry ahead of a restart loses the old time base, and
   // its records are then dropped until the restart release
   assign restart_release = i_release && i_release_restart;
   assign drop_base       = !restart_release && ((push && full) || expire)
-                        && present[1] && restart_ordered[1];
+                        && |(second & present & restart_at);
+  assign pop_one         = restart_release ? (push && full) : ((push && full) || expire);
 
+  // A restart release moves the head onto the restart entry
   always_comb begin
-    if (restart_release && restart_found) begin
-      pops = PTR_W'(restart_pick);
-    end else if (restart_release) begin
-      pops = PTR_W'(push && full);
+    if (restart_release && restart_ahead) begin
+      read_ptr_nxt = {read_ptr[INDEX_W] ^ restart_wraps, restart_index};
     end else begin
-      pops = PTR_W'((push && full) || expire);
+      read_ptr_nxt = read_ptr + PTR_W'(pop_one);
     end
   end
 
   assign write_ptr_nxt = write_ptr + PTR_W'(push);
-  assign read_ptr_nxt  = read_ptr + pops;
 
 `ifndef SYNTHESIS
   // ---------------------------------------------------------------------------
@@ -398,8 +487,13 @@ module oq_label_queue
 
   a_restart_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_release && i_release_restart |-> restart_found || tail.base_gone)
+    i_release && i_release_restart |-> restart_ahead || tail.base_gone)
   else $error("oq_label_queue: restart release without a restart boundary");
+
+  a_masks_match :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    PTR_W'($countones(present)) == used && head[read_ptr[INDEX_W-1:0]])
+  else $error("oq_label_queue: queue masks disagree with the pointers");
 
   a_known_entry :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_known |-> used != '0)
