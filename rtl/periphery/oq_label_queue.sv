@@ -337,7 +337,6 @@ module oq_label_queue
   logic [DEPTH-1:0]   own_base;
   logic [DEPTH-1:0]   restart_later;
   logic [DEPTH-1:0]   restart_one;
-  logic [DEPTH-1:0]   before_restart;
   logic [DEPTH-1:0]   usable;
   logic               restart_ahead;
   logic               restart_wraps;
@@ -355,23 +354,27 @@ module oq_label_queue
   assign restart_wraps = |(restart_one & ~after_head);
 
   always_comb begin
-    logic seen;
-    seen          = 1'b0;
     restart_index = '0;
-    for (int i = DEPTH - 1; i >= 0; i--) begin
-      before_restart[i] = seen;
-      seen              = seen || restart_one[i];
-      restart_index     = restart_index | (restart_one[i] ? INDEX_W'(i) : '0);
+    for (int i = 0; i < DEPTH; i++) begin
+      restart_index = restart_index | (restart_one[i] ? INDEX_W'(i) : '0);
     end
   end
 
+  // Usable entries come from prefix ORs of the restarts and not from
+  // restart_one, which keeps the release pick off the restart search
   always_comb begin
-    if (!restart_ahead) begin
-      usable = present;
-    end else if (restart_wraps) begin
-      usable = present & (after_head | before_restart);
-    end else begin
-      usable = present & after_head & before_restart;
+    logic high_seen;
+    logic all_seen;
+    high_seen = 1'b0;
+    all_seen  = 1'b0;
+    for (int i = 0; i < DEPTH; i++) begin
+      high_seen = high_seen || (restart_later[i] && after_head[i]);
+      all_seen  = all_seen || restart_later[i];
+      if (after_head[i]) begin
+        usable[i] = present[i] && !high_seen;
+      end else begin
+        usable[i] = present[i] && !all_seen && !(|(restart_later & after_head));
+      end
     end
   end
 
