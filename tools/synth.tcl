@@ -128,6 +128,7 @@ report_cell_usage                                 > $out/cells.rpt
 report_checks -path_count 1                       > $out/worst_path.rpt
 report_checks -path_count 50 -slack_max 0         > $out/failing_paths.rpt
 report_checks -path_count 2000 -slack_max 0 -format end > $out/failing_ends.rpt
+report_estimate -path_count 4                     > $out/estimate.rpt
 write_netlist $out/netlist.v
 
 # Worst setup slack of the paths that each clock captures
