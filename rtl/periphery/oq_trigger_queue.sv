@@ -25,6 +25,7 @@ module oq_trigger_queue
     input logic     [          3:0] i_window,
     input logic                     i_lost_valid,
     input oq_time_t                 i_lost,
+    input logic                     i_discard,
 
     // Coverage of the record at the buffer input
     input  oq_time_t i_check_crossing,
@@ -130,12 +131,16 @@ module oq_trigger_queue
   end
 
   // A trigger taken after the input discarded crossings of its window, which
-  // happens only when the latency was raised, is marked at once
+  // happens only when the latency was raised, is marked at once. The record
+  // discarded in this cycle is the newest loss. Both ages are formed before
+  // the discard decision, which arrives late and only selects between them.
   assign new_start = i_xing.crossing - oq_time_t'(i_latency);
 
   always_comb begin
-    oq_time_t lost_age;
-    lost_age                   = i_lost - new_start;
+    oq_time_t held_age;
+    oq_time_t discard_age;
+    held_age                   = i_lost - new_start;
+    discard_age                = i_check_crossing - new_start;
     new_entry.event_number     = i_xing.event_number;
     new_entry.trigger_crossing = i_xing.crossing;
     new_entry.label            = i_xing.label;
@@ -143,7 +148,8 @@ module oq_trigger_queue
     new_entry.refused          = refused_total;
     new_entry.start            = new_start;
     new_entry.width            = i_window;
-    new_entry.lost             = i_lost_valid && !lost_age[TIME_W-1];
+    new_entry.lost             = i_discard ? !discard_age[TIME_W-1]
+                                           : (i_lost_valid && !held_age[TIME_W-1]);
   end
 
   always_ff @(posedge i_clk) begin
