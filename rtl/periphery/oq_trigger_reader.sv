@@ -282,8 +282,11 @@ module oq_trigger_reader
   assign o_read = read_issue;
   assign o_read_address = state_r.read[ADDR_W-1:0];
 
+  // A read that returns during a rewind is written all the same, into the
+  // slot past the last held entry, and the rewind then empties the queue. The
+  // write enable thus stays off the decision path.
   always_ff @(posedge i_clk) begin
-    if (read_return) begin
+    if (state_r.inflight[READ_LATENCY-1]) begin
       pf_r[PF_W'(state_r.pf_head+PF_W'(state_r.pf_count))] <= entry_t'(i_read_data);
     end
   end
