@@ -323,11 +323,13 @@ module oq_label_queue
     return (|(bits & ~after)) ? highest_of(bits & ~after) : highest_of(bits & after);
   endfunction
 
-  function automatic boundary_t select_of(logic [DEPTH-1:0] one);
+  // The entries are an argument so that a continuous assignment also follows
+  // their changes in simulation
+  function automatic boundary_t select_of(logic [DEPTH-1:0] one, boundary_t entries[DEPTH]);
     boundary_t chosen;
     chosen = '0;
     for (int i = 0; i < DEPTH; i++) begin
-      chosen = chosen | (one[i] ? entry_r[i] : '0);
+      chosen = chosen | (one[i] ? entries[i] : '0);
     end
     return chosen;
   endfunction
@@ -423,9 +425,9 @@ module oq_label_queue
   logic      release_near;
   logic      oldest_first;
 
-  assign lookup_base  = select_of(lookup_one);
-  assign release_base = select_of(release_one);
-  assign oldest_base  = select_of(head);
+  assign lookup_base  = select_of(lookup_one, entry_r);
+  assign release_base = select_of(release_one, entry_r);
+  assign oldest_base  = select_of(head, entry_r);
   assign now          = tail.crossing;
 
   // Crossings before the first record after a reset of either domain are
