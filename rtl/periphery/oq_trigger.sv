@@ -250,7 +250,9 @@ module oq_trigger
   logic     [ ADDR_W-1:0] read_address;
   logic     [ENTRY_W-1:0] read_data;
 
-  assign full = pointer_t'(state_r.write - free_pointer) == pointer_t'(DEPTH);
+  // Full when the pointers differ in the wrap bit alone, which needs no
+  // subtractor on the way to the input's ready
+  assign full = state_r.write == (free_pointer ^ pointer_t'(DEPTH));
   assign write = state_r.class_valid && (state_r.class_action == ACTION_BUFFER) && !full;
   assign write_waiting = state_r.class_valid && (state_r.class_action == ACTION_BUFFER) && full;
   assign bypass_push   = state_r.class_valid && (state_r.class_action == ACTION_BYPASS) && bypass_room;
