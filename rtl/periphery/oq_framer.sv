@@ -297,60 +297,39 @@ module oq_framer
     .o_end    (item_end)
   );
 
-  // Stage 2 has a skid entry, so that stage 1 sees a registered free flag.
-  // The packer's ready waits on the lane states and would otherwise reach
-  // back through every stage to the input.
-  typedef struct packed {
-    logic                  record;
-    logic [ITEM_W-1:0]     nibbles;
-    logic [ITEM_LEN_W-1:0] length;
-    logic                  start;
-    logic                  last;
-    logic                  release_valid;
-    oq_label_t             release_label;
-    oq_epoch_t             release_epoch;
-  } s2_item_t;
+  logic                  s2_record_r;
+  logic [ITEM_W-1:0]     s2_nibbles_r;
+  logic [ITEM_LEN_W-1:0] s2_length_r;
+  logic                  s2_start_r;
+  logic                  s2_end_r;
+  logic                  s2_release_r;
+  oq_label_t             s2_release_label_r;
+  oq_epoch_t             s2_release_epoch_r;
+  logic                  s2_valid;
+  logic                  packer_ready;
 
-  s2_item_t s2_new;
-  s2_item_t s2_r;
-  s2_item_t skid_r;
-  logic     skid_valid_r;
-  logic     s2_valid;
-  logic     s2_load;
-  logic     skid_load;
-  logic     packer_ready;
-
-  always_comb begin
-    s2_new.record        = s1_valid && keep;
-    s2_new.nibbles       = nibbles;
-    s2_new.length        = length;
-    s2_new.start         = item_start;
-    s2_new.last          = item_end;
-    s2_new.release_valid = s1_valid && s1_release_r;
-    s2_new.release_label = released_at;
-    s2_new.release_epoch = s1_release_epoch_r;
-  end
-
-  assign s2_valid  = s2_r.record || s2_r.release_valid;
-  assign s2_free   = !skid_valid_r;
-  assign s2_load   = !s2_valid || packer_ready;
-  assign skid_load = !s2_load && !skid_valid_r && (s2_new.record || s2_new.release_valid);
+  assign s2_valid = s2_record_r || s2_release_r;
+  assign s2_free  = !s2_valid || packer_ready;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      s2_r         <= '0;
-      skid_valid_r <= 1'b0;
-    end else if (s2_load) begin
-      s2_r         <= skid_valid_r ? skid_r : s2_new;
-      skid_valid_r <= 1'b0;
-    end else if (skid_load) begin
-      skid_valid_r <= 1'b1;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (skid_load) begin
-      skid_r <= s2_new;
+      s2_record_r        <= 1'b0;
+      s2_nibbles_r       <= '0;
+      s2_length_r        <= '0;
+      s2_start_r         <= 1'b0;
+      s2_end_r           <= 1'b0;
+      s2_release_r       <= 1'b0;
+      s2_release_label_r <= '0;
+      s2_release_epoch_r <= '0;
+    end else if (s2_free) begin
+      s2_record_r        <= s1_valid && keep;
+      s2_nibbles_r       <= nibbles;
+      s2_length_r        <= length;
+      s2_start_r         <= item_start;
+      s2_end_r           <= item_end;
+      s2_release_r       <= s1_valid && s1_release_r;
+      s2_release_label_r <= released_at;
+      s2_release_epoch_r <= s1_release_epoch_r;
     end
   end
 
@@ -404,15 +383,15 @@ module oq_framer
   ) u_packer (
     .i_clk           (i_clk),
     .i_rst_n         (i_rst_n),
-    .i_item_valid    (s2_r.record),
-    .i_item_nibbles  (s2_r.nibbles),
-    .i_item_length   (s2_r.length),
-    .i_item_start    (s2_r.start),
-    .i_item_end      (s2_r.last),
-    .i_release_valid (s2_r.release_valid),
+    .i_item_valid    (s2_record_r),
+    .i_item_nibbles  (s2_nibbles_r),
+    .i_item_length   (s2_length_r),
+    .i_item_start    (s2_start_r),
+    .i_item_end      (s2_end_r),
+    .i_release_valid (s2_release_r),
     .i_release_known (1'b1),
-    .i_release_label (s2_r.release_label),
-    .i_release_epoch (s2_r.release_epoch),
+    .i_release_label (s2_release_label_r),
+    .i_release_epoch (s2_release_epoch_r),
     .o_ready         (packer_ready),
     .i_lane_state    (lane_state),
     .i_lane_count    (lane_count),
