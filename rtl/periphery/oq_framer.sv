@@ -343,6 +343,8 @@ module oq_framer
   logic               lane_enable_r[N_LANES];
   logic               lanes_change;
   oq_lane_state_e     lane_state[N_LANES];
+  logic               lane_active[N_LANES];
+  logic               lane_open[N_LANES];
   logic [COUNT_W-1:0] lane_count[N_LANES];
   logic               lane_full[N_LANES];
   logic               lane_write[N_LANES];
@@ -372,7 +374,7 @@ module oq_framer
   always_comb begin
     lanes_change = 1'b0;
     for (int i = 0; i < N_LANES; i++) begin
-      if (lane_enable_r[i] != (lane_state[i] inside {LANE_TRAINING, LANE_ACTIVE})) begin
+      if (lane_enable_r[i] != lane_open[i]) begin
         lanes_change = 1'b1;
       end
     end
@@ -394,6 +396,7 @@ module oq_framer
     .i_release_epoch (s2_release_epoch_r),
     .o_ready         (packer_ready),
     .i_lane_state    (lane_state),
+    .i_lane_active   (lane_active),
     .i_lane_count    (lane_count),
     .i_lane_full     (lane_full),
     .i_lanes_change  (lanes_change),
@@ -449,6 +452,8 @@ module oq_framer
       .o_count        (lane_count[i]),
       .o_full         (lane_full[i]),
       .o_state        (lane_state[i]),
+      .o_active       (lane_active[i]),
+      .o_open         (lane_open[i]),
       .o_word         (o_lane_data[i]),
       .o_mismatch     (lane_mismatch[i])
     );

@@ -21,6 +21,8 @@ module oq_framer_lane
   output logic [COUNT_W-1:0]   o_count,
   output logic                 o_full,
   output oq_lane_state_e       o_state,
+  output logic                 o_active,
+  output logic                 o_open,
   output logic [LANE_W-1:0]    o_word,
   output logic                 o_mismatch
 );
@@ -32,8 +34,12 @@ module oq_framer_lane
   localparam int LAST_BIT   = PAYLOAD_W + 1;
   localparam int STATE_W    = 58;
 
+  // The active and open flags repeat the state decoded, so that the packer's
+  // ready starts at a register
   typedef struct packed {
     oq_lane_state_e          state;
+    logic                    active;
+    logic                    open;
     logic [TRAINING_W-1:0]   trained;
     logic                    sending;
     logic [COUNT_W-1:0]      ends;
@@ -232,9 +238,14 @@ module oq_framer_lane
         end
       endcase
     end
+
+    control_nxt.active = (control_nxt.state == LANE_ACTIVE);
+    control_nxt.open   = (control_nxt.state inside {LANE_TRAINING, LANE_ACTIVE});
   end
 
-  assign o_state = control.state;
+  assign o_state  = control.state;
+  assign o_active = control.active;
+  assign o_open   = control.open;
 
   // ---------------------------------------------------------------------------
   // Gearbox
@@ -301,6 +312,12 @@ module oq_framer_lane
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(past_valid_r[0]))
     refill && control.sending |-> next_payload[7:0] != BLOCK_IDLE || from_queue)
   else $error("oq_framer_lane: idle block inside a crossing");
+
+  a_flags_follow_state :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(past_valid_r[0]))
+    control.active == (control.state == LANE_ACTIVE)
+    && control.open == (control.state inside {LANE_TRAINING, LANE_ACTIVE}))
+  else $error("oq_framer_lane: state flags disagree with state %s", control.state.name());
 
   a_training_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(past_valid_r[0]))

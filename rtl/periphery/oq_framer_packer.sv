@@ -24,6 +24,7 @@ module oq_framer_packer
   input  oq_epoch_t             i_release_epoch,
   output logic                  o_ready,
   input  oq_lane_state_e        i_lane_state[N_LANES],
+  input  logic                  i_lane_active[N_LANES],
   input  logic [COUNT_W-1:0]    i_lane_count[N_LANES],
   input  logic                  i_lane_full[N_LANES],
   input  logic                  i_lanes_change,
@@ -127,7 +128,7 @@ module oq_framer_packer
   // Every pair of lanes is compared at once, and a tie goes to the lower lane
   always_comb begin
     for (int i = 0; i < N_LANES; i++) begin
-      lane_active[i] = (i_lane_state[i] == LANE_ACTIVE);
+      lane_active[i] = i_lane_active[i];
     end
   end
 
