@@ -55,17 +55,6 @@ set_input_delay  -min $bx_in_min  -clock bx_clk $bx_inputs
 set_output_delay -max $bx_out_max -clock bx_clk $bx_outputs
 set_output_delay -min $bx_out_min -clock bx_clk $bx_outputs
 
-# The first stage of a synchronizer samples a signal of the other clock and
-# may go metastable by design. Its reset only clears it while the bx reset is
-# held, and is overwritten at the first edge after release, while every later
-# stage takes the reset on time. The bx reset into that stage is therefore a
-# false path. Timed, it meets the crossing limit above at the same data pin,
-# and the layout estimate, which gives each pin one required time, would then
-# hold the reset to that limit.
-set sync_first_stages [get_cells {*.stage_r?0?*}]
-
-set_false_path -from [get_ports i_bx_rst_n] -to $sync_first_stages
-
 # -----------------------------------------------------------------------------
 # Periphery ports
 # -----------------------------------------------------------------------------
