@@ -15,16 +15,16 @@ module oq_seu_counter
 );
 
   oq_count_t count_r;
-  oq_count_t base;
 
-  // A clear keeps the increment of its own cycle
-  assign base = i_clear ? '0 : count_r;
-
+  // A clear keeps the increment of its own cycle. The clear selects after the
+  // adder, because it comes late and fans out to every counter of the bank.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       count_r <= '0;
+    end else if (i_clear) begin
+      count_r <= COUNT_W'(i_inc);
     end else begin
-      count_r <= add_saturate(base, COUNT_W'(i_inc));
+      count_r <= add_saturate(count_r, COUNT_W'(i_inc));
     end
   end
 
