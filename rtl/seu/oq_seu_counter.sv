@@ -15,6 +15,11 @@ module oq_seu_counter
 );
 
   oq_count_t count_r;
+  oq_count_t stepped;
+
+  // A one-bit increment only selects the next count, so that it stays off
+  // the carry chain
+  assign stepped = add_saturate(count_r, (INC_W == 1) ? COUNT_W'(1) : COUNT_W'(i_inc));
 
   // A clear keeps the increment of its own cycle. The clear selects after the
   // adder, because it comes late and fans out to every counter of the bank.
@@ -23,8 +28,8 @@ module oq_seu_counter
       count_r <= '0;
     end else if (i_clear) begin
       count_r <= COUNT_W'(i_inc);
-    end else begin
-      count_r <= add_saturate(count_r, COUNT_W'(i_inc));
+    end else if (i_inc != '0) begin
+      count_r <= stepped;
     end
   end
 
