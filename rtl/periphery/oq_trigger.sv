@@ -250,7 +250,9 @@ module oq_trigger
   logic     [ ADDR_W-1:0] read_address;
   logic     [ENTRY_W-1:0] read_data;
 
-  assign full = pointer_t'(state_r.write - free_pointer) == pointer_t'(DEPTH);
+  // Full when the pointers differ in the wrap bit alone, which needs no
+  // subtractor on the way to the input's ready
+  assign full = state_r.write == (free_pointer ^ pointer_t'(DEPTH));
   assign write = state_r.class_valid && (state_r.class_action == ACTION_BUFFER) && !full;
   assign write_waiting = state_r.class_valid && (state_r.class_action == ACTION_BUFFER) && full;
   assign bypass_push   = state_r.class_valid && (state_r.class_action == ACTION_BYPASS) && bypass_room;
@@ -302,8 +304,9 @@ module oq_trigger
       .i_restart         (restart),
       .i_latency         (latency),
       .i_window          (width),
-      .i_lost_valid      (class_discard || state_r.lost_valid),
-      .i_lost            (class_discard ? input_r.record.crossing : lost_r),
+      .i_lost_valid      (state_r.lost_valid),
+      .i_lost            (lost_r),
+      .i_discard         (class_discard),
       .i_check_crossing  (input_r.record.crossing),
       .o_covered         (covered),
       .i_in_event        (in_event),
