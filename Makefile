@@ -145,7 +145,7 @@ test_slots   = $(or $($(1)_SLOTS),$(if $(filter verilator,$(call test_sim,$(1)))
 # allow across a hierarchical block.
 VERILATOR_HIER    ?= dv/common/hierarchy.vlt
 VERILATOR_JOBS    ?= 4
-VERILATOR_OPT     ?= -O0
+VERILATOR_OPT     ?= -O1
 VERILATOR_OPTIONS ?=
 VERILATOR_FLAGS    = --timing --assert -Wno-fatal -Wno-lint -Wno-style \
                      --x-assign unique --x-initial unique $(VERILATOR_OPTIONS)
