@@ -206,7 +206,7 @@ column_model = \
     $(3)/oq_column_lib.sv -f rtl/builds/$(call test_build,$(1)).f \
     $(call test_files,$($(1)_FILES)) --top-module $($(1)_TOP) \
   --then $(PYTHON) scripts/testrun.py model-make --dir $(2) --prefix V$($(1)_TOP) \
-    --library $(abspath $(3))/liboq_column_lib.a --library-makefile Voq_column.mk \
+    --library ../$(notdir $(3))/liboq_column_lib.a --library-makefile Voq_column.mk \
     --library-opt=$(COLUMN_OPT) --large-kb $(LARGE_CPP_KB) \
   --then make -C $(2) -f V$($(1)_TOP).mk -j $(VERILATOR_JOBS) OPT_FAST=$(MODEL_OPT) OPT_SLOW=$(MODEL_OPT)
 
