@@ -252,18 +252,18 @@ module oq_cdc_side #(
 
   // verilog_format: off
 `ifndef SYNTHESIS
-  logic past_valid_r;
+  logic past_valid;
 
   oq_assert_start u_assert_start (
     .i_clk       (i_clk),
-    .o_past_valid(past_valid_r)
+    .o_past_valid(past_valid)
   );
 
   // Sampled rather than in disable iff, so an unknown pointer before the
   // first restart is never compared
   property p_gray_step;
     @(posedge i_clk) disable iff (!i_rst_n)
-    past_valid_r && state.armed && !$past(clear) |-> (ptr_gray == $past(ptr_gray))
+    past_valid && state.armed && !$past(clear) |-> (ptr_gray == $past(ptr_gray))
                                   || (ptr_gray == bin_to_gray(gray_to_bin($past(ptr_gray)) + PTR_W'(1)));
   endproperty
   a_gray_step :
@@ -271,7 +271,7 @@ module oq_cdc_side #(
   else $error("oq_cdc_side: Gray pointer moved more than one step");
 
   property p_clear_to_zero;
-    @(posedge i_clk) past_valid_r && $past(clear) |-> (ptr_gray == '0);
+    @(posedge i_clk) past_valid && $past(clear) |-> (ptr_gray == '0);
   endproperty
   a_clear_to_zero :
   assert property (p_clear_to_zero)

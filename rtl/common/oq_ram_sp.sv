@@ -245,15 +245,15 @@ module oq_ram_sp #(
     else $fatal(1, "oq_ram_sp: READ_LATENCY must be 1 or 2");
   end
 
-  logic past_valid_r;
+  logic past_valid;
 
   oq_assert_start u_assert_start (
     .i_clk       (i_clk),
-    .o_past_valid(past_valid_r)
+    .o_past_valid(past_valid)
   );
 
   a_addr_in_range :
-  assert property (@(posedge i_clk) disable iff (!$sampled(past_valid_r))
+  assert property (@(posedge i_clk) disable iff (!$sampled(past_valid))
     i_en |-> (int'(i_addr) < DEPTH))
   else $error("oq_ram_sp: address %0d beyond depth %0d", i_addr, DEPTH);
 `endif

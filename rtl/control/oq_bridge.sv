@@ -337,22 +337,22 @@ module oq_bridge
   // ---------------------------------------------------------------------------
 
 `ifndef SYNTHESIS
-  logic bx_past_valid_r;
-  logic per_past_valid_r;
+  logic bx_past_valid;
+  logic per_past_valid;
 
   oq_assert_start u_bx_assert_start (
     .i_clk       (i_bx_clk),
-    .o_past_valid(bx_past_valid_r)
+    .o_past_valid(bx_past_valid)
   );
 
   oq_assert_start u_per_assert_start (
     .i_clk       (i_per_clk),
-    .o_past_valid(per_past_valid_r)
+    .o_past_valid(per_past_valid)
   );
 
   // Request rises only after the last acknowledge has dropped
   property p_bx_request_after_ack_low;
-    @(posedge i_bx_clk) disable iff (!i_bx_rst_n) bx_past_valid_r && $rose(
+    @(posedge i_bx_clk) disable iff (!i_bx_rst_n) bx_past_valid && $rose(
         bx_req
     ) |-> !bx_ack_s;
   endproperty
@@ -362,7 +362,7 @@ module oq_bridge
 
   property p_bx_snapshot_stable;
     @(posedge i_bx_clk) disable iff (!i_bx_rst_n)
-      bx_past_valid_r && (bx_q.xfer != XFER_IDLE) && (bx_q.xfer != XFER_LOAD) |-> $stable(
+      bx_past_valid && (bx_q.xfer != XFER_IDLE) && (bx_q.xfer != XFER_LOAD) |-> $stable(
         bx_snapshot
     );
   endproperty
@@ -371,7 +371,7 @@ module oq_bridge
   else $error("oq_bridge: snapshot changed during an image");
 
   property p_bx_kind_stable;
-    @(posedge i_bx_clk) disable iff (!i_bx_rst_n) bx_past_valid_r && bx_req && $past(
+    @(posedge i_bx_clk) disable iff (!i_bx_rst_n) bx_past_valid && bx_req && $past(
         bx_req
     ) |-> $stable(
         bx_eoi
@@ -382,7 +382,7 @@ module oq_bridge
   else $error("oq_bridge: transfer kind changed under a request");
 
   property p_per_ack_needs_request;
-    @(posedge i_per_clk) disable iff (!i_per_rst_n) per_past_valid_r && $rose(
+    @(posedge i_per_clk) disable iff (!i_per_rst_n) per_past_valid && $rose(
         per_q.ack
     ) |-> $past(
         per_req_s
@@ -393,7 +393,7 @@ module oq_bridge
   else $error("oq_bridge: acknowledge without a request");
 
   property p_per_cfg_only_at_eoi;
-    @(posedge i_per_clk) disable iff (!i_per_rst_n) per_past_valid_r && !$stable(
+    @(posedge i_per_clk) disable iff (!i_per_rst_n) per_past_valid && !$stable(
         o_per_cfg
     ) |-> $past(
         per_apply

@@ -478,15 +478,15 @@ module oq_framer
   // Assertions
   // ---------------------------------------------------------------------------
 
-  logic past_valid_r;
+  logic past_valid;
 
   oq_assert_start u_assert_start (
     .i_clk       (i_clk),
-    .o_past_valid(past_valid_r)
+    .o_past_valid(past_valid)
   );
 
   a_input_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(past_valid_r))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(past_valid))
     i_valid && !o_ready && $past(open_r) |=> i_valid && $stable(i_data))
   else $error("oq_framer: input record changed while stalled");
 
@@ -499,20 +499,20 @@ module oq_framer
   else $error("oq_framer: lane 0 not zero in reset");
 
   a_one_unit_crossings :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(past_valid_r))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(past_valid))
     take && !inside_r && i_data.kind == OUT_RECORD
     && (i_data.sorted.late || i_data.sorted.record.kind == REC_GAP)
     |-> i_data.sorted.crossing_start && i_data.sorted.crossing_end)
   else $error("oq_framer: late or gap record not a crossing of its own");
 
   a_events_closed :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(past_valid_r))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(past_valid))
     take && inside_r |-> i_data.kind != OUT_EVENT_START
     && !(i_data.kind == OUT_RECORD && i_data.sorted.record.kind == REC_GAP))
   else $error("oq_framer: event start or gap record inside an event");
 
   a_event_label :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(past_valid_r))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(past_valid))
     s1_move && keep && s1_data_r.kind == OUT_EVENT_START |-> crossing_label == s1_data_r.head.label)
   else $error("oq_framer: event label %0d, crossing record gave %0d", s1_data_r.head.label,
               crossing_label);

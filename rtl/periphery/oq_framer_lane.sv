@@ -270,55 +270,55 @@ module oq_framer_lane
   // Assertions
   // ---------------------------------------------------------------------------
 
-  logic [1:0] past_valid_r;
+  logic [1:0] past_valid;
 
   oq_assert_start #(
     .EDGES(2)
   ) u_assert_start (
     .i_clk       (i_clk),
-    .o_past_valid(past_valid_r)
+    .o_past_valid(past_valid)
   );
 
   a_no_overflow :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(past_valid_r[0]))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(past_valid[0]))
     i_write |-> !o_full)
   else $error("oq_framer_lane: write to a full queue");
 
   a_used_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(past_valid_r[0]))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(past_valid[0]))
     used <= PTR_W'(DEPTH))
   else $error("oq_framer_lane: pointer difference %0d", used);
 
   a_write_when_open :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(past_valid_r[0]))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(past_valid[0]))
     i_write |-> control.state inside {LANE_ACTIVE, LANE_DRAINING})
   else $error("oq_framer_lane: block written to a lane in state %s", control.state.name());
 
   // Once running, the gearbox finds a block at every take point
   a_never_starves :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(past_valid_r[1]))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(past_valid[1]))
     running && $past(running) && $past(running, 2) && need |-> stage_valid_r)
   else $error("oq_framer_lane: gearbox starved");
 
   a_off_is_zero :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(past_valid_r[0]))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(past_valid[0]))
     !running && $past(!running) |-> o_word == '0)
   else $error("oq_framer_lane: lane off with a non-zero word");
 
   // Inside a crossing the queue may run dry, but an idle block never goes out
   a_no_underrun :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(past_valid_r[0]))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(past_valid[0]))
     refill && control.sending |-> next_payload[7:0] != BLOCK_IDLE || from_queue)
   else $error("oq_framer_lane: idle block inside a crossing");
 
   a_flags_follow_state :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(past_valid_r[0]))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(past_valid[0]))
     control.active == (control.state == LANE_ACTIVE)
     && control.open == (control.state inside {LANE_TRAINING, LANE_ACTIVE}))
   else $error("oq_framer_lane: state flags disagree with state %s", control.state.name());
 
   a_training_idle :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(past_valid_r[0]))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(past_valid[0]))
     control.state == LANE_TRAINING |-> !pop)
   else $error("oq_framer_lane: queued block sent during training");
 `endif

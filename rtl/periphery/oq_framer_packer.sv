@@ -352,45 +352,45 @@ module oq_framer_packer
   // Assertions
   // ---------------------------------------------------------------------------
 
-  logic past_valid_r;
+  logic past_valid;
 
   oq_assert_start u_assert_start (
     .i_clk       (i_clk),
-    .o_past_valid(past_valid_r)
+    .o_past_valid(past_valid)
   );
 
   a_fill_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(past_valid_r))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(past_valid))
     packer.fill <= FILL_W'(ACC_NIBBLES))
   else $error("oq_framer_packer: fill %0d beyond the accumulator", packer.fill);
 
   a_start_when_closed :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(past_valid_r))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(past_valid))
     accept |-> (i_item_start == !packer.open))
   else $error("oq_framer_packer: crossing start %0b while open %0b", i_item_start, packer.open);
 
   a_start_aligned :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(past_valid_r))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(past_valid))
     !packer.open |-> packer.fill[$clog2(SLOT_NIB)-1:0] == '0)
   else $error("oq_framer_packer: closed crossing not padded to a block");
 
   a_start_on_active :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(past_valid_r))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(past_valid))
     accept && i_item_start |-> i_lane_state[item_lane] == LANE_ACTIVE)
   else $error("oq_framer_packer: crossing assigned to a lane that is not active");
 
   a_place_copy :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(past_valid_r))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(past_valid))
     place_r == packer.fill)
   else $error("oq_framer_packer: shifter position %0d, fill %0d", place_r, packer.fill);
 
   a_one_best_lane :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(past_valid_r))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(past_valid))
     $onehot0(lane_best) && (|lane_active == |lane_best))
   else $error("oq_framer_packer: lane choice %b", lane_best);
 
   a_item_length :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(past_valid_r))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(past_valid))
     i_item_valid |-> i_item_length != '0 && int'(i_item_length) <= ITEM_NIBBLES)
   else $error("oq_framer_packer: item length %0d", i_item_length);
 `endif

@@ -94,20 +94,20 @@ module oq_gearbox
   // Assertions
   // ---------------------------------------------------------------------------
 
-  logic past_valid_r;
+  logic past_valid;
 
   oq_assert_start u_assert_start (
     .i_clk       (i_clk),
-    .o_past_valid(past_valid_r)
+    .o_past_valid(past_valid)
   );
 
   a_fill_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(past_valid_r))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(past_valid))
     fill <= FILL_W'(BLOCK_W))
   else $error("oq_gearbox: fill %0d beyond one block", fill);
 
   a_off_is_zero :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(past_valid_r))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(past_valid))
     !i_enable |=> o_word == '0)
   else $error("oq_gearbox: word not zero while disabled");
 `endif

@@ -486,37 +486,37 @@ module oq_label_queue
   // Assertions
   // ---------------------------------------------------------------------------
 
-  logic past_valid_r;
+  logic past_valid;
 
   oq_assert_start u_assert_start (
     .i_clk       (i_clk),
-    .o_past_valid(past_valid_r)
+    .o_past_valid(past_valid)
   );
 
   a_used_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(past_valid_r))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(past_valid))
     used <= PTR_W'(DEPTH))
   else $error("oq_label_queue: pointer difference %0d", used);
 
   a_restart_known :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(past_valid_r))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(past_valid))
     i_release && i_release_restart |-> restart_ahead || tail.base_gone)
   else $error("oq_label_queue: restart release without a restart boundary");
 
   a_masks_match :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(past_valid_r))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(past_valid))
     PTR_W'($countones(present)) == used && head[read_ptr[INDEX_W-1:0]])
   else $error("oq_label_queue: queue masks disagree with the pointers");
 
   a_known_entry :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(past_valid_r))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(past_valid))
     o_known |-> used != '0)
   else $error("oq_label_queue: label found in an empty history");
 
   // Consecutive boundaries of one time base are never further apart than the
   // pseudo-boundary period, so the entries stay within half the time range
   a_boundaries_close :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(past_valid_r))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(past_valid))
     push && tail.known && !i_xing.restart && !new_base |->
     int'(age_of(i_xing.crossing, entry_r[INDEX_W'(write_ptr[INDEX_W-1:0] - 1'b1)].crossing))
     <= (1 << PSEUDO_W) || used == '0)

@@ -229,15 +229,15 @@ module oq_merge
     else $fatal(1, "oq_merge: N_INPUTS must be at least 2");
   end
 
-  logic past_valid_r;
+  logic past_valid;
 
   oq_assert_start u_assert_start (
     .i_clk       (i_clk),
-    .o_past_valid(past_valid_r)
+    .o_past_valid(past_valid)
   );
 
   a_root_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(past_valid_r))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(past_valid))
     o_valid && !i_ready |=> o_valid && $stable(
       o_record
   ))
@@ -245,7 +245,7 @@ module oq_merge
 
   for (genvar i = 0; i < N_INPUTS; i++) begin : g_input_check
     a_ready_with_valid :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(past_valid_r))
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(past_valid))
       o_ready[i] |-> i_valid[i])
     else $error("oq_merge: ready to idle input %0d", i);
   end

@@ -165,37 +165,37 @@ module oq_merge_node
   // ---------------------------------------------------------------------------
 
 `ifndef SYNTHESIS
-  logic past_valid_r;
+  logic past_valid;
 
   oq_assert_start u_assert_start (
     .i_clk       (i_clk),
-    .o_past_valid(past_valid_r)
+    .o_past_valid(past_valid)
   );
 
   a_count_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(past_valid_r))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(past_valid))
     state_r.count <= 2'd2)
   else $error("oq_merge_node: skid count %0d", state_r.count);
 
   a_one_grant :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(past_valid_r))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(past_valid))
     $onehot0(o_ready))
   else $error("oq_merge_node: more than one input granted");
 
   a_ready_only_when_valid :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(past_valid_r))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(past_valid))
     (o_ready & ~i_valid) == '0)
   else $error("oq_merge_node: ready to an idle input");
 
   a_output_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(past_valid_r))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(past_valid))
     o_valid && !i_ready |=> o_valid && $stable(
       o_record
   ))
   else $error("oq_merge_node: output changed under backpressure");
 
   a_aged_first :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(past_valid_r))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(past_valid))
     push && ((i_valid & i_aged) != '0) |-> i_aged[grant_index])
   else $error("oq_merge_node: young record won over an aged one");
 `endif

@@ -921,15 +921,15 @@ module oq_sorter #(
     else $fatal(1, "oq_sorter: STORE_DEPTH must be a power of two of at least 16");
   end
 
-  logic past_valid_r;
+  logic past_valid;
 
   oq_assert_start u_assert_start (
     .i_clk       (i_clk),
-    .o_past_valid(past_valid_r)
+    .o_past_valid(past_valid)
   );
 
   a_output_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(past_valid_r))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(past_valid))
     o_valid && !i_ready |=> o_valid && $stable(
       o_data
   ))
@@ -937,48 +937,48 @@ module oq_sorter #(
 
   a_release_behind_open :
   assert property (@(posedge i_clk)
-    disable iff (!i_rst_n || !state_r.started || !$sampled(past_valid_r))
+    disable iff (!i_rst_n || !state_r.started || !$sampled(past_valid))
     !after(state_r.release_next, take_limit))
   else $error("oq_sorter: release passed the first open crossing");
 
   a_drain_slot_free :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(past_valid_r))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(past_valid))
     state_r.drain && write_advance |-> oq_time_t'(SLOT_W'(write_slot - state_r.release_slot)) >= drain_left)
   else $error("oq_sorter: new time base written into a slot the drain has not taken");
 
   a_restarts_counted :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(past_valid_r))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(past_valid))
     i_restart && state_r.drain |-> state_r.restarts_pending != PENDING_W'(BCR_QUEUE_DEPTH))
   else $error("oq_sorter: more restarts during a drain than the label queue holds");
 
   a_write_not_taken :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(past_valid_r))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(past_valid))
     write_advance && take |-> write_slot != take_slot)
   else $error("oq_sorter: insert into a crossing being taken");
 
   a_banks_apart :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(past_valid_r))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(past_valid))
     write_advance |-> write_bank != read_bank || !read_valid)
   else $error("oq_sorter: write and read in one bank");
 
   a_write_bank_free :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(past_valid_r))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(past_valid))
     write_advance |-> pool_available[write_bank])
   else $error("oq_sorter: write to a bank with no free entry");
 
   a_sorted_inside_crossing :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(past_valid_r))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(past_valid))
     take_bypass |-> !state_r.in_crossing)
   else $error("oq_sorter: bypass record inside a crossing");
 
   a_released_monotonic :
   assert property (@(posedge i_clk)
-    disable iff (!i_rst_n || !state_r.started || !$sampled(past_valid_r))
+    disable iff (!i_rst_n || !state_r.started || !$sampled(past_valid))
     !rebase && !$past(rebase) && $past(state_r.started) |-> !after($past(o_released), o_released))
   else $error("oq_sorter: released-through crossing moved back");
 
   a_release_not_ahead :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(past_valid_r))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(past_valid))
     o_valid && state_r.out_sorted |-> after(
       o_data.record.crossing, o_released
   ))
@@ -991,7 +991,7 @@ module oq_sorter #(
 
   // An entry is freed when its read is issued and counted out when it returns
   a_held_count :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(past_valid_r))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(past_valid))
     int'(held_packets_r) <= STORE_DEPTH + 2)
   else $error("oq_sorter: %0d packets held in a store of %0d", held_packets_r, STORE_DEPTH);
 `endif

@@ -290,30 +290,30 @@ module oq_sorter_pool #(
     else $fatal(1, "oq_sorter_pool: needs READ_LATENCY 2 and at least four entries");
   end
 
-  logic past_valid_r;
+  logic past_valid;
 
   oq_assert_start u_assert_start (
     .i_clk       (i_clk),
-    .o_past_valid(past_valid_r)
+    .o_past_valid(past_valid)
   );
 
   a_pop_available :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(past_valid_r))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(past_valid))
     i_pop |-> o_available)
   else $error("oq_sorter_pool: pop from an empty pool");
 
   a_no_double_spill :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(past_valid_r))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(past_valid))
     spill |-> !state_r.spill_pending)
   else $error("oq_sorter_pool: push staging overflow");
 
   a_free_bound :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(past_valid_r))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(past_valid))
     free_count <= BANK_DEPTH)
   else $error("oq_sorter_pool: %0d free indices in a bank of %0d", free_count, BANK_DEPTH);
 
   a_words_bound :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(past_valid_r))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(past_valid))
     int'(state_r.words) <= POOL_WORDS)
   else $error("oq_sorter_pool: pool RAM overflow");
 `endif

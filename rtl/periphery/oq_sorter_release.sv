@@ -330,37 +330,37 @@ module oq_sorter_release #(
   // ---------------------------------------------------------------------------
 
 `ifndef SYNTHESIS
-  logic past_valid_r;
+  logic past_valid;
 
   oq_assert_start u_assert_start (
     .i_clk       (i_clk),
-    .o_past_valid(past_valid_r)
+    .o_past_valid(past_valid)
   );
 
   a_queue_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(past_valid_r))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(past_valid))
     i_crossing_valid |-> (state_r.queue_count < 3'(QUEUE_DEPTH)) && (i_count != '0))
   else $error("oq_sorter_release: crossing queue overflow or empty crossing queued");
 
   a_fifo_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(past_valid_r))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(past_valid))
     int'(state_r.fifo_count) + $countones(
       state_r.read_busy
   ) <= FIFO_DEPTH)
   else $error("oq_sorter_release: sorted queue overflow");
 
   a_discard_quiet :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(past_valid_r))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(past_valid))
     i_discard |-> !o_inflight)
   else $error("oq_sorter_release: discard with reads in flight");
 
   a_truncate_target :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(past_valid_r))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(past_valid))
     truncate |-> (state_r.fifo_count != '0) && !fifo_r[fifo_newest].last)
   else $error("oq_sorter_release: no open record to end a truncated crossing");
 
   a_output_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(past_valid_r))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(past_valid))
     o_valid && !i_ready |=> o_valid)
   else $error("oq_sorter_release: sorted record withdrawn");
 `endif

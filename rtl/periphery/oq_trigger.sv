@@ -537,53 +537,53 @@ module oq_trigger
     else $fatal(1, "oq_trigger: DEPTH must be a power of two of at least 4");
   end
 
-  logic past_valid_r;
+  logic past_valid;
 
   oq_assert_start u_assert_start (
     .i_clk       (i_clk),
-    .o_past_valid(past_valid_r)
+    .o_past_valid(past_valid)
   );
 
   a_pass_no_latency :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(past_valid_r))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(past_valid))
     pass_open |-> o_valid == i_valid && o_ready == i_ready && o_data.sorted == i_data)
   else $error("oq_trigger: triggerless records not passed in the same cycle");
 
   a_pass_empty :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(past_valid_r))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(past_valid))
     state_r.mode == MODE_PASS |-> !state_r.input_valid && !state_r.class_valid && reader_idle)
   else $error("oq_trigger: records held in triggerless mode");
 
   a_mode_at_boundary :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(past_valid_r))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(past_valid))
     state_r.mode != state_nxt.mode && (state_r.mode == MODE_PASS || state_nxt.mode == MODE_PASS)
     |-> !state_r.in_crossing && !transfer)
   else $error("oq_trigger: mode changed inside a crossing");
 
   a_input_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(past_valid_r))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(past_valid))
     i_rst_n && state_r.class_valid && !class_move |=> state_r.class_valid && $stable(
       class_r
   ))
   else $error("oq_trigger: held record changed");
 
   a_buffer_not_overrun :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(past_valid_r))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(past_valid))
     write |-> pointer_t'(state_r.write - free_pointer) < pointer_t'(DEPTH))
   else $error("oq_trigger: write into a full buffer");
 
   a_one_unmatched_count :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(past_valid_r))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(past_valid))
     !(class_count && reader_unmatched))
   else $error("oq_trigger: two unmatched counts in one cycle");
 
   a_gap_never_discarded :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(past_valid_r))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(past_valid))
     input_move && input_bypass |-> action == ACTION_BYPASS)
   else $error("oq_trigger: gap or late record not forwarded");
 
   a_released_valid_out :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(past_valid_r))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(past_valid))
     o_valid && i_ready && trigger_path && (o_data.kind == OUT_EVENT_START) |-> o_released_valid)
   else $error("oq_trigger: event sent before the released crossing is valid");
 `endif

@@ -79,15 +79,15 @@ module oq_trigger_buffer #(
     else $fatal(1, "oq_trigger_buffer: the read pipeline is built for a two-cycle read");
   end
 
-  logic past_valid_r;
+  logic past_valid;
 
   oq_assert_start u_assert_start (
     .i_clk       (i_clk),
-    .o_past_valid(past_valid_r)
+    .o_past_valid(past_valid)
   );
 
   a_banks_apart :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(past_valid_r))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(past_valid))
     i_write && i_read |-> i_write_address[0] != i_read_address[0])
   else $error("oq_trigger_buffer: write and read in one bank");
 `endif

@@ -274,35 +274,35 @@ module oq_trigger_queue
     else $fatal(1, "oq_trigger_queue: PENDING must be a power of two of at least 2");
   end
 
-  logic past_valid_r;
+  logic past_valid;
 
   oq_assert_start u_assert_start (
     .i_clk       (i_clk),
-    .o_past_valid(past_valid_r)
+    .o_past_valid(past_valid)
   );
 
   a_pending_bound :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(past_valid_r))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(past_valid))
     PTR_W'(state_r.tail - state_r.retire) <= PTR_W'(PENDING))
   else $error("oq_trigger_queue: more than %0d triggers pending", PENDING);
 
   a_serve_order :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(past_valid_r))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(past_valid))
     PTR_W'(state_r.serve - state_r.retire) <= PTR_W'(state_r.tail - state_r.retire))
   else $error("oq_trigger_queue: served trigger beyond the tail");
 
   a_serve_valid :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(past_valid_r))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(past_valid))
     i_serve_done |-> o_head_valid)
   else $error("oq_trigger_queue: event ended with no trigger pending");
 
   a_retire_served :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(past_valid_r))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(past_valid))
     i_retire |-> state_r.retire != state_r.serve)
   else $error("oq_trigger_queue: event retired before it was served");
 
   a_accept_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(past_valid_r))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(past_valid))
     accept |-> PTR_W'(tail - state_r.retire) < PTR_W'(PENDING))
   else $error("oq_trigger_queue: trigger accepted into a full queue");
 `endif

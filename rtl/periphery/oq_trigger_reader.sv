@@ -485,62 +485,62 @@ module oq_trigger_reader
   // ---------------------------------------------------------------------------
 
 `ifndef SYNTHESIS
-  logic past_valid_r;
+  logic past_valid;
 
   oq_assert_start u_assert_start (
     .i_clk       (i_clk),
-    .o_past_valid(past_valid_r)
+    .o_past_valid(past_valid)
   );
 
   a_read_order :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(past_valid_r))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(past_valid))
     state_r.read == state_r.decide + pointer_t'(state_r.pf_count) + pointer_t'(inflight_count))
   else $error("oq_trigger_reader: read pointer out of step with the prefetch queue");
 
   a_free_behind :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(past_valid_r))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(past_valid))
     pointer_t'(state_r.decide - state_r.free) <= pointer_t'(i_write_pointer - state_r.free))
   else $error("oq_trigger_reader: decision pointer beyond the written entries");
 
   a_skip_frees :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(past_valid_r))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(past_valid))
     !state_r.in_event |-> state_r.free == state_r.decide)
   else $error("oq_trigger_reader: entries held behind the reader between events");
 
   a_buffer_bound :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(past_valid_r))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(past_valid))
     pointer_t'(i_write_pointer - state_r.free) <= pointer_t'(DEPTH))
   else $error("oq_trigger_reader: more than %0d entries held", DEPTH);
 
   a_prefetch_bound :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(past_valid_r))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(past_valid))
     (state_r.pf_count + inflight_count) <= PF_CNT_W'(PREFETCH))
   else $error("oq_trigger_reader: prefetch queue overrun");
 
   a_bypass_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(past_valid_r))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(past_valid))
     i_bypass_push |-> o_bypass_room)
   else $error("oq_trigger_reader: gap queue overrun");
 
   a_event_records_in_window :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(past_valid_r))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(past_valid))
     emit_record |-> !before_start && !after_end)
   else $error("oq_trigger_reader: record of crossing %0d outside its window", crossing);
 
   a_event_has_trigger :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(past_valid_r))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(past_valid))
     state_r.in_event |-> i_head_valid)
   else $error("oq_trigger_reader: event with no trigger");
 
   a_output_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(past_valid_r))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(past_valid))
     i_rst_n && o_valid && !i_ready |=> o_valid && $stable(
       o_data
   ))
   else $error("oq_trigger_reader: output changed under backpressure");
 
   a_truncate_needed :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(past_valid_r))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(past_valid))
     truncate |-> !complete && !before_start && !after_end)
   else $error("oq_trigger_reader: entry freed from a complete window");
 `endif

@@ -246,11 +246,11 @@ module oq_periphery
   // Assertions
   // ---------------------------------------------------------------------------
 
-  logic past_valid_r;
+  logic past_valid;
 
   oq_assert_start u_assert_start (
     .i_clk       (i_clk),
-    .o_past_valid(past_valid_r)
+    .o_past_valid(past_valid)
   );
 
   a_closed_in_reset :
@@ -258,12 +258,12 @@ module oq_periphery
   else $error("oq_periphery: end-of-column ready while in internal reset");
 
   a_now_steps :
-  assert property (@(posedge i_clk) disable iff (!run_rst_n_r || !$sampled(past_valid_r))
+  assert property (@(posedge i_clk) disable iff (!run_rst_n_r || !$sampled(past_valid))
     xing_valid_r && now_valid_r && !xing_r.restart |-> xing_r.crossing == oq_time_t'(now_r + 1'b1))
   else $error("oq_periphery: crossing records out of sequence");
 
   a_restart_old_now :
-  assert property (@(posedge i_clk) disable iff (!run_rst_n_r || !$sampled(past_valid_r))
+  assert property (@(posedge i_clk) disable iff (!run_rst_n_r || !$sampled(past_valid))
     restart_r |-> xing_valid_r && now_valid_r && xing_r.restart)
   else $error("oq_periphery: restart flag apart from its record");
 `endif
