@@ -162,8 +162,11 @@ VERILATOR_RUN      = +verilator+rand+reset+2
 # parameter file, hence the empty one. Builds with the same column height
 # and super-pixel shape share one library.
 #
-# The column and the design are compiled at COLUMN_OPT and MODEL_OPT, and
-# C++ files over LARGE_CPP_KB without optimization.
+# The column is compiled at COLUMN_OPT. The design and testbench of the
+# builds in MODEL_OPT_BUILDS, whose long tests run from their models, are
+# compiled at MODEL_OPT, and those of the other builds, which run short tests
+# only, without optimization, which takes less time to compile. C++ files over
+# LARGE_CPP_KB are compiled without optimization.
 #
 # COLUMN_FLAGS let every station of the column run one shared super-pixel
 # function. Without them, wire substitution, the data-flow pass, function
@@ -173,6 +176,7 @@ VERILATOR_RUN      = +verilator+rand+reset+2
 COLUMN_OPT   ?= -O1
 COLUMN_FLAGS ?= -fno-gate -fno-dfg -fno-inline-funcs -fno-table
 MODEL_OPT    ?= -O1
+MODEL_OPT_BUILDS ?= default
 LARGE_CPP_KB ?= 4096
 
 build_define = $(or $(shell sed -n 's/.*+define+$(2)=\([0-9]*\).*/\1/p' rtl/builds/$(1).f), \
@@ -186,6 +190,7 @@ verilator_hier = $(if $(filter undefined,$(origin $(1)_VERILATOR_HIER)),$(VERILA
 model_flat  = $(if $(and $(filter oq_top,$($(1)_DUT)),$(if $(call verilator_hier,$(1)),,flat)),-flat)
 model_name  = $($(1)_TOP)-$(call test_build,$(1))-$(subst $(eval) ,.,$(basename $(notdir $($(1)_FILES))))$(call model_flat,$(1))
 model_dir   = $(BUILD)/model/$(call model_name,$(1))
+model_opt   = $(if $(filter $(call test_build,$(1)),$(MODEL_OPT_BUILDS)),$(MODEL_OPT),-O0)
 column_dir  = $(BUILD)/model/column-$(call column_key,$(call test_build,$(1)))
 # Model builds take no memory slot: the largest process of a full-size model
 # took 0.7 GB on the default build
@@ -208,7 +213,8 @@ column_model = \
   --then $(PYTHON) scripts/testrun.py model-make --dir $(2) --prefix V$($(1)_TOP) \
     --library ../$(notdir $(3))/liboq_column_lib.a --library-makefile Voq_column.mk \
     --library-opt=$(COLUMN_OPT) --large-kb $(LARGE_CPP_KB) \
-  --then make -C $(2) -f V$($(1)_TOP).mk -j $(VERILATOR_JOBS) OPT_FAST=$(MODEL_OPT) OPT_SLOW=$(MODEL_OPT)
+  --then make -C $(2) -f V$($(1)_TOP).mk -j $(VERILATOR_JOBS) \
+    $(addprefix OPT_,$(addsuffix =$(call model_opt,$(1)),FAST SLOW))
 
 # $(call flat_model,TEST,DIR): one verilation and build of any other model
 flat_model = \

@@ -338,3 +338,66 @@ fixed in the RTL, and the table names the test that covers it.
        Verilator model each, built from a library of one column.
      - ``top_smoke_m512``
 
+   * - 18
+     - The label queue's pick function read the queue entries directly and
+       was called from continuous assignments, so simulation did not follow
+       a change of the entries that the netlist follows.
+     - serious
+     - The entries are passed to the function as an argument.
+     - framer unit tests in the simulator and Verilator
+   * - 19
+     - The first-edge guard of the assertion sections, a flop with an
+       initial value, was written out again in 18 files.
+     - minor
+     - One verification-only module, ``oq_assert_start``, instanced in each
+       assertion section.
+     - unit tests of the 18 modules in both simulators, ``top_smoke_m32``,
+       ``make lint-m32``, ``make elab-m32``
+   * - 20
+     - After the packer's changes the periphery still missed 384 MHz, on the
+       label queue's boundary lookup into the framer, the lane control into
+       the framer's second stage, the trigger queue's loss ages, the trigger
+       reader's prefetch and the counter bank's statistics counters.
+     - serious
+     - Registered queue masks with one-hot picks, both loss ages formed
+       before the discard decision, prefetch reads written as they return,
+       decoded lane flags held in the lane state, the counters' clear applied
+       after the adder. No latency changed.
+     - ``make synth-top``, ``make synth-unit`` of ``oq_framer``,
+       ``oq_trigger`` and ``oq_seu_per_bank``, the framer, trigger and
+       counter unit tests
+   * - 21
+     - The super-pixel's and pixel's assertions gave every station its own
+       copy of the super-pixel code in the Verilator model, which ran the
+       default build at about 36 bx cycles per second.
+     - moderate
+     - Each property is written once per column over vectors of all
+       stations (``oq_station_checks``), and the column library is verilated
+       with the passes that kept per-station names switched off.
+     - ``superpixel``, ``column``, ``column8``, ``chain`` in both
+       simulators; ``scripts/column_bench.cpp``
+   * - 22
+     - Verilator inlined every task of the top-level testbench into one
+       function of 400,000 lines, which gcc took minutes to compile for every
+       model.
+     - moderate
+     - The shared tasks and each test are class methods, which Verilator
+       emits as functions of their own.
+     - every 32 x 32 top-level test in both simulators, ``top_smoke_default``
+   * - 23
+     - The late-record tests did not make a late record certain, so a seed
+       could leave the check with nothing to check.
+     - moderate
+     - Two holds of full packets on one lane: the first makes late records
+       before the bx reset, the second keeps the sorter input stalled up to
+       it. The test requires both kinds.
+     - ``top_bx_reset_late``, ``top_bx_reset_late_twice``, seeds 1 to 3 in
+       both simulators
+   * - 24
+     - ``top_upset`` failed under Verilator, because a hierarchical block
+       keeps its own copy of the upset package and the probes inside it
+       registered there.
+     - minor
+     - The models of the tests that carry the upset probes have no
+       hierarchical block.
+     - ``top_upset``, ``top_counter_resets`` under Verilator

@@ -41,7 +41,3 @@ endef
 
 $(foreach entry,$(DIRECTED_TESTS),$(eval $(call top_directed_test,$(word 1,$(subst :, ,$(entry))),$(word 2,$(subst :, ,$(entry))),$(word 3,$(subst :, ,$(entry))))))
 
-# The failure of the default build at peak load was seen in the simulator,
-# and Verilator draws other stimulus from the same seed, so this case stays
-# in the simulator
-top_bx_reset_peak_SIM := simulator
