@@ -213,7 +213,7 @@ column_model = \
   --then $(PYTHON) scripts/testrun.py model-make --dir $(2) --prefix V$($(1)_TOP) \
     --library ../$(notdir $(3))/liboq_column_lib.a --library-makefile Voq_column.mk \
     --library-opt=$(COLUMN_OPT) --large-kb $(LARGE_CPP_KB) \
-  --then make -C $(2) -f V$($(1)_TOP).mk -j $(VERILATOR_JOBS) \
+  --then make -C $(2) -f V$($(1)_TOP).mk -j $(call model_jobs,$(1)) \
     $(addprefix OPT_,$(addsuffix =$(call model_opt,$(1)),FAST SLOW))
 
 # $(call flat_model,TEST,DIR): one verilation and build of any other model
@@ -228,11 +228,19 @@ model_steps = $(if $(call full_size,$(1)), \
                 $(call flat_model,$(1),$(2)))
 model_needs = $(if $(call full_size,$(1)),$(call column_dir,$(1))/status)
 
+# The model of a build in PRIORITY_BUILDS and its runs hold the longest chain
+# of make ci, so its C++ is compiled with JOBS jobs, and every other model,
+# run and CI step runs at the lower priority LOW_NICE
+PRIORITY_BUILDS ?= $(MODEL_OPT_BUILDS)
+LOW_NICE        ?= 10
+run_nice         = $(if $(and $(call full_size,$(1)),$(filter $(call test_build,$(1)),$(PRIORITY_BUILDS))),0,$(LOW_NICE))
+model_jobs       = $(if $(filter 0,$(call run_nice,$(1))),$(JOBS),$(VERILATOR_JOBS))
+
 define verilator_model
 MODELS += $(call model_name,$(1))
 
 $(call model_dir,$(1))/status: $(call model_needs,$(1)) FORCE
-	-@$$(PYTHON) scripts/testrun.py model --name $(call model_name,$(1)) --status $$@ \
+	-@nice -n $(call run_nice,$(1)) $$(PYTHON) scripts/testrun.py model --name $(call model_name,$(1)) --status $$@ \
 	  --slots $(call model_slots,$(1)) --slot-count $$(HEAVY_SLOTS) --slot-dir $$(BUILD)/test/.slots \
 	  $(if $(call model_needs,$(1)),--needs $(call model_needs,$(1))) -- \
 	  $$(call model_steps,$(1),$(call model_dir,$(1)))
@@ -275,7 +283,7 @@ TEST_JOBS   ?= $(shell echo $$(( $(JOBS) + $(words $(sort $(SLOT_HOLDERS))) )))
 # A run that cannot record its result is reported as such, so make goes on
 .SECONDEXPANSION:
 $(BUILD)/test/%/result: $$(call run_model,$$(call run_test,$$*)) FORCE
-	-@$(PYTHON) scripts/testrun.py run --dir $(@D) --test $(call run_test,$*) \
+	-@nice -n $(call run_nice,$(call run_test,$*)) $(PYTHON) scripts/testrun.py run --dir $(@D) --test $(call run_test,$*) \
 	  --seed $(call run_seed,$*) --refused $(SIM_REFUSED) \
 	  --model "$(call run_model,$(call run_test,$*))" \
 	  --slots $(call test_slots,$(call run_test,$*)) --slot-count $(HEAVY_SLOTS) \
@@ -450,7 +458,7 @@ ci:
 	@start=$$SECONDS; failed=""; mkdir -p $(BUILD); \
 	( status=0; $(MAKE) -j$(TEST_JOBS) test > $(BUILD)/ci_test.log 2>&1 || status=$$?; echo $$status > $(BUILD)/ci_test.status ) & \
 	for target in $(CI_BESIDE_TEST); do \
-	  $(MAKE) $$target || failed="$$failed $$target"; \
+	  nice -n $(LOW_NICE) $(MAKE) $$target || failed="$$failed $$target"; \
 	done; \
 	wait; cat $(BUILD)/ci_test.log; \
 	test "$$(cat $(BUILD)/ci_test.status)" = 0 || failed="$$failed test"; \
