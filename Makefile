@@ -228,10 +228,11 @@ model_steps = $(if $(call full_size,$(1)), \
                 $(call flat_model,$(1),$(2)))
 model_needs = $(if $(call full_size,$(1)),$(call column_dir,$(1))/status)
 
-# The model of a build in PRIORITY_BUILDS and its runs hold the longest chain
-# of make ci, so its C++ is compiled with JOBS jobs, and every other model,
-# run and CI step runs at the lower priority LOW_NICE
-PRIORITY_BUILDS ?= $(MODEL_OPT_BUILDS)
+# The models of the builds in PRIORITY_BUILDS and their runs hold the longest
+# chains of make ci (the default build's long tests and the 512 x 512
+# build's verilation), so their C++ is compiled with JOBS jobs, and every
+# other model, run and CI step runs at the lower priority LOW_NICE
+PRIORITY_BUILDS ?= default m512
 LOW_NICE        ?= 10
 run_nice         = $(if $(and $(call full_size,$(1)),$(filter $(call test_build,$(1)),$(PRIORITY_BUILDS))),0,$(LOW_NICE))
 model_jobs       = $(if $(filter 0,$(call run_nice,$(1))),$(JOBS),$(VERILATOR_JOBS))
