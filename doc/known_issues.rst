@@ -16,15 +16,13 @@ Missed targets
 ==============
 
 - The CI run (``make ci``) takes longer than its ten-minute aim and the
-  twenty minutes asked of it. The last run of ``.ci/run`` took 2,989 s on 8
-  cores. Its test step builds the Verilator models of the default and
-  512 x 512 builds (856 s and 1,270 s, each holding a memory slot), runs
-  ``top_matrix_config_sample`` (1,064 s) and ``top_peak`` (816 s) from the
-  default model, and runs six full-size tests in the simulator, which loads
-  the design for each (398 s to 720 s per run), in the two memory slots. The
-  elaboration check follows the tests (about six minutes). Runs that wait for
-  a memory slot also hold a make job slot, so the machine is not fully used
-  while they wait.
+  twenty minutes asked of it. The last run of ``.ci/run`` took 1,454 s on 8
+  cores, beside a synthesis run for its first 13 minutes. Its longest chains
+  are the default build's model (column library 278 s, model 694 s) followed
+  by ``top_matrix_config_sample`` (448 s), and the 512 x 512 build's model
+  (887 s, of which 771 s is the verilation of the testbench with the
+  periphery). The models of the builds that run short tests only are built
+  at a lower priority since that run, which has not been timed.
 - Synthesis of the top with the columns as black boxes (``make synth-top``)
   misses the 384 MHz periphery clock by 308 ps (257 ps in the layout
   estimate) on 60 endpoints of the framer's first stage (``s1_label_r``,
@@ -127,6 +125,10 @@ Weaknesses found by reasoning
 - The sorted-order proof is bounded at depth 18 and leaves out the restart
   after a bx reset. The FIFO upset proof uses one clock for both sides, so
   clock ratios are covered by simulation only.
+- The column library of the Verilator models is verilated with
+  ``-fno-gate``, for which Verilator warns that ordering problems may
+  follow. The column has one clock, and the library's outputs matched those
+  without the flag on the same 1,500-bx stimulus.
 - Verilator lints ``oq_top`` whole on the 32 x 32 build only, because the
   larger builds exceed the machine's memory. On the others it lints every
   module that ``oq_top`` instantiates, and slang reads the whole design.
