@@ -24,14 +24,18 @@ Missed targets
   periphery). The models of the builds that run short tests only are built
   at a lower priority since that run, which has not been timed.
 - Synthesis of the top with the columns as black boxes (``make synth-top``)
-  misses the 384 MHz periphery clock by 308 ps (257 ps in the layout
-  estimate) on 60 endpoints of the framer's first stage (``s1_label_r``,
-  ``s1_crossing_r``, ``s1_epoch_r`` and their release twins), through the
-  boundary lookup of the label queue. That run was made on the packer's
-  timing changes before the time-base number was merged; the merged design
-  has not been synthesized. ``make synth-unit UNIT=oq_framer`` misses by
-  49 ps on the same paths (layout estimate +174 ps), and ``oq_trigger``
-  meets the clock by 160 ps (11 ps in the layout estimate).
+  missed the 384 MHz periphery clock by 69 ps on 8 endpoints of the counter
+  bank's unmatched-trigger counters. The counters' clear was then moved
+  after the adder (``make synth-unit UNIT=oq_seu_per_bank`` +520 ps), which
+  has not been synthesized at full size. Its layout estimate misses the
+  clock by 320 ps, every missing path starting at the bx reset input
+  ``i_bx_rst_n`` (input delay 7,500 ps on the 40 MHz clock): to the reset
+  pin of the column black boxes, which the estimate needs at 7,363.5 ps,
+  and to the first stages of the end-of-column synchronizers (-203 to
+  -211 ps). The timing report of the same netlist gives the 40 MHz clock
+  +1,525 ps. The cause was not traced, and neither the RTL nor the
+  constraints were changed for it. A registered bx reset in the top, or
+  registered outputs of the column, are the candidate fixes.
 
 Features not built yet
 ======================
