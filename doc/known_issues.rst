@@ -15,14 +15,13 @@ No test of the suite is listed as failing.
 Missed targets
 ==============
 
-- The CI run (``make ci``) takes longer than its ten-minute aim and the
-  twenty minutes asked of it. The last run of ``.ci/run`` took 1,454 s on 8
-  cores, beside a synthesis run for its first 13 minutes. Its longest chains
-  are the default build's model (column library 278 s, model 694 s) followed
-  by ``top_matrix_config_sample`` (448 s), and the 512 x 512 build's model
-  (887 s, of which 771 s is the verilation of the testbench with the
-  periphery). The models of the builds that run short tests only are built
-  at a lower priority since that run, which has not been timed.
+- The CI run (``make ci``) takes longer than its ten-minute aim. The last
+  run of ``.ci/run`` took 1,117 s on 8 cores, within the twenty minutes
+  asked of it. Its longest chains are the default build's model (column
+  library and model ready after about 280 s) followed by
+  ``top_matrix_config_sample`` (498 s) and ``top_peak`` (417 s), and the
+  models of the builds that run short tests only, which are built at a
+  lower priority and were ready after 631 to 728 s.
 - Synthesis of the top with the columns as black boxes (``make synth-top``)
   missed the 384 MHz periphery clock by 69 ps on 8 endpoints of the counter
   bank's unmatched-trigger counters. The counters' clear was then moved
