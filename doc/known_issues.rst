@@ -7,10 +7,8 @@ Known issues
 Failing tests
 =============
 
-The tests below fail and stay in the suite. ``make test`` reports them as
-known issues and does not fail on them.
-
-No test of the suite is listed as failing.
+No test of the suite fails. A failing test stays in the suite and is listed
+here, and ``make test`` reports it as a known issue without failing on it.
 
 Missed targets
 ==============
