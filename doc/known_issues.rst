@@ -20,19 +20,15 @@ Missed targets
   ``top_matrix_config_sample`` (498 s) and ``top_peak`` (417 s), and the
   models of the builds that run short tests only, which are built at a
   lower priority and were ready after 631 to 728 s.
-- Synthesis of the top with the columns as black boxes (``make synth-top``)
-  missed the 384 MHz periphery clock by 69 ps on 8 endpoints of the counter
-  bank's unmatched-trigger counters. The counters' clear was then moved
-  after the adder (``make synth-unit UNIT=oq_seu_per_bank`` +520 ps), which
-  has not been synthesized at full size. Its layout estimate misses the
-  clock by 320 ps, every missing path starting at the bx reset input
-  ``i_bx_rst_n`` (input delay 7,500 ps on the 40 MHz clock): to the reset
-  pin of the column black boxes, which the estimate needs at 7,363.5 ps,
-  and to the first stages of the end-of-column synchronizers (-203 to
-  -211 ps). The timing report of the same netlist gives the 40 MHz clock
-  +1,525 ps. The cause was not traced, and neither the RTL nor the
-  constraints were changed for it. A registered bx reset in the top, or
-  registered outputs of the column, are the candidate fixes.
+- The layout estimate of ``make synth-top`` misses the 384 MHz periphery
+  clock by 309 ps, so the target fails, although every path meets the
+  clock in the synthesis timing (+48 ps at 384 MHz, +1,584 ps at 40 MHz).
+  Every missing path of the estimate starts at the bx reset input
+  ``i_bx_rst_n`` (input delay 7,500 ps on the 40 MHz clock), which the
+  estimate needs at about 7,367 ps at the reset pin of the column black
+  boxes and at the first stages of the end-of-column synchronizers. The
+  cause was not traced, and neither the RTL nor the constraints were
+  changed for it. A registered bx reset in the top is the candidate fix.
 
 Features not built yet
 ======================
