@@ -113,19 +113,26 @@ module oq_i2c_controller (
 
     // Whole transfers
 
+    // START, device for writing and register address; ok falls at the first
+    // byte that is not acknowledged, and no byte follows it
+    static task automatic address_phase(input logic [6:0] device, input logic [15:0] address,
+                                        output bit ok);
+      bit acked;
+      start_condition();
+      write_byte({device, 1'b0}, acked);
+      ok = acked;
+      if (ok) write_byte(address[15:8], acked);
+      ok &= acked;
+      if (ok) write_byte(address[7:0], acked);
+      ok &= acked;
+    endtask
+
     // Every byte must be acknowledged; ok falls at the first byte that is not,
     // and the transfer then ends with STOP.
     static task automatic write_words(input logic [6:0] device, input logic [15:0] address,
                                       input logic [15:0] data[$], output bit ok);
       bit acked;
-      ok = 1;
-      start_condition();
-      write_byte({device, 1'b0}, acked);
-      ok &= acked;
-      if (ok) write_byte(address[15:8], acked);
-      ok &= acked;
-      if (ok) write_byte(address[7:0], acked);
-      ok &= acked;
+      address_phase(device, address, ok);
       foreach (data[i]) begin
         if (ok) write_byte(data[i][15:8], acked);
         ok &= acked;
@@ -137,16 +144,8 @@ module oq_i2c_controller (
 
     static task automatic read_words(input logic [6:0] device, input logic [15:0] address,
                                      input int count, output logic [15:0] data[$], output bit ok);
-      bit acked;
-      ok = 1;
       data.delete();
-      start_condition();
-      write_byte({device, 1'b0}, acked);
-      ok &= acked;
-      if (ok) write_byte(address[15:8], acked);
-      ok &= acked;
-      if (ok) write_byte(address[7:0], acked);
-      ok &= acked;
+      address_phase(device, address, ok);
       if (!ok) begin
         stop_condition();
         return;
