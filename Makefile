@@ -192,9 +192,6 @@ model_name  = $($(1)_TOP)-$(call test_build,$(1))-$(subst $(eval) ,.,$(basename 
 model_dir   = $(BUILD)/model/$(call model_name,$(1))
 model_opt   = $(if $(filter $(call test_build,$(1)),$(MODEL_OPT_BUILDS)),$(MODEL_OPT),-O0)
 column_dir  = $(BUILD)/model/column-$(call column_key,$(call test_build,$(1)))
-# Model builds take no memory slot: the largest process of a full-size model
-# took 0.7 GB on the default build
-model_slots = 0
 
 # $(call column_library,BUILD,DIR): steps of the column library
 column_library = \
@@ -242,7 +239,6 @@ MODELS += $(call model_name,$(1))
 
 $(call model_dir,$(1))/status: $(call model_needs,$(1)) FORCE
 	-@nice -n $(call run_nice,$(1)) $$(PYTHON) scripts/testrun.py model --name $(call model_name,$(1)) --status $$@ \
-	  --slots $(call model_slots,$(1)) --slot-count $$(HEAVY_SLOTS) --slot-dir $$(BUILD)/test/.slots \
 	  $(if $(call model_needs,$(1)),--needs $(call model_needs,$(1))) -- \
 	  $$(call model_steps,$(1),$(call model_dir,$(1)))
 endef
@@ -305,10 +301,11 @@ elab:
 	@$(MAKE) -j$(ELAB_JOBS) $(addprefix elab-,$(filter $(ELAB_FIRST),$(BUILDS)) $(filter-out $(ELAB_FIRST),$(BUILDS)))
 
 # The largest build holds a memory slot of the test runs, so that make ci
-# can run the elaboration beside the tests
+# can run the elaboration beside the tests. Model builds take none, since the
+# largest process of a full-size model took 0.7 GB on the default build.
 ELAB_SLOTS ?= m512
-elab_hold   = $(PYTHON) scripts/testrun.py hold --slots $(if $(filter $(1),$(ELAB_SLOTS)),1,0) \
-                --slot-count $(HEAVY_SLOTS) --slot-dir $(BUILD)/test/.slots --
+elab_hold   = $(if $(filter $(1),$(ELAB_SLOTS)),$(PYTHON) scripts/testrun.py hold --slots 1 \
+                --slot-count $(HEAVY_SLOTS) --slot-dir $(BUILD)/test/.slots --)
 
 elab-%: FORCE
 	@mkdir -p $(BUILD)/elab/$*

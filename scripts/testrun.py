@@ -62,6 +62,23 @@ def take_slots(slot_dir, wanted, count):
     return held
 
 
+def held_slots(args):
+    """Take the run's memory slots, which are held until the process ends"""
+    if args.slots <= 0:
+        return []
+    return take_slots(Path(args.slot_dir), min(args.slots, args.slot_count), args.slot_count)
+
+
+def command_of(args):
+    return args.command[1:] if args.command[:1] == ["--"] else args.command
+
+
+def add_slot_arguments(parser):
+    parser.add_argument("--slots", type=int, default=0)
+    parser.add_argument("--slot-count", type=int, default=2)
+    parser.add_argument("--slot-dir", default="build/test/.slots")
+
+
 def record(run_dir, test, seed, result, seconds, reason):
     (run_dir / "result").write_text(f"{result}\t{seconds:.1f}\t{reason}\n")
     print(f"{test:<24} {seed:>6}  {result:<12} {seconds:7.1f} s  {reason}")
@@ -81,10 +98,7 @@ def run(args):
                f"model not built, see {Path(args.model).parent / 'build.log'}")
         return
 
-    slots = []
-    if args.slots > 0:
-        slots = take_slots(Path(args.slot_dir), min(args.slots, args.slot_count),
-                           args.slot_count)
+    slots = held_slots(args)
 
     # The run folder sees the tree through links, so that file lists resolve
     # and files the testbench writes stay in the folder
@@ -93,7 +107,7 @@ def run(args):
         if entry.name not in SKIPPED and not link.is_symlink():
             link.symlink_to(entry)
 
-    command = args.command[1:] if args.command[:1] == ["--"] else args.command
+    command = command_of(args)
     start = time.monotonic()
     timed_out = False
     with open(run_dir / "sim.log", "w") as log:
@@ -150,8 +164,8 @@ def split_steps(command):
 
 
 def model(args):
-    """Compile one model, holding its memory slots, and write its state
-    (built or failed) into the status file; the build log stays beside it.
+    """Compile one model and write its state (built or failed) into the
+    status file; the build log stays beside it.
     The command may hold several steps joined by --then, which run in turn
     until one fails."""
     status_file = Path(args.status)
@@ -162,11 +176,7 @@ def model(args):
             status_file.write_text("failed\t0.0\n")
             print(f"model {args.name:<40} failed: {needed} was not built")
             return
-    slots = []
-    if args.slots > 0:
-        slots = take_slots(Path(args.slot_dir), min(args.slots, args.slot_count),
-                           args.slot_count)
-    command = args.command[1:] if args.command[:1] == ["--"] else args.command
+    command = command_of(args)
     log_path = status_file.parent / "build.log"
     start = time.monotonic()
     returncode = 0
@@ -217,12 +227,8 @@ def model_make(args):
 
 def hold(args):
     """Run a command while holding memory slots, with its exit code"""
-    slots = []
-    if args.slots > 0:
-        slots = take_slots(Path(args.slot_dir), min(args.slots, args.slot_count),
-                           args.slot_count)
-    command = args.command[1:] if args.command[:1] == ["--"] else args.command
-    return subprocess.run(command).returncode
+    slots = held_slots(args)
+    return subprocess.run(command_of(args)).returncode
 
 
 # -----------------------------------------------------------------------------
@@ -299,18 +305,13 @@ def main():
     run_parser.add_argument("--seed", required=True)
     run_parser.add_argument("--timeout", type=float, required=True)
     run_parser.add_argument("--refused", required=True)
-    run_parser.add_argument("--slots", type=int, default=0)
-    run_parser.add_argument("--slot-count", type=int, default=2)
-    run_parser.add_argument("--slot-dir", default="build/test/.slots")
+    add_slot_arguments(run_parser)
     run_parser.add_argument("--model", default="")
     run_parser.add_argument("command", nargs=argparse.REMAINDER)
 
     model_parser = commands.add_parser("model")
     model_parser.add_argument("--name", required=True)
     model_parser.add_argument("--status", required=True)
-    model_parser.add_argument("--slots", type=int, default=0)
-    model_parser.add_argument("--slot-count", type=int, default=2)
-    model_parser.add_argument("--slot-dir", default="build/test/.slots")
     model_parser.add_argument("--needs", action="append", default=[])
     model_parser.add_argument("command", nargs=argparse.REMAINDER)
 
@@ -323,9 +324,7 @@ def main():
     model_make_parser.add_argument("--large-kb", type=int, required=True)
 
     hold_parser = commands.add_parser("hold")
-    hold_parser.add_argument("--slots", type=int, default=0)
-    hold_parser.add_argument("--slot-count", type=int, default=2)
-    hold_parser.add_argument("--slot-dir", default="build/test/.slots")
+    add_slot_arguments(hold_parser)
     hold_parser.add_argument("command", nargs=argparse.REMAINDER)
 
     report_parser = commands.add_parser("report")
