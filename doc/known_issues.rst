@@ -14,12 +14,13 @@ Missed targets
 ==============
 
 - The CI run (``make ci``) takes longer than its ten-minute aim. The last
-  run of ``.ci/run`` took 1,117 s on 8 cores, within the twenty minutes
-  asked of it. Its longest chains are the default build's model (column
-  library and model ready after about 280 s) followed by
-  ``top_matrix_config_sample`` (498 s) and ``top_peak`` (417 s), and the
-  models of the builds that run short tests only, which are built at a
-  lower priority and were ready after 631 to 728 s.
+  run of ``.ci/run`` took 901 s on 8 cores with no other work on the
+  machine, and the one before it 1,117 s beside other work, within the
+  twenty minutes asked of it. In the latter run the longest chains were the
+  default build's model (column library and model ready after about 280 s)
+  followed by ``top_matrix_config_sample`` (498 s) and ``top_peak``
+  (417 s), and the models of the builds that run short tests only, which
+  are built at a lower priority and were ready after 631 to 728 s.
 - The layout estimate of ``make synth-top`` misses the 384 MHz periphery
   clock by 309 ps, so the target fails, although every path meets the
   clock in the synthesis timing (+48 ps at 384 MHz, +1,584 ps at 40 MHz).
