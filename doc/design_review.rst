@@ -375,7 +375,8 @@ fixed in the RTL, and the table names the test that covers it.
        stations (``oq_station_checks``), and the column library is verilated
        with the passes that kept per-station names switched off.
      - ``superpixel``, ``column``, ``column8``, ``chain`` in both
-       simulators; ``scripts/column_bench.cpp``
+       simulators; ``top_peak`` and ``top_matrix_config_sample`` run times
+       in ``make test``
    * - 22
      - Verilator inlined every task of the top-level testbench into one
        function of 400,000 lines, which gcc took minutes to compile for every
