@@ -453,16 +453,21 @@ CI_BESIDE_TEST ?= lint mutants elab
 CI_AFTER_TEST  ?=
 
 ci:
-	@start=$$SECONDS; failed=""; mkdir -p $(BUILD); \
-	( status=0; $(MAKE) -j$(TEST_JOBS) test > $(BUILD)/ci_test.log 2>&1 || status=$$?; echo $$status > $(BUILD)/ci_test.status ) & \
+	@start=$$SECONDS; failed=""; durations=""; mkdir -p $(BUILD); \
+	( step=$$SECONDS; status=0; $(MAKE) -j$(TEST_JOBS) test > $(BUILD)/ci_test.log 2>&1 || status=$$?; \
+	  echo "$$status $$((SECONDS - step))" > $(BUILD)/ci_test.status ) & \
 	for target in $(CI_BESIDE_TEST); do \
-	  nice -n $(LOW_NICE) $(MAKE) $$target || failed="$$failed $$target"; \
+	  step=$$SECONDS; nice -n $(LOW_NICE) $(MAKE) $$target || failed="$$failed $$target"; \
+	  durations="$$durations $$target=$$((SECONDS - step))"; \
 	done; \
 	wait; cat $(BUILD)/ci_test.log; \
-	test "$$(cat $(BUILD)/ci_test.status)" = 0 || failed="$$failed test"; \
+	set -- $$(cat $(BUILD)/ci_test.status); \
+	test "$$1" = 0 || failed="$$failed test"; durations="$$durations test=$$2"; \
 	for target in $(CI_AFTER_TEST); do \
-	  $(MAKE) $$target || failed="$$failed $$target"; \
+	  step=$$SECONDS; $(MAKE) $$target || failed="$$failed $$target"; \
+	  durations="$$durations $$target=$$((SECONDS - step))"; \
 	done; \
+	for duration in $$durations; do echo "make ci step $${duration%%=*} took $${duration#*=} s"; done; \
 	echo "make ci took $$((SECONDS - start)) s with $(JOBS) jobs"; \
 	test -z "$$failed" || { echo "make ci failed:$$failed"; exit 1; }; \
 	echo "make ci passed"
