@@ -1100,32 +1100,55 @@ in ``PER_LOST_HITS`` and not per column.
 The chip-wide counters are listed below. The address is given for the low
 half, and the high half follows it.
 
-======= ======================== ========= =====================================
-Address Name                     Domain    Counts
-======= ======================== ========= =====================================
-0x3000  ``BX_UPSETS``            bx        upsets corrected in the bx domain
-                                           outside the columns
-0x3002  ``FAST_CORRECTED``       bx        fast-command symbols corrected
-0x3004  ``FAST_DROPPED``         bx        fast-command symbols dropped
-0x3006  ``FAST_TRIGGERS``        bx        TRIGGER commands that acted
-0x3008  ``FAST_BCRS``            bx        BCR commands that acted
-0x300A  ``FAST_ECRS``            bx        ECR commands that acted
-0x300C  ``FAST_CALS``            bx        CAL commands that acted
-0x3100  ``PER_UPSETS``           periphery upsets corrected in the periphery
-0x3102  ``PER_LOST_PACKETS``     periphery packets of a sorter store discarded
-                                           after an uncorrectable pointer error,
-                                           and packets that the framer drops
-                                           (see `Labels of older crossings`_)
-0x3104  ``PER_LOST_HITS``        periphery hits of those packets
-0x3106  ``TRIGGERS_ACCEPTED``    periphery triggers queued by the matcher
-0x3108  ``TRIGGERS_REFUSED``     periphery triggers refused with 32 pending or
-                                           dropped by a bx reset
-0x310A  ``UNMATCHED_PACKETS``    periphery packets in no trigger window, all
-                                           columns
-0x310C  ``TRUNCATED_EVENTS``     periphery events marked truncated
-0x3F00  ``COUNTER_CLEAR``        --        write only: [0] clear bx counters,
-                                           [1] clear periphery counters
-======= ======================== ========= =====================================
+======= ============================ ========= =====================================
+Address Name                         Domain    Counts
+======= ============================ ========= =====================================
+0x3000  ``BX_UPSETS``                bx        upsets corrected in the bx domain
+                                               outside the columns
+0x3002  ``FAST_CORRECTED``           bx        fast-command symbols corrected
+0x3004  ``FAST_DROPPED``             bx        fast-command symbols dropped
+0x3006  ``FAST_TRIGGERS``            bx        TRIGGER commands that acted
+0x3008  ``FAST_BCRS``                bx        BCR commands that acted
+0x300A  ``FAST_ECRS``                bx        ECR commands that acted
+0x300C  ``FAST_CALS``                bx        CAL commands that acted
+0x3010  ``TOTAL_HITS``               bx        ``HITS`` of every column
+0x3012  ``TOTAL_LOST_HITS``          bx        ``LOST_HITS`` of every column
+0x3014  ``TOTAL_OVERFLOW_PACKETS``   bx        ``OVERFLOW_PACKETS`` of every column
+0x3016  ``TOTAL_OVERFLOW_HITS``      bx        ``OVERFLOW_HITS`` of every column
+0x3100  ``PER_UPSETS``               periphery upsets corrected in the periphery
+0x3102  ``PER_LOST_PACKETS``         periphery packets of a sorter store discarded
+                                               after an uncorrectable pointer error,
+                                               and packets that the framer drops
+                                               (see `Labels of older crossings`_)
+0x3104  ``PER_LOST_HITS``            periphery hits of those packets
+0x3106  ``TRIGGERS_ACCEPTED``        periphery triggers queued by the matcher
+0x3108  ``TRIGGERS_REFUSED``         periphery triggers refused with 32 pending or
+                                               dropped by a bx reset
+0x310A  ``UNMATCHED_PACKETS``        periphery packets in no trigger window, all
+                                               columns
+0x310C  ``TRUNCATED_EVENTS``         periphery events marked truncated
+0x3F00  ``COUNTER_CLEAR``            --        write only: [0] clear bx counters,
+                                               [1] clear periphery counters
+======= ============================ ========= =====================================
+
+The four totals (0x3010 to 0x3017) are bx counters of their own and follow
+the rules of the column counters: bit 0 of ``COUNTER_CLEAR`` and the bx reset
+clear them, and the periphery reset leaves them counting. In every cycle a
+total is incremented by the sum of that cycle's increments to its counter in
+all columns, so increments that meet in one cycle are all counted. The sum is
+added in two registered stages, first over groups of 16 columns and then over
+the groups, so a total takes an increment one bx cycle after the column
+counter does. Reads and clears of a total act one bx cycle later than those
+of a column counter, so the timing rules of `Timing`_ hold for the totals
+exactly as stated there. A total saturates on its own value. It equals the
+sum of its column counters, read in the same way, as long as neither the
+total nor any of those column counters has saturated.
+
+In triggerless mode the hits delivered on the lanes plus ``TOTAL_LOST_HITS``,
+``TOTAL_OVERFLOW_HITS`` and ``PER_LOST_HITS`` equal the hits on unmasked
+pixels of the whole matrix, under the same conditions as the balance of one
+column given above, apart from the sorter store and the framer's labels, whose
+losses ``PER_LOST_HITS`` holds.
 
 The register addresses CORRECTED_LO to DROPPED_HI (0x0020 to 0x0023) are
 aliases of ``FAST_CORRECTED`` and ``FAST_DROPPED`` (0x3002 to 0x3005). An

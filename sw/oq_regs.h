@@ -147,6 +147,13 @@
 #define OQ_CNT_FAST_BCRS              0x3008u
 #define OQ_CNT_FAST_ECRS              0x300Au
 #define OQ_CNT_FAST_CALS              0x300Cu
+
+// Column counters summed over every column, bx domain
+#define OQ_CNT_TOTAL_HITS             0x3010u
+#define OQ_CNT_TOTAL_LOST_HITS        0x3012u
+#define OQ_CNT_TOTAL_OVERFLOW_PACKETS 0x3014u
+#define OQ_CNT_TOTAL_OVERFLOW_HITS    0x3016u
+
 #define OQ_CNT_PER_UPSETS             0x3100u
 #define OQ_CNT_PER_LOST_PACKETS       0x3102u
 #define OQ_CNT_PER_LOST_HITS          0x3104u
