@@ -75,7 +75,8 @@ module oq_seu_access
 
   assign column_ok = !chip_wide && (int'(index) < N_COLUMNS);
   assign bx_counter  = (column_ok && (int'(kind) < COLUMN_BX_COUNTERS))
-                    || (chip_wide && (index == PAGE_BX) && (int'(kind) < BX_COUNTERS));
+                    || (chip_wide && (index == PAGE_BX) && (int'(kind) < BX_COUNTERS))
+                    || (chip_wide && (index == PAGE_TOTAL) && (int'(kind) < TOTAL_COUNTERS));
   assign per_counter = (column_ok && (kind inside {COL_LATE_PACKETS, COL_UNMATCHED_PACKETS}))
                     || (chip_wide && (index == PAGE_PER) && (int'(kind) < PER_COUNTERS));
 

@@ -172,17 +172,124 @@ module oq_seu_bx_bank
   end
 
   // ---------------------------------------------------------------------------
+  // Chip-wide totals of the column counters
+  // ---------------------------------------------------------------------------
+
+  // The sums take the raw increments, so a total counts one cycle after its
+  // column counters. Its clear and its read follow one cycle late to match.
+  localparam int TOTAL_HITS_W = $clog2(N_COLUMNS * ((1 << HITS_W) - 1) + 1);
+  localparam int TOTAL_LOST_W = $clog2(N_COLUMNS * ((1 << LOST_W) - 1) + 1);
+  localparam int TOTAL_PACKETS_W = $clog2(N_COLUMNS + 1);
+
+  logic      [   TOTAL_HITS_W-1:0] total_hits;
+  logic      [   TOTAL_LOST_W-1:0] total_lost_hits;
+  logic      [TOTAL_PACKETS_W-1:0] total_overflow_packets;
+  logic      [   TOTAL_HITS_W-1:0] total_overflow_hits;
+  logic                            total_clear_r;
+  oq_count_t                       total_count            [TOTAL_COUNTERS];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      total_clear_r <= 1'b0;
+    end else begin
+      total_clear_r <= i_clear;
+    end
+  end
+
+  oq_seu_sum #(
+      .N    (N_COLUMNS),
+      .WIDTH(HITS_W)
+  ) u_hits_sum (
+      .i_clk   (i_clk),
+      .i_rst_n (i_rst_n),
+      .i_values(i_hits_inc),
+      .o_sum   (total_hits)
+  );
+
+  oq_seu_sum #(
+      .N    (N_COLUMNS),
+      .WIDTH(LOST_W)
+  ) u_lost_hits_sum (
+      .i_clk   (i_clk),
+      .i_rst_n (i_rst_n),
+      .i_values(i_lost_hits_inc),
+      .o_sum   (total_lost_hits)
+  );
+
+  oq_seu_sum #(
+      .N    (N_COLUMNS),
+      .WIDTH(1)
+  ) u_overflow_packets_sum (
+      .i_clk   (i_clk),
+      .i_rst_n (i_rst_n),
+      .i_values(i_overflow_packets_inc),
+      .o_sum   (total_overflow_packets)
+  );
+
+  oq_seu_sum #(
+      .N    (N_COLUMNS),
+      .WIDTH(HITS_W)
+  ) u_overflow_hits_sum (
+      .i_clk   (i_clk),
+      .i_rst_n (i_rst_n),
+      .i_values(i_overflow_hits_inc),
+      .o_sum   (total_overflow_hits)
+  );
+
+  oq_seu_counter #(
+      .INC_W(TOTAL_HITS_W)
+  ) u_total_hits (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_clear(total_clear_r),
+      .i_inc  (total_hits),
+      .o_count(total_count[int'(COL_HITS)])
+  );
+
+  oq_seu_counter #(
+      .INC_W(TOTAL_LOST_W)
+  ) u_total_lost_hits (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_clear(total_clear_r),
+      .i_inc  (total_lost_hits),
+      .o_count(total_count[int'(COL_LOST_HITS)])
+  );
+
+  oq_seu_counter #(
+      .INC_W(TOTAL_PACKETS_W)
+  ) u_total_overflow_packets (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_clear(total_clear_r),
+      .i_inc  (total_overflow_packets),
+      .o_count(total_count[int'(COL_OVERFLOW_PACKETS)])
+  );
+
+  oq_seu_counter #(
+      .INC_W(TOTAL_HITS_W)
+  ) u_total_overflow_hits (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_clear(total_clear_r),
+      .i_inc  (total_overflow_hits),
+      .o_count(total_count[int'(COL_OVERFLOW_HITS)])
+  );
+
+  // ---------------------------------------------------------------------------
   // Read
   // ---------------------------------------------------------------------------
 
   // Two registered levels: sixteen columns per group, then the groups. The
   // counters are sampled in the cycle of i_read.
-  oq_count_t             column_value [GROUPS*MUX_WAYS];
-  oq_count_t             group_value_r[         GROUPS];
-  oq_count_t             chip_value_r;
-  logic                  chip_r;
-  logic      [WAY_W-1:0] group_r;
-  oq_count_t             value_r;
+  oq_count_t              column_value [GROUPS*MUX_WAYS];
+  oq_count_t              group_value_r[         GROUPS];
+  oq_count_t              chip_value_r;
+  logic                   chip_r;
+  logic                   total_r;
+  logic      [ WAY_W-1:0] group_r;
+  logic      [KIND_W-1:0] kind_r;
+  oq_count_t              value_r;
 
   always_comb begin
     for (int c = 0; c < GROUPS * MUX_WAYS; c++) begin
@@ -209,13 +316,22 @@ module oq_seu_bx_bank
         end
       end
       chip_r  <= i_read_chip;
+      total_r <= i_read_chip && (i_read_index == PAGE_TOTAL);
       group_r <= i_read_index[INDEX_W-1:WAY_W];
+      kind_r  <= i_read_kind;
     end
   end
 
   always_ff @(posedge i_clk) begin
     value_r <= chip_value_r;
-    if (!chip_r) begin
+    if (total_r) begin
+      value_r <= '0;
+      for (int k = 0; k < TOTAL_COUNTERS; k++) begin
+        if (kind_r == KIND_W'(k)) begin
+          value_r <= total_count[k];
+        end
+      end
+    end else if (!chip_r) begin
       value_r <= '0;
       for (int g = 0; g < GROUPS; g++) begin
         if (group_r == WAY_W'(g)) begin
@@ -242,6 +358,44 @@ module oq_seu_bx_bank
     i_read && !i_read_chip |->
       (int'(i_read_index) < N_COLUMNS) && (int'(i_read_kind) < COLUMN_BX_COUNTERS))
   else $error("oq_seu_bx_bank: read of column %0d counter %0d", i_read_index, i_read_kind);
+
+  // A total equals the sum of its column counters one cycle before, as long
+  // as neither it nor any of them saturated
+  logic [COUNT_W+INDEX_W-1:0] column_sum         [TOTAL_COUNTERS];
+  logic [COUNT_W+INDEX_W-1:0] column_sum_r       [TOTAL_COUNTERS];
+  logic [ TOTAL_COUNTERS-1:0] column_saturated;
+  logic [ TOTAL_COUNTERS-1:0] column_saturated_r;
+
+  always_comb begin
+    for (int k = 0; k < TOTAL_COUNTERS; k++) begin
+      column_sum[k]       = '0;
+      column_saturated[k] = 1'b0;
+      for (int c = 0; c < N_COLUMNS; c++) begin
+        column_sum[k] += (COUNT_W + INDEX_W)'(column_count[c][k]);
+        column_saturated[k] |= column_count[c][k] == '1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      column_saturated_r <= '0;
+      for (int k = 0; k < TOTAL_COUNTERS; k++) begin
+        column_sum_r[k] <= '0;
+      end
+    end else begin
+      column_saturated_r <= column_saturated;
+      column_sum_r       <= column_sum;
+    end
+  end
+
+  for (genvar k = 0; k < TOTAL_COUNTERS; k++) begin : g_total_check
+    a_total_sum :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !column_saturated_r[k] && (total_count[k] != '1) |->
+        (COUNT_W + INDEX_W)'(total_count[k]) == column_sum_r[k])
+    else $error("oq_seu_bx_bank: total %0d differs from its column sum", k);
+  end
 `endif
 
 endmodule

@@ -45,6 +45,10 @@ package oq_seu_pkg;
 
   localparam int BX_COUNTERS = 7;
 
+  // Column counters of the bx domain summed over every column, in the order
+  // of their column counters
+  localparam int TOTAL_COUNTERS = 4;
+
   // Chip-wide counters of the periphery
   typedef enum logic [KIND_W-1:0] {
     PER_UPSETS        = 3'd0,
@@ -67,6 +71,7 @@ package oq_seu_pkg;
   // Column C, counter K, half H at 16 C + 2 K + H below 0x1000
   localparam int OFFSET_CHIP_BIT = 12;
   localparam logic [INDEX_W-1:0] PAGE_BX = 8'h00;
+  localparam logic [INDEX_W-1:0] PAGE_TOTAL = 8'h01;
   localparam logic [INDEX_W-1:0] PAGE_PER = 8'h10;
   localparam oq_cnt_offset_t OFFSET_CLEAR = 13'h1F00;
 

@@ -26,9 +26,12 @@ module tb_seu;
   localparam longint COUNT_MAX = 64'hFFFF_FFFF;
 
   // Counter numbering of the models: column C counter K is 8 C + K, the bx
-  // chip-wide counters follow at BX_BASE and the periphery ones at PER_BASE
+  // chip-wide counters follow at BX_BASE, the totals of the column counters
+  // at TOTAL_BASE and the periphery ones at PER_BASE
   localparam int BX_BASE     = 8 * N_SP_COLS;
-  localparam int PER_BASE    = BX_BASE + 8;
+  localparam int TOTAL_BASE  = BX_BASE + 8;
+  localparam int TOTALS      = 4;
+  localparam int PER_BASE    = TOTAL_BASE + 8;
   localparam int N_MODEL     = PER_BASE + 8;
   localparam int K_HITS      = 0;
   localparam int K_LOST      = 1;
@@ -166,6 +169,8 @@ module tb_seu;
   bit     per_traffic;
   bit     saturate_lost;
   bit     saturate_loss;
+  bit     saturate_total;
+  bit     every_column;
   int     scrub_upsets;
 
   function automatic longint add(longint value, longint amount);
@@ -191,6 +196,7 @@ module tb_seu;
       return 8 * column + kind;
     end
     if (offset >= 16'h1000 && offset <= 16'h100D) return BX_BASE + (offset - 16'h1000) / 2;
+    if (offset >= 16'h1010 && offset <= 16'h1017) return TOTAL_BASE + (offset - 16'h1010) / 2;
     if (offset >= 16'h1100 && offset <= 16'h110D) return PER_BASE + (offset - 16'h1100) / 2;
     return -1;
   endfunction
@@ -198,6 +204,7 @@ module tb_seu;
   // bx increments of the cycle ending at this edge
   always @(posedge bx_clk) begin
     longint upsets;
+    longint sums[TOTALS];
     bx_edge++;
     if (bx_edge > WATCHDOG) begin
       $display("TEST FAILED: watchdog after %0d bx cycles", bx_edge);
@@ -220,13 +227,19 @@ module tb_seu;
       latch_known = 1;
       latch       = 0;
     end else if (bx_started) begin
+      sums = '{default: 0};
       for (int c = 0; c < N_SP_COLS; c++) begin
+        sums[K_HITS]     += hits_inc[c];
+        sums[K_LOST]     += lost_inc[c];
+        sums[K_OVF_PKT]  += ovf_pkt_inc[c];
+        sums[K_OVF_HITS] += ovf_hits_inc[c];
         model[8*c+K_HITS]     = add(model[8*c+K_HITS], hits_inc[c]);
         model[8*c+K_LOST]     = add(model[8*c+K_LOST], lost_inc[c]);
         model[8*c+K_OVF_PKT]  = add(model[8*c+K_OVF_PKT], ovf_pkt_inc[c]);
         model[8*c+K_OVF_HITS] = add(model[8*c+K_OVF_HITS], ovf_hits_inc[c]);
         model[8*c+K_UPSETS]   = add(model[8*c+K_UPSETS], longint'(col_upset_inc[c]) + eoc_upset[c]);
       end
+      for (int k = 0; k < TOTALS; k++) model[TOTAL_BASE+k] = add(model[TOTAL_BASE+k], sums[k]);
       upsets = $countones(bx_upset) + scrub_upsets;
       scrub_upsets = 0;
       model[BX_BASE+0] = add(model[BX_BASE+0], upsets);
@@ -363,12 +376,18 @@ module tb_seu;
   always @(negedge bx_clk) begin
     for (int c = 0; c < N_SP_COLS; c++) begin
       hits_inc[c]      = bx_traffic && $urandom_range(3) == 0 ? HITS_W'($urandom_range(SP_PIXELS)) : '0;
-      lost_inc[c]      = saturate_lost && c == 0 ? '1 :
+      lost_inc[c]      = (saturate_lost && c == 0) || saturate_total ? '1 :
                          bx_traffic && $urandom_range(7) == 0 ? LOST_W'($urandom_range(40)) : '0;
       ovf_pkt_inc[c]   = bx_traffic && $urandom_range(15) == 0;
       ovf_hits_inc[c]  = ovf_pkt_inc[c] ? HITS_W'($urandom_range(SP_PIXELS, 1)) : '0;
       col_upset_inc[c] = bx_traffic && $urandom_range(15) == 0 ? UPSET_W'($urandom) : '0;
       eoc_upset[c]     = bx_traffic && $urandom_range(7) == 0;
+      if (every_column) begin
+        hits_inc[c]     = HITS_W'(SP_PIXELS);
+        lost_inc[c]     = '1;
+        ovf_pkt_inc[c]  = 1'b1;
+        ovf_hits_inc[c] = HITS_W'(SP_PIXELS);
+      end
     end
     bx_upset = bx_traffic ? BX_SOURCES'($urandom) & BX_SOURCES'($urandom) : '0;
     fast     = bx_traffic ? 6'($urandom) : '0;
@@ -424,6 +443,7 @@ module tb_seu;
       for (int k = 0; k <= K_UNMATCHED; k++) read_counter(column_offset(c, k, 0));
     end
     for (int i = 0; i < 7; i++) read_counter(16'h1000 + 2 * i);
+    for (int i = 0; i < TOTALS; i++) read_counter(16'h1010 + 2 * i);
     for (int i = 0; i < 7; i++) read_counter(16'h1100 + 2 * i);
   endtask
 
@@ -456,7 +476,7 @@ module tb_seu;
       end else if (draw < 60) begin
         access(0, column_offset(column, $urandom_range(7), $urandom_range(1)));
       end else if (draw < 70) begin
-        read_counter(16'h1000 + 2 * $urandom_range(7));
+        read_counter(16'h1000 + 2 * $urandom_range(15));
       end else if (draw < 80) begin
         per_quiet(1);
         read_counter(($urandom_range(1) ? 16'h1100 + 2 * $urandom_range(7) :
@@ -475,7 +495,7 @@ module tb_seu;
       end else begin
         // Low half of one counter, then another's low half, then a high half
         access(0, column_offset(column, K_HITS, 0));
-        access(0, 16'h1000 + 2 * $urandom_range(6));
+        access(0, 16'h1000 + 2 * $urandom_range(10));
         access(0, column_offset(column, K_HITS, 1));
       end
       repeat ($urandom_range(3)) @(negedge bx_clk);
@@ -512,6 +532,7 @@ module tb_seu;
     repeat (300) @(negedge bx_clk);
     bx_reset(3);
     read_counter(column_offset(1, K_HITS, 0));
+    read_counter(16'h1010);
     per_quiet(1);
     read_counter(16'h1100);
     per_quiet(0);
@@ -523,6 +544,7 @@ module tb_seu;
     read_counter(column_offset(2, K_LATE, 0));
     per_quiet(0);
     read_counter(column_offset(2, K_HITS, 0));
+    for (int i = 0; i < TOTALS; i++) read_counter(16'h1010 + 2 * i);
     repeat (300) @(negedge bx_clk);
 
     // Access while the periphery is held in reset: zero and the latch zeroed
@@ -568,6 +590,67 @@ module tb_seu;
   endtask
 
   // ---------------------------------------------------------------------------
+  // Totals of the column counters
+  // ---------------------------------------------------------------------------
+
+  // Low half now, high half once the count has carried into it under
+  // traffic: the latch must hold the high half of the moment of the low read
+  task automatic total_atomic(int total);
+    longint low_read;
+    int     waited;
+    access(0, 16'h1010 + 2 * total);
+    low_read = model[TOTAL_BASE+total];
+    while (model[TOTAL_BASE+total][31:16] == low_read[31:16] && waited < 40_000) begin
+      @(negedge bx_clk);
+      waited++;
+    end
+    access(0, 16'h1010 + 2 * total + 1);
+    if (model[TOTAL_BASE+total][31:16] == low_read[31:16])
+      fail($sformatf("total %0d: high half did not move while the latch was held", total));
+  endtask
+
+  // Every column counts at full increment in one cycle
+  task automatic totals_every_column();
+    longint expected[TOTALS];
+    expected = '{N_SP_COLS * SP_PIXELS, N_SP_COLS * (2 ** LOST_W - 1), N_SP_COLS, N_SP_COLS * SP_PIXELS};
+    bx_traffic = 0;
+    repeat (4) @(negedge bx_clk);
+    access(1, 16'h1F00, 16'h0001);
+    repeat (4) @(negedge bx_clk);
+    every_column = 1;
+    @(negedge bx_clk);
+    every_column = 0;
+    repeat (4) @(negedge bx_clk);
+    for (int i = 0; i < TOTALS; i++) begin
+      read_counter(16'h1010 + 2 * i);
+      if (model[TOTAL_BASE+i] != expected[i])
+        fail($sformatf("total %0d: model holds %0d after one cycle of every column, expected %0d", i,
+                       model[TOTAL_BASE+i], expected[i]));
+    end
+    bx_traffic = 1;
+  endtask
+
+  // TOTAL_LOST_HITS saturates while no column counter does, then a clear
+  // under traffic restarts it
+  task automatic totals_saturation();
+    int cycles;
+    cycles = int'(COUNT_MAX / (N_SP_COLS * (2 ** LOST_W - 1))) + 8;
+    bx_traffic     = 0;
+    saturate_total = 1;
+    repeat (cycles) @(negedge bx_clk);
+    saturate_total = 0;
+    read_counter(16'h1012);
+    read_counter(column_offset(N_SP_COLS - 1, K_LOST, 0));
+    if (model[TOTAL_BASE+K_LOST] != COUNT_MAX || model[8*(N_SP_COLS-1)+K_LOST] == COUNT_MAX)
+      fail("total saturation: the total did not saturate alone, the case is wrong");
+    bx_traffic = 1;
+    repeat (50) @(negedge bx_clk);
+    read_counter(16'h1012);
+    access(1, 16'h1F00, 16'h0001);
+    for (int i = 0; i < TOTALS; i++) read_counter(16'h1010 + 2 * i);
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Main
   // ---------------------------------------------------------------------------
 
@@ -582,6 +665,8 @@ module tb_seu;
     per_traffic   = 0;
     saturate_lost = 0;
     saturate_loss = 0;
+    saturate_total = 0;
+    every_column  = 0;
     latch_known   = 0;
     repeat (4) @(negedge bx_clk);
     bx_rst_n  = 1'b1;
@@ -599,6 +684,9 @@ module tb_seu;
     per_quiet(0);
 
     random_accesses(RANDOM_OPS);
+    totals_every_column();
+    for (int i = 0; i < TOTALS; i++) total_atomic(i);
+    totals_saturation();
     saturation();
     resets();
     scrubber_upsets();

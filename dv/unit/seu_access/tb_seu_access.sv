@@ -114,6 +114,7 @@ module tb_seu_access;
 
   longint column_model[N_SP_COLS][COLUMN_BX_COUNTERS];
   longint chip_model[BX_COUNTERS];
+  longint total_model[TOTAL_COUNTERS];
   longint late_model[N_SP_COLS];
   longint unmatched_model[N_SP_COLS];
   longint per_model[PER_COUNTERS];
@@ -142,6 +143,12 @@ module tb_seu_access;
     bx_cycle++;
     if (bx_rst_n) begin
       for (int c = 0; c < N_SP_COLS; c++) begin
+        total_model[COL_HITS] = saturate(total_model[COL_HITS] + hits_inc[c]);
+        total_model[COL_LOST_HITS] = saturate(total_model[COL_LOST_HITS] + lost_hits_inc[c]);
+        total_model[COL_OVERFLOW_PACKETS] =
+          saturate(total_model[COL_OVERFLOW_PACKETS] + overflow_packets_inc[c]);
+        total_model[COL_OVERFLOW_HITS] =
+          saturate(total_model[COL_OVERFLOW_HITS] + overflow_hits_inc[c]);
         column_model[c][COL_HITS] = saturate(column_model[c][COL_HITS] + hits_inc[c]);
         column_model[c][COL_LOST_HITS] = saturate(column_model[c][COL_LOST_HITS] + lost_hits_inc[c]);
         column_model[c][COL_OVERFLOW_PACKETS] =
@@ -286,6 +293,23 @@ module tb_seu_access;
     end
   endtask
 
+  task automatic check_total_live(int total);
+    logic [15:0] low;
+    logic [15:0] high;
+    int          latency;
+    longint      expected;
+    @(posedge bx_clk);
+    #2;
+    expected = total_model[total];
+    access(1'b0, 32'h3010 + 2 * total, '0, low, latency);
+    if (latency != ACK_LOCAL) fail($sformatf("total read: acknowledge after %0d cycles", latency));
+    access(1'b0, 32'h3010 + 2 * total + 1, '0, high, latency);
+    checks++;
+    if ({high, low} != expected[31:0]) begin
+      fail($sformatf("total %0d: read %h, expected %h", total, {high, low}, expected[31:0]));
+    end
+  endtask
+
   task automatic quiet_periphery();
     per_traffic = 1'b0;
     repeat (20) @(posedge per_clk);
@@ -295,6 +319,7 @@ module tb_seu_access;
     if (bx) begin
       foreach (column_model[c, k]) column_model[c][k] = 0;
       foreach (chip_model[k]) chip_model[k] = 0;
+      foreach (total_model[k]) total_model[k] = 0;
     end
     if (per) begin
       foreach (late_model[c]) late_model[c] = 0;
@@ -347,6 +372,15 @@ module tb_seu_access;
       check_bx_live(column, kind);
     end
 
+    // Totals of the column counters under the same traffic
+    for (int i = 0; i < 40; i++) begin
+      int total;
+      total = $urandom_range(TOTAL_COUNTERS - 1);
+      check_total_live(total);
+    end
+    access(1'b0, 32'h3010 + 2 * TOTAL_COUNTERS, '0, data, latency);
+    if (data != 0 || latency != ACK_LOCAL) fail("unlisted address after the totals");
+
     // Periphery reads after the periphery goes quiet
     quiet_periphery();
     for (int c = 0; c < N_SP_COLS; c++) begin
@@ -379,6 +413,7 @@ module tb_seu_access;
     repeat (4) @(posedge bx_clk);
     read_bx(column_address(3 % N_SP_COLS, COL_HITS), column_model[3 % N_SP_COLS][COL_HITS],
             "hits after clear");
+    read_bx(32'h3010, total_model[COL_HITS], "total hits after clear");
 
     // Periphery reset: every read is answered within the bound, with 0
     per_traffic = 1'b1;
@@ -409,6 +444,7 @@ module tb_seu_access;
     #1;
     bx_rst_n = 1'b1;
     read_bx(32'h3000 + 2 * FAST_TRIGGERS, 0, "fast triggers after bx reset");
+    read_bx(32'h3010 + 2 * COL_OVERFLOW_HITS, 0, "total overflow hits after bx reset");
     for (int c = 0; c < N_SP_COLS; c++) begin
       read_per(column_address(c, COL_LATE_PACKETS), late_model[c], "late after bx reset", 1'b1);
     end
