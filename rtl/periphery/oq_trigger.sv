@@ -44,6 +44,7 @@ module oq_trigger
     output logic               o_unmatched_inc,
     output logic [  COL_W-1:0] o_unmatched_column,
     output logic               o_truncated_inc,
+    output logic               o_truncated_packets_inc,
     output logic               o_upset
 );
 
@@ -290,6 +291,8 @@ module oq_trigger
   oq_time_t             next_start;
   oq_time_t             pending_crossing;
   logic                 restart_held;
+  oq_time_t             drop_crossing_r;
+  logic                 drop_covered;
 
   logic                 queue_mismatch;
 
@@ -309,6 +312,8 @@ module oq_trigger
       .i_discard         (class_discard),
       .i_check_crossing  (input_r.record.crossing),
       .o_covered         (covered),
+      .i_drop_crossing   (drop_crossing_r),
+      .o_drop_covered    (drop_covered),
       .i_in_event        (in_event),
       .i_serve_done      (serve_done),
       .o_head_valid      (head_valid),
@@ -333,8 +338,11 @@ module oq_trigger
 
   logic                reader_valid;
   oq_out_t             reader_data;
-  logic                reader_unmatched;
+  logic                reader_drop;
   logic    [COL_W-1:0] reader_column;
+  oq_time_t            reader_crossing;
+  logic                reader_in_head;
+  logic                reader_old;
   logic                reader_idle;
   logic                reader_mismatch;
   logic                floor_load;
@@ -388,8 +396,11 @@ module oq_trigger
       .o_data            (reader_data),
       .i_ready           (i_ready && trigger_path),
       .i_count_busy      (class_count),
-      .o_unmatched_inc   (reader_unmatched),
-      .o_unmatched_column(reader_column),
+      .o_drop_inc        (reader_drop),
+      .o_drop_column     (reader_column),
+      .o_drop_crossing   (reader_crossing),
+      .o_drop_in_head    (reader_in_head),
+      .o_drop_old        (reader_old),
       .o_truncated_inc   (o_truncated_inc),
       .o_idle            (reader_idle),
       .o_mismatch        (reader_mismatch)
@@ -421,8 +432,42 @@ module oq_trigger
   assign o_released_restart = trigger_path ? (state_r.restart_show && !restart_held)
                                            : i_released_restart;
 
-  assign o_unmatched_inc = class_count || reader_unmatched;
-  assign o_unmatched_column = class_count ? class_r.record.column : reader_column;
+  // ---------------------------------------------------------------------------
+  // Loss counts
+  // ---------------------------------------------------------------------------
+
+  // A record discarded at the input or freed unsent is looked up against the
+  // windows still to be served in the next cycle, off the reader's decision
+  // path, and counted in the cycle after that
+  logic             drop_r;
+  logic [COL_W-1:0] drop_column_r;
+  logic             drop_in_head_r;
+  logic             drop_check_r;
+  logic             drop_lost;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      drop_r                  <= 1'b0;
+      drop_in_head_r          <= 1'b0;
+      drop_check_r            <= 1'b0;
+      o_unmatched_inc         <= 1'b0;
+      o_truncated_packets_inc <= 1'b0;
+    end else begin
+      drop_r                  <= class_count || reader_drop;
+      drop_in_head_r          <= reader_drop && reader_in_head;
+      drop_check_r            <= reader_drop && !reader_in_head && !reader_old;
+      o_unmatched_inc         <= drop_r && !drop_lost;
+      o_truncated_packets_inc <= drop_r && drop_lost;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    drop_column_r      <= class_count ? class_r.record.column : reader_column;
+    drop_crossing_r    <= reader_crossing;
+    o_unmatched_column <= drop_column_r;
+  end
+
+  assign drop_lost = drop_in_head_r || (drop_check_r && drop_covered);
 
   // ---------------------------------------------------------------------------
   // Next state
@@ -572,10 +617,15 @@ module oq_trigger
     write |-> pointer_t'(state_r.write - free_pointer) < pointer_t'(DEPTH))
   else $error("oq_trigger: write into a full buffer");
 
-  a_one_unmatched_count :
+  a_one_drop :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(past_valid))
-    !(class_count && reader_unmatched))
-  else $error("oq_trigger: two unmatched counts in one cycle");
+    !(class_count && reader_drop))
+  else $error("oq_trigger: two dropped records in one cycle");
+
+  a_loss_in_window :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(past_valid))
+    drop_r && drop_lost |-> pending_any)
+  else $error("oq_trigger: truncation loss with no trigger pending");
 
   a_gap_never_discarded :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(past_valid))

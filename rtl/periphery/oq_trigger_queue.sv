@@ -31,6 +31,10 @@ module oq_trigger_queue
     input  oq_time_t i_check_crossing,
     output logic     o_covered,
 
+    // Coverage of a freed entry by the windows not yet served
+    input  oq_time_t i_drop_crossing,
+    output logic     o_drop_covered,
+
     // Event being served and the one after it
     input  logic                 i_in_event,
     input  logic                 i_serve_done,
@@ -211,6 +215,26 @@ module oq_trigger_queue
   end
 
   assign o_covered = covers != '0;
+
+  // A freed entry that a window still to be served covers was lost to that
+  // window's truncation. Only a raised latency puts such a window behind the
+  // head's.
+  logic [PENDING-1:0] unserved;
+  logic [PENDING-1:0] drop_covers;
+
+  always_comb begin
+    for (int index = 0; index < PENDING; index++) begin
+      logic     [INDEX_W-1:0] position;
+      oq_time_t               offset;
+      position = INDEX_W'(index) - state_r.serve[INDEX_W-1:0];
+      unserved[index] = PTR_W'(position) < PTR_W'(state_r.tail - state_r.serve);
+      offset = i_drop_crossing - entry_r[index].start;
+      drop_covers[index] = unserved[index] && (offset[TIME_W-1:4] == '0)
+                        && (offset[3:0] < entry_r[index].width);
+    end
+  end
+
+  assign o_drop_covered = drop_covers != '0;
 
   // ---------------------------------------------------------------------------
   // Head, next and oldest entries

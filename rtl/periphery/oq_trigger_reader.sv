@@ -65,8 +65,11 @@ module oq_trigger_reader
     input  logic    i_ready,
 
     input  logic             i_count_busy,
-    output logic             o_unmatched_inc,
-    output logic [COL_W-1:0] o_unmatched_column,
+    output logic             o_drop_inc,
+    output logic [COL_W-1:0] o_drop_column,
+    output oq_time_t         o_drop_crossing,
+    output logic             o_drop_in_head,
+    output logic             o_drop_old,
     output logic             o_truncated_inc,
     output logic             o_idle,
     output logic             o_mismatch
@@ -472,8 +475,14 @@ module oq_trigger_reader
   assign o_serve_done = end_event;
   assign o_retire = state_r.out_valid && i_ready && (out_r.kind == OUT_EVENT_END);
 
-  assign o_unmatched_inc = count_entry;
-  assign o_unmatched_column = entry.record.column;
+  // An entry freed unsent is counted. One freed from the head's window, or
+  // one that a later window covers, is a truncation loss, which the matcher
+  // tells from an unmatched record after this.
+  assign o_drop_inc = count_entry || (truncate && !matched);
+  assign o_drop_column = entry.record.column;
+  assign o_drop_crossing = crossing;
+  assign o_drop_in_head = truncate;
+  assign o_drop_old = old_entry;
   assign o_truncated_inc = start_event && start_head.truncated;
 
   assign o_idle = !state_r.in_event && (state_r.pf_count == '0) && (state_r.inflight == '0)

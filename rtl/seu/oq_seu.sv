@@ -67,7 +67,8 @@ module oq_seu
     input logic [$clog2(TRIG_PENDING+1)-1:0] i_trigger_refused_inc,
     input logic                              i_unmatched_inc,
     input logic [                 COL_W-1:0] i_unmatched_column,
-    input logic                              i_truncated_inc
+    input logic                              i_truncated_inc,
+    input logic                              i_truncated_packets_inc
 );
 
   // ---------------------------------------------------------------------------
@@ -171,30 +172,31 @@ module oq_seu
       .N_COLUMNS    (N_SP_COLS),
       .UPSET_SOURCES(PER_UPSET_SOURCES + 1)
   ) u_per_bank (
-      .i_clk                 (i_per_clk),
-      .i_rst_n               (i_per_rst_n),
-      .i_late_inc            (i_late_inc),
-      .i_late_column         (i_late_column),
-      .i_loss_inc            (i_loss_inc),
-      .i_loss_packets        (i_loss_packets),
-      .i_loss_hits           (i_loss_hits),
-      .i_frame_loss_inc      (i_frame_loss_inc),
-      .i_frame_loss_packets  (i_frame_loss_packets),
-      .i_frame_loss_hits     (i_frame_loss_hits),
-      .i_sorter_upset_inc    (i_sorter_upset_inc),
-      .i_eoc_upset           (i_eoc_rd_upset),
-      .i_upset               ({i_per_upset, access_per_mismatch}),
-      .i_trigger_accepted_inc(i_trigger_accepted_inc),
-      .i_trigger_refused_inc (i_trigger_refused_inc),
-      .i_unmatched_inc       (i_unmatched_inc),
-      .i_unmatched_column    (i_unmatched_column),
-      .i_truncated_inc       (i_truncated_inc),
-      .i_req_valid           (per_req_valid),
-      .i_req                 (per_req),
-      .o_req_ready           (per_req_ready),
-      .o_resp_valid          (per_resp_valid),
-      .o_resp                (per_resp),
-      .i_resp_ready          (per_resp_ready)
+      .i_clk                  (i_per_clk),
+      .i_rst_n                (i_per_rst_n),
+      .i_late_inc             (i_late_inc),
+      .i_late_column          (i_late_column),
+      .i_loss_inc             (i_loss_inc),
+      .i_loss_packets         (i_loss_packets),
+      .i_loss_hits            (i_loss_hits),
+      .i_frame_loss_inc       (i_frame_loss_inc),
+      .i_frame_loss_packets   (i_frame_loss_packets),
+      .i_frame_loss_hits      (i_frame_loss_hits),
+      .i_sorter_upset_inc     (i_sorter_upset_inc),
+      .i_eoc_upset            (i_eoc_rd_upset),
+      .i_upset                ({i_per_upset, access_per_mismatch}),
+      .i_trigger_accepted_inc (i_trigger_accepted_inc),
+      .i_trigger_refused_inc  (i_trigger_refused_inc),
+      .i_unmatched_inc        (i_unmatched_inc),
+      .i_unmatched_column     (i_unmatched_column),
+      .i_truncated_inc        (i_truncated_inc),
+      .i_truncated_packets_inc(i_truncated_packets_inc),
+      .i_req_valid            (per_req_valid),
+      .i_req                  (per_req),
+      .o_req_ready            (per_req_ready),
+      .o_resp_valid           (per_resp_valid),
+      .o_resp                 (per_resp),
+      .i_resp_ready           (per_resp_ready)
   );
 
 endmodule

@@ -31,6 +31,7 @@ module oq_seu_per_bank
     input logic                     i_unmatched_inc,
     input logic [        COL_W-1:0] i_unmatched_column,
     input logic                     i_truncated_inc,
+    input logic                     i_truncated_packets_inc,
 
     // Requests from the bx domain
     input  logic             i_req_valid,
@@ -77,6 +78,7 @@ module oq_seu_per_bank
   logic                  unmatched_r;
   logic [     COL_W-1:0] unmatched_column_r;
   logic                  truncated_r;
+  logic                  truncated_packets_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -91,6 +93,7 @@ module oq_seu_per_bank
       unmatched_r          <= 1'b0;
       unmatched_column_r   <= '0;
       truncated_r          <= 1'b0;
+      truncated_packets_r  <= 1'b0;
     end else begin
       late_r <= i_late_inc;
       late_column_r <= i_late_column;
@@ -105,6 +108,7 @@ module oq_seu_per_bank
       unmatched_r <= i_unmatched_inc;
       unmatched_column_r <= i_unmatched_column;
       truncated_r <= i_truncated_inc;
+      truncated_packets_r <= i_truncated_packets_inc;
     end
   end
 
@@ -224,6 +228,16 @@ module oq_seu_per_bank
       .i_clear(clear),
       .i_inc  (truncated_r),
       .o_count(chip_count[TRUNCATED_EVENTS])
+  );
+
+  oq_seu_counter #(
+      .INC_W(1)
+  ) u_truncated_packets (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_clear(clear),
+      .i_inc  (truncated_packets_r),
+      .o_count(chip_count[TRUNCATED_PACKETS])
   );
 
   // ---------------------------------------------------------------------------

@@ -57,10 +57,11 @@ package oq_seu_pkg;
     TRIGGERS_ACCEPTED = 3'd3,
     TRIGGERS_REFUSED  = 3'd4,
     UNMATCHED_PACKETS = 3'd5,
-    TRUNCATED_EVENTS  = 3'd6
+    TRUNCATED_EVENTS  = 3'd6,
+    TRUNCATED_PACKETS = 3'd7
   } oq_per_counter_e;
 
-  localparam int PER_COUNTERS = 7;
+  localparam int PER_COUNTERS = 8;
 
   // ---------------------------------------------------------------------------
   // Offsets inside the counter range

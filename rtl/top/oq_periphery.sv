@@ -41,7 +41,8 @@ module oq_periphery
   output logic [$clog2(TRIG_PENDING + 1)-1:0] o_trigger_refused_inc,
   output logic                                o_unmatched_inc,
   output logic [COL_W-1:0]                    o_unmatched_column,
-  output logic                                o_truncated_inc
+  output logic                                o_truncated_inc,
+  output logic                                o_truncated_packets_inc
 );
 
   // ---------------------------------------------------------------------------
@@ -210,6 +211,7 @@ module oq_periphery
     .o_unmatched_inc   (o_unmatched_inc),
     .o_unmatched_column(o_unmatched_column),
     .o_truncated_inc   (o_truncated_inc),
+    .o_truncated_packets_inc(o_truncated_packets_inc),
     .o_upset           (o_trigger_upset)
   );
 

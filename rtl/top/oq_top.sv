@@ -331,6 +331,7 @@ module oq_top
   logic                     unmatched_inc;
   logic [COL_W-1:0]         unmatched_column;
   logic                     truncated_inc;
+  logic                     truncated_packets_inc;
 
   oq_periphery u_periphery (
     .i_clk                 (i_per_clk),
@@ -360,7 +361,8 @@ module oq_top
     .o_trigger_refused_inc (trigger_refused_inc),
     .o_unmatched_inc       (unmatched_inc),
     .o_unmatched_column    (unmatched_column),
-    .o_truncated_inc       (truncated_inc)
+    .o_truncated_inc       (truncated_inc),
+    .o_truncated_packets_inc(truncated_packets_inc)
   );
 
   for (genvar lane = 0; lane < N_LANES; lane++) begin : g_lane
@@ -416,7 +418,8 @@ module oq_top
     .i_trigger_refused_inc (trigger_refused_inc),
     .i_unmatched_inc       (unmatched_inc),
     .i_unmatched_column    (unmatched_column),
-    .i_truncated_inc       (truncated_inc)
+    .i_truncated_inc       (truncated_inc),
+    .i_truncated_packets_inc(truncated_packets_inc)
   );
 
 endmodule

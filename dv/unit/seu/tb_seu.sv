@@ -132,7 +132,8 @@ module tb_seu;
     .i_trigger_refused_inc (refused_inc),
     .i_unmatched_inc       (trigger_inc[2]),
     .i_unmatched_column    (unmatched_column),
-    .i_truncated_inc       (trigger_inc[3])
+    .i_truncated_inc       (trigger_inc[3]),
+    .i_truncated_packets_inc(trigger_inc[1])
   );
 
   // ---------------------------------------------------------------------------
@@ -197,7 +198,7 @@ module tb_seu;
     end
     if (offset >= 16'h1000 && offset <= 16'h100D) return BX_BASE + (offset - 16'h1000) / 2;
     if (offset >= 16'h1010 && offset <= 16'h1017) return TOTAL_BASE + (offset - 16'h1010) / 2;
-    if (offset >= 16'h1100 && offset <= 16'h110D) return PER_BASE + (offset - 16'h1100) / 2;
+    if (offset >= 16'h1100 && offset <= 16'h110F) return PER_BASE + (offset - 16'h1100) / 2;
     return -1;
   endfunction
 
@@ -275,6 +276,7 @@ module tb_seu;
       model[PER_BASE+4] = add(model[PER_BASE+4], refused_inc);
       model[PER_BASE+5] = add(model[PER_BASE+5], trigger_inc[2]);
       model[PER_BASE+6] = add(model[PER_BASE+6], trigger_inc[3]);
+      model[PER_BASE+7] = add(model[PER_BASE+7], trigger_inc[1]);
       if (trigger_inc[2]) begin
         model[8*unmatched_column+K_UNMATCHED] = add(model[8*unmatched_column+K_UNMATCHED], 1);
       end
@@ -405,7 +407,7 @@ module tb_seu;
     sorter_upset = per_traffic ? 2'($urandom) : '0;
     eoc_rd_upset = per_traffic && $urandom_range(3) == 0 ? N_SP_COLS'($urandom) : '0;
     per_upset    = per_traffic ? PER_SOURCES'($urandom) : '0;
-    trigger_inc  = per_traffic ? 4'($urandom) & 4'b1101 : '0;
+    trigger_inc  = per_traffic ? 4'($urandom) : '0;
     refused_inc  = per_traffic && $urandom_range(7) == 0 ? REFUSED_W'($urandom_range(TRIG_PENDING)) : '0;
     unmatched_column = COL_W'($urandom_range(N_SP_COLS - 1));
   end
@@ -444,7 +446,7 @@ module tb_seu;
     end
     for (int i = 0; i < 7; i++) read_counter(16'h1000 + 2 * i);
     for (int i = 0; i < TOTALS; i++) read_counter(16'h1010 + 2 * i);
-    for (int i = 0; i < 7; i++) read_counter(16'h1100 + 2 * i);
+    for (int i = 0; i < 8; i++) read_counter(16'h1100 + 2 * i);
   endtask
 
   task automatic bx_reset(int cycles);

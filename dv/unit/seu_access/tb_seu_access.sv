@@ -59,6 +59,7 @@ module tb_seu_access;
   logic                                 unmatched_inc;
   logic [COL_W-1:0]                     unmatched_column;
   logic                                 truncated_inc;
+  logic                                 truncated_packets_inc;
 
   oq_seu #(
     .LOST_W           (LOST_W),
@@ -105,7 +106,8 @@ module tb_seu_access;
     .i_trigger_refused_inc (refused_inc),
     .i_unmatched_inc       (unmatched_inc),
     .i_unmatched_column    (unmatched_column),
-    .i_truncated_inc       (truncated_inc)
+    .i_truncated_inc       (truncated_inc),
+    .i_truncated_packets_inc(truncated_packets_inc)
   );
 
   // ---------------------------------------------------------------------------
@@ -190,6 +192,7 @@ module tb_seu_access;
       per_model[TRIGGERS_REFUSED]  += refused_inc;
       per_model[UNMATCHED_PACKETS] += unmatched_inc;
       per_model[TRUNCATED_EVENTS]  += truncated_inc;
+      per_model[TRUNCATED_PACKETS] += truncated_packets_inc;
       if (unmatched_inc) unmatched_model[unmatched_column]++;
     end
     #1;
@@ -208,6 +211,7 @@ module tb_seu_access;
     unmatched_inc    <= per_traffic && ($urandom_range(1) == 0);
     unmatched_column <= COL_W'($urandom_range(N_SP_COLS - 1));
     truncated_inc    <= per_traffic && ($urandom_range(5) == 0);
+    truncated_packets_inc <= per_traffic && ($urandom_range(2) == 0);
   end
 
   // ---------------------------------------------------------------------------

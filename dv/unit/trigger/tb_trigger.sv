@@ -41,6 +41,9 @@ module tb_trigger;
   bit    expect_truncation;
   bit    expect_refusal;
   bit    exact_unmatched;
+  bit    exact_losses;
+  bit    exact_window_losses;
+  bit    expect_window_losses;
   int    reset_cycles;
   int    latency_at[$];
   int    latency_to[$];
@@ -75,6 +78,7 @@ module tb_trigger;
   logic                   unmatched_inc;
   logic [COL_W-1:0]       unmatched_column;
   logic                   truncated_inc;
+  logic                   truncated_packets_inc;
   logic                   upset;
   bit                     generating;
 
@@ -108,6 +112,7 @@ module tb_trigger;
       .o_unmatched_inc     (unmatched_inc),
       .o_unmatched_column  (unmatched_column),
       .o_truncated_inc     (truncated_inc),
+      .o_truncated_packets_inc(truncated_packets_inc),
       .o_upset             (upset)
   );
 
@@ -129,6 +134,7 @@ module tb_trigger;
   logic                   twin_unmatched_inc;
   logic [COL_W-1:0]       twin_unmatched_column;
   logic                   twin_truncated_inc;
+  logic                   twin_truncated_packets_inc;
   logic                   twin_upset;
 
   oq_trigger #(
@@ -158,6 +164,7 @@ module tb_trigger;
       .o_unmatched_inc     (twin_unmatched_inc),
       .o_unmatched_column  (twin_unmatched_column),
       .o_truncated_inc     (twin_truncated_inc),
+      .o_truncated_packets_inc(twin_truncated_packets_inc),
       .o_upset             (twin_upset)
   );
 
@@ -185,7 +192,8 @@ module tb_trigger;
           || accepted_inc !== twin_accepted_inc || refused_inc !== twin_refused_inc
           || unmatched_inc !== twin_unmatched_inc
           || (twin_unmatched_inc && unmatched_column !== twin_unmatched_column)
-          || truncated_inc !== twin_truncated_inc)
+          || truncated_inc !== twin_truncated_inc
+          || truncated_packets_inc !== twin_truncated_packets_inc)
         fail($sformatf("outputs differ from the twin at cycle %0d", cycle));
     end
   end
@@ -275,6 +283,9 @@ module tb_trigger;
     expect_truncation = 0;
     expect_refusal    = 0;
     exact_unmatched   = 1;
+    exact_losses      = 1;
+    exact_window_losses = 1;
+    expect_window_losses = 0;
     reset_cycles      = 0;
     big_at            = -1;
     big_count         = 0;
@@ -375,6 +386,7 @@ module tb_trigger;
         per_reset_at = '{1300, 2500};
         out_percent  = 40;
         exact_unmatched = 0;
+        exact_losses    = 0;
       end
       "per_reset_one": begin
         crossings    = 4000;
@@ -384,6 +396,7 @@ module tb_trigger;
         out_percent  = 30;
         reset_cycles = 1;
         exact_unmatched = 0;
+        exact_losses    = 0;
       end
       "restart": begin
         crossings = 4000;
@@ -392,6 +405,7 @@ module tb_trigger;
         restart_at = '{1300, 2600};
         out_percent  = 40;
         exact_unmatched = 0;
+        exact_losses    = 0;
       end
       "refused_saturation": begin
         latency = 100;
@@ -409,6 +423,19 @@ module tb_trigger;
         latency_at    = '{900, 1700, 2400};
         latency_to    = '{150, 480, 300};
         exact_unmatched = 0;
+        exact_window_losses = 0;
+      end
+      // Records arrive final, as with the default sort window, so every
+      // trigger whose window holds a record is taken before the record
+      // arrives, and each record freed unsent has one right count
+      "latency_raise": begin
+        latency         = 150;
+        window          = 5;
+        trigger_percent = 4;
+        packets_mean    = 2;
+        latency_at      = '{900, 1700, 2300};
+        latency_to      = '{480, 200, 450};
+        expect_window_losses = 1;
       end
       "mode_change": begin
         mode_trigger    = 0;
@@ -748,6 +775,7 @@ module tb_trigger;
       end
       model.count_refused += int'(refused_inc);
       if (truncated_inc) model.count_truncated++;
+      if (truncated_packets_inc) model.count_truncated_packets++;
       if (unmatched_inc) begin
         if (!model.count_unmatched.exists(int'(unmatched_column))) model.count_unmatched[int'(unmatched_column)] = 0;
         model.count_unmatched[int'(unmatched_column)]++;
@@ -894,6 +922,9 @@ module tb_trigger;
     int unmatched_by_column[int];
     int unmatched_total;
     int counted_unmatched;
+    int latency_max;
+    int unsent_in_window;
+    int unsent_outside;
 
     if (!$value$plusargs("scenario=%s", scenario)) scenario = "random";
     model = new("trigger model");
@@ -941,8 +972,11 @@ module tb_trigger;
       join_none
     end
 
-    // Run the crossings, then enough more for every window to close
-    while (now_n < crossings + latency + release_delay + lag_length + 20) begin
+    // Run the crossings, then enough more for every window to close and
+    // every record to become final
+    latency_max = latency;
+    foreach (latency_to[i]) if (latency_to[i] > latency_max) latency_max = latency_to[i];
+    while (now_n < crossings + latency_max + release_delay + lag_length + 20) begin
       @(posedge clk);
 
       // Each periphery reset waits for an event being sent, for a while
@@ -1030,6 +1064,26 @@ module tb_trigger;
       end
       if (counted_unmatched != unmatched_total)
         fail($sformatf("%0d unmatched counted, expected %0d", counted_unmatched, unmatched_total));
+    end
+
+    // Every packet of a final crossing that no event sent is counted once,
+    // as a truncation loss when it lies in a window of an accepted trigger
+    // and as unmatched otherwise
+    if (mode_trigger && mode_at.size() == 0 && exact_losses) begin
+      last_final = now_n - model.latency - 1;
+      model.unsent_expected(last_final, unsent_in_window, unsent_outside);
+      counted_unmatched = 0;
+      foreach (model.count_unmatched[c]) counted_unmatched += model.count_unmatched[c];
+      if (counted_unmatched + model.count_truncated_packets != unsent_in_window + unsent_outside)
+        fail($sformatf("%0d unmatched and %0d truncation losses counted, %0d packets not sent",
+                       counted_unmatched, model.count_truncated_packets, unsent_in_window + unsent_outside));
+      if (exact_window_losses && model.count_truncated_packets != unsent_in_window)
+        fail($sformatf("%0d truncation losses counted, %0d packets of accepted windows not sent",
+                       model.count_truncated_packets, unsent_in_window));
+      if (expect_window_losses && unsent_in_window == 0) fail("no packet of an accepted window was lost");
+      $display("tb_trigger: %0d packets not sent, %0d of them in accepted windows; %0d counted unmatched, %0d as truncation losses",
+               unsent_in_window + unsent_outside, unsent_in_window, counted_unmatched,
+               model.count_truncated_packets);
     end
 
     $display("tb_trigger: %0d triggers accepted, %0d refused, %0d events (%0d empty, %0d truncated), %0d records, %0d copies, %0d gaps, pending up to %0d",

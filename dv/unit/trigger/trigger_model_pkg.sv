@@ -95,6 +95,7 @@ package trigger_model_pkg;
     int count_refused;
     int count_truncated;
     int count_unmatched[int];
+    int count_truncated_packets;
 
     function new(string name);
       this.name = name;
@@ -453,6 +454,29 @@ package trigger_model_pkg;
     // -------------------------------------------------------------------------
     // Final accounting
     // -------------------------------------------------------------------------
+
+    // Packets of final crossings that no event sent, split into those in a
+    // window of an accepted trigger and the others
+    function void unsent_expected(int last_final_n, ref int in_window, ref int outside);
+      bit covered;
+      in_window = 0;
+      outside   = 0;
+      foreach (records[n]) begin
+        if (n > last_final_n) continue;
+        covered = 0;
+        foreach (all_events[i]) begin
+          if (n >= all_events[i].first_n && n < all_events[i].first_n + all_events[i].width) begin
+            covered = 1;
+            break;
+          end
+        end
+        for (int i = 0; i < records[n].size(); i++) begin
+          if (record_seen.exists(record_id(records[n][i]))) continue;
+          if (covered) in_window++;
+          else outside++;
+        end
+      end
+    endfunction
 
     // Packets of final crossings in no accepted window, per column
     function void unmatched_expected(int last_final_n, ref int by_column[int], ref int total);
