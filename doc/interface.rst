@@ -689,7 +689,7 @@ accepted trigger is discarded and counted once in the unmatched counter of
 its column. It is discarded when it reaches the matcher final and outside
 every pending window, or later, when it has become final in the buffer and no
 pending event covers it. A record that has been sent in an event is never
-counted as unmatched.
+counted as unmatched or as a truncation loss.
 
 An event is complete, and can be sent, once the released-through crossing
 from the sorter has reached the end of its window (a - L + w - 1), or once a
@@ -713,6 +713,19 @@ truncated in the cases below and in no other:
   constant latency in trigger mode this cannot happen. It follows a raised
   TRIGGER_LATENCY, or a return to trigger mode while a change to triggerless
   mode was under way.
+
+A record that the matcher frees unsent while it lies in the window of an
+accepted trigger whose event has not been sent is a truncation loss. It is
+counted once in ``TRUNCATED_PACKETS`` and not as unmatched. This happens when
+the full buffer frees it (see `Latency buffer`_), and after a raised
+TRIGGER_LATENCY, when the record precedes the window of the oldest pending
+trigger and lies in the window of a later one. A record is classified by the
+triggers pending when it is freed. A record freed before the trigger whose
+window holds it was taken is therefore counted as unmatched, and that
+trigger's event is marked truncated. With a sort window longer than the
+longest latency every record reaches the matcher final, after every trigger
+whose window holds it, so this can only follow a raised latency in a build
+with a shorter sort window.
 
 Gap and late records
 --------------------
@@ -751,7 +764,8 @@ When the buffer is full, a record waits to be written and the oldest pending
 event is not yet complete, the buffer frees its oldest entry, one entry per
 cycle for as long as the three conditions hold. Every event whose window
 starts at or before the crossing of a freed entry, and whose event start has
-not yet left, is marked truncated. In every other case a full buffer stops
+not yet left, is marked truncated. A freed entry that no earlier event has
+sent is counted as a truncation loss. In every other case a full buffer stops
 the sorter stream until events have been sent.
 
 Mode and register changes
@@ -817,36 +831,37 @@ the periphery clock domain. A record moves on a stream when valid and ready
 are both high. Crossing records have no backpressure. The ports are listed
 below.
 
-========================== ====== =============== =================================================
-Port                       Dir    Type or width   Description
-========================== ====== =============== =================================================
-``i_clk``, ``i_rst_n``     in     1 each          periphery clock and the internal reset
-``i_trigger_mode``         in     1               MODE bit 0
-``i_latency``              in     9               TRIGGER_LATENCY
-``i_window``               in     4               TRIGGER_WINDOW
-``i_xing_valid``           in     1               one crossing record from the fast-command unit
-``i_xing``                 in     ``oq_xing_t``   crossing, label, time-base number, event number,
-                                                  restart, trigger, BCR and ECR
-``i_valid``, ``o_ready``   in/out 1 each          sorted stream handshake
-``i_data``                 in     ``oq_sorted_t`` sorted record with crossing start and end and
-                                                  late flag
-``i_released``             in     14              sorter's released-through crossing
-``i_released_valid``       in     1               ``i_released`` is valid
-``i_released_restart``     in     1               first cycle of a new time base at the sorter
-``o_valid``, ``i_ready``   out/in 1 each          matcher output handshake
-``o_data``                 out    ``oq_out_t``    record, event start or event end
-``o_released``             out    14              released-through crossing for the framer
-``o_released_valid``       out    1               ``o_released`` is valid
-``o_released_restart``     out    1               first cycle in which ``o_released`` names a
-                                                  crossing of a new time base
-``o_accepted_inc``         out    1               a trigger was accepted
-``o_refused_inc``          out    6               triggers refused or dropped in this cycle
-``o_unmatched_inc``        out    1               a record was discarded as unmatched
-``o_unmatched_column``     out    ``COL_W``       super-pixel column of that record
-``o_truncated_inc``        out    1               a truncated event start left
-``o_upset``                out    1               a copy of a matcher register disagreed in the
-                                                  cycle before (see `Upsets`_)
-========================== ====== =============== =================================================
+============================ ====== =============== =================================================
+Port                         Dir    Type or width   Description
+============================ ====== =============== =================================================
+``i_clk``, ``i_rst_n``       in     1 each          periphery clock and the internal reset
+``i_trigger_mode``           in     1               MODE bit 0
+``i_latency``                in     9               TRIGGER_LATENCY
+``i_window``                 in     4               TRIGGER_WINDOW
+``i_xing_valid``             in     1               one crossing record from the fast-command unit
+``i_xing``                   in     ``oq_xing_t``   crossing, label, time-base number, event number,
+                                                    restart, trigger, BCR and ECR
+``i_valid``, ``o_ready``     in/out 1 each          sorted stream handshake
+``i_data``                   in     ``oq_sorted_t`` sorted record with crossing start and end and
+                                                    late flag
+``i_released``               in     14              sorter's released-through crossing
+``i_released_valid``         in     1               ``i_released`` is valid
+``i_released_restart``       in     1               first cycle of a new time base at the sorter
+``o_valid``, ``i_ready``     out/in 1 each          matcher output handshake
+``o_data``                   out    ``oq_out_t``    record, event start or event end
+``o_released``               out    14              released-through crossing for the framer
+``o_released_valid``         out    1               ``o_released`` is valid
+``o_released_restart``       out    1               first cycle in which ``o_released`` names a
+                                                    crossing of a new time base
+``o_accepted_inc``           out    1               a trigger was accepted
+``o_refused_inc``            out    6               triggers refused or dropped in this cycle
+``o_unmatched_inc``          out    1               a record was discarded as unmatched
+``o_unmatched_column``       out    ``COL_W``       super-pixel column of that record
+``o_truncated_inc``          out    1               a truncated event start left
+``o_truncated_packets_inc``  out    1               a record was freed as a truncation loss
+``o_upset``                  out    1               a copy of a matcher register disagreed in the
+                                                    cycle before (see `Upsets`_)
+============================ ====== =============== =================================================
 
 The fields of an output item are filled as below. Fields that are not listed
 are 0.
@@ -1011,6 +1026,7 @@ end-of-column buffer full                        packet dropped, gap crossing
 late packet, triggerless mode                    sent as a late crossing
 uncorrectable sorter pointer error               store discarded, gap crossing
 crossing that the framer cannot label            record dropped, counted
+record of a trigger window freed unsent          record dropped, counted
 single-bit fast-command error                    corrected, counted
 double-bit error or command while unlocked       dropped, counted
 ================================================ ===============================
@@ -1127,6 +1143,8 @@ Address Name                         Domain    Counts
 0x310A  ``UNMATCHED_PACKETS``        periphery packets in no trigger window, all
                                                columns
 0x310C  ``TRUNCATED_EVENTS``         periphery events marked truncated
+0x310E  ``TRUNCATED_PACKETS``        periphery packets of trigger windows lost to
+                                               truncation (see `Events`_)
 0x3F00  ``COUNTER_CLEAR``            --        write only: [0] clear bx counters,
                                                [1] clear periphery counters
 ======= ============================ ========= =====================================
@@ -1234,6 +1252,7 @@ Port                        Dir    Width                        Increment or mea
                                                                 ``UNMATCHED_PACKETS``
 ``i_unmatched_column``      in     ``COL_W``                    column of the unmatched packet
 ``i_truncated_inc``         in     1                            ``TRUNCATED_EVENTS``
+``i_truncated_packets_inc`` in     1                            ``TRUNCATED_PACKETS``
 =========================== ====== ============================ ====================================
 
 ``LOST_W`` and ``UPSET_W`` are parameters of the bank, set at the top from the

@@ -99,8 +99,14 @@ Weaknesses found by reasoning
   records' time-base number, so after four or more bx resets while the sorter
   still drains (beyond the specified horizon) it can take an old entry for a
   current one.
-  Records lost to truncation after TRIGGER_LATENCY was raised can be counted
-  as unmatched.
+- After a raised TRIGGER_LATENCY, a record that the matcher freed before the
+  trigger whose window holds it was taken is counted in
+  ``UNMATCHED_PACKETS`` rather than ``TRUNCATED_PACKETS``, because the
+  matcher classifies a record by the triggers pending when it frees it. It
+  needs records that reach the matcher before they are final, so it cannot
+  occur with the default sort window. In ``trigger_latency_change`` (records
+  64 crossings behind, latency raised from 150 to 480) seed 1 gave 89 such
+  packets, and that case checks only the sum of the two counts.
 - The sorter's loss counts and its discard gap record saturate at 16 bits,
   because the lane GAP token and the counter port are 16 bits wide. The merge
   treats a record more than 8,192 crossings past the age limit as young,

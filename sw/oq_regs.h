@@ -161,6 +161,7 @@
 #define OQ_CNT_TRIGGERS_REFUSED       0x3108u
 #define OQ_CNT_UNMATCHED_PACKETS      0x310Au
 #define OQ_CNT_TRUNCATED_EVENTS       0x310Cu
+#define OQ_CNT_TRUNCATED_PACKETS      0x310Eu
 
 #define OQ_CNT_HIGH(addr)             ((addr) + 1u)
 
