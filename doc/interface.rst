@@ -1150,7 +1150,7 @@ Address Name                         Domain    Counts
 ======= ============================ ========= =====================================
 
 The four totals (0x3010 to 0x3017) are bx counters of their own and follow
-the rules of the column counters: bit 0 of ``COUNTER_CLEAR`` and the bx reset
+the rules of the column counters. Bit 0 of ``COUNTER_CLEAR`` and the bx reset
 clear them, and the periphery reset leaves them counting. In every cycle a
 total is incremented by the sum of that cycle's increments to its counter in
 all columns, so increments that meet in one cycle are all counted. The sum is

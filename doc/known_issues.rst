@@ -106,7 +106,8 @@ Weaknesses found by reasoning
   needs records that reach the matcher before they are final, so it cannot
   occur with the default sort window. In ``trigger_latency_change`` (records
   64 crossings behind, latency raised from 150 to 480) seed 1 gave 89 such
-  packets, and that case checks only the sum of the two counts.
+  packets in the simulator and 71 in Verilator, and that case checks only the
+  sum of the two counts.
 - The sorter's loss counts and its discard gap record saturate at 16 bits,
   because the lane GAP token and the counter port are 16 bits wide. The merge
   treats a record more than 8,192 crossings past the age limit as young,
