@@ -147,6 +147,13 @@
 #define OQ_CNT_FAST_BCRS              0x3008u
 #define OQ_CNT_FAST_ECRS              0x300Au
 #define OQ_CNT_FAST_CALS              0x300Cu
+
+// Column counters summed over every column, bx domain
+#define OQ_CNT_TOTAL_HITS             0x3010u
+#define OQ_CNT_TOTAL_LOST_HITS        0x3012u
+#define OQ_CNT_TOTAL_OVERFLOW_PACKETS 0x3014u
+#define OQ_CNT_TOTAL_OVERFLOW_HITS    0x3016u
+
 #define OQ_CNT_PER_UPSETS             0x3100u
 #define OQ_CNT_PER_LOST_PACKETS       0x3102u
 #define OQ_CNT_PER_LOST_HITS          0x3104u
@@ -154,6 +161,7 @@
 #define OQ_CNT_TRIGGERS_REFUSED       0x3108u
 #define OQ_CNT_UNMATCHED_PACKETS      0x310Au
 #define OQ_CNT_TRUNCATED_EVENTS       0x310Cu
+#define OQ_CNT_TRUNCATED_PACKETS      0x310Eu
 
 #define OQ_CNT_HIGH(addr)             ((addr) + 1u)
 

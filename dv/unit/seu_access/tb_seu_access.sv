@@ -59,6 +59,7 @@ module tb_seu_access;
   logic                                 unmatched_inc;
   logic [COL_W-1:0]                     unmatched_column;
   logic                                 truncated_inc;
+  logic                                 truncated_packets_inc;
 
   oq_seu #(
     .LOST_W           (LOST_W),
@@ -105,7 +106,8 @@ module tb_seu_access;
     .i_trigger_refused_inc (refused_inc),
     .i_unmatched_inc       (unmatched_inc),
     .i_unmatched_column    (unmatched_column),
-    .i_truncated_inc       (truncated_inc)
+    .i_truncated_inc       (truncated_inc),
+    .i_truncated_packets_inc(truncated_packets_inc)
   );
 
   // ---------------------------------------------------------------------------
@@ -114,6 +116,7 @@ module tb_seu_access;
 
   longint column_model[N_SP_COLS][COLUMN_BX_COUNTERS];
   longint chip_model[BX_COUNTERS];
+  longint total_model[TOTAL_COUNTERS];
   longint late_model[N_SP_COLS];
   longint unmatched_model[N_SP_COLS];
   longint per_model[PER_COUNTERS];
@@ -142,6 +145,12 @@ module tb_seu_access;
     bx_cycle++;
     if (bx_rst_n) begin
       for (int c = 0; c < N_SP_COLS; c++) begin
+        total_model[COL_HITS] = saturate(total_model[COL_HITS] + hits_inc[c]);
+        total_model[COL_LOST_HITS] = saturate(total_model[COL_LOST_HITS] + lost_hits_inc[c]);
+        total_model[COL_OVERFLOW_PACKETS] =
+          saturate(total_model[COL_OVERFLOW_PACKETS] + overflow_packets_inc[c]);
+        total_model[COL_OVERFLOW_HITS] =
+          saturate(total_model[COL_OVERFLOW_HITS] + overflow_hits_inc[c]);
         column_model[c][COL_HITS] = saturate(column_model[c][COL_HITS] + hits_inc[c]);
         column_model[c][COL_LOST_HITS] = saturate(column_model[c][COL_LOST_HITS] + lost_hits_inc[c]);
         column_model[c][COL_OVERFLOW_PACKETS] =
@@ -183,6 +192,7 @@ module tb_seu_access;
       per_model[TRIGGERS_REFUSED]  += refused_inc;
       per_model[UNMATCHED_PACKETS] += unmatched_inc;
       per_model[TRUNCATED_EVENTS]  += truncated_inc;
+      per_model[TRUNCATED_PACKETS] += truncated_packets_inc;
       if (unmatched_inc) unmatched_model[unmatched_column]++;
     end
     #1;
@@ -201,6 +211,7 @@ module tb_seu_access;
     unmatched_inc    <= per_traffic && ($urandom_range(1) == 0);
     unmatched_column <= COL_W'($urandom_range(N_SP_COLS - 1));
     truncated_inc    <= per_traffic && ($urandom_range(5) == 0);
+    truncated_packets_inc <= per_traffic && ($urandom_range(2) == 0);
   end
 
   // ---------------------------------------------------------------------------
@@ -286,6 +297,23 @@ module tb_seu_access;
     end
   endtask
 
+  task automatic check_total_live(int total);
+    logic [15:0] low;
+    logic [15:0] high;
+    int          latency;
+    longint      expected;
+    @(posedge bx_clk);
+    #2;
+    expected = total_model[total];
+    access(1'b0, 32'h3010 + 2 * total, '0, low, latency);
+    if (latency != ACK_LOCAL) fail($sformatf("total read: acknowledge after %0d cycles", latency));
+    access(1'b0, 32'h3010 + 2 * total + 1, '0, high, latency);
+    checks++;
+    if ({high, low} != expected[31:0]) begin
+      fail($sformatf("total %0d: read %h, expected %h", total, {high, low}, expected[31:0]));
+    end
+  endtask
+
   task automatic quiet_periphery();
     per_traffic = 1'b0;
     repeat (20) @(posedge per_clk);
@@ -295,6 +323,7 @@ module tb_seu_access;
     if (bx) begin
       foreach (column_model[c, k]) column_model[c][k] = 0;
       foreach (chip_model[k]) chip_model[k] = 0;
+      foreach (total_model[k]) total_model[k] = 0;
     end
     if (per) begin
       foreach (late_model[c]) late_model[c] = 0;
@@ -347,6 +376,15 @@ module tb_seu_access;
       check_bx_live(column, kind);
     end
 
+    // Totals of the column counters under the same traffic
+    for (int i = 0; i < 40; i++) begin
+      int total;
+      total = $urandom_range(TOTAL_COUNTERS - 1);
+      check_total_live(total);
+    end
+    access(1'b0, 32'h3010 + 2 * TOTAL_COUNTERS, '0, data, latency);
+    if (data != 0 || latency != ACK_LOCAL) fail("unlisted address after the totals");
+
     // Periphery reads after the periphery goes quiet
     quiet_periphery();
     for (int c = 0; c < N_SP_COLS; c++) begin
@@ -379,6 +417,7 @@ module tb_seu_access;
     repeat (4) @(posedge bx_clk);
     read_bx(column_address(3 % N_SP_COLS, COL_HITS), column_model[3 % N_SP_COLS][COL_HITS],
             "hits after clear");
+    read_bx(32'h3010, total_model[COL_HITS], "total hits after clear");
 
     // Periphery reset: every read is answered within the bound, with 0
     per_traffic = 1'b1;
@@ -409,6 +448,7 @@ module tb_seu_access;
     #1;
     bx_rst_n = 1'b1;
     read_bx(32'h3000 + 2 * FAST_TRIGGERS, 0, "fast triggers after bx reset");
+    read_bx(32'h3010 + 2 * COL_OVERFLOW_HITS, 0, "total overflow hits after bx reset");
     for (int c = 0; c < N_SP_COLS; c++) begin
       read_per(column_address(c, COL_LATE_PACKETS), late_model[c], "late after bx reset", 1'b1);
     end
