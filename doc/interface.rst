@@ -101,7 +101,9 @@ the periphery.
 Record              Time-base number carried
 =================== ====================================================
 crossing record     the time base of its crossing
-periphery record    the time base in which the end of column wrote it
+packet record       the time base in which its packet reached the end of
+                    column
+gap record          the time base of its first loss
 sorted record       the time base of its crossing
 event head          the time base of the trigger crossing
 =================== ====================================================
@@ -110,7 +112,7 @@ At the first crossing record of a new time base the epoch steps by the
 difference between its number and that of the previous crossing record, modulo
 4, so it steps once for every bx reset in between. A BCR or ECR that acts at
 that record adds no further step. Numbers are compared modulo 4, so a record
-is handled exactly when fewer than four bx resets occur between its write at
+is handled exactly when fewer than four bx resets occur between its arrival at
 the end of column and its arrival at the framer, and the epoch is exact when
 fewer than four bx resets occur between two crossing records that reach the
 periphery. Both hold when no four bx resets fall within 4,096 bx cycles and
@@ -148,12 +150,62 @@ waits is lost, and its pixels are released at once. They give hits again once
 their discriminator has been seen low.
 
 Each super-pixel column forwards at most one packet per crossing. Every
-station that holds a packet is served within ``N_STATIONS`` crossings. The
-end of column holds 16 packets. When it is full a packet is dropped, and the
-drops are reported by a gap record (see `Gap crossings`_). After a bx reset
-its buffer reopens once both clock domains have restarted it, a few bx cycles
-later. Up to four packets that arrive before then wait in a start queue and
-are written first, so the earliest packets of a new time base are not lost.
+station that holds a packet is served within ``N_STATIONS`` crossings.
+
+End of column
+-------------
+
+Each super-pixel column ends in an end of column, which writes the packets of
+the column bus into a buffer of 16 packets. The periphery reads the buffer on
+its own clock. A packet record carries the time-base number of the crossing in
+which its packet reached the end of column.
+
+A packet that finds the buffer full or closed is dropped and added to the
+pending gap of the column, and it is counted in ``OVERFLOW_PACKETS`` and its
+hits in ``OVERFLOW_HITS``. The pending gap is written as a gap record (see
+`Gap crossings`_) in the first crossing in which the buffer has room and no
+packet is due. The record covers every packet dropped since the previous gap
+record of the column, whatever resets fell in between, and it carries the
+crossing and time-base number of its first loss.
+
+After a reset of either domain the buffer is closed until both clock domains
+have restarted it. Up to four packets that arrive while it is closed after a
+bx reset wait in a start queue, and they are written first and in order when
+it reopens. The outcome of each reset for the contents of an end of column is
+given below.
+
+=============================== ============================== ==============================
+Contents at the reset           Bx reset alone                 Periphery reset alone
+=============================== ============================== ==============================
+packets in the buffer           read by the periphery as       flushed into the pending gap
+                                packet records with their own  and counted in
+                                time-base number, before the   ``OVERFLOW_PACKETS`` and
+                                buffer restarts                ``OVERFLOW_HITS``
+packets in the start queue      kept and written first, each   kept and written first
+                                with its own number
+packet that reached the end of  put in the start queue         written or dropped as usual
+column in the crossing before
+the reset
+pending gap                     kept, written after the start  kept, written first
+                                queue
+=============================== ============================== ==============================
+
+After a bx reset the buffer restarts only once the periphery has taken every
+packet that it held, so while the periphery takes no record the buffer stays
+closed, and the packets that arrive meanwhile fill the start queue and then
+join the pending gap. A periphery reset before the periphery has taken them
+all flushes the rest into the pending gap as in the table. A second bx reset
+while the buffer is closed changes nothing in it.
+
+Every packet that reaches an end of column while its bx reset is released
+therefore leaves it once, either in a packet record or counted in exactly one
+gap record of its column. The bx reset clears ``OVERFLOW_PACKETS`` and
+``OVERFLOW_HITS`` but not the pending gap, so a gap record that spans a bx
+reset counts more packets than these counters. A packet dropped in the first
+cycle of a bx reset, when the start queue is full, is counted in the gap
+record only. When both resets are asserted together, as they must be for at
+least four bx cycles at power-up, the buffer, the start queue and the pending
+gap are cleared without a count.
 
 Fast commands
 =============
@@ -547,11 +599,11 @@ the lane order.
 Gap crossings
 -------------
 
-Every packet dropped at a full end of column is added to a pending gap of its
-column, which counts the lost packets and hits (16 bits each, saturating) and
-keeps the crossing of the first loss. The gap is reported as a crossing of its
-own with the gap flag set, labelled with the label of the first loss, holding
-one GAP token. Gap crossings stand outside the lane order. The sorter also
+Every packet dropped at a full or closed end of column is added to a pending
+gap of its column, which counts the lost packets and hits (16 bits each,
+saturating) and keeps the crossing and time-base number of the first loss (see
+`End of column`_). The gap is reported as a crossing of its own with the gap
+flag set, labelled with the label of the first loss, holding one GAP token. Gap crossings stand outside the lane order. The sorter also
 sends a gap crossing, with column 0, when it discards its store after an
 uncorrectable pointer error.
 
@@ -962,6 +1014,16 @@ epoch, and continues with the crossings of the new time base. Labels restart
 at the new internal time until the next BCR. The periphery keeps running, and
 it applies the register image that the bx domain sends again after its reset.
 
+The ends of column lose nothing at a bx reset. The packets held in their
+buffers are read by the periphery with the number of the old time base, the
+packets in their start queues and the pending gaps are kept, and the packet
+that reached an end of column in the crossing before the reset waits in its
+start queue, as given in `End of column`_. A buffer takes new packets only
+after the periphery has read it out, so with the sorter input stalled the
+packets of the new time base join the pending gap once the start queue is
+full. The gap records count them, and the held packets reach the lanes or are
+dropped and counted by the framer as given in `Labels of older crossings`_.
+
 The crossings still held are drained in at most ``SORT_WINDOW`` + P + 40
 periphery cycles after the first crossing record of the new time base reaches
 the periphery, where P is the number of packets held. The drain passes one
@@ -1077,9 +1139,9 @@ K     Name                 Domain    Counts
                                      while another waits, and hits of a done
                                      pixel released as an orphan (see
                                      `Super-pixel recovery`_)
-2     ``OVERFLOW_PACKETS`` bx        packets dropped at a full end of column or
-                                     one closed by a periphery reset, and
-                                     packets flushed from it by that reset
+2     ``OVERFLOW_PACKETS`` bx        packets dropped at a full or closed end of
+                                     column, and packets flushed from it by a
+                                     periphery reset
 3     ``OVERFLOW_HITS``    bx        hits of those packets
 4     ``UPSETS``           bx        upsets corrected in the column and its end
                                      of column (see `Upsets`_)
