@@ -3,8 +3,9 @@
 // =============================================================================
 
 module oq_cdc_fifo_core #(
-  parameter  int WIDTH  = 8,
-  parameter  int DEPTH  = 16,
+  parameter  int WIDTH                = 8,
+  parameter  int DEPTH                = 16,
+  parameter  bit DRAIN_AT_WRITE_RESET = 1'b0,
   localparam int ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1,
   localparam int PTR_W  = ADDR_W + 1
 ) (
@@ -81,13 +82,44 @@ module oq_cdc_fifo_core #(
   flush_t            flush_nxt;
 
   logic [WIDTH-1:0]  mem[DEPTH];
+  logic              wr_session_rst_n;
+
+  // When the read side drains at a write reset, the write session is kept
+  // through that reset and cleared only while both sides are in reset, as at
+  // power-up. A flush after a read reset during the drain is then counted.
+  if (DRAIN_AT_WRITE_RESET) begin : g_keep_session
+    logic rd_rst_wr_n;
+    logic session_rst_n_r;
+
+    oq_sync #(
+      .WIDTH      (1),
+      .STAGES     (2),
+      .RESET_VALUE(1'b0)
+    ) u_rd_rst_sync (
+      .i_clk  (i_wr_clk),
+      .i_rst_n(1'b1),
+      .i_d    (i_rd_rst_n),
+      .o_q    (rd_rst_wr_n)
+    );
+
+    always_ff @(posedge i_wr_clk) begin
+      session_rst_n_r <= i_wr_rst_n || rd_rst_wr_n;
+    end
+
+    assign wr_session_rst_n = session_rst_n_r;
+  end else begin : g_own_session
+    assign wr_session_rst_n = i_wr_rst_n;
+  end
 
   oq_cdc_side #(
-    .PTR_W(PTR_W)
+    .PTR_W       (PTR_W),
+    .KEEP_SESSION(DRAIN_AT_WRITE_RESET)
   ) u_write (
     .i_clk          (i_wr_clk),
     .i_rst_n        (i_wr_rst_n),
+    .i_session_rst_n(wr_session_rst_n),
     .i_advance      (wr_en),
+    .i_empty        (1'b1),
     .o_ptr_copy0    (wr_ptr_copy0),
     .o_ptr_copy1    (wr_ptr_copy1),
     .o_ptr_copy2    (wr_ptr_copy2),
@@ -170,11 +202,14 @@ module oq_cdc_fifo_core #(
   logic             rd_en;
 
   oq_cdc_side #(
-    .PTR_W(PTR_W)
+    .PTR_W(PTR_W),
+    .DRAIN(DRAIN_AT_WRITE_RESET)
   ) u_read (
     .i_clk          (i_rd_clk),
     .i_rst_n        (i_rd_rst_n),
+    .i_session_rst_n(i_rd_rst_n),
     .i_advance      (rd_en),
+    .i_empty        (rd_empty),
     .o_ptr_copy0    (rd_ptr_copy0),
     .o_ptr_copy1    (rd_ptr_copy1),
     .o_ptr_copy2    (rd_ptr_copy2),
@@ -281,6 +316,15 @@ module oq_cdc_fifo_core #(
   a_rd_restart_closed :
   assert property (p_rd_restart_closed)
   else $error("oq_cdc_fifo_core: read restart while open");
+
+  if (DRAIN_AT_WRITE_RESET) begin : g_drain_checks
+    property p_rd_drained;
+      @(posedge i_rd_clk) disable iff (!i_rd_rst_n) rd_restart && rd_session |-> rd_empty;
+    endproperty
+    a_rd_drained :
+    assert property (p_rd_drained)
+    else $error("oq_cdc_fifo_core: read side restarted with entries left");
+  end
 
   property p_rd_session;
     @(posedge i_rd_clk) disable iff (!i_rd_rst_n) rd_en |=> rd_session;

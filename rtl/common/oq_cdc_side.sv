@@ -6,12 +6,25 @@
 // cleared only while the far side is closed, in the same edge as the
 // handshake signal that the far side waits for. Each side reopens a cycle
 // after that signal, when every bit of the far pointer has crossed.
+//
+// With DRAIN set, this side answers a restart request of the far side only
+// once it has taken every entry up to the far pointer, which is frozen
+// while the request is held. With KEEP_SESSION set, the session survives
+// the reset of this side, because the pointer does too, and it is cleared
+// by i_session_rst_n instead. It then ends at the first restart, so only
+// one flush is counted from it.
 module oq_cdc_side #(
-  parameter int PTR_W = 5
+  parameter int PTR_W        = 5,
+  parameter bit DRAIN        = 1'b0,
+  parameter bit KEEP_SESSION = 1'b0
 ) (
   input  logic             i_clk,
   input  logic             i_rst_n,
+  /* verilator lint_off UNUSEDSIGNAL */
+  input  logic             i_session_rst_n,  // read with KEEP_SESSION only
+  /* verilator lint_on UNUSEDSIGNAL */
   input  logic             i_advance,
+  input  logic             i_empty,
 
   // Own copies to the far side
   output logic [PTR_W-1:0] o_ptr_copy0,
@@ -97,6 +110,16 @@ module oq_cdc_side #(
   logic             request_done;
   logic             echo_done;
   logic             clear;
+  logic             restart;
+
+  logic             request_seen;
+  logic             seen_mismatch;
+  logic             kept_session;
+  logic             kept_mismatch;
+  logic             draining;
+  logic             drained;
+  logic             ack_nxt;
+  logic             session;
 
   // ---------------------------------------------------------------------------
   // Far side
@@ -161,6 +184,13 @@ module oq_cdc_side #(
 
   assign req_nxt = req && !request_done;
 
+  // Entries up to the frozen far pointer are taken before the answer. The
+  // emptiness is looked at from the second cycle of the request, so that a
+  // pointer step just ahead of it has crossed.
+  assign draining = DRAIN && i_rst_n && far_req && !ack && !req && state.session;
+  assign drained  = !state.session || (request_seen && i_empty);
+  assign ack_nxt  = DRAIN ? (far_req && (ack || drained)) : far_req;
+
   // The pointer is not cleared by the reset of this side: the far side may
   // still be open, and a jump of several Gray bits would reach it unordered.
   // The handshake that follows every reset clears it instead.
@@ -196,7 +226,7 @@ module oq_cdc_side #(
   ) u_ack (
     .i_clk     (i_clk),
     .i_rst_n   (i_rst_n),
-    .i_d       (far_req),
+    .i_d       (ack_nxt),
     .o_copy0   (o_ack_copy0),
     .o_copy1   (o_ack_copy1),
     .o_copy2   (o_ack_copy2),
@@ -233,18 +263,66 @@ module oq_cdc_side #(
   );
 
   // ---------------------------------------------------------------------------
+  // Drain and kept session
+  // ---------------------------------------------------------------------------
+
+  if (DRAIN) begin : g_drain
+    oq_tmr_reg #(
+      .WIDTH       (1),
+      .RESET_VALUE (1'b0),
+      .SELF_CORRECT(1'b1)
+    ) u_request_seen (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_load    (1'b1),
+      .i_d       (far_req),
+      .o_q       (request_seen),
+      .o_mismatch(seen_mismatch)
+    );
+  end else begin : g_no_drain
+    assign request_seen  = 1'b0;
+    assign seen_mismatch = 1'b0;
+  end
+
+  if (KEEP_SESSION) begin : g_keep_session
+    logic kept_session_nxt;
+
+    assign kept_session_nxt = !clear && !restart && (kept_session || state.open);
+
+    oq_tmr_reg #(
+      .WIDTH       (1),
+      .RESET_VALUE (1'b0),
+      .SELF_CORRECT(1'b1)
+    ) u_session (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_session_rst_n),
+      .i_load    (1'b1),
+      .i_d       (kept_session_nxt),
+      .o_q       (kept_session),
+      .o_mismatch(kept_mismatch)
+    );
+  end else begin : g_own_session
+    assign kept_session  = 1'b0;
+    assign kept_mismatch = 1'b0;
+  end
+
+  assign session = KEEP_SESSION ? kept_session : state.session;
+
+  // ---------------------------------------------------------------------------
   // Outputs
   // ---------------------------------------------------------------------------
 
+  assign restart       = i_rst_n && ((ack && !state.ack_seen) || request_done);
   assign o_ptr_bin     = gray_to_bin(ptr_gray);
   assign o_far_ptr_bin = gray_to_bin(far_ptr_gray);
-  assign o_open        = i_rst_n && state.open && !far_req;
-  assign o_restart     = i_rst_n && ((ack && !state.ack_seen) || request_done);
-  assign o_session     = state.session;
+  assign o_open        = i_rst_n && ((state.open && !far_req) || draining);
+  assign o_restart     = restart;
+  assign o_session     = session;
 
   // Before the first clear the pointer copies hold no defined value
   assign o_mismatch    = state.armed
-                      && (ptr_mismatch || req_mismatch || ack_mismatch || state_mismatch);
+                      && (ptr_mismatch || req_mismatch || ack_mismatch || state_mismatch
+                          || seen_mismatch || kept_mismatch);
 
   // ---------------------------------------------------------------------------
   // Assertions
@@ -283,6 +361,25 @@ module oq_cdc_side #(
   a_frozen_while_closed :
   assert property (p_frozen_while_closed)
   else $error("oq_cdc_side: pointer advanced while the port is closed");
+
+  if (DRAIN) begin : g_drain_checks
+    property p_answer_after_drain;
+      @(posedge i_clk) disable iff (!i_rst_n)
+      !ack && ack_nxt && state.session |-> i_empty && request_seen;
+    endproperty
+    a_answer_after_drain :
+    assert property (p_answer_after_drain)
+    else $error("oq_cdc_side: restart answered before the entries were taken");
+  end
+
+  if (KEEP_SESSION) begin : g_session_checks
+    property p_one_flush_per_session;
+      @(posedge i_clk) disable iff (!i_session_rst_n) restart |=> !session;
+    endproperty
+    a_one_flush_per_session :
+    assert property (p_one_flush_per_session)
+    else $error("oq_cdc_side: session kept past a restart");
+  end
 `endif
   // verilog_format: on
 
