@@ -53,6 +53,31 @@ module oq_eoc
   endfunction
 
   // ---------------------------------------------------------------------------
+  // Power-up reset
+  // ---------------------------------------------------------------------------
+
+  // The start queue, the pending gap and the flush walk are kept through a
+  // bx reset, so that nothing held there is lost. They are cleared only
+  // while both domains are in reset, as at power-up.
+  logic per_rst_bx_n;
+  logic hold_rst_n_r;
+
+  oq_sync #(
+    .WIDTH      (1),
+    .STAGES     (2),
+    .RESET_VALUE(1'b0)
+  ) u_per_rst_sync (
+    .i_clk  (i_bx_clk),
+    .i_rst_n(1'b1),
+    .i_d    (i_per_rst_n),
+    .o_q    (per_rst_bx_n)
+  );
+
+  always_ff @(posedge i_bx_clk) begin
+    hold_rst_n_r <= i_bx_rst_n || per_rst_bx_n;
+  end
+
+  // ---------------------------------------------------------------------------
   // Input register
   // ---------------------------------------------------------------------------
 
@@ -94,9 +119,11 @@ module oq_eoc
   /* verilator lint_on UNUSEDSIGNAL */
   logic               rd_open;
 
+  // At a bx reset the periphery reads out the buffer before it restarts
   oq_cdc_fifo_core #(
-    .WIDTH(RECORD_W),
-    .DEPTH(EOC_DEPTH)
+    .WIDTH               (RECORD_W),
+    .DEPTH               (EOC_DEPTH),
+    .DRAIN_AT_WRITE_RESET(1'b1)
   ) u_fifo (
     .i_wr_clk       (i_bx_clk),
     .i_wr_rst_n     (i_bx_rst_n),
@@ -126,6 +153,7 @@ module oq_eoc
   count_t             gap_packets_r;
   count_t             gap_hits_r;
   oq_time_t           gap_first_r;
+  oq_base_t           gap_base_r;
   logic               gap_priority;
   logic [LEVEL_W-1:0] walk_left;
 
@@ -153,6 +181,7 @@ module oq_eoc
   count_t             gap_packets_nxt;
   count_t             gap_hits_nxt;
   oq_time_t           gap_first_nxt;
+  oq_base_t           gap_base_nxt;
   logic               gap_priority_nxt;
   logic [SLOT_W-1:0]  walk_slot_nxt;
   logic [LEVEL_W-1:0] walk_left_nxt;
@@ -178,6 +207,7 @@ module oq_eoc
   count_t             drop_packets;
   count_t             drop_hits;
   oq_time_t           drop_first;
+  oq_base_t           drop_base;
   logic               walk_is_gap;
   count_t             walk_packets;
   count_t             walk_hits;
@@ -208,11 +238,13 @@ module oq_eoc
     drop_packets = gap_packets_r;
     drop_hits    = gap_hits_r;
     drop_first   = gap_first_r;
+    drop_base    = gap_base_r;
     if (drop_packet) begin
       drop_packets = add_saturate(gap_packets_r, count_t'(1));
       drop_hits    = add_saturate(gap_hits_r, count_t'(bus_hits));
       if (!gap_pending) begin
         drop_first = bus_packet_r.crossing;
+        drop_base  = i_base;
       end
     end
   end
@@ -221,6 +253,7 @@ module oq_eoc
     gap_packets_nxt  = drop_packets;
     gap_hits_nxt     = drop_hits;
     gap_first_nxt    = drop_first;
+    gap_base_nxt     = drop_base;
     gap_priority_nxt = gap_priority;
     walk_slot_nxt    = walk_slot;
     walk_left_nxt    = walk_left;
@@ -234,12 +267,14 @@ module oq_eoc
       gap_hits_nxt    = '0;
     end
 
-    // Flushed entries rejoin the gap one per cycle
+    // Flushed entries rejoin the gap one per cycle. Crossings of two time
+    // bases do not compare, so the first loss is then only one of them.
     if (walk_step) begin
       gap_packets_nxt = add_saturate(gap_packets_r, walk_packets);
       gap_hits_nxt    = add_saturate(gap_hits_r, walk_hits);
       if (!gap_pending || is_older(walk_record.crossing, gap_first_r)) begin
         gap_first_nxt = walk_record.crossing;
+        gap_base_nxt  = walk_record.base;
       end
       walk_slot_nxt = walk_slot + SLOT_W'(1);
       walk_left_nxt = walk_left - LEVEL_W'(1);
@@ -259,14 +294,16 @@ module oq_eoc
   end
 
   always_ff @(posedge i_bx_clk) begin
-    if (!i_bx_rst_n) begin
+    if (!hold_rst_n_r) begin
       gap_packets_r <= '0;
       gap_hits_r    <= '0;
       gap_first_r   <= '0;
+      gap_base_r    <= '0;
     end else begin
       gap_packets_r <= gap_packets_nxt;
       gap_hits_r    <= gap_hits_nxt;
       gap_first_r   <= gap_first_nxt;
+      gap_base_r    <= gap_base_nxt;
     end
   end
 
@@ -277,7 +314,7 @@ module oq_eoc
     .SELF_CORRECT(1'b1)
   ) u_control (
     .i_clk     (i_bx_clk),
-    .i_rst_n   (i_bx_rst_n),
+    .i_rst_n   (hold_rst_n_r),
     .i_load    (1'b1),
     .i_d       (control_nxt),
     .o_q       (control),
@@ -303,30 +340,38 @@ module oq_eoc
   // Start queue
   // ---------------------------------------------------------------------------
 
-  // After a bx reset the buffer opens only once both clock domains have
-  // restarted it, about eight bx cycles later, and the first packets of the
-  // new time base can come two cycles before that. They wait here in order
-  // and are written before any later packet.
-  oq_bus_packet_t     start_r[START_DEPTH];
-  oq_bus_packet_t     start_packet;
+  // After a bx reset the buffer opens only once the periphery has read it out
+  // and both clock domains have restarted it, at least eight bx cycles later.
+  // The packet due in the first reset cycle and the first packets of the new
+  // time base wait here in order, each with its own time-base number, and are
+  // written before any later packet.
+  typedef struct packed {
+    oq_base_t       base;
+    oq_bus_packet_t packet;
+  } start_entry_t;
+
+  start_entry_t       start_r[START_DEPTH];
+  start_entry_t       start_entry;
   logic [HITS_W-1:0]  start_hits;
   logic [START_W-1:0] start_tail;
+  logic               start_full;
 
-  assign start_packet = start_r[start_head];
-  assign start_hits   = hit_count(start_packet.hitmap);
-  assign start_tail   = start_head + START_W'(start_count);
-  assign start_push   = starting && bus_valid_r && (start_count != (START_W + 1)'(START_DEPTH));
-  assign write_start  = starting && fifo_wr_ready && !walking && (start_count != '0);
+  assign start_entry = start_r[start_head];
+  assign start_hits  = hit_count(start_entry.packet.hitmap);
+  assign start_tail  = start_head + START_W'(start_count);
+  assign start_full  = (start_count == (START_W + 1)'(START_DEPTH));
+  assign start_push  = (starting || !i_bx_rst_n) && bus_valid_r && !start_full;
+  assign write_start = starting && fifo_wr_ready && !walking && (start_count != '0);
 
   always_comb begin
     start_head_nxt  = start_head + START_W'(write_start);
     start_count_nxt = start_count + (START_W + 1)'(start_push) - (START_W + 1)'(write_start);
-    starting_nxt    = starting && !(fifo_wr_open && (start_count_nxt == '0));
+    starting_nxt    = !i_bx_rst_n || (starting && !(fifo_wr_open && (start_count_nxt == '0)));
   end
 
   always_ff @(posedge i_bx_clk) begin
     if (start_push) begin
-      start_r[start_tail] <= bus_packet_r;
+      start_r[start_tail] <= '{base: i_base, packet: bus_packet_r};
     end
   end
 
@@ -336,10 +381,10 @@ module oq_eoc
 
   always_comb begin
     oq_bus_packet_t packet;
-    packet                 = write_start ? start_packet : bus_packet_r;
+    packet                 = write_start ? start_entry.packet : bus_packet_r;
     packet_record          = '0;
     packet_record.kind     = REC_PACKET;
-    packet_record.base     = i_base;
+    packet_record.base     = write_start ? start_entry.base : i_base;
     packet_record.column   = COL_W'(COLUMN);
     packet_record.station  = packet.station;
     packet_record.crossing = packet.crossing;
@@ -349,7 +394,7 @@ module oq_eoc
 
   always_comb begin
     gap_record      = make_gap(COL_W'(COLUMN), drop_first, drop_packets, drop_hits);
-    gap_record.base = i_base;
+    gap_record.base = drop_base;
   end
 
   assign fifo_wr_valid = write_gap || write_packet || write_start;
@@ -430,6 +475,27 @@ module oq_eoc
   a_walk_bound :
   assert property (p_walk_bound)
   else $error("oq_eoc: flush walk beyond the buffer depth");
+
+  // The power-up reset is known only once it has passed its synchronizer
+  logic [3:0] past_valid;
+
+  oq_assert_start #(
+    .EDGES(4)
+  ) u_assert_start (
+    .i_clk       (i_bx_clk),
+    .o_past_valid(past_valid)
+  );
+
+  property p_kept_at_bx_reset;
+    @(posedge i_bx_clk) disable iff (!hold_rst_n_r)
+    (&past_valid) && !$past(i_bx_rst_n) && $past(hold_rst_n_r)
+    |-> starting && (start_count >= $past(start_count))
+        && (gap_packets_r >= $past(gap_packets_r))
+        && (walk_left >= $past(walk_left) - LEVEL_W'($past(walk_step)));
+  endproperty
+  a_kept_at_bx_reset :
+  assert property (p_kept_at_bx_reset)
+  else $error("oq_eoc: start queue, gap or flush walk lost at a bx reset");
 
   property p_record_hold;
     @(posedge i_per_clk) disable iff (!i_per_rst_n)

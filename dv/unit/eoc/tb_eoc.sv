@@ -8,10 +8,9 @@ module tb_eoc;
 
   import oq_pkg::*;
 
-  localparam int COLUMN        = 5;
-  localparam int PTR_W         = $clog2(EOC_DEPTH) + 1;
-  localparam int CLOSE_LATENCY = 4;
-  localparam int WATCHDOG      = 300_000;
+  localparam int COLUMN   = 5;
+  localparam int PTR_W    = $clog2(EOC_DEPTH) + 1;
+  localparam int WATCHDOG = 300_000;
 
   // ---------------------------------------------------------------------------
   // Clocks
@@ -36,6 +35,7 @@ module tb_eoc;
   // ---------------------------------------------------------------------------
 
   logic              bx_rst_n;
+  oq_base_t          base;
   logic              bus_valid;
   oq_bus_packet_t    bus_packet;
   logic [HITS_W-1:0] hits_inc;
@@ -53,7 +53,7 @@ module tb_eoc;
   ) u_dut (
     .i_bx_clk              (bx_clk),
     .i_bx_rst_n            (bx_rst_n),
-    .i_base                ('0),
+    .i_base                (base),
     .i_bus_valid           (bus_valid),
     .i_bus_packet          (bus_packet),
     .o_hits_inc            (hits_inc),
@@ -79,6 +79,7 @@ module tb_eoc;
     oq_bus_packet_t packet;
     int             hits;
     int             epoch;
+    oq_base_t       base;
     bit             must_lose;
   } sent_t;
 
@@ -140,16 +141,25 @@ module tb_eoc;
     return count;
   endfunction
 
-  // Bus driver
+  // Bus driver. A packet takes the time-base number that the end of column
+  // sees in the cycle after the edge that samples it.
+  bit base_due = 1'b0;
+
   always @(posedge bx_clk) begin
     crossing = (crossing + 1) % (1 << TIME_W);
     if (bx_rst_n && bus_valid) begin
       sent.push_back('{packet: bus_packet, hits: count_hits(bus_packet.hitmap),
-                       epoch: bx_epoch, must_lose: 1'b0});
+                       epoch: bx_epoch, base: '0, must_lose: 1'b0});
       total_sent++;
+      base_due = 1'b1;
     end
     bus_valid  <= !bus_quiet && (int'($urandom_range(99)) < bus_load);
     bus_packet <= random_packet();
+  end
+
+  always @(negedge bx_clk) begin
+    if (base_due) sent[sent.size()-1].base = base;
+    base_due = 1'b0;
   end
 
   // A gap record written while a packet is due must take that packet along
@@ -183,19 +193,19 @@ module tb_eoc;
     end
   end
 
-  // Record checker. After every restart the first record must be the gap
-  // when older packets are outstanding.
+  // Record checker. After a restart by the periphery reset the first record
+  // must be the gap when older packets are outstanding. After a bx reset the
+  // start queue goes ahead of it.
   bit rd_was_open   = 1'b0;
   bit after_restart = 1'b0;
-  int boundary      = 0;
+  bit per_restart   = 1'b0;
 
   always @(posedge per_clk) begin
+    if (!per_rst_n) per_restart = 1'b1;
+    if (u_dut.starting) per_restart = 1'b0;
     if (u_dut.rd_open && !rd_was_open) begin
-      after_restart = 1'b1;
-      if (boundary != bx_epoch) begin
-        while (sent.size() > 0 && sent[0].epoch < bx_epoch) void'(sent.pop_front());
-        boundary = bx_epoch;
-      end
+      after_restart = per_restart;
+      per_restart   = 1'b0;
     end
     rd_was_open = u_dut.rd_open;
     if (per_rst_n && rec_valid && rec_ready) begin
@@ -218,6 +228,10 @@ module tb_eoc;
           fail($sformatf("packet of crossing %0d delivered but not outstanding", record.crossing));
         end else begin
           if (sent[position].must_lose) fail("packet dropped into a gap was delivered too");
+          if (record.base != sent[position].base) begin
+            fail($sformatf("packet of crossing %0d carries time base %0d, written in %0d",
+                           record.crossing, record.base, sent[position].base));
+          end
           seg_delivered_hits += sent[position].hits;
           total_delivered++;
           sent.delete(position);
@@ -244,6 +258,10 @@ module tb_eoc;
             fail($sformatf("gap first loss %0d, expected %0d", record.crossing,
                            sent[0].packet.crossing));
           end
+          if (record.base != sent[0].base) begin
+            fail($sformatf("gap carries time base %0d, first loss in %0d", record.base,
+                           sent[0].base));
+          end
           covered_hits = 0;
           repeat (packets) begin
             covered_hits += sent[0].hits;
@@ -269,12 +287,20 @@ module tb_eoc;
   // Resets
   // ---------------------------------------------------------------------------
 
-  // Packets of an earlier bx epoch may be lost unaccounted, because the bx
-  // reset clears the pending gap. They leave the model when the read side
-  // reopens after that reset.
+  // Time-base number as the top steps it, in the first cycle of a bx reset
   int bx_cycle     = 0;
-  int per_deadline = -1;
   bit bx_in_reset  = 1'b1;
+  bit base_running = 1'b0;
+
+  always @(posedge bx_clk) begin
+    if (!per_rst_n) begin
+      base         <= '0;
+      base_running <= 1'b0;
+    end else begin
+      base_running <= bx_rst_n;
+      if (!bx_rst_n && base_running) base <= base + 1'b1;
+    end
+  end
 
   always @(posedge bx_clk) begin
     bx_cycle++;
@@ -288,13 +314,6 @@ module tb_eoc;
 
   always @(posedge per_clk) begin
     if (!per_rst_n && rec_valid) fail("record offered during the periphery reset");
-    if (bx_in_reset) begin
-      if (per_deadline < 0) per_deadline = CLOSE_LATENCY;
-      else if (per_deadline > 0) per_deadline--;
-      if (per_deadline == 0 && rec_valid) fail("record offered during the bx reset");
-    end else begin
-      per_deadline = -1;
-    end
   end
 
   task automatic bx_reset(int cycles);
@@ -530,6 +549,47 @@ module tb_eoc;
       end
     end
     drain("start queue");
+
+    // bx reset while the read side is stalled with the buffer full and a gap
+    // pending. The buffer is read out under its old time base once the read
+    // side is released, and the packets that arrive meanwhile wait in the
+    // start queue or join the gap.
+    for (int variant = 0; variant < 8; variant++) begin
+      bus_load   = 100;
+      ready_load = 0;
+      run(EOC_DEPTH + 10 + variant);
+      bus_load = 60;
+      bx_reset(1 + variant % 3);
+      run(10 + 5 * variant);
+      case (variant)
+        2, 3: begin
+          bx_reset(1 + variant % 2);
+          run(12);
+        end
+        4: begin
+          ready_load = 3;
+          run(4);
+          per_reset(3);
+          ready_load = 0;
+          run(10);
+        end
+        5: begin
+          ready_load = 5;
+          run(2);
+          bx_reset(2);
+          ready_load = 0;
+          run(8);
+        end
+        default: ;
+      endcase
+      if (variant < 4 && sent.size() < EOC_DEPTH + 10) begin
+        fail($sformatf("only %0d packets outstanding under the stall", sent.size()));
+      end
+      ready_load = (variant % 2 == 0) ? 100 : 7;
+      wait_open();
+      run(30);
+      drain($sformatf("bx reset under stall %0d", variant));
+    end
 
     // Counts of one gap beyond 16 bits
     bus_load   = 100;
