@@ -186,8 +186,9 @@ packets in the start queue      kept and written first, each   kept and written 
 packet that reached the end of  put in the start queue         written or dropped as usual
 column in the crossing before
 the reset
-pending gap                     kept, written after the start  kept, written first
-                                queue
+pending gap                     kept, written after the start  kept, written first, after the
+                                queue                          start queue if it holds
+                                                               packets
 =============================== ============================== ==============================
 
 After a bx reset the buffer restarts only once the periphery has taken every
