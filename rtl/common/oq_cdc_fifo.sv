@@ -3,8 +3,9 @@
 // =============================================================================
 
 module oq_cdc_fifo #(
-  parameter int WIDTH = 8,
-  parameter int DEPTH = 16
+  parameter int WIDTH                = 8,
+  parameter int DEPTH                = 16,
+  parameter bit DRAIN_AT_WRITE_RESET = 1'b0
 ) (
   // Write side
   input  logic             i_wr_clk,
@@ -38,8 +39,9 @@ module oq_cdc_fifo #(
   /* verilator lint_on UNUSEDSIGNAL */
 
   oq_cdc_fifo_core #(
-    .WIDTH(WIDTH),
-    .DEPTH(DEPTH)
+    .WIDTH               (WIDTH),
+    .DEPTH               (DEPTH),
+    .DRAIN_AT_WRITE_RESET(DRAIN_AT_WRITE_RESET)
   ) u_core (
     .i_wr_clk       (i_wr_clk),
     .i_wr_rst_n     (i_wr_rst_n),

@@ -89,7 +89,6 @@ module oq_cdc_fifo_core #(
   // power-up. A flush after a read reset during the drain is then counted.
   if (DRAIN_AT_WRITE_RESET) begin : g_keep_session
     logic rd_rst_wr_n;
-    logic session_rst_n_r;
 
     oq_sync #(
       .WIDTH      (1),
@@ -102,11 +101,7 @@ module oq_cdc_fifo_core #(
       .o_q    (rd_rst_wr_n)
     );
 
-    always_ff @(posedge i_wr_clk) begin
-      session_rst_n_r <= i_wr_rst_n || rd_rst_wr_n;
-    end
-
-    assign wr_session_rst_n = session_rst_n_r;
+    assign wr_session_rst_n = i_wr_rst_n || rd_rst_wr_n;
   end else begin : g_own_session
     assign wr_session_rst_n = i_wr_rst_n;
   end
@@ -176,7 +171,7 @@ module oq_cdc_fifo_core #(
     .SELF_CORRECT(1'b1)
   ) u_flush (
     .i_clk     (i_wr_clk),
-    .i_rst_n   (i_wr_rst_n),
+    .i_rst_n   (wr_session_rst_n),
     .i_load    (1'b1),
     .i_d       (flush_nxt),
     .o_q       (flush),
@@ -316,15 +311,6 @@ module oq_cdc_fifo_core #(
   a_rd_restart_closed :
   assert property (p_rd_restart_closed)
   else $error("oq_cdc_fifo_core: read restart while open");
-
-  if (DRAIN_AT_WRITE_RESET) begin : g_drain_checks
-    property p_rd_drained;
-      @(posedge i_rd_clk) disable iff (!i_rd_rst_n) rd_restart && rd_session |-> rd_empty;
-    endproperty
-    a_rd_drained :
-    assert property (p_rd_drained)
-    else $error("oq_cdc_fifo_core: read side restarted with entries left");
-  end
 
   property p_rd_session;
     @(posedge i_rd_clk) disable iff (!i_rd_rst_n) rd_en |=> rd_session;

@@ -8,11 +8,14 @@
 // after that signal, when every bit of the far pointer has crossed.
 //
 // With DRAIN set, this side answers a restart request of the far side only
-// once it has taken every entry up to the far pointer, which is frozen
-// while the request is held. With KEEP_SESSION set, the session survives
-// the reset of this side, because the pointer does too, and it is cleared
-// by i_session_rst_n instead. It then ends at the first restart, so only
-// one flush is counted from it.
+// once it has taken every entry up to the far pointer, which is frozen while
+// the request is held. With KEEP_SESSION set, the session survives the reset
+// of this side, because the pointer does too, and it is cleared by
+// i_session_rst_n instead. It ends at the first restart, so one flush is
+// counted from it, even when the answer falls in the first cycle of this
+// side's reset. The answer of a draining far side can follow its last pointer
+// step by one far cycle, so this side takes that answer one cycle after it
+// first sees it, when the step has crossed.
 module oq_cdc_side #(
   parameter int PTR_W        = 5,
   parameter bit DRAIN        = 1'b0,
@@ -115,6 +118,7 @@ module oq_cdc_side #(
   logic             request_seen;
   logic             seen_mismatch;
   logic             kept_session;
+  logic             answer_seen;
   logic             kept_mismatch;
   logic             draining;
   logic             drained;
@@ -164,7 +168,7 @@ module oq_cdc_side #(
   // Handshake events
   // ---------------------------------------------------------------------------
 
-  assign request_done = i_rst_n && req && far_ack;
+  assign request_done = i_rst_n && req && far_ack && (!KEEP_SESSION || answer_seen);
   assign echo_done    = ack && !far_req;
   assign clear        = request_done || echo_done;
 
@@ -285,24 +289,37 @@ module oq_cdc_side #(
   end
 
   if (KEEP_SESSION) begin : g_keep_session
-    logic kept_session_nxt;
+    typedef struct packed {
+      logic answer_seen;
+      logic session;
+    } kept_t;
 
-    assign kept_session_nxt = !clear && !restart && (kept_session || state.open);
+    kept_t kept;
+    kept_t kept_nxt;
+
+    assign kept_nxt = '{
+        answer_seen: i_rst_n && far_ack,
+        session: !clear && !restart && (kept.session || state.open)
+    };
 
     oq_tmr_reg #(
-      .WIDTH       (1),
-      .RESET_VALUE (1'b0),
+      .WIDTH       ($bits(kept_t)),
+      .RESET_VALUE ('0),
       .SELF_CORRECT(1'b1)
     ) u_session (
       .i_clk     (i_clk),
       .i_rst_n   (i_session_rst_n),
       .i_load    (1'b1),
-      .i_d       (kept_session_nxt),
-      .o_q       (kept_session),
+      .i_d       (kept_nxt),
+      .o_q       (kept),
       .o_mismatch(kept_mismatch)
     );
+
+    assign kept_session = kept.session;
+    assign answer_seen  = kept.answer_seen;
   end else begin : g_own_session
     assign kept_session  = 1'b0;
+    assign answer_seen   = 1'b0;
     assign kept_mismatch = 1'b0;
   end
 
@@ -312,7 +329,9 @@ module oq_cdc_side #(
   // Outputs
   // ---------------------------------------------------------------------------
 
-  assign restart       = i_rst_n && ((ack && !state.ack_seen) || request_done);
+  // The far side may act on an answer sent just before this side's reset, so
+  // with a kept session the restart of that answer is taken in the reset too
+  assign restart       = ((i_rst_n || KEEP_SESSION) && ack && !state.ack_seen) || request_done;
   assign o_ptr_bin     = gray_to_bin(ptr_gray);
   assign o_far_ptr_bin = gray_to_bin(far_ptr_gray);
   assign o_open        = i_rst_n && ((state.open && !far_req) || draining);
