@@ -58,9 +58,11 @@ module oq_eoc
 
   // The start queue, the pending gap and the flush walk are kept through a
   // bx reset, so that nothing held there is lost. They are cleared only
-  // while both domains are in reset, as at power-up.
+  // while both domains are in reset, as at power-up. The synchronizer output
+  // is combined without a register, so that an upset there acts only inside
+  // a bx reset.
   logic per_rst_bx_n;
-  logic hold_rst_n_r;
+  logic hold_rst_n;
 
   oq_sync #(
     .WIDTH      (1),
@@ -73,9 +75,7 @@ module oq_eoc
     .o_q    (per_rst_bx_n)
   );
 
-  always_ff @(posedge i_bx_clk) begin
-    hold_rst_n_r <= i_bx_rst_n || per_rst_bx_n;
-  end
+  assign hold_rst_n = i_bx_rst_n || per_rst_bx_n;
 
   // ---------------------------------------------------------------------------
   // Input register
@@ -294,7 +294,7 @@ module oq_eoc
   end
 
   always_ff @(posedge i_bx_clk) begin
-    if (!hold_rst_n_r) begin
+    if (!hold_rst_n) begin
       gap_packets_r <= '0;
       gap_hits_r    <= '0;
       gap_first_r   <= '0;
@@ -314,7 +314,7 @@ module oq_eoc
     .SELF_CORRECT(1'b1)
   ) u_control (
     .i_clk     (i_bx_clk),
-    .i_rst_n   (hold_rst_n_r),
+    .i_rst_n   (hold_rst_n),
     .i_load    (1'b1),
     .i_d       (control_nxt),
     .o_q       (control),
@@ -487,8 +487,8 @@ module oq_eoc
   );
 
   property p_kept_at_bx_reset;
-    @(posedge i_bx_clk) disable iff (!hold_rst_n_r)
-    (&past_valid) && !$past(i_bx_rst_n) && $past(hold_rst_n_r)
+    @(posedge i_bx_clk) disable iff (!hold_rst_n)
+    (&past_valid) && !$past(i_bx_rst_n) && $past(hold_rst_n)
     |-> starting && (start_count >= $past(start_count))
         && (gap_packets_r >= $past(gap_packets_r))
         && (walk_left >= $past(walk_left) - LEVEL_W'($past(walk_step)));
