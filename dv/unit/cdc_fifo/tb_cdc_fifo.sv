@@ -12,6 +12,13 @@ module tb_cdc_fifo;
   localparam int CLOSE_LATENCY = 4;
   localparam int WATCHDOG      = 400_000;
 
+  // The read side drains the FIFO at a write reset
+`ifdef CDC_FIFO_DRAIN
+  localparam bit DRAIN = 1'b1;
+`else
+  localparam bit DRAIN = 1'b0;
+`endif
+
   // ---------------------------------------------------------------------------
   // Clocks
   // ---------------------------------------------------------------------------
@@ -51,8 +58,9 @@ module tb_cdc_fifo;
   logic             rd_mismatch;
 
   oq_cdc_fifo #(
-    .WIDTH(WIDTH),
-    .DEPTH(DEPTH)
+    .WIDTH               (WIDTH),
+    .DEPTH               (DEPTH),
+    .DRAIN_AT_WRITE_RESET(DRAIN)
   ) u_dut (
     .i_wr_clk     (wr_clk),
     .i_wr_rst_n   (wr_rst_n),
@@ -167,7 +175,8 @@ module tb_cdc_fifo;
 
   // Once the reset has been taken, the far side must close within
   // CLOSE_LATENCY of its own cycles and accept nothing until the reset ends. It may reopen when its own
-  // side of the handshake is over.
+  // side of the handshake is over. A draining read side looks at its last
+  // entry for two more cycles before it answers.
   int wr_cycle    = 0;
   int rd_cycle    = 0;
   int wr_deadline = -1;
@@ -196,7 +205,9 @@ module tb_cdc_fifo;
     if (!rd_rst_n && rd_valid) fail("read data offered during the read reset");
     rd_in_reset = !rd_rst_n;
     if (wr_in_reset) begin
-      if (rd_deadline < 0) rd_deadline = rd_cycle + CLOSE_LATENCY;
+      if (rd_deadline < 0 || (DRAIN && rd_valid)) begin
+        rd_deadline = rd_cycle + CLOSE_LATENCY + (DRAIN ? 2 : 0);
+      end
       if (rd_cycle >= rd_deadline && rd_open) fail("read side open during a write reset");
     end else begin
       rd_deadline = -1;
@@ -225,9 +236,10 @@ module tb_cdc_fifo;
     int guard;
     guard = 0;
     while (!(wr_open && rd_open)) begin
+      if (DRAIN) rd_load = 100;
       @(posedge wr_clk);
       guard++;
-      if (guard > 200) begin
+      if (guard > (DRAIN ? 200 + 40 * DEPTH * rd_half / wr_half : 200)) begin
         fail("ports did not reopen after a reset");
         return;
       end
@@ -376,6 +388,40 @@ module tb_cdc_fifo;
       wait_open();
       traffic(8);
       check_flush = 1'b1;
+    end
+
+    // Write reset with the read side stalled. Every entry written before it
+    // is read and the restart flushes nothing, unless a read reset cuts the
+    // drain short, when the restart counts what is left.
+    if (DRAIN) begin
+      for (int variant = 0; variant < 8; variant++) begin
+        int lost_before;
+        wr_load     = 100;
+        rd_load     = 0;
+        repeat (DEPTH * 3) @(posedge wr_clk);
+        lost_before = flushed_model;
+        check_flush = 1'b1;
+        wr_reset(1 + variant % 3);
+        repeat (10 + 4 * variant) @(posedge wr_clk);
+        if (pending_in_epoch() != DEPTH) begin
+          fail($sformatf("%0d entries held under the stall, expected %0d", pending_in_epoch(),
+                         DEPTH));
+        end
+        if (!rd_valid) fail("held entries not offered during the write reset");
+        if (variant >= 6) begin
+          rd_load = 30;
+          repeat (variant) @(posedge rd_clk);
+          rd_reset(2);
+        end
+        rd_load = (variant % 2 == 0) ? 100 : 10;
+        wait_open();
+        rd_load = 100;
+        repeat (20) @(posedge wr_clk);
+        if (variant < 6 && flushed_model != lost_before) begin
+          fail($sformatf("%0d entries lost at a write reset with the read side stalled",
+                         flushed_model - lost_before));
+        end
+      end
     end
 
     // Overlapping resets
