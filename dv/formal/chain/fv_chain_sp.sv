@@ -350,6 +350,16 @@ module fv_chain_sp
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
+  // The state that the end of column keeps through a bx reset is cleared only
+  // once the periphery reset has crossed to the bx clock, later than the two
+  // reset cycles here, so its reset synchronizers start as after a long
+  // power-up reset.
+  always_comb begin
+    if (reset_r == '0) begin
+      assume (!u_eoc.per_rst_bx_n && !u_eoc.u_fifo.g_keep_session.rd_rst_wr_n);
+    end
+  end
+
   oq_merge #(
       .N_INPUTS(2)
   ) u_merge (
