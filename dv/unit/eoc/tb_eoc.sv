@@ -78,14 +78,12 @@ module tb_eoc;
   typedef struct {
     oq_bus_packet_t packet;
     int             hits;
-    int             epoch;
     oq_base_t       base;
     bit             must_lose;
   } sent_t;
 
   sent_t sent[$];
   int    errors           = 0;
-  int    bx_epoch         = 0;
   int    crossing         = 0;
   int    bus_load         = 10;
   int    ready_load       = 100;
@@ -107,6 +105,7 @@ module tb_eoc;
   int    total_delivered  = 0;
   int    total_gap_packets = 0;
   int    total_gaps       = 0;
+  int    base_delivered[4] = '{default: 0};
   int    saturated_gaps   = 0;
 
   localparam int GAP_MAX = (1 << GAP_COUNT_W) - 1;
@@ -149,7 +148,7 @@ module tb_eoc;
     crossing = (crossing + 1) % (1 << TIME_W);
     if (bx_rst_n && bus_valid) begin
       sent.push_back('{packet: bus_packet, hits: count_hits(bus_packet.hitmap),
-                       epoch: bx_epoch, base: '0, must_lose: 1'b0});
+                       base: '0, must_lose: 1'b0});
       total_sent++;
       base_due = 1'b1;
     end
@@ -234,6 +233,7 @@ module tb_eoc;
           end
           seg_delivered_hits += sent[position].hits;
           total_delivered++;
+          base_delivered[record.base]++;
           sent.delete(position);
         end
         after_restart = 1'b0;
@@ -288,8 +288,6 @@ module tb_eoc;
   // ---------------------------------------------------------------------------
 
   // Time-base number as the top steps it, in the first cycle of a bx reset
-  int bx_cycle     = 0;
-  bit bx_in_reset  = 1'b1;
   bit base_running = 1'b0;
 
   always @(posedge bx_clk) begin
@@ -302,14 +300,15 @@ module tb_eoc;
     end
   end
 
+  // Watchdog
+  int bx_cycle = 0;
+
   always @(posedge bx_clk) begin
     bx_cycle++;
     if (bx_cycle > WATCHDOG) begin
       $display("TEST FAILED: watchdog expired");
       $fatal(1, "cycle watchdog");
     end
-    if (!bx_rst_n && !bx_in_reset) bx_epoch++;
-    bx_in_reset = !bx_rst_n;
   end
 
   always @(posedge per_clk) begin
@@ -555,10 +554,14 @@ module tb_eoc;
     // side is released, and the packets that arrive meanwhile wait in the
     // start queue or join the gap.
     for (int variant = 0; variant < 8; variant++) begin
+      int       held_before;
+      oq_base_t held_base;
       bus_load   = 100;
       ready_load = 0;
       run(EOC_DEPTH + 10 + variant);
-      bus_load = 60;
+      bus_load    = 60;
+      held_base   = base;
+      held_before = base_delivered[held_base];
       bx_reset(1 + variant % 3);
       run(10 + 5 * variant);
       case (variant)
@@ -588,6 +591,10 @@ module tb_eoc;
       ready_load = (variant % 2 == 0) ? 100 : 7;
       wait_open();
       run(30);
+      if (variant != 4 && base_delivered[held_base] - held_before < EOC_DEPTH) begin
+        fail($sformatf("%0d packets of the old time base delivered, the buffer held %0d",
+                       base_delivered[held_base] - held_before, EOC_DEPTH));
+      end
       drain($sformatf("bx reset under stall %0d", variant));
     end
 
