@@ -195,16 +195,18 @@ After a bx reset the buffer restarts only once the periphery has taken every
 packet that it held, so while the periphery takes no record the buffer stays
 closed, and the packets that arrive meanwhile fill the start queue and then
 join the pending gap. A periphery reset before the periphery has taken them
-all flushes the rest into the pending gap as in the table. A second bx reset
-while the buffer is closed changes nothing in it.
+all flushes the rest into the pending gap as in the table, and so does a bx
+reset that falls before the periphery has reopened the buffer after its own
+reset. A second bx reset while the buffer is closed changes nothing in it.
 
 Every packet that reaches an end of column while its bx reset is released
 therefore leaves it once, either in a packet record or counted in exactly one
 gap record of its column. The bx reset clears ``OVERFLOW_PACKETS`` and
 ``OVERFLOW_HITS`` but not the pending gap, so a gap record that spans a bx
-reset counts more packets than these counters. A packet dropped in the first
-cycle of a bx reset, when the start queue is full, is counted in the gap
-record only. When both resets are asserted together, as they must be for at
+reset counts more packets than these counters. A packet that is dropped or
+flushed while the bx reset is asserted, such as the packet of the crossing
+before the reset when the start queue is full, is counted in the gap record
+only. When both resets are asserted together, as they must be for at
 least four bx cycles at power-up, the buffer, the start queue and the pending
 gap are cleared without a count.
 
