@@ -14,8 +14,8 @@
 // i_session_rst_n instead. It ends at the first restart, so one flush is
 // counted from it, even when the answer falls in the first cycle of this
 // side's reset. The answer of a draining far side can follow its last pointer
-// step by one far cycle, so this side takes that answer one cycle after it
-// first sees it, when the step has crossed.
+// step by one far cycle, so while a flush is to be counted this side takes
+// that answer one cycle after it first sees it, when the step has crossed.
 module oq_cdc_side #(
   parameter int PTR_W        = 5,
   parameter bit DRAIN        = 1'b0,
@@ -168,7 +168,7 @@ module oq_cdc_side #(
   // Handshake events
   // ---------------------------------------------------------------------------
 
-  assign request_done = i_rst_n && req && far_ack && (!KEEP_SESSION || answer_seen);
+  assign request_done = i_rst_n && req && far_ack && (!kept_session || answer_seen);
   assign echo_done    = ack && !far_req;
   assign clear        = request_done || echo_done;
 
