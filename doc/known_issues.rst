@@ -66,9 +66,23 @@ Weaknesses found by reasoning
   reach it, make it wrap. The specification bounds this to no four bx resets
   within 4,096 bx cycles.
 - More than four packets of one column that arrive before its end-of-column
-  buffer reopens after a bx reset (for example while the periphery is also in
-  reset) overflow the start queue and go to a gap crossing, where they are
-  counted.
+  buffer reopens after a bx reset overflow the start queue and go to a gap
+  crossing, where they are counted. The buffer reopens only after the
+  periphery has read out what it held at the reset, so this happens whenever
+  the sorter input stays stalled for a few crossings after a bx reset, and
+  also while the periphery is in reset.
+- A gap record whose losses span a bx reset is labelled with a crossing of
+  the older time base. When a periphery reset flushes packets of an older time
+  base into a gap that holds losses of a newer one, crossings of the two time
+  bases are compared, so the label is that of one of the losses but not
+  always the first. The counts are exact.
+- The end of column keeps its start queue, pending gap and flush walk through
+  a bx reset and clears them only when both resets are asserted together for
+  at least four bx cycles. The chain proofs hold both resets for two cycles,
+  so their harnesses assume that the periphery-reset synchronizers of the end
+  of column start in reset, as after the longer power-up reset. An upset in
+  one of these synchronizers while the bx reset is asserted clears that state
+  without a count, because they are single flops.
 - A packet that reaches the sorter ahead of the first crossing record of its
   time base is sent as late. It is labelled if the framer holds a boundary of
   that time base by then, and otherwise dropped and counted. This was found
@@ -79,13 +93,6 @@ Weaknesses found by reasoning
   testbench's busy rules put those hits at risk, and the test checks every
   delivered hit and the labels and epochs of the late records but not that
   every hit of a hold arrives or is counted.
-- At a bx reset with the sorter input stalled, packets held in the
-  end-of-column buffers were seen not to reach the lanes and not to be
-  reported by a gap record or a counter. It was seen through the lanes only,
-  in a probe copy of ``top_bx_reset_late`` (seed 1: 22 groups of column 0 in
-  the 50 crossings before the reset, 3 delivered, all as late records), and
-  the end of column was not traced. The interface does not state whether a
-  bx reset empties that buffer.
 - Crossings before the first crossing record after a periphery reset are
   labelled by counting back from it. A BCR or ECR that acted while the
   periphery discarded crossing records makes those labels wrong.
