@@ -576,14 +576,22 @@ the released-through crossing is the oldest one in the history. The rule is
 the same for sorted, late and gap crossings, for the trigger crossing of an
 event and for the released-through crossing, so a label always follows the
 boundaries actually crossed. Times are compared as ages from now, modulo 2^14.
-When the oldest boundary of time base b is the first crossing record after a
-periphery reset or after a bx reset, crossings of b before it are counted back
-from it, because no crossing record of that time reached the periphery. A
-crossing can be labelled when all of the following hold:
+
+A restart boundary is the first crossing record of a time base that the
+periphery takes after a crossing record of an earlier time base, with no
+periphery reset between them. When the oldest boundary of time base b is a
+restart boundary, crossings of b before it are counted back from it. The
+periphery then took every crossing record of b, so no BCR or ECR acted at an
+earlier crossing of b. The first crossing record after a periphery reset is
+never a restart boundary, even when it opens a new time base, and crossings
+before it cannot be labelled. A BCR or an ECR can have acted at them while the
+periphery was in reset and took no crossing record.
+
+A crossing can be labelled when all of the following hold:
 
 * the history holds a boundary of its time base,
 * it is at or after the oldest boundary of its time base, or that boundary is
-  the first record after a reset,
+  a restart boundary,
 * it is not after now,
 * it is less than 4,096 crossings before now.
 
@@ -599,7 +607,8 @@ crossing cannot be labelled is dropped whole, and each of its records is
 counted in the same way. A released-through crossing that cannot be labelled
 leaves the IDLE blocks as they were. A record of an old time base that reaches
 the framer after the released-through crossing has entered a later time base
-is dropped and counted in this way.
+is dropped and counted in this way, and so is every sorted, late or gap
+crossing before the first crossing record after a periphery reset.
 
 When the lanes cannot carry the load, the sorter stream stalls and the
 released-through crossing falls behind now. The history covers that lag as
@@ -944,14 +953,28 @@ The periphery drops everything it holds, and the end-of-column buffers are
 flushed. Each end of column adds its flushed packets to its pending gap, drops
 and counts the packets that arrive meanwhile, and sends the gap first when the
 periphery returns. After its reset the periphery waits until the register
-image has been copied again and then takes its time from the next crossing.
-The labels of the crossings it then sends are correct, and the epoch restarts
-at 0. Lanes retrain as after power-up. The block being sent when the
+image has been copied again and then takes its time from the next crossing
+record. That record is the first boundary of the label history, the epoch is
+0 from its crossing on, and every crossing from it on is sent with its correct
+label. Lanes retrain as after power-up. The block being sent when the
 periphery reset is asserted is cut short, and the lanes output zero within four
 periphery cycles. A receiver treats this as a loss of block lock and discards
 the cut block. A packet that reaches an end of column in the first bx cycle
 after its buffer reopens joins the pending gap, so that the gap record is
 written first.
+
+No crossing before that first crossing record is sent as a sorted, late or
+gap crossing, because a BCR or an ECR can have acted at it while the periphery
+was in reset. The framer drops the records of such crossings and counts them
+in ``PER_LOST_PACKETS`` and ``PER_LOST_HITS`` as given in `Labels of older
+crossings`_. They are the packets of earlier crossings that reach the
+periphery after its reset, and the gap records whose first loss lies before
+that crossing, among them the gap that holds the packets flushed by the reset.
+A flushed hit is therefore counted in ``OVERFLOW_HITS`` of its column and
+again in ``PER_LOST_HITS``. In trigger-matched mode such packets can still
+travel inside an event, which is labelled by its trigger crossing. The
+released valid bit of the IDLE blocks stays 0 until the released-through
+crossing has reached the first crossing record.
 
 Bx reset alone
 --------------
