@@ -86,9 +86,6 @@ Weaknesses found by reasoning
   the 50 crossings before the reset, 3 delivered, all as late records), and
   the end of column was not traced. The interface does not state whether a
   bx reset empties that buffer.
-- Crossings before the first crossing record after a periphery reset are
-  labelled by counting back from it. A BCR or ECR that acted while the
-  periphery discarded crossing records makes those labels wrong.
 - A gap record whose first loss is newer than the periphery's latest
   crossing record would be dropped and counted by the framer. It was not seen
   in the tests.

@@ -45,7 +45,6 @@ module oq_label_queue
     oq_epoch_t epoch;
     oq_base_t  base;
     logic      restart;
-    logic      first;
   } boundary_t;
 
   typedef struct packed {
@@ -163,8 +162,7 @@ module oq_label_queue
           label: i_xing.label,
           epoch: next_epoch,
           base: i_xing.base,
-          restart: (i_xing.restart || new_base) && tail.known,
-          first: !tail.known
+          restart: (i_xing.restart || new_base) && tail.known
       };
     end
   end
@@ -185,7 +183,6 @@ module oq_label_queue
   logic             release_recent_r;
   logic [DEPTH-1:0] written;
   logic [DEPTH-1:0] restart_at;
-  logic [DEPTH-1:0] first_at;
   logic [DEPTH-1:0] base_at;
 
   always_comb begin
@@ -230,7 +227,6 @@ module oq_label_queue
   always_comb begin
     for (int i = 0; i < DEPTH; i++) begin
       restart_at[i] = entry_r[i].restart;
-      first_at[i]   = entry_r[i].first || entry_r[i].restart;
       base_at[i]    = entry_r[i].base == lookup_base_r;
     end
   end
@@ -415,7 +411,7 @@ module oq_label_queue
   end
 
   /* verilator lint_off UNUSEDSIGNAL */
-  // The restart and first marks of a chosen boundary are not needed
+  // The restart mark of a chosen boundary is not needed
   boundary_t lookup_base;
   boundary_t release_base;
   boundary_t oldest_base;
@@ -423,16 +419,18 @@ module oq_label_queue
   oq_time_t  now;
   logic      lookup_near;
   logic      release_near;
-  logic      oldest_first;
+  logic      oldest_restart;
 
   assign lookup_base  = select_of(lookup_one, entry_r);
   assign release_base = select_of(release_one, entry_r);
   assign oldest_base  = select_of(head, entry_r);
   assign now          = tail.crossing;
 
-  // Crossings before the first record after a reset of either domain are
-  // counted back from it, because no record of that time was taken
-  assign oldest_first = oldest_base.first || oldest_base.restart;
+  // Crossings before the first record of a time base are counted back from
+  // it only after a bx reset, where every record of that base was taken. The
+  // first record after a periphery reset is no restart, because commands may
+  // have acted while the periphery took no record.
+  assign oldest_restart = oldest_base.restart;
 
   // While an old time base drains, now belongs to the new one and says
   // nothing about the age of its records
@@ -443,11 +441,11 @@ module oq_label_queue
   assign o_lookup_crossing  = lookup_base.crossing;
   assign o_lookup_epoch     = lookup_base.epoch;
   assign o_known            = lookup_found && lookup_near
-                            && (lookup_any_passed || |(lookup_oldest & first_at));
+                            && (lookup_any_passed || |(lookup_oldest & restart_at));
   assign o_release_label    = release_base.label;
   assign o_release_crossing = release_base.crossing;
   assign o_release_epoch    = release_base.epoch;
-  assign o_release_known    = |present && (|(head & release_passed) || oldest_first)
+  assign o_release_known    = |present && (|(head & release_passed) || oldest_restart)
                             && release_near && !i_release_restart && !tail.base_gone;
 
   // ---------------------------------------------------------------------------

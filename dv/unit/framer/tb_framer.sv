@@ -55,6 +55,9 @@ module tb_framer;
   int    restart_step;
   int    old_after_release;
   int    skipped_records;
+  int    reset_at;
+  int    reset_start;
+  int    first_after_reset;
 
   // ---------------------------------------------------------------------------
   // Clock, reset and DUT
@@ -397,9 +400,8 @@ module tb_framer;
         end
       end
     end
-    // While the first boundary after reset is held, crossings before it are
-    // counted back from it. Once it may have gone, nothing that old is sent
-    // until it surely has.
+    // Crossings before the first record after reset cannot be labelled. They
+    // are the old records sent until a boundary has surely gone.
     too_old = ($urandom_range(0, 99) < old_percent);
     back    = 0;
     // Without BCRs the history reaches past the 4,096 crossings that a label
@@ -409,16 +411,13 @@ module tb_framer;
       gone_before = now_index - HORIZON - 8;
       safe_from   = 0;
     end
-    if (too_old && gone_before == 0) begin
-      too_old = 1'b0;
-      if (found < HISTORY_DEPTH - 2) back = $urandom_range(1, 50);
-    end
-    if (too_old) begin
-      index      = $urandom_range(0, gone_before - 1);
-      time_value = xing_time[index];
-    end else if (back > 0) begin
+    if (too_old && gone_before == 0) back = $urandom_range(1, 50);
+    if (back > 0) begin
       index      = 0;
       time_value = (xing_time[0] - back + TIME_MOD) % TIME_MOD;
+    end else if (too_old) begin
+      index      = $urandom_range(0, gone_before - 1);
+      time_value = xing_time[index];
     end else begin
       index = released_index - $urandom_range(0, special_reach);
       if (index < safe_from) index = safe_from;
@@ -456,7 +455,7 @@ module tb_framer;
       dropped_specials++;
     end else begin
       crossing.epoch = xing_epoch[index];
-      crossing.label = (xing_label[index] - back + LABEL_MOD) % LABEL_MOD;
+      crossing.label = xing_label[index];
       special.push_back(crossing);
       sent_units++;
     end
@@ -557,6 +556,131 @@ module tb_framer;
     dropped_specials++;
   endtask
 
+  // ---------------------------------------------------------------------------
+  // Periphery reset
+  // ---------------------------------------------------------------------------
+
+  // Keys of the released-through crossings that IDLE blocks may name after
+  // the periphery reset
+  bit allowed_released[int];
+  int released_errors;
+
+  function automatic int key_of(int epoch, int label);
+    return epoch * LABEL_MOD + label;
+  endfunction
+
+  task automatic send_dropped_crossing(int index, int count);
+    oq_rx_packet packet;
+    for (int i = 0; i < count; i++) begin
+      packet = random_packet(1'b0);
+      send_record(packet_record(packet, xing_time[index], xing_base[index]), i == 0, i == count - 1,
+                  1'b0);
+      sent_packets++;
+      expected_lost_packets += 1;
+      expected_lost_hits    += packet.hits();
+    end
+    dropped_specials++;
+  endtask
+
+  task automatic send_dropped_special(int index, bit late);
+    oq_rx_packet packet;
+    int          packets;
+    int          hits;
+    if (late) begin
+      packet = random_packet(1'b0);
+      send_record(packet_record(packet, xing_time[index], xing_base[index]), 1'b1, 1'b1, 1'b1);
+      sent_packets++;
+      expected_lost_packets += 1;
+      expected_lost_hits    += packet.hits();
+    end else begin
+      packets = $urandom_range(1, 65535);
+      hits    = $urandom_range(1, 65535);
+      send_record(gap_record($urandom_range(0, N_SP_COLS - 1), xing_time[index], packets, hits,
+                             xing_base[index]), 1'b1, 1'b1, 1'b0);
+      expected_lost_packets += packets;
+      expected_lost_hits    += hits;
+    end
+    dropped_specials++;
+  endtask
+
+  // The crossing records go on during the reset, with a BCR and an ECR among
+  // them. Every record of a crossing before the first record after the reset
+  // must be dropped and counted, and the epoch restarts at 0 from that record.
+  task automatic periphery_reset();
+    int            epoch_first;
+    oq_rx_crossing crossing;
+
+    // Drain
+    while ((expected.size() != 0 || special.size() != 0) && now_index < reset_start) begin
+      @(negedge clk);
+    end
+    if (expected.size() != 0 || special.size() != 0) begin
+      fail($sformatf("%0d crossings still on the lanes at the periphery reset",
+                     expected.size() + special.size()));
+    end
+    while (now_index < reset_start) @(negedge clk);
+    merge.flush(rx);
+    check_merged();
+
+    // Reset
+    rx    = new[0];
+    rst_n = 1'b0;
+    while (now_index < first_after_reset) @(negedge clk);
+    @(negedge clk);
+    rst_n = 1'b1;
+    rx    = new[N_LANES];
+    for (int i = 0; i < N_LANES; i++) rx[i] = new(i, HITMAP_W);
+    merge = new(N_LANES);
+    while (now_index <= first_after_reset) @(negedge clk);
+
+    // New epoch numbering
+    epoch_first = xing_epoch[first_after_reset];
+    for (int k = first_after_reset; k < MAX_XINGS; k++) begin
+      xing_epoch[k] = (xing_epoch[k] - epoch_first + 4) % 4;
+      allowed_released[key_of(xing_epoch[k], xing_label[k])] = 1'b1;
+    end
+    released       <= oq_time_t'(xing_time[first_after_reset-10]);
+    released_valid <= 1'b1;
+
+    // Records before the first crossing record: between the ECR and it,
+    // between the BCR and the ECR, and from before the reset
+    send_dropped_crossing(first_after_reset - 1, 3);
+    send_dropped_crossing(reset_start + 3, 2);
+    send_dropped_special(first_after_reset - 1, 1'b1);
+    send_dropped_special(reset_start + 4, 1'b1);
+    send_dropped_special(reset_start - 10, 1'b1);
+    send_dropped_special(reset_start + 3, 1'b0);
+    send_dropped_special(reset_start - 20, 1'b0);
+
+    // A late record of the first crossing itself is labelled
+    crossing        = new();
+    crossing.late   = 1'b1;
+    crossing.epoch  = xing_epoch[first_after_reset];
+    crossing.label  = xing_label[first_after_reset];
+    crossing.packets.push_back(random_packet(1'b0));
+    send_record(packet_record(crossing.packets[0], xing_time[first_after_reset],
+                              xing_base[first_after_reset]), 1'b1, 1'b1, 1'b1);
+    sent_hits += crossing.packets[0].hits();
+    sent_packets++;
+    special.push_back(crossing);
+    sent_units++;
+  endtask
+
+  always @(negedge clk) begin
+    if (first_after_reset >= 0 && now_index > first_after_reset && rx.size() == N_LANES) begin
+      for (int i = 0; i < N_LANES; i++) begin
+        if (rx[i].released_valid != 0 &&
+            !allowed_released.exists(key_of(rx[i].released_epoch, rx[i].released_label))) begin
+          if (released_errors == 0) begin
+            fail($sformatf("lane %0d: idle block names epoch %0d label %0d before the first record",
+                           i, rx[i].released_epoch, rx[i].released_label));
+          end
+          released_errors++;
+        end
+      end
+    end
+  end
+
   task automatic run_sorter();
     int boundary_index;
     int previous_boundary;
@@ -565,6 +689,13 @@ module tb_framer;
     boundary_index    = 0;
     previous_boundary = 0;
     for (int n = 0; n < crossings; n++) begin
+      if (n == reset_at) begin
+        periphery_reset();
+        n                 = first_after_reset;
+        boundary_index    = n;
+        previous_boundary = n;
+      end
+
       // the old time base drains at once after a restart
       while (now_index < n + WINDOW && !(restart_at > n && now_index > restart_at)) begin
         @(negedge clk);
@@ -594,7 +725,7 @@ module tb_framer;
       if (special_reach > 0) begin
         if (n > 0 && $urandom_range(0, 99) < late_percent + gap_percent) send_far_special(n - 1);
       end else if (late_percent + gap_percent > 0 && n > 0 && n != restart_at &&
-          $urandom_range(0, 99) < late_percent + gap_percent) begin
+          n != first_after_reset && $urandom_range(0, 99) < late_percent + gap_percent) begin
         send_special(n - 1, previous_boundary, boundary_index);
       end
 
@@ -765,11 +896,13 @@ module tb_framer;
     end
   end
 
-  // Off lanes and lanes in reset send zero
+  // Off lanes, and lanes from the fourth cycle in reset, send zero
+  int reset_cycles;
 
   always @(negedge clk) begin
+    reset_cycles = (rst_n === 1'b1) ? 0 : reset_cycles + 1;
     for (int i = 0; i < N_LANES; i++) begin
-      if ((!rst_n || (lane_state[i] == LANE_OFF && state_before[i] == LANE_OFF)) &&
+      if (((reset_cycles > 4) || (lane_state[i] == LANE_OFF && state_before[i] == LANE_OFF)) &&
           cycles > 2 && lane_data[i] !== '0) begin
         fail($sformatf("lane %0d sends %h while off", i, lane_data[i]));
       end
@@ -799,6 +932,9 @@ module tb_framer;
     restart_step    = 1;
     old_after_release = 0;
     skipped_records   = 0;
+    reset_at          = -1;
+    reset_start       = -1;
+    first_after_reset = -1;
     boundary_every  = 0;
     special_reach   = 0;
     old_percent     = 0;
@@ -886,6 +1022,19 @@ module tb_framer;
         gap_percent       = 3;
         skipped_records   = 6;
         old_after_release = 6;
+      end
+      // Periphery reset with a BCR and an ECR acting during it, then records
+      // of crossings before the first crossing record after it
+      "per_reset": begin
+        crossings         = 500;
+        mean_packets      = N_LANES;
+        late_percent      = 4;
+        gap_percent       = 4;
+        reset_at          = 200;
+        reset_start       = reset_at + WINDOW + 80;
+        first_after_reset = reset_start + 7;
+        bcr_at            = '{100, reset_start + 2, reset_start + 60};
+        ecr_at            = '{reset_start + 4, reset_start + 100};
       end
       "random": begin
         crossings     = 2000;
@@ -991,6 +1140,7 @@ module tb_framer;
     seen_lost_packets     = 0;
     seen_lost_hits        = 0;
     dropped_specials      = 0;
+    released_errors       = 0;
     event_count           = 0;
     empty_events          = 0;
     big_events            = 0;
@@ -1089,6 +1239,14 @@ module tb_framer;
           if (rx[i].crossings == 0) fail($sformatf("lane %0d carried no crossing", i));
         end
         if (scenario == "bcr" && specials_across == 0) fail("no late record from before a boundary");
+      end
+      "per_reset": begin
+        if (dropped_specials != 7) fail($sformatf("%0d dropped records sent, expected 7", dropped_specials));
+        if (checked_normal < 100) fail($sformatf("only %0d crossings checked", checked_normal));
+        for (int i = 0; i < N_LANES; i++) begin
+          if (trainings[i] != 2) fail($sformatf("lane %0d trained %0d times", i, trainings[i]));
+          if (rx[i].crossings == 0) fail($sformatf("lane %0d carried no crossing after the reset", i));
+        end
       end
       "restart_skip": begin
         if (dropped_specials != skipped_records + old_after_release) begin
