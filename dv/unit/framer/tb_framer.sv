@@ -533,13 +533,13 @@ module tb_framer;
     sent_units++;
   endtask
 
-  // A late or gap record of a time base whose boundaries the framer does not
-  // hold, which must be dropped and counted
-  task automatic send_unlabelled(int time_value, int base_value);
+  // A late or gap record that the framer cannot label, which must be dropped
+  // and counted
+  task automatic send_unlabelled(int time_value, int base_value, bit late);
     oq_rx_packet packet;
     int          packets;
     int          hits;
-    if ($urandom_range(0, 1) == 1) begin
+    if (late) begin
       packet = random_packet(1'b0);
       send_record(packet_record(packet, time_value, base_value), 1'b1, 1'b1, 1'b1);
       sent_packets++;
@@ -578,27 +578,6 @@ module tb_framer;
       sent_packets++;
       expected_lost_packets += 1;
       expected_lost_hits    += packet.hits();
-    end
-    dropped_specials++;
-  endtask
-
-  task automatic send_dropped_special(int index, bit late);
-    oq_rx_packet packet;
-    int          packets;
-    int          hits;
-    if (late) begin
-      packet = random_packet(1'b0);
-      send_record(packet_record(packet, xing_time[index], xing_base[index]), 1'b1, 1'b1, 1'b1);
-      sent_packets++;
-      expected_lost_packets += 1;
-      expected_lost_hits    += packet.hits();
-    end else begin
-      packets = $urandom_range(1, 65535);
-      hits    = $urandom_range(1, 65535);
-      send_record(gap_record($urandom_range(0, N_SP_COLS - 1), xing_time[index], packets, hits,
-                             xing_base[index]), 1'b1, 1'b1, 1'b0);
-      expected_lost_packets += packets;
-      expected_lost_hits    += hits;
     end
     dropped_specials++;
   endtask
@@ -646,11 +625,11 @@ module tb_framer;
     // between the BCR and the ECR, and from before the reset
     send_dropped_crossing(first_after_reset - 1, 3);
     send_dropped_crossing(reset_start + 3, 2);
-    send_dropped_special(first_after_reset - 1, 1'b1);
-    send_dropped_special(reset_start + 4, 1'b1);
-    send_dropped_special(reset_start - 10, 1'b1);
-    send_dropped_special(reset_start + 3, 1'b0);
-    send_dropped_special(reset_start - 20, 1'b0);
+    send_unlabelled(xing_time[first_after_reset - 1], xing_base[first_after_reset - 1], 1'b1);
+    send_unlabelled(xing_time[reset_start + 4], xing_base[reset_start + 4], 1'b1);
+    send_unlabelled(xing_time[reset_start - 10], xing_base[reset_start - 10], 1'b1);
+    send_unlabelled(xing_time[reset_start + 3], xing_base[reset_start + 3], 1'b0);
+    send_unlabelled(xing_time[reset_start - 20], xing_base[reset_start - 20], 1'b0);
 
     // A late record of the first crossing itself is labelled
     crossing        = new();
@@ -704,7 +683,7 @@ module tb_framer;
       // the old base still drains
       if (n == restart_at - 5) begin
         for (int i = 0; i < skipped_records; i++) begin
-          send_unlabelled($urandom_range(0, 200), (xing_base[n] + 1) % 4);
+          send_unlabelled($urandom_range(0, 200), (xing_base[n] + 1) % 4, $urandom_range(0, 1));
         end
       end
       if (n == restart_at) begin
@@ -718,7 +697,8 @@ module tb_framer;
         if (old_after_release > 0) begin
           repeat (4) @(negedge clk);
           for (int i = 0; i < old_after_release; i++) begin
-            send_unlabelled(xing_time[restart_at-1-$urandom_range(0, 40)], xing_base[restart_at-1]);
+            send_unlabelled(xing_time[restart_at-1-$urandom_range(0, 40)], xing_base[restart_at-1],
+                            $urandom_range(0, 1));
           end
         end
       end
