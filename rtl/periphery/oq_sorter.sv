@@ -138,21 +138,6 @@ module oq_sorter #(
   // Shared stage registers
   // ---------------------------------------------------------------------------
 
-  slot_code_t                   slot_r               [ SORT_WINDOW];
-
-  oq_record_t                   in_record_r;
-  payload_t                     insert_payload_r;
-  logic       [     SLOT_W-1:0] insert_slot_r;
-  logic       [     HITS_W-1:0] insert_hits_r;
-  payload_t                     write_payload_r;
-  logic       [     SLOT_W-1:0] write_slot_r;
-  logic       [     HITS_W-1:0] write_hits_r;
-  slot_t                        write_slot_read_r;
-  logic                         write_slot_single_r;
-  logic                         write_slot_double_r;
-  slot_t                        write_forward_slot_r;
-  slot_code_t                   take_slot_code_r;
-  oq_time_t                     take_crossing_r;
   oq_sorted_t                   bypass_r             [BYPASS_DEPTH];
   logic       [    COUNT_W-1:0] held_packets_r;
   logic       [HELD_HITS_W-1:0] held_hits_r;
@@ -162,58 +147,39 @@ module oq_sorter #(
   logic                         bypass_room;
 
   // ---------------------------------------------------------------------------
-  // Input stage: late, held and bypass decisions
+  // Input, insert, write and take stages
   // ---------------------------------------------------------------------------
 
+  oq_record_t                   in_record;
   logic                         in_gap;
-  logic                         in_other_base;
-  logic                         in_open;
-  logic                         in_late;
-  logic                         in_held;
   logic                         in_bypass;
   logic                         in_advance;
-  logic                         insert_advance;
   logic                         in_insert;
-  oq_time_t                     in_from_open;
-  oq_time_t                     in_from_release;
-  oq_time_t                     in_from_base;
-  logic         [SLOT_W-1:0]    in_slot;
-  logic         [SLOT_W-1:0]    in_from_take;
-  oq_time_t                     drain_left;
-  logic                         in_slot_untaken;
+  logic       [     SLOT_W-1:0] insert_slot;
+  logic                         insert_advance;
+  logic       [     HITS_W-1:0] insert_hits;
+  logic       [STORE_BANKS-1:0] pool_available;
+  logic       [    INDEX_W-1:0] pool_index           [ STORE_BANKS];
+  logic                         release_busy;
+  logic                         read_valid;
+  address_t                     read_address;
+  logic       [     BANK_W-1:0] read_bank;
+  logic                         write_advance;
+  logic       [     BANK_W-1:0] write_bank;
+  logic       [     SLOT_W-1:0] write_slot;
+  logic                         write_slot_single;
+  logic                         write_slot_double;
+  logic       [LINK_CODE_W-1:0] write_link_code;
+  logic       [   PACKET_W-1:0] write_payload;
+  logic       [     HITS_W-1:0] write_hits;
+  oq_time_t                     take_limit;
+  logic                         take;
+  logic                         queue_ready;
+  slot_code_t                   take_slot_code;
+  oq_time_t                     take_crossing;
 
-  // Slots are indexed by crossing plus a shift. After a restart the new time
-  // base is shifted so that its first crossing lands in the next slot that
-  // the drain of the old base takes, and its packets find their slots free
-  // as soon as the drain has passed them.
-  assign in_slot         = in_record_r.crossing[SLOT_W-1:0] + state_r.insert_shift;
-  assign in_from_open    = in_record_r.crossing - state_r.open_first;
-  assign in_from_release = in_record_r.crossing - state_r.release_next;
-  assign in_from_base    = in_record_r.crossing - state_r.base_first;
-  assign in_from_take    = in_slot - state_r.release_slot;
-  assign drain_left      = state_r.close_end - state_r.release_next;
-  assign in_slot_untaken = oq_time_t'(in_from_take) < drain_left;
-  assign in_gap          = in_record_r.kind == REC_GAP;
-  assign in_other_base   = in_record_r.base != state_r.insert_base;
-  assign in_open         = (in_from_open >> SLOT_W) == '0;
-  assign in_late         = !in_gap && (!in_open || in_other_base);
-  assign in_held         = !in_gap && !in_late
-                        && (state_r.drain ? (((in_from_base >> SLOT_W) != '0) || in_slot_untaken)
-                                          : ((in_from_release >> SLOT_W) != '0));
-  assign in_bypass       = in_gap || (in_late && !i_trigger_mode);
-
-  always_comb begin
-    in_advance = 1'b0;
-    if (state_r.in_valid && !state_r.fatal_pending) begin
-      if (in_bypass) begin
-        in_advance = bypass_room;
-      end else if (in_late) begin
-        in_advance = 1'b1;
-      end else begin
-        in_advance = !in_held && (!state_r.insert_valid || insert_advance);
-      end
-    end
-  end
+  assign read_bank  = read_address[ADDR_W-1-:BANK_W];
+  assign take_limit = state_r.drain ? state_r.close_end : state_r.open_first;
 
   // During a drain the input opens once the new time base has its first
   // crossing, and stays closed while further restarts are pending
@@ -222,224 +188,74 @@ module oq_sorter #(
                 && (!state_r.in_valid || in_advance);
   assign o_stall = i_valid && !o_ready;
 
-  always_ff @(posedge i_clk) begin
-    if (i_valid && o_ready) begin
-      in_record_r <= i_record;
-    end
-    o_late_inc    <= i_rst_n && in_advance && in_late;
-    o_late_column <= in_record_r.column;
-  end
-
-  // ---------------------------------------------------------------------------
-  // Insert stage: slot table read
-  // ---------------------------------------------------------------------------
-
-  logic              write_advance;
-  logic [SLOT_W-1:0] insert_slot;
-  logic [SLOT_W-1:0] write_slot;
-
-  assign insert_slot = insert_slot_r;
-  assign write_slot = write_slot_r;
-  assign in_insert = in_advance && !in_bypass && !in_late;
-  assign insert_advance = state_r.insert_valid && !state_r.fatal_pending
-                       && (!state_r.write_valid || write_advance);
-
-  // The slot entry is corrected in the insert stage, so that the write stage
-  // starts from registers
-  slot_t insert_slot_read;
-  logic  insert_slot_single;
-  logic  insert_slot_double;
-
-  oq_secded_dec #(
-      .DATA_W(SLOT_DATA_W)
-  ) u_insert_slot_decode (
-      .i_code  (slot_r[insert_slot]),
-      .o_data  (insert_slot_read),
-      .o_single(insert_slot_single),
-      .o_double(insert_slot_double)
+  oq_sorter_slots #(
+      .SORT_WINDOW(SORT_WINDOW),
+      .STORE_DEPTH(STORE_DEPTH)
+  ) u_slots (
+      .i_clk              (i_clk),
+      .i_rst_n            (i_rst_n),
+      .i_trigger_mode     (i_trigger_mode),
+      .i_started          (state_r.started),
+      .i_in_valid         (state_r.in_valid),
+      .i_insert_valid     (state_r.insert_valid),
+      .i_write_valid      (state_r.write_valid),
+      .i_write_forward    (state_r.write_forward),
+      .i_fatal_pending    (state_r.fatal_pending),
+      .i_bank_turn        (state_r.bank_turn),
+      .i_drain            (state_r.drain),
+      .i_insert_shift     (state_r.insert_shift),
+      .i_open_first       (state_r.open_first),
+      .i_base_first       (state_r.base_first),
+      .i_close_end        (state_r.close_end),
+      .i_release_next     (state_r.release_next),
+      .i_release_slot     (state_r.release_slot),
+      .i_insert_base      (state_r.insert_base),
+      .i_load             (i_valid && o_ready),
+      .i_record           (i_record),
+      .i_bypass_room      (bypass_room),
+      .o_in_record        (in_record),
+      .o_in_gap           (in_gap),
+      .o_in_bypass        (in_bypass),
+      .o_in_advance       (in_advance),
+      .o_in_insert        (in_insert),
+      .o_late_inc         (o_late_inc),
+      .o_late_column      (o_late_column),
+      .o_insert_slot      (insert_slot),
+      .o_insert_advance   (insert_advance),
+      .o_insert_hits      (insert_hits),
+      .i_pool_available   (pool_available),
+      .i_pool_index       (pool_index),
+      .i_release_busy     (release_busy),
+      .i_read_bank        (read_bank),
+      .o_write_advance    (write_advance),
+      .o_write_bank       (write_bank),
+      .o_write_slot       (write_slot),
+      .o_write_slot_single(write_slot_single),
+      .o_write_slot_double(write_slot_double),
+      .o_write_link_code  (write_link_code),
+      .o_write_payload    (write_payload),
+      .o_write_hits       (write_hits),
+      .i_discard          (discard),
+      .i_take_limit       (take_limit),
+      .i_queue_ready      (queue_ready),
+      .o_take             (take),
+      .o_take_slot_code   (take_slot_code),
+      .o_take_crossing    (take_crossing)
   );
 
-  always_ff @(posedge i_clk) begin
-    if (in_insert) begin
-      insert_payload_r <= '{
-          column: in_record_r.column,
-          station: in_record_r.station,
-          hitmap: in_record_r.hitmap,
-          tot: in_record_r.tot
-      };
-      insert_slot_r <= in_slot;
-      insert_hits_r <= hit_count(in_record_r.hitmap);
-    end
-    if (insert_advance) begin
-      write_payload_r   <= insert_payload_r;
-      write_slot_r      <= insert_slot_r;
-      write_hits_r      <= insert_hits_r;
-      write_slot_read_r   <= insert_slot_read;
-      write_slot_single_r <= insert_slot_single;
-      write_slot_double_r <= insert_slot_double;
-    end
-  end
-
   // ---------------------------------------------------------------------------
-  // Write stage: list head insertion and store write
+  // Second take stage: slot entry correction
   // ---------------------------------------------------------------------------
 
-  logic                         write_slot_single;
-  logic                         write_slot_double;
-  slot_t                        write_slot_old;
-  slot_t                        write_slot_new;
-  slot_code_t                   write_slot_new_code;
-  logic                         write_list;
-  address_t                     read_link;
-  address_t                     forward_link;
-  logic       [LINK_CODE_W-1:0] read_link_code;
-  logic       [LINK_CODE_W-1:0] forward_link_code;
-  logic       [LINK_CODE_W-1:0] forward_link_code_r;
-  logic       [LINK_CODE_W-1:0] write_link_code;
-
-  assign write_slot_single = write_slot_single_r;
-  assign write_slot_double = write_slot_double_r;
-
-  // Back-to-back packets of one crossing read the slot before the previous
-  // write lands, so they take the entry that was just written
-  assign write_slot_old = state_r.write_forward ? write_forward_slot_r : write_slot_read_r;
-  assign write_list     = write_slot_old.count[0];
-
-  // The link of a packet is the old head of its list. The store write data
-  // drives every bank, so its link code comes from registers through one
-  // select: coded from the slot read, or, for a packet that follows one of
-  // the same crossing, from the other head of the previous packet's slot,
-  // which that packet did not change.
-  assign read_link    = write_slot_read_r.count[0] ? write_slot_read_r.head1
-                                                   : write_slot_read_r.head0;
-  assign forward_link = write_list ? write_slot_old.head0 : write_slot_old.head1;
-
-  oq_secded_enc #(
-      .DATA_W(ADDR_W)
-  ) u_read_link_encode (
-      .i_data(read_link),
-      .o_code(read_link_code)
-  );
-
-  oq_secded_enc #(
-      .DATA_W(ADDR_W)
-  ) u_forward_link_encode (
-      .i_data(forward_link),
-      .o_code(forward_link_code)
-  );
-
-  assign write_link_code = state_r.write_forward ? forward_link_code_r : read_link_code;
-
-  // Bank choice
-  logic     [STORE_BANKS-1:0] pool_available;
-  logic     [    INDEX_W-1:0] pool_index      [STORE_BANKS];
-  logic                       release_busy;
-  logic                       read_valid;
-  address_t                   read_address;
-  logic     [     BANK_W-1:0] read_bank;
-  logic     [     BANK_W-1:0] bank_first;
-  logic     [     BANK_W-1:0] bank_second;
-  logic     [     BANK_W-1:0] write_bank;
-  logic     [            2:0] banks_available;
-
-  assign read_bank = read_address[ADDR_W-1-:BANK_W];
-
-  always_comb begin
-    logic [BANK_W-1:0] candidate;
-    bank_first      = '0;
-    bank_second     = '0;
-    banks_available = '0;
-    for (int offset = STORE_BANKS - 1; offset >= 0; offset--) begin
-      candidate = state_r.bank_turn + BANK_W'(offset);
-      if (pool_available[candidate]) begin
-        bank_second = bank_first;
-        bank_first  = candidate;
-      end
-    end
-    for (int bank = 0; bank < STORE_BANKS; bank++) begin
-      banks_available = banks_available + 3'(pool_available[bank]);
-    end
-  end
-
-  // The write avoids the bank that the release addresses in this cycle, read
-  // or not, so that the bank address select does not wait for the read
-  // decision. With one bank left it waits only while the release addresses
-  // that bank. The read address comes from registers through two selects.
-  assign write_bank = (release_busy && (read_bank == bank_first)) ? bank_second : bank_first;
-  assign write_advance = state_r.write_valid && !state_r.fatal_pending
-                      && ((banks_available >= 3'd2)
-                          || ((banks_available == 3'd1)
-                              && !(release_busy && (read_bank == bank_first))));
-
-  // The new slot entry is coded for every bank in parallel and the bank
-  // choice selects among the codes, which keeps the choice out of the coder
-  slot_t      bank_slot_new     [STORE_BANKS];
-  slot_code_t bank_slot_new_code[STORE_BANKS];
-
-  for (genvar bank = 0; bank < STORE_BANKS; bank++) begin : g_slot_new
-    always_comb begin
-      bank_slot_new[bank]       = write_slot_old;
-      bank_slot_new[bank].count = write_slot_old.count + COUNT_W'(1);
-      if (write_list) begin
-        bank_slot_new[bank].head1 = {BANK_W'(bank), pool_index[bank]};
-      end else begin
-        bank_slot_new[bank].head0 = {BANK_W'(bank), pool_index[bank]};
-      end
-    end
-
-    oq_secded_enc #(
-        .DATA_W(SLOT_DATA_W)
-    ) u_encode (
-        .i_data(bank_slot_new[bank]),
-        .o_code(bank_slot_new_code[bank])
-    );
-  end
-
-  assign write_slot_new      = bank_slot_new[write_bank];
-  assign write_slot_new_code = bank_slot_new_code[write_bank];
-
-  always_ff @(posedge i_clk) begin
-    if (write_advance) begin
-      write_forward_slot_r <= write_slot_new;
-      forward_link_code_r  <= forward_link_code;
-    end
-  end
-
-  // ---------------------------------------------------------------------------
-  // Take stages: closed crossings leave the slot table
-  // ---------------------------------------------------------------------------
-
-  logic               take;
-  logic               queue_ready;
-  logic  [SLOT_W-1:0] take_slot;
-  slot_t              take_slot_read;
-  logic               take_single;
-  logic               take_double;
-  logic               take_push;
-
-  oq_time_t take_limit;
-
-  assign take_slot  = state_r.release_slot;
-  assign take_limit = state_r.drain ? state_r.close_end : state_r.open_first;
-
-  // A crossing is taken only once no insert for it is still in the pipeline
-  assign take = state_r.started && !state_r.fatal_pending
-             && (state_r.release_next != take_limit)
-             && !(state_r.insert_valid && (insert_slot_r == take_slot))
-             && !(state_r.write_valid && (write_slot_r == take_slot))
-             && queue_ready;
-
-  always_ff @(posedge i_clk) begin
-    if (take) begin
-      take_slot_code_r <= slot_r[take_slot];
-      take_crossing_r  <= state_r.release_next;
-    end
-  end
+  slot_t take_slot_read;
+  logic  take_single;
+  logic  take_double;
+  logic  take_push;
 
   oq_secded_dec #(
       .DATA_W(SLOT_DATA_W)
   ) u_take_decode (
-      .i_code  (take_slot_code_r),
+      .i_code  (take_slot_code),
       .o_data  (take_slot_read),
       .o_single(take_single),
       .o_double(take_double)
@@ -447,25 +263,6 @@ module oq_sorter #(
 
   assign take_push = state_r.take_valid && !state_r.fatal_pending && !take_double
                   && (take_slot_read.count != '0);
-
-  // ---------------------------------------------------------------------------
-  // Slot table
-  // ---------------------------------------------------------------------------
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || discard) begin
-      for (int i = 0; i < SORT_WINDOW; i++) begin
-        slot_r[i] <= '0;
-      end
-    end else begin
-      if (write_advance) begin
-        slot_r[write_slot] <= write_slot_new_code;
-      end
-      if (take) begin
-        slot_r[take_slot] <= '0;
-      end
-    end
-  end
 
   // ---------------------------------------------------------------------------
   // Store banks and free pools
@@ -497,7 +294,7 @@ module oq_sorter #(
         .i_en   (bank_read || bank_write),
         .i_we   (bank_write),
         .i_addr (bank_index),
-        .i_wdata({write_link_code, write_payload_r}),
+        .i_wdata({write_link_code, write_payload}),
         .o_rdata(store_read_data[bank])
     );
 
@@ -544,7 +341,7 @@ module oq_sorter #(
       .i_clk               (i_clk),
       .i_rst_n             (i_rst_n),
       .i_crossing_valid    (take_push),
-      .i_crossing          (take_crossing_r),
+      .i_crossing          (take_crossing),
       .i_head0             (take_slot_read.head0),
       .i_head1             (take_slot_read.head1),
       .i_count             (take_slot_read.count),
@@ -624,8 +421,8 @@ module oq_sorter #(
   assign lost_packets = (COUNT_W + 1)'(held_packets_r) + (COUNT_W + 1)'(state_r.insert_valid)
                       + (COUNT_W + 1)'(state_r.write_valid);
   assign lost_hits    = (HELD_HITS_W + 1)'(held_hits_r)
-                      + (state_r.insert_valid ? (HELD_HITS_W + 1)'(insert_hits_r) : '0)
-                      + (state_r.write_valid ? (HELD_HITS_W + 1)'(write_hits_r) : '0);
+                      + (state_r.insert_valid ? (HELD_HITS_W + 1)'(insert_hits) : '0)
+                      + (state_r.write_valid ? (HELD_HITS_W + 1)'(write_hits) : '0);
 
   function automatic logic [GAP_COUNT_W-1:0] saturate(logic [31:0] value);
     return (value > 32'((1 << GAP_COUNT_W) - 1)) ? '1 : value[GAP_COUNT_W-1:0];
@@ -637,7 +434,7 @@ module oq_sorter #(
       held_hits_r    <= '0;
     end else begin
       held_packets_r <= held_packets_r + COUNT_W'(write_advance) - COUNT_W'(release_return);
-      held_hits_r    <= held_hits_r + (write_advance ? HELD_HITS_W'(write_hits_r) : '0)
+      held_hits_r    <= held_hits_r + (write_advance ? HELD_HITS_W'(write_hits) : '0)
                       - (release_return ? HELD_HITS_W'(release_return_hits) : '0);
     end
     o_loss_inc     <= i_rst_n && discard;
@@ -665,7 +462,7 @@ module oq_sorter #(
       bypass_entry.record.base = state_r.release_base;
       bypass_entry.late = 1'b0;
     end else begin
-      bypass_entry.record = in_record_r;
+      bypass_entry.record = in_record;
       bypass_entry.late   = !in_gap;
     end
     bypass_entry.crossing_start = 1'b1;
@@ -941,30 +738,15 @@ module oq_sorter #(
     !after(state_r.release_next, take_limit))
   else $error("oq_sorter: release passed the first open crossing");
 
-  a_drain_slot_free :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(past_valid))
-    state_r.drain && write_advance |-> oq_time_t'(SLOT_W'(write_slot - state_r.release_slot)) >= drain_left)
-  else $error("oq_sorter: new time base written into a slot the drain has not taken");
-
   a_restarts_counted :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(past_valid))
     i_restart && state_r.drain |-> state_r.restarts_pending != PENDING_W'(BCR_QUEUE_DEPTH))
   else $error("oq_sorter: more restarts during a drain than the label queue holds");
 
-  a_write_not_taken :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(past_valid))
-    write_advance && take |-> write_slot != take_slot)
-  else $error("oq_sorter: insert into a crossing being taken");
-
   a_banks_apart :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(past_valid))
     write_advance |-> write_bank != read_bank || !read_valid)
   else $error("oq_sorter: write and read in one bank");
-
-  a_write_bank_free :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(past_valid))
-    write_advance |-> pool_available[write_bank])
-  else $error("oq_sorter: write to a bank with no free entry");
 
   a_sorted_inside_crossing :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(past_valid))

@@ -467,10 +467,10 @@ module tb_sorter;
   always @(posedge clk) begin
     if (rst_n) begin
       if (dut.write_advance && dut.state_r.write_forward && dut.read_valid
-          && (dut.read_bank == dut.bank_first)) begin
+          && (dut.read_bank == dut.u_slots.bank_first)) begin
         forward_while_reading++;
       end
-      if (dut.state_r.in_valid && dut.in_held) begin
+      if (dut.state_r.in_valid && dut.u_slots.in_held) begin
         held_cycles++;
       end
       if (dut.state_r.write_valid && !dut.write_advance && !dut.state_r.fatal_pending) begin
@@ -540,7 +540,7 @@ module tb_sorter;
       logic [SLOT_DATA_W-1:0] slot;
       int                     slot_index;
       slot_index = int'(oq_time_t'(now - oq_time_t'(offset))) % WINDOW;
-      slot       = dut.slot_r[slot_index][SLOT_DATA_W-1:0];
+      slot       = dut.u_slots.slot_r[slot_index][SLOT_DATA_W-1:0];
       if (int'(slot[COUNT_W-1:0]) >= 4) begin
         int head0;
         head0 = int'(slot[SLOT_DATA_W-1-:ADDR_W]);
