@@ -93,9 +93,6 @@ Weaknesses found by reasoning
   testbench's busy rules put those hits at risk, and the test checks every
   delivered hit and the labels and epochs of the late records but not that
   every hit of a hold arrives or is counted.
-- Crossings before the first crossing record after a periphery reset are
-  labelled by counting back from it. A BCR or ECR that acted while the
-  periphery discarded crossing records makes those labels wrong.
 - A gap record whose first loss is newer than the periphery's latest
   crossing record would be dropped and counted by the framer. It was not seen
   in the tests.
