@@ -487,6 +487,621 @@ task automatic tb_framer_loss_counted(logic [3:0] command, string what);
 endtask
 
 // =============================================================================
+// Shaped stimulus
+// =============================================================================
+
+localparam logic [15:0] TB_ADDR_COUNTER_CLEAR = 16'h3F00;
+
+// A group of a super-pixel follows the one before it by at least that one's
+// largest ToT plus this, so that its packet has left (ToT + N_STATIONS + 2)
+// and no pixel is busy. The tests below shape every hit so, and LOST_HITS
+// must read 0.
+localparam int TB_GROUP_SPACE = TEST_STATIONS + 4;
+
+// Holds use a ToT of at most 2, so each station of a column takes a group
+// every TB_HOLD_PERIOD crossings
+localparam int TB_HOLD_TOT    = 2;
+localparam int TB_HOLD_PERIOD = TB_HOLD_TOT + TB_GROUP_SPACE;
+
+// Packets fed to each column after a hold. Fewer than an end of column holds,
+// so none overflows before the reset.
+localparam int TB_FEED = 10;
+
+// Records of one column that the merge can hold: two in each of the two
+// levels of the 32 x 32 build
+localparam int TB_MERGE_HOLD = 4;
+
+// Quiet crossings before a reset, long enough for every group to have left
+// its super-pixel, and the margin of the sorter stall past the reset
+localparam int TB_SETTLE       = TOT_MAX + 2 * TEST_STATIONS + 16;
+localparam int TB_STALL_MARGIN = 64;
+
+// Light traffic: one group per column every TB_LIGHT_EVERY crossings
+localparam int TB_LIGHT_EVERY = 8;
+
+// Periphery reset of 24 crossings, in periphery cycles, and the crossings
+// after periphery ready before hits start again
+localparam int TB_PER_RESET = 24 * 384 / 40;
+localparam int TB_READY_LAG = 32;
+
+// Crossings back from now that a record on the lanes can name
+localparam int TB_LABEL_REACH = 6144;
+
+// First crossing at which each super-pixel can take a new group
+int tb_group_free[int];
+
+function automatic int tb_global(int internal);
+  return model.next_crossing - model.next_internal + internal;
+endfunction
+
+// One group at an internal crossing with a ToT from tot_min to tot_max per
+// pixel; returns the model's group key
+task automatic tb_group(int column, int station, int crossing, logic [15:0] hitmap, int tot_min, int tot_max,
+                        output longint key);
+  int sp;
+  int global_crossing;
+  int row;
+  int col;
+  sp              = station * TEST_SP_COLUMNS + column;
+  global_crossing = tb_global(crossing);
+  key             = model.group_key(sp, global_crossing);
+  if (tb_group_free.exists(sp) && global_crossing < tb_group_free[sp])
+    test_fail($sformatf("stimulus: column %0d station %0d has a group at crossing %0d, free from %0d", column,
+                        station, global_crossing, tb_group_free[sp]));
+  tb_group_free[sp] = global_crossing + tot_max + TB_GROUP_SPACE;
+  for (int p = 0; p < TEST_HITMAP_W; p++) begin
+    if (!hitmap[p]) continue;
+    test_pixel_of(column, station, p, row, col);
+    add_hit(row, col, crossing, $urandom_range(tot_max, tot_min));
+  end
+endtask
+
+function automatic logic [15:0] tb_few_pixels();
+  logic [15:0] hitmap;
+  int          count;
+  hitmap = '0;
+  count  = $urandom_range(3, 1);
+  while ($countones(hitmap) < count) hitmap[$urandom_range(TEST_HITMAP_W - 1)] = 1'b1;
+  return hitmap;
+endfunction
+
+// Station of column c in crossing k of a hold, or -1
+function automatic int tb_hold_station(int k, int column);
+  int station;
+  station = (k + 5 * column) % TB_HOLD_PERIOD;
+  return (station < TEST_STATIONS) ? station : -1;
+endfunction
+
+// Lane crossings that one lane needs for one crossing of a hold, on average
+function automatic real tb_hold_rate();
+  int packets;
+  int nibbles;
+  int blocks;
+  blocks = 0;
+  for (int k = 0; k < TB_HOLD_PERIOD; k++) begin
+    packets = 0;
+    for (int column = 0; column < TEST_SP_COLUMNS; column++) if (tb_hold_station(k, column) >= 0) packets++;
+    nibbles = packets * TB_FULL_PACKET + 1;
+    blocks += 1 + ((nibbles > 9) ? (nibbles - 9 + 15) / 16 : 0);
+  end
+  return real'(blocks) / real'(TB_HOLD_PERIOD) / TB_LANE_BLOCKS;
+endfunction
+
+// Light traffic from an internal crossing: column c takes a group of one to
+// three pixels with any ToT when k + c is a multiple of TB_LIGHT_EVERY, its
+// stations in turn
+task automatic tb_light(int first, int length, ref longint keys[$]);
+  longint key;
+  for (int k = 0; k < length; k++) begin
+    for (int column = 0; column < TEST_SP_COLUMNS; column++) begin
+      if ((k + column) % TB_LIGHT_EVERY != 0) continue;
+      tb_group(column, ((k + column) / TB_LIGHT_EVERY + column) % TEST_STATIONS, first + k, tb_few_pixels(), 1,
+               TOT_MAX, key);
+      keys.push_back(key);
+    end
+  end
+endtask
+
+// Groups of the given keys with a hit not delivered
+function automatic int tb_undelivered(ref longint keys[$], output int hits);
+  int groups;
+  bit missing;
+  groups = 0;
+  hits   = 0;
+  foreach (keys[i]) begin
+    if (!model.groups.exists(keys[i])) continue;
+    missing = 0;
+    foreach (model.groups[keys[i]].members[m]) begin
+      if (model.groups[keys[i]].members[m].delivered) continue;
+      missing = 1;
+      hits++;
+    end
+    if (missing) groups++;
+  end
+  return groups;
+endfunction
+
+// =============================================================================
+// Ends of column held at a reset
+// =============================================================================
+
+// A hold, then TB_FEED packets per column from a sort window and stall
+// crossings after the hold began. The fed packets take the sorter places of
+// hold crossings that one lane has not yet sent, so the first of them waits
+// at the sorter input and the others stay in the merge and the ends of
+// column. The stall outlasts the quiet crossings after the feed by
+// TB_STALL_MARGIN. Returns when the reset is due, with the model keys of
+// the fed groups.
+task automatic tb_stall_eocs(string what, ref longint fed[$]);
+  real    hold_rate;
+  int     stall;
+  int     first;
+  int     feed_first;
+  int     station;
+  longint key;
+  hold_rate = tb_hold_rate();
+  stall     = int'($ceil(real'(2 * TB_FEED + TB_SETTLE + TB_STALL_MARGIN) / (hold_rate - 1.0)));
+  $display("%s: hold at %.2f crossings of one lane per crossing, feed from %0d crossings after a sort window",
+           what, hold_rate, stall);
+  if (hold_rate < 2.0) test_fail($sformatf("%s: the hold does not outrun one lane", what));
+
+  first = model.next_internal + 4;
+  for (int k = 0; k < stall + 8; k++) begin
+    for (int column = 0; column < TEST_SP_COLUMNS; column++) begin
+      station = tb_hold_station(k, column);
+      if (station >= 0) tb_group(column, station, first + k, MTX_PIXEL_BITS, 1, TB_HOLD_TOT, key);
+    end
+  end
+
+  feed_first = first + TEST_WINDOW + stall;
+  for (int i = 0; i < 2 * TB_FEED; i++) begin
+    for (int column = i % 2; column < TEST_SP_COLUMNS; column += 2) begin
+      tb_group(column, (i / 2 + column) % TEST_STATIONS, feed_first + i, tb_few_pixels(), 1, TB_HOLD_TOT, key);
+      fed.push_back(key);
+    end
+  end
+  wait_bx(feed_first + 2 * TB_FEED + TB_SETTLE - model.next_internal);
+endtask
+
+// Fed packets per column not yet on the lanes. More than the merge can hold
+// means the column's end of column holds some, by the stall above.
+function automatic void tb_count_held(string what, ref longint fed[$], ref int held[int]);
+  string line;
+  for (int c = 0; c < TEST_SP_COLUMNS; c++) held[c] = 0;
+  foreach (fed[i]) begin
+    if (model.groups.exists(fed[i]) && model.groups[fed[i]].packets == 0) held[model.groups[fed[i]].column]++;
+  end
+  line = "";
+  for (int c = 0; c < TEST_SP_COLUMNS; c++) line = {line, $sformatf(" %0d", held[c])};
+  $display("%s: fed packets off the lanes at the reset, per column:%s of %0d", what, line, TB_FEED);
+  for (int c = 0; c < TEST_SP_COLUMNS; c++) begin
+    if (held[c] <= TB_MERGE_HOLD)
+      test_fail($sformatf("%s: stimulus left only %0d fed packets of column %0d off the lanes, its end of column may be empty",
+                          what, held[c], c));
+  end
+endfunction
+
+// Bx reset with every end of column holding packets and the sorter input
+// stalled. The ends of column must lose nothing: their packets reach the
+// lanes with the old time base or are dropped and counted by the framer, and
+// packets of the new time base that meet a closed buffer go to gap records.
+// Every hit of the shaped stimulus is delivered, in a gap record, or counted.
+// The bx reset clears LOST_HITS, so the stimulus is shaped to lose no hit in
+// a pixel, and LOST_HITS read at the end covers the new time base only.
+task automatic tb_bx_reset_eoc_held(string what);
+  longint fed[$];
+  longint light[$];
+  int     held[int];
+  int     old_base;
+  longint sent[int];
+  longint delivered[int];
+  longint lost;
+  longint overflow_packets;
+  longint overflow_hits;
+  longint gap_hits;
+  longint per_lost_packets;
+  longint per_lost_hits;
+  longint total_sent;
+  longint total_delivered;
+  longint total_gap;
+  longint total_lost;
+  longint column_rest;
+  longint difference;
+  int     fed_missing_hits;
+  int     fed_missing;
+  int     old_gaps;
+  int     old_gap_hits;
+  int     crossing;
+
+  test_start();
+  scoreboard.strict_gaps = 1;
+  old_base = model.time_base;
+  test_write(TEST_ADDR_LANES, 16'd1);
+  tb_stall_eocs(what, fed);
+  tb_count_held(what, fed, held);
+
+  fastcmd.send_sync(24);
+  bx_reset(3);
+  tb_note_base();
+
+  // New time base from its first armed crossing
+  tb_light(4, TEST_WINDOW + 200, light);
+  wait_bx(TEST_WINDOW + 200 + TB_SETTLE);
+  drain();
+
+  // Counters after the drain
+  test_read_counter(TB_ADDR_PER_LOST_PACKETS, per_lost_packets);
+  test_read_counter(TB_ADDR_PER_LOST_HITS, per_lost_hits);
+  mtx_model_hits(0, sent, delivered);
+  total_sent      = 0;
+  total_delivered = 0;
+  total_gap       = 0;
+  total_lost      = 0;
+  $display("%s: balance of every hit; LOST_HITS and OVERFLOW_HITS read over I2C after the drain", what);
+  $display("  column      sent  delivered  gap hits  LOST_HITS  OVERFLOW_HITS  rest");
+  for (int c = 0; c < TEST_SP_COLUMNS; c++) begin
+    tb_read_losses(c, lost, overflow_packets, overflow_hits);
+    gap_hits    = scoreboard.gap_hits.exists(c) ? scoreboard.gap_hits[c] : 0;
+    column_rest = sent[c] - delivered[c] - gap_hits - lost;
+    $display("  %6d %9d  %9d  %8d  %9d  %13d  %4d", c, sent[c], delivered[c], gap_hits, lost, overflow_hits,
+             column_rest);
+    total_sent      += sent[c];
+    total_delivered += delivered[c];
+    total_gap       += gap_hits;
+    total_lost      += lost;
+    if (column_rest < 0)
+      test_fail($sformatf("%s: column %0d accounts for %0d hits more than were sent", what, c, -column_rest));
+    if (lost != 0) test_fail($sformatf("%s: column %0d LOST_HITS %0d, the stimulus loses no hit", what, c, lost));
+  end
+  difference = total_sent - total_delivered - total_gap - total_lost - per_lost_hits;
+  $display("  sent %0d = delivered %0d + gap records %0d + LOST_HITS %0d + PER_LOST_HITS %0d (PER_LOST_PACKETS %0d), difference %0d",
+           total_sent, total_delivered, total_gap, total_lost, per_lost_hits, per_lost_packets, difference);
+  if (difference != 0)
+    test_fail($sformatf("%s: %0d hits neither delivered nor counted", what, difference));
+
+  // Where the held packets went
+  fed_missing = tb_undelivered(fed, fed_missing_hits);
+  $display("%s: %0d of %0d fed packets delivered, %0d (%0d hits) missing", what, fed.size() - fed_missing,
+           fed.size(), fed_missing, fed_missing_hits);
+  if (fed_missing_hits > per_lost_hits)
+    test_fail($sformatf("%s: %0d hits of held packets missing, PER_LOST_HITS %0d", what, fed_missing_hits,
+                        per_lost_hits));
+
+  // Nothing of the old time base goes to a gap
+  old_gaps     = 0;
+  old_gap_hits = 0;
+  foreach (rx[lane]) begin
+    foreach (rx[lane].done[i]) begin
+      if (!rx[lane].done[i].gap) continue;
+      crossing = model.crossing_of(rx[lane].done[i].epoch, rx[lane].done[i].label, 0);
+      if (crossing == NO_CROSSING || model.info[crossing].time_base != old_base) continue;
+      old_gaps++;
+      old_gap_hits += rx[lane].done[i].gap_hits;
+    end
+  end
+  $display("%s: %0d gap records of the old time base (%0d hits), %0d gap crossings in all", what, old_gaps,
+           old_gap_hits, scoreboard.gap_crossings);
+  if (old_gaps != 0)
+    test_fail($sformatf("%s: %0d gap records of %0d hits name the old time base, whose packets the ends of column keep",
+                        what, old_gaps, old_gap_hits));
+
+  scoreboard.uncovered_hits    = (per_lost_hits > 0) ? per_lost_hits : 0;
+  scoreboard.uncovered_packets = (per_lost_packets > 0) ? per_lost_packets : 0;
+endtask
+
+// =============================================================================
+// Labels after a periphery reset
+// =============================================================================
+
+// Label check of every record that leaves after a periphery reset. A record
+// names the newest crossing of its label within TB_LABEL_REACH. Crossings
+// before the reset's release precede the periphery's first crossing record
+// and must not be sent. The epoch is 0 from that record on and steps at each
+// command in tb_steps.
+bit tb_watch_on;
+int tb_watch_seen[int];
+int tb_restart;
+int tb_steps[$];
+int tb_label_checked;
+int tb_label_errors;
+
+function automatic void tb_check_label(oq_rx_crossing record);
+  int    now;
+  int    crossing;
+  int    expected;
+  string kind;
+  now      = model.next_crossing - 1;
+  crossing = NO_CROSSING;
+  for (int t = now; t >= 0 && t > now - TB_LABEL_REACH; t--) begin
+    if (model.info.exists(t) && model.info[t].label == record.label) begin
+      crossing = t;
+      break;
+    end
+  end
+  kind = record.gap ? "gap" : record.late ? "late" : "sorted";
+  tb_label_checked++;
+  if (crossing == NO_CROSSING) begin
+    tb_label_errors++;
+    if (tb_label_errors <= 10)
+      test_fail($sformatf("lane %0d: %s record epoch %0d label %0d names no crossing of the last %0d", record.lane,
+                          kind, record.epoch, record.label, TB_LABEL_REACH));
+    return;
+  end
+  if (crossing < tb_restart) begin
+    tb_label_errors++;
+    if (tb_label_errors <= 10)
+      test_fail($sformatf("lane %0d: %s record of crossing %0d (epoch %0d label %0d) sent, before the periphery's first crossing record at or after %0d",
+                          record.lane, kind, crossing, record.epoch, record.label, tb_restart));
+    return;
+  end
+  expected = 0;
+  foreach (tb_steps[i]) if (tb_steps[i] <= crossing) expected++;
+  if (record.epoch != expected % 4) begin
+    tb_label_errors++;
+    if (tb_label_errors <= 10)
+      test_fail($sformatf("lane %0d: %s record of crossing %0d label %0d with epoch %0d, expected %0d", record.lane,
+                          kind, crossing, record.label, record.epoch, expected % 4));
+  end
+endfunction
+
+task automatic tb_watch_labels();
+  while (tb_watch_on) begin
+    @(posedge bx_clk);
+    foreach (rx[lane]) begin
+      if (!tb_watch_seen.exists(lane)) tb_watch_seen[lane] = rx[lane].done.size();
+      while (tb_watch_seen[lane] < rx[lane].done.size()) begin
+        if (tb_restart != NO_CROSSING) tb_check_label(rx[lane].done[tb_watch_seen[lane]]);
+        tb_watch_seen[lane]++;
+      end
+    end
+  end
+endtask
+
+// Periphery reset of TB_PER_RESET cycles with a BCR and an ECR acting inside
+// it, then periphery ready polled over STATUS. Returns the global crossings
+// of the assertion and the release.
+task automatic tb_per_reset_commands(string what, output int asserted, output int released);
+  int          first_command;
+  int          acted;
+  int          global_crossing;
+  int          polls;
+  logic [15:0] status;
+  first_command = test_acted.size();
+  fork
+    per_reset(TB_PER_RESET);
+    begin
+      wait (per_rst_n === 1'b0);
+      asserted = model.next_crossing;
+
+      // The lanes retrain, so a receiver starts its merge afresh
+      merge.merged_valid = '{1'b0, 1'b0};
+      fastcmd.send(FC_BCR);
+      fastcmd.send_idle(3);
+      fastcmd.send(FC_ECR);
+      wait_bx(fastcmd.cycles_to_drain() + 4);
+      // The periphery takes no crossing record in its reset, so its epoch
+      // is 0 from the first record after it, whatever acted meanwhile. The
+      // harness model steps at every command and is set back here.
+      model.epoch = 0;
+    end
+  join
+  released   = model.next_crossing;
+  tb_restart = released;
+  tb_steps.delete();
+
+  acted = 0;
+  for (int i = first_command; i < test_acted.size(); i++) begin
+    if (test_acted[i] != int'(FC_BCR) && test_acted[i] != int'(FC_ECR)) continue;
+    acted++;
+    global_crossing = tb_global(test_acted_at[i]);
+    $display("%s: %s acted at crossing %0d, periphery reset from %0d to %0d", what, fc_name(test_acted[i]),
+             global_crossing, asserted, released);
+    if (global_crossing < asserted || global_crossing >= released - 1)
+      test_fail($sformatf("%s: %s acted at crossing %0d, outside the periphery reset", what, fc_name(test_acted[i]),
+                          global_crossing));
+  end
+  if (acted != 2) test_fail($sformatf("%s: %0d of the BCR and ECR acted", what, acted));
+
+  polls = 0;
+  status = '0;
+  while (status[1] !== 1'b1 && polls < 8) begin
+    test_read(TEST_ADDR_STATUS, status);
+    polls++;
+  end
+  if (status[1] !== 1'b1) test_fail($sformatf("%s: periphery not ready after %0d reads of STATUS", what, polls));
+  $display("%s: periphery ready by crossing %0d", what, model.next_crossing);
+  wait_bx(TB_READY_LAG);
+endtask
+
+// Light traffic over a sort window and more after the periphery's first
+// crossing record, with a BCR and an ECR in it. Every hit must arrive.
+task automatic tb_after_reset(string what);
+  longint light[$];
+  int     crossing;
+  int     missing_hits;
+  int     missing;
+  test_write(TEST_ADDR_BCR_VALUE, 16'((model.label + TEST_LABEL_MOD / 2) % TEST_LABEL_MOD));
+  tb_light(model.next_internal + 4, TEST_WINDOW + 200, light);
+  wait_bx(150);
+  test_command(FC_BCR, 4, crossing);
+  if (crossing < 0) test_fail($sformatf("%s: BCR after the reset did not act", what));
+  else tb_steps.push_back(tb_global(crossing));
+  wait_bx(150);
+  test_command(FC_ECR, 4, crossing);
+  if (crossing < 0) test_fail($sformatf("%s: ECR after the reset did not act", what));
+  else tb_steps.push_back(tb_global(crossing));
+  wait_bx(TEST_WINDOW + TB_SETTLE);
+  drain();
+  missing = tb_undelivered(light, missing_hits);
+  $display("%s: %0d groups after the reset, %0d missing (%0d hits)", what, light.size(), missing, missing_hits);
+  if (missing != 0)
+    test_fail($sformatf("%s: %0d groups of %0d hits after the periphery's restart not delivered", what, missing,
+                        missing_hits));
+endtask
+
+// Loss counters of every column
+task automatic tb_read_columns(ref longint lost[int], ref longint overflow_packets[int], ref longint overflow_hits[int]);
+  longint column_lost;
+  longint column_packets;
+  longint column_hits;
+  for (int c = 0; c < TEST_SP_COLUMNS; c++) begin
+    tb_read_losses(c, column_lost, column_packets, column_hits);
+    lost[c]             = column_lost;
+    overflow_packets[c] = column_packets;
+    overflow_hits[c]    = column_hits;
+  end
+endtask
+
+// A BCR and an ECR act while the periphery alone is in reset. No crossing
+// before the periphery's first crossing record after the reset may leave,
+// and every crossing after it leaves with its label and an epoch counted from
+// 0. The framer drops and counts the records of the earlier crossings, so
+// PER_LOST_HITS, which the periphery reset clears, counts exactly those.
+//
+// First reset: every end of column holds packets and the sorter input is
+// stalled. The ends of column flush them into a gap, counted in OVERFLOW_*,
+// and the framer drops the gap and counts it again. No hit is in flight in
+// the matrix, so PER_LOST_* equal the rise of OVERFLOW_*.
+//
+// Second reset: the periphery is empty, and groups of crossings before the
+// release are still in their super-pixels at the reset or rise during it.
+// Each reaches the periphery in the gap or as a packet record after it, so
+// PER_LOST_* equal those groups exactly.
+task automatic tb_per_reset_labels(string what);
+  longint fed[$];
+  longint late_groups[$];
+  int     held[int];
+  int     asserted;
+  int     released;
+  int     reset_crossing;
+  int     straddle_hits;
+  int     straddle_end;
+  longint key;
+  longint lost[int];
+  longint overflow_packets[int];
+  longint overflow_hits[int];
+  longint before_packets[int];
+  longint before_hits[int];
+  longint per_lost_packets[2];
+  longint per_lost_hits[2];
+  longint flushed_packets;
+  longint flushed_hits;
+  longint sent[int];
+  longint delivered[int];
+  longint pre_sent;
+  longint pre_delivered;
+
+  test_start();
+  test_write(TEST_ADDR_LANES, 16'd1);
+  test_write(TB_ADDR_COUNTER_CLEAR, 16'h0003);
+  test_write(TEST_ADDR_BCR_VALUE, 16'((model.label + TEST_LABEL_MOD / 2) % TEST_LABEL_MOD));
+  tb_restart  = NO_CROSSING;
+  tb_watch_on = 1;
+  fork
+    tb_watch_labels();
+  join_none
+
+  // First reset, ends of column held
+  tb_stall_eocs(what, fed);
+  tb_count_held(what, fed, held);
+  tb_per_reset_commands(what, asserted, released);
+  mtx_model_hits(0, sent, delivered);
+  pre_sent      = 0;
+  pre_delivered = 0;
+  foreach (sent[c]) begin
+    pre_sent      += sent[c];
+    pre_delivered += delivered[c];
+  end
+  tb_after_reset(what);
+
+  test_read_counter(TB_ADDR_PER_LOST_PACKETS, per_lost_packets[0]);
+  test_read_counter(TB_ADDR_PER_LOST_HITS, per_lost_hits[0]);
+  tb_read_columns(lost, overflow_packets, overflow_hits);
+  flushed_packets = 0;
+  flushed_hits    = 0;
+  $display("%s: first periphery reset, counters read over I2C after the drain", what);
+  $display("  column  OVERFLOW_PACKETS  OVERFLOW_HITS  LOST_HITS");
+  for (int c = 0; c < TEST_SP_COLUMNS; c++) begin
+    $display("  %6d  %16d  %13d  %9d", c, overflow_packets[c], overflow_hits[c], lost[c]);
+    flushed_packets += overflow_packets[c];
+    flushed_hits    += overflow_hits[c];
+    before_packets[c] = overflow_packets[c];
+    before_hits[c]    = overflow_hits[c];
+    if (lost[c] != 0) test_fail($sformatf("%s: column %0d LOST_HITS %0d, the stimulus loses no hit", what, c, lost[c]));
+    if (overflow_packets[c] == 0)
+      test_fail($sformatf("%s: column %0d flushed no packet at the first periphery reset", what, c));
+  end
+  $display("  hits before the reset %0d: delivered %0d, flushed %0d, dropped by the periphery without a count %0d",
+           pre_sent, pre_delivered, flushed_hits, pre_sent - pre_delivered - per_lost_hits[0]);
+  $display("  PER_LOST_PACKETS %0d, PER_LOST_HITS %0d, flushed %0d packets of %0d hits, difference %0d and %0d",
+           per_lost_packets[0], per_lost_hits[0], flushed_packets, flushed_hits,
+           per_lost_packets[0] - flushed_packets, per_lost_hits[0] - flushed_hits);
+  if (per_lost_packets[0] != flushed_packets || per_lost_hits[0] != flushed_hits)
+    test_fail($sformatf("%s: PER_LOST_PACKETS %0d and PER_LOST_HITS %0d after the first reset, flushed %0d and %0d",
+                        what, per_lost_packets[0], per_lost_hits[0], flushed_packets, flushed_hits));
+  if (pre_sent - pre_delivered < per_lost_hits[0])
+    test_fail($sformatf("%s: PER_LOST_HITS %0d above the %0d hits missing before the first reset", what,
+                        per_lost_hits[0], pre_sent - pre_delivered));
+
+  // Second reset, groups in their super-pixels. Those before the reset stay
+  // high through it, and the others rise during it. The BCR in it sets a
+  // label far from every recent one.
+  test_write(TEST_ADDR_BCR_VALUE, 16'((model.label + TEST_LABEL_MOD / 2) % TEST_LABEL_MOD));
+  reset_crossing = model.next_internal + 40;
+  straddle_hits  = model.hits.size();
+  for (int column = 0; column < TEST_SP_COLUMNS; column++) begin
+    tb_group(column, column % TEST_STATIONS, reset_crossing - 12 + column, tb_few_pixels(), TOT_MAX, TOT_MAX, key);
+    late_groups.push_back(key);
+    tb_group(column, (column + 3) % TEST_STATIONS, reset_crossing + 2 + 2 * column, tb_few_pixels(), 1, 4, key);
+    late_groups.push_back(key);
+    tb_group(column, (column + 6) % TEST_STATIONS, reset_crossing + 16 + column % 6, tb_few_pixels(), 10, TOT_MAX,
+             key);
+    late_groups.push_back(key);
+  end
+  straddle_end = tb_global(reset_crossing + 21);
+  wait_bx(reset_crossing - model.next_internal);
+  tb_per_reset_commands(what, asserted, released);
+  straddle_hits = model.hits.size() - straddle_hits;
+  if (tb_global(reset_crossing) + 2 < asserted || straddle_end >= released - 1)
+    test_fail($sformatf("%s: second reset from %0d to %0d misses the groups of crossings %0d to %0d", what,
+                        asserted, released, tb_global(reset_crossing) - 12, straddle_end));
+  tb_after_reset(what);
+
+  test_read_counter(TB_ADDR_PER_LOST_PACKETS, per_lost_packets[1]);
+  test_read_counter(TB_ADDR_PER_LOST_HITS, per_lost_hits[1]);
+  tb_read_columns(lost, overflow_packets, overflow_hits);
+  flushed_packets = 0;
+  flushed_hits    = 0;
+  $display("%s: second periphery reset, counters read over I2C after the drain", what);
+  $display("  column  OVERFLOW_PACKETS  OVERFLOW_HITS  LOST_HITS  (rise since the first read)");
+  for (int c = 0; c < TEST_SP_COLUMNS; c++) begin
+    $display("  %6d  %16d  %13d  %9d", c, overflow_packets[c] - before_packets[c], overflow_hits[c] - before_hits[c],
+             lost[c]);
+    flushed_packets += overflow_packets[c] - before_packets[c];
+    flushed_hits    += overflow_hits[c] - before_hits[c];
+    if (lost[c] != 0) test_fail($sformatf("%s: column %0d LOST_HITS %0d, the stimulus loses no hit", what, c, lost[c]));
+  end
+  $display("  groups before the release %0d of %0d hits, %0d of them in closed ends of column (%0d hits)",
+           late_groups.size(), straddle_hits, flushed_packets, flushed_hits);
+  $display("  PER_LOST_PACKETS %0d, PER_LOST_HITS %0d, difference %0d and %0d", per_lost_packets[1],
+           per_lost_hits[1], per_lost_packets[1] - late_groups.size(), per_lost_hits[1] - straddle_hits);
+  if (per_lost_packets[1] != late_groups.size() || per_lost_hits[1] != straddle_hits)
+    test_fail($sformatf("%s: PER_LOST_PACKETS %0d and PER_LOST_HITS %0d after the second reset, %0d groups of %0d hits before its release",
+                        what, per_lost_packets[1], per_lost_hits[1], late_groups.size(), straddle_hits));
+  if (flushed_hits > per_lost_hits[1])
+    test_fail($sformatf("%s: %0d hits met closed ends of column, PER_LOST_HITS %0d", what, flushed_hits,
+                        per_lost_hits[1]));
+
+  tb_watch_on = 0;
+  wait_bx(2);
+  $display("%s: %0d records checked after the resets, %0d with a wrong label or epoch", what, tb_label_checked,
+           tb_label_errors);
+  if (tb_label_checked == 0) test_fail($sformatf("%s: no record left after the resets", what));
+  scoreboard.uncovered_hits    = per_lost_hits[0] + per_lost_hits[1];
+  scoreboard.uncovered_packets = per_lost_packets[0] + per_lost_packets[1];
+endtask
+
+// =============================================================================
 // Dispatch
 // =============================================================================
 
@@ -504,6 +1119,14 @@ class timebase_tests;
 
   static task automatic framer_loss_counted(logic [3:0] command, string what);
     tb_framer_loss_counted(command, what);
+  endtask
+
+  static task automatic bx_reset_eoc_held(string what);
+    tb_bx_reset_eoc_held(what);
+  endtask
+
+  static task automatic per_reset_labels(string what);
+    tb_per_reset_labels(what);
   endtask
 
 endclass
@@ -526,6 +1149,8 @@ task automatic run_timebase_test(input string name, output bit known);
     "bx_reset_late_twice":  timebase_tests::bx_reset_late("bx_reset_late_twice");
     "framer_loss_counted":  timebase_tests::framer_loss_counted(FC_ECR, "framer_loss_counted");
     "framer_loss_bcr":      timebase_tests::framer_loss_counted(FC_BCR, "framer_loss_bcr");
+    "bx_reset_eoc_held":    timebase_tests::bx_reset_eoc_held("bx_reset_eoc_held");
+    "per_reset_labels":     timebase_tests::per_reset_labels("per_reset_labels");
     default:                known = 0;
   endcase
 endtask

@@ -9,7 +9,9 @@ TIMEBASE_TESTS := \
   bx_reset_late:60000 \
   bx_reset_late_twice:60000 \
   framer_loss_counted:120000 \
-  framer_loss_bcr:120000
+  framer_loss_bcr:120000 \
+  bx_reset_eoc_held:100000 \
+  per_reset_labels:200000
 
 define top_timebase_test
 TESTS += top_$(1)
