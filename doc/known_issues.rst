@@ -7,8 +7,21 @@ Known issues
 Failing tests
 =============
 
-No test of the suite fails. A failing test stays in the suite and is listed
-here, and ``make test`` reports it as a known issue without failing on it.
+The tests below fail and stay in the suite. ``make test`` reports them as
+known issues and does not fail on them.
+
+- ``top_bx_reset_eoc_held`` A bx reset comes while the sorter input is
+  stalled and every end of column holds fed packets. Of the 80 fed packets,
+  73 (150 to 157 hits with seeds 1 to 3) reach neither the lanes nor a gap
+  record, and ``PER_LOST_HITS`` stays 0. The other 7 leave as late records.
+- ``top_per_reset_labels`` A BCR and an ECR act while the periphery alone is
+  in reset. With each of seeds 1 to 3, 16 gap records of flushed or dropped
+  packets leave after the two resets with labels counted back from the
+  periphery's first crossing record, which name no crossing, and 6 packets of
+  crossings inside the second reset leave as sorted records.
+  ``PER_LOST_PACKETS`` and ``PER_LOST_HITS`` stay 0, where 73 flushed packets
+  are expected at the first reset and 24 groups of earlier crossings at the
+  second.
 
 Missed targets
 ==============

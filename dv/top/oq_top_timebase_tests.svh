@@ -822,14 +822,14 @@ function automatic void tb_check_label(oq_rx_crossing record);
   tb_label_checked++;
   if (crossing == NO_CROSSING) begin
     tb_label_errors++;
-    if (tb_label_errors <= 10)
+    if (tb_label_errors <= 40)
       test_fail($sformatf("lane %0d: %s record epoch %0d label %0d names no crossing of the last %0d", record.lane,
                           kind, record.epoch, record.label, TB_LABEL_REACH));
     return;
   end
   if (crossing < tb_restart) begin
     tb_label_errors++;
-    if (tb_label_errors <= 10)
+    if (tb_label_errors <= 40)
       test_fail($sformatf("lane %0d: %s record of crossing %0d (epoch %0d label %0d) sent, before the periphery's first crossing record at or after %0d",
                           record.lane, kind, crossing, record.epoch, record.label, tb_restart));
     return;
@@ -838,7 +838,7 @@ function automatic void tb_check_label(oq_rx_crossing record);
   foreach (tb_steps[i]) if (tb_steps[i] <= crossing) expected++;
   if (record.epoch != expected % 4) begin
     tb_label_errors++;
-    if (tb_label_errors <= 10)
+    if (tb_label_errors <= 40)
       test_fail($sformatf("lane %0d: %s record of crossing %0d label %0d with epoch %0d, expected %0d", record.lane,
                           kind, crossing, record.label, record.epoch, expected % 4));
   end
