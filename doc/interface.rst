@@ -1017,11 +1017,12 @@ epoch, and continues with the crossings of the new time base. Labels restart
 at the new internal time until the next BCR. The periphery keeps running, and
 it applies the register image that the bx domain sends again after its reset.
 
-The ends of column lose nothing at a bx reset. The packets held in their
-buffers are read by the periphery with the number of the old time base, the
-packets in their start queues and the pending gaps are kept, and the packet
-that reached an end of column in the crossing before the reset waits in its
-start queue, as given in `End of column`_. A buffer takes new packets only
+The ends of column lose no packet without a count at a bx reset. The packets
+held in their buffers are read by the periphery with the number of the old
+time base, the packets in their start queues and the pending gaps are kept,
+and the packet that reached an end of column in the crossing before the reset
+waits in its start queue, or joins the pending gap when the queue is full, as
+given in `End of column`_. A buffer takes new packets only
 after the periphery has read it out, so with the sorter input stalled the
 packets of the new time base join the pending gap once the start queue is
 full. The gap records count them, and the held packets reach the lanes or are
