@@ -7,8 +7,21 @@ Known issues
 Failing tests
 =============
 
-No test of the suite fails. A failing test stays in the suite and is listed
-here, and ``make test`` reports it as a known issue without failing on it.
+A failing test stays in the suite and is listed here, and ``make test``
+reports it as a known issue without failing on it. The tests below fail.
+
+- ``top_per_reset_alone`` fails on seed 1 with 9 scoreboard errors. Its
+  scoreboard still takes crossings before the first crossing record after a
+  periphery reset as labelled, and expects the gap crossing of the packets
+  that the reset flushed. The framer drops those records and counts them in
+  ``PER_LOST_PACKETS`` and ``PER_LOST_HITS``, as the interface specification
+  gives in "Periphery reset alone", and the scoreboard, which reads no
+  counter here, reports their hits as missing without a gap. The test passed
+  before that rule was changed.
+- ``top_per_reset_after_bcr`` fails on seed 1 with 9 scoreboard errors, for
+  the same reason.
+- ``top_counter_resets`` fails on seed 1 with 11 scoreboard errors, for the
+  same reason, at its periphery reset.
 
 Missed targets
 ==============
