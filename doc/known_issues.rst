@@ -7,21 +7,21 @@ Known issues
 Failing tests
 =============
 
-The tests below fail and stay in the suite. ``make test`` reports them as
-known issues and does not fail on them.
+A failing test stays in the suite and is listed here, and ``make test``
+reports it as a known issue without failing on it. The tests below fail.
 
-- ``top_bx_reset_eoc_held`` A bx reset comes while the sorter input is
-  stalled and every end of column holds fed packets. Of the 80 fed packets,
-  73 (150 to 157 hits with seeds 1 to 3) reach neither the lanes nor a gap
-  record, and ``PER_LOST_HITS`` stays 0. The other 7 leave as late records.
-- ``top_per_reset_labels`` A BCR and an ECR act while the periphery alone is
-  in reset. With each of seeds 1 to 3, 16 gap records of flushed or dropped
-  packets leave after the two resets with labels counted back from the
-  periphery's first crossing record, which name no crossing, and 6 packets of
-  crossings inside the second reset leave as sorted records.
-  ``PER_LOST_PACKETS`` and ``PER_LOST_HITS`` stay 0, where 73 flushed packets
-  are expected at the first reset and 24 groups of earlier crossings at the
-  second.
+- ``top_per_reset_alone`` fails on seed 1 with 9 scoreboard errors. Its
+  scoreboard still takes crossings before the first crossing record after a
+  periphery reset as labelled, and expects the gap crossing of the packets
+  that the reset flushed. The framer drops those records and counts them in
+  ``PER_LOST_PACKETS`` and ``PER_LOST_HITS``, as the interface specification
+  gives in "Periphery reset alone", and the scoreboard, which reads no
+  counter here, reports their hits as missing without a gap. The test passed
+  before that rule was changed.
+- ``top_per_reset_after_bcr`` fails on seed 1 with 9 scoreboard errors, for
+  the same reason.
+- ``top_counter_resets`` fails on seed 1 with 11 scoreboard errors, for the
+  same reason, at its periphery reset.
 
 Missed targets
 ==============
