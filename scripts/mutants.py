@@ -18,7 +18,7 @@ TABLE = Path("mutants/mutants.tsv")
 UNITS = Path("mutants/units.tsv")
 RANDOM_SOURCE = Path("mutants/random_source")
 WORK = Path("build/mutants")
-COLUMNS = ["id", "unit", "file", "line", "old", "new", "operator", "test", "status"]
+COLUMNS = ["id", "unit", "file", "line", "old", "new", "operator", "kind", "test", "status"]
 SKIPPED = {".git", "build"}
 SEED_PHRASE = "Oiapoque-ROC mutant draw"
 CONTROL = re.compile(r"\b(if|case|casez|unique|priority)\b|\?|state|valid|ready|"
@@ -107,6 +107,8 @@ def read_table():
 def write_table(rows):
     lines = ["# Deliberate test bugs. Each row is applied to a copy of the tree "
              "under build/mutants, never to the product.",
+             "# kind is the pool the draw took the line from: control where the line "
+             "matches the CONTROL pattern of scripts/mutants.py, data elsewhere.",
              "\t".join(COLUMNS)]
     for row in rows:
         lines.append("\t".join(str(row[column]) for column in COLUMNS))
@@ -137,6 +139,10 @@ def candidate_lines(path):
         operators = [name for name, operator in OPERATORS if operator(text)]
         if operators:
             yield number, raw, operators
+
+
+def line_kind(text):
+    return "control" if CONTROL.search(text) else "data"
 
 
 def pick_operator(key, operators):
@@ -173,7 +179,7 @@ def draw(args):
             if (str(path), str(number)) not in used:
                 lines[f"{path}:{number}"] = (raw, operators)
 
-    control = sorted(key for key, (raw, _) in lines.items() if CONTROL.search(raw))
+    control = sorted(key for key, (raw, _) in lines.items() if line_kind(raw) == "control")
     data = sorted(key for key in lines if key not in control)
     count = args.add or args.count
     picked = shuf(control, (count + 1) // 2, "control.pool") + shuf(data, count // 2, "data.pool")
@@ -186,7 +192,8 @@ def draw(args):
         unit, test, _ = unit_of(file, units)
         rows.append({"id": f"M{next_id:02d}", "unit": unit, "file": file, "line": number,
                      "old": raw.strip(), "new": mutate(raw, operator).strip(),
-                     "operator": operator, "test": test, "status": "drawn"})
+                     "operator": operator, "kind": line_kind(raw), "test": test,
+                     "status": "drawn"})
         next_id += 1
     write_table(rows)
     print(f"{len(picked)} rows drawn into {TABLE} ({len(control)} control and "
@@ -310,7 +317,12 @@ def run(args):
                                  result, row["status"]]))
     (WORK / "results.tsv").write_text("\n".join(report) + "\n")
     killed = sum(1 for value in results.values() if value == "killed")
+    control = sum(1 for row in rows if row["kind"] == "control")
     print(f"{killed} killed, {len(rows) - killed} not killed, {failures} unwaived")
+    print(f"{control} control and {len(rows) - control} data rows")
+    if not args.ids and 2 * control < len(rows):
+        print("fewer than half of the rows are in control logic")
+        failures += 1
     return 1 if failures else 0
 
 
