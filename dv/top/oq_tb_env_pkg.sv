@@ -284,6 +284,8 @@ package oq_tb_env_pkg;
     int tot;
     bit tot_final;
     bit at_risk;
+    bit busy_risk;
+    bit reset_risk;
     bit delivered;
     bit measured;
     int sp;
@@ -459,6 +461,7 @@ package oq_tb_env_pkg;
         end
       end
       if (others >= 2) hit.at_risk = 1;
+      hit.busy_risk = hit.at_risk;
 
       key = group_key(sp, next_crossing);
       if (!groups.exists(key)) begin
@@ -494,6 +497,7 @@ package oq_tb_env_pkg;
       hit.tot       = (tot > TOT_MAX) ? TOT_MAX : tot;
       hit.tot_final = 1;
       hit.at_risk   = at_risk;
+      hit.busy_risk = at_risk;
       hit.sp        = sp;
       hit.column    = cfg.sp_column_of(pixel);
       hit.measured  = measuring;
@@ -599,6 +603,7 @@ package oq_tb_env_pkg;
                           TOT_MAX : next_crossing - open_hit[p].crossing;
         open_hit[p].tot_final = 1;
         open_hit[p].at_risk   = 1;
+        open_hit[p].reset_risk = 1;
       end
       open_hit.delete();
       high_since.delete();
@@ -616,7 +621,11 @@ package oq_tb_env_pkg;
     // The periphery drops what it holds, so no undelivered hit is sure to
     // arrive, and the epoch restarts for the crossings after it.
     function void periphery_reset();
-      foreach (hits[i]) if (!hits[i].delivered) hits[i].at_risk = 1;
+      foreach (hits[i]) begin
+        if (hits[i].delivered) continue;
+        hits[i].at_risk    = 1;
+        hits[i].reset_risk = 1;
+      end
       periphery_generation++;
       periphery_timed = 0;
       epoch           = 0;
@@ -625,7 +634,8 @@ package oq_tb_env_pkg;
     function void mark_recent_at_risk(int window);
       for (int i = hits.size() - 1; i >= 0; i--) begin
         if (next_crossing - hits[i].crossing > window) break;
-        hits[i].at_risk = 1;
+        hits[i].at_risk    = 1;
+        hits[i].reset_risk = 1;
       end
     endfunction
 
@@ -1006,6 +1016,31 @@ package oq_tb_env_pkg;
                        gap_sum, uncovered_hits));
       end
     endfunction
+
+    // Hits of crossings first to last, with those missing split into the
+    // ones a busy rule or a reset excuses and the rest. Those that a reset
+    // excuses are also given apart.
+    function void hit_balance(int first, int last, ref longint sent, ref longint delivered,
+                              ref longint excused, ref longint unexcused, ref longint reset_excused);
+      sent          = 0;
+      delivered     = 0;
+      excused       = 0;
+      unexcused     = 0;
+      reset_excused = 0;
+      foreach (model.hits[i]) begin
+        if (model.hits[i].crossing < first || model.hits[i].crossing > last) continue;
+        sent++;
+        if (model.hits[i].delivered) begin
+          delivered++;
+        end else if (model.hits[i].at_risk) begin
+          excused++;
+          if (model.hits[i].reset_risk) reset_excused++;
+        end else begin
+          unexcused++;
+        end
+      end
+    endfunction
+
     function bit gap_names_loss(int crossing, int column);
       longint key;
       if (crossing == NO_CROSSING) return 0;

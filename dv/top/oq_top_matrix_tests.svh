@@ -729,6 +729,7 @@ task automatic test_peak_counters();
   stop_tracks();
   test_finish("peak_counters");
   mtx_reconcile("peak_counters", 0, 1);
+  test_balance("peak_counters", 0, 1, 1);
 endtask
 
 // =============================================================================

@@ -33,6 +33,18 @@ localparam logic [15:0] TEST_ADDR_CORRECTED_HI    = 16'h0021;
 localparam logic [15:0] TEST_ADDR_DROPPED_LO      = 16'h0022;
 localparam logic [15:0] TEST_ADDR_DROPPED_HI      = 16'h0023;
 
+// Counters of the loss balance, low halves. TOTAL_HITS, TOTAL_LOST_HITS,
+// TOTAL_OVERFLOW_PACKETS and TOTAL_OVERFLOW_HITS follow one another.
+localparam logic [15:0] TEST_ADDR_COLUMN_COUNTERS  = 16'h2000;
+localparam logic [15:0] TEST_ADDR_TOTAL_HITS       = 16'h3010;
+localparam logic [15:0] TEST_ADDR_PER_LOST_PACKETS = 16'h3102;
+localparam int          TEST_TOTAL_COUNTERS        = 4;
+localparam int          TEST_PER_LOSS_COUNTERS     = 2;
+
+// Bx cycles of one balance at 1 MHz: the totals in one transfer and the
+// periphery losses in another, with margin
+localparam int TEST_BALANCE_CYCLES = 14000;
+
 // Crossings from a packet's crossing to its delivery, with margin: sort
 // window, column service, lane training and receiver lock.
 localparam int TEST_DRAIN = TEST_WINDOW + TEST_STATIONS + 200;
@@ -60,6 +72,16 @@ typedef struct {
   bit must;
   int seen;
 } test_hit_t;
+
+// Chip-wide counts of the loss balance
+typedef struct {
+  longint hits;
+  longint lost_hits;
+  longint overflow_packets;
+  longint overflow_hits;
+  longint per_lost_packets;
+  longint per_lost_hits;
+} test_totals_t;
 
 oq_fastcmd_model test_decoder = new();
 
@@ -227,6 +249,125 @@ class directed_tasks;
 
   static task automatic test_wait_drained();
     wait_bx(fastcmd.cycles_to_drain() + 4);
+  endtask
+
+  // +BALANCE_FROM_COLUMNS sums the columns' counters in place of the
+  // chip-wide totals, at about 7,000 bx cycles per column
+  static function automatic bit test_totals_from_columns();
+    return $test$plusargs("BALANCE_FROM_COLUMNS");
+  endfunction
+
+  // Totals of HITS, LOST_HITS, OVERFLOW_PACKETS and OVERFLOW_HITS, from the
+  // chip-wide counters or summed over the columns, and the periphery losses
+  static task automatic test_read_totals(bit from_columns, output test_totals_t totals);
+    logic [15:0] words[$];
+    longint      values[TEST_TOTAL_COUNTERS];
+    bit          ok;
+
+    totals = '{default: 0};
+    if (from_columns) begin
+      for (int c = 0; c < TEST_SP_COLUMNS; c++) begin
+        i2c.read_words(i2c.chip_address(chip_id), TEST_ADDR_COLUMN_COUNTERS + 16'(16 * c),
+                       2 * TEST_TOTAL_COUNTERS, words, ok);
+        if (!ok || words.size() != 2 * TEST_TOTAL_COUNTERS) begin
+          test_fail($sformatf("counters of column %0d not read", c));
+          totals = '{default: -1};
+          return;
+        end
+        foreach (values[k]) values[k] = longint'({words[2*k+1], words[2*k]});
+        totals.hits             += values[0];
+        totals.lost_hits        += values[1];
+        totals.overflow_packets += values[2];
+        totals.overflow_hits    += values[3];
+      end
+    end else begin
+      i2c.read_words(i2c.chip_address(chip_id), TEST_ADDR_TOTAL_HITS, 2 * TEST_TOTAL_COUNTERS, words, ok);
+      if (!ok || words.size() != 2 * TEST_TOTAL_COUNTERS) begin
+        test_fail("chip-wide hit and loss totals not read");
+        totals = '{default: -1};
+        return;
+      end
+      foreach (values[k]) values[k] = longint'({words[2*k+1], words[2*k]});
+      totals.hits             = values[0];
+      totals.lost_hits        = values[1];
+      totals.overflow_packets = values[2];
+      totals.overflow_hits    = values[3];
+    end
+
+    i2c.read_words(i2c.chip_address(chip_id), TEST_ADDR_PER_LOST_PACKETS, 2 * TEST_PER_LOSS_COUNTERS, words, ok);
+    if (!ok || words.size() != 2 * TEST_PER_LOSS_COUNTERS) begin
+      test_fail("PER_LOST_PACKETS and PER_LOST_HITS not read");
+      totals = '{default: -1};
+      return;
+    end
+    totals.per_lost_packets = longint'({words[1], words[0]});
+    totals.per_lost_hits    = longint'({words[3], words[2]});
+  endtask
+
+  // Whole-matrix balance of the hits of crossings from first on, once they
+  // have drained: delivered hits plus counted losses against hits sent. An
+  // exact balance needs no reset of either domain inside the range. A bound
+  // allows the hits that a reset excuses to be missing without a count,
+  // because the periphery drops what it holds uncounted.
+  static task automatic test_balance(string what, int first, bit exact, bit check_columns = 0);
+    test_totals_t totals;
+    test_totals_t columns;
+    longint       sent;
+    longint       delivered;
+    longint       excused;
+    longint       unexcused;
+    longint       reset_excused;
+    longint       counted;
+    longint       missing;
+    longint       gap_total;
+
+    scoreboard.hit_balance(first, model.next_crossing, sent, delivered, excused, unexcused, reset_excused);
+    test_read_totals(test_totals_from_columns(), totals);
+    counted   = totals.lost_hits + totals.overflow_hits + totals.per_lost_hits;
+    missing   = sent - delivered;
+    gap_total = 0;
+    foreach (scoreboard.gap_hits[c]) gap_total += scoreboard.gap_hits[c];
+
+    $display("%s: loss balance of the whole matrix from crossing %0d (%s, %s)", what, first,
+             exact ? "exact" : "bound", test_totals_from_columns() ? "sums of the column counters" : "chip-wide totals");
+    $display("  hits sent                        %9d", sent);
+    $display("  delivered                        %9d", delivered);
+    $display("  TOTAL_LOST_HITS                  %9d", totals.lost_hits);
+    $display("  TOTAL_OVERFLOW_HITS              %9d  in %0d packets, gap crossings report %0d",
+             totals.overflow_hits, totals.overflow_packets, gap_total);
+    $display("  PER_LOST_HITS                    %9d  in %0d packets", totals.per_lost_hits,
+             totals.per_lost_packets);
+    $display("  delivered + counted losses       %9d  of %0d sent, difference %0d", delivered + counted, sent,
+             delivered + counted - sent);
+    $display("  missing                          %9d  (%0d excused by a busy rule or a reset, %0d of them by a reset, %0d not)",
+             missing, excused, reset_excused, unexcused);
+    $display("  TOTAL_HITS                       %9d  delivered + PER_LOST_HITS %0d", totals.hits,
+             delivered + totals.per_lost_hits);
+
+    if (exact) begin
+      if (delivered + counted != sent)
+        test_fail($sformatf("%s: %0d hits missing, %0d counted as lost", what, missing, counted));
+      if (totals.hits != delivered + totals.per_lost_hits)
+        test_fail($sformatf("%s: TOTAL_HITS %0d, %0d hits delivered and %0d lost in the periphery", what, totals.hits,
+                            delivered, totals.per_lost_hits));
+    end else begin
+      if (counted > missing)
+        test_fail($sformatf("%s: %0d hits counted as lost, %0d missing", what, counted, missing));
+      if (missing - counted > reset_excused)
+        test_fail($sformatf("%s: %0d missing hits not counted, %0d excused by a reset", what,
+                            missing - counted, reset_excused));
+    end
+
+    if (check_columns) begin
+      test_read_totals(1, columns);
+      if (columns.hits != totals.hits || columns.lost_hits != totals.lost_hits ||
+          columns.overflow_packets != totals.overflow_packets || columns.overflow_hits != totals.overflow_hits)
+        test_fail($sformatf("%s: totals %0d %0d %0d %0d, sums of the columns %0d %0d %0d %0d", what, totals.hits,
+                            totals.lost_hits, totals.overflow_packets, totals.overflow_hits, columns.hits,
+                            columns.lost_hits, columns.overflow_packets, columns.overflow_hits));
+      else
+        $display("  totals equal the sums of the %0d columns' counters", TEST_SP_COLUMNS);
+    end
   endtask
 
   // The output must rise no earlier than the edge of the last SYNC, and at
@@ -505,6 +646,14 @@ task automatic test_wait_drained();
   directed_tasks::test_wait_drained();
 endtask
 
+task automatic test_read_totals(bit from_columns, output test_totals_t totals);
+  directed_tasks::test_read_totals(from_columns, totals);
+endtask
+
+task automatic test_balance(string what, int first, bit exact, bit check_columns = 0);
+  directed_tasks::test_balance(what, first, exact, check_columns);
+endtask
+
 task automatic test_check_lock_time(string what);
   directed_tasks::test_check_lock_time(what);
 endtask
@@ -595,6 +744,7 @@ task automatic test_fastcmd_align();
     wait_bx(TEST_DRAIN);
   end
   test_finish("fastcmd_align");
+  test_balance("fastcmd_align", model.bx_reset_crossing, 1);
 endtask
 
 // Unlock after UNLOCK_COUNT uncorrectable symbols in a row, commands while
@@ -680,6 +830,7 @@ task automatic test_fastcmd_lock();
   test_lock(2, 2);
   test_check_counters("after relock");
   test_finish("fastcmd_lock");
+  test_balance("fastcmd_lock", model.bx_reset_crossing, 1);
 endtask
 
 // DROPPED runs past 16 bits while it is read: the high half must be the
@@ -845,6 +996,7 @@ task automatic test_command_in_flight(logic [3:0] value, string what);
   test_finish(what);
   if (test_lanes_used() < 2)
     test_fail($sformatf("%s: crossings used %0d lane, the case needs several", what, test_lanes_used()));
+  test_balance(what, 0, 1);
 endtask
 
 // =============================================================================
@@ -866,6 +1018,7 @@ task automatic test_wrap();
   test_finish("wrap");
   if (test_hits[0].crossing >= 16384 || test_hits[test_hits.size() - 1].crossing < 16384)
     test_fail("probe hits do not straddle the wrap");
+  test_balance("wrap", 0, 1);
 endtask
 
 // Every station of one super-pixel column, and of a second column with two
@@ -879,6 +1032,7 @@ task automatic test_all_stations();
     test_hit(4 * station + 3, TEST_COLS - 1, 6, 3);
   end
   test_finish("all_stations");
+  test_balance("all_stations", 0, 1);
 endtask
 
 // Two packets held by every super-pixel of a column, a third group waiting,
@@ -904,6 +1058,7 @@ task automatic test_busy_full();
   if (lost < TEST_STATIONS)
     test_fail($sformatf("busy_full: %0d of %0d later hits lost, at least %0d expected", lost,
                         2 * TEST_STATIONS, TEST_STATIONS));
+  test_balance("busy_full", 0, 1);
 endtask
 
 // =============================================================================
@@ -968,6 +1123,10 @@ task automatic test_bx_reset_alone();
   start_random_tracks(0.05);
   wait_bx(200);
   test_finish("bx_reset_alone");
+
+  // Each bx reset clears the bx counters, and the hits it finds in the
+  // matrix are lost without a count, so only the last time base balances
+  test_balance("bx_reset_alone", model.bx_reset_crossing, 1);
 endtask
 
 // Periphery reset alone under traffic; the harness checks that the lanes are
@@ -999,6 +1158,10 @@ task automatic test_per_reset_alone(bit after_bcr);
   end
   wait_bx(200);
   test_finish(after_bcr ? "per_reset_after_bcr" : "per_reset_alone");
+
+  // The periphery drops the hits it holds at its reset without a count and
+  // clears its own counters, so the balance is a bound
+  test_balance(after_bcr ? "per_reset_after_bcr" : "per_reset_alone", 0, 0);
 endtask
 
 // Bx reset in the middle of a burst on several lanes: older crossings are
@@ -1021,6 +1184,7 @@ task automatic test_bx_reset_in_flight();
   test_finish("bx_reset_in_flight", 1);
   if (test_lanes_used() < 2)
     test_fail($sformatf("bx_reset_in_flight: crossings used %0d lane, the case needs several", test_lanes_used()));
+  test_balance("bx_reset_in_flight", model.bx_reset_crossing, 1);
 endtask
 
 // Bx reset under peak traffic with a full sort window held. The drain of
@@ -1037,6 +1201,7 @@ task automatic test_bx_reset_peak();
   if (scoreboard.gap_crossings != 0)
     test_fail($sformatf("bx_reset_peak: %0d gap crossings, none expected", scoreboard.gap_crossings));
   if (scoreboard.delivered_hits == 0) test_fail("bx_reset_peak: no hit delivered");
+  test_balance("bx_reset_peak", model.bx_reset_crossing, 1);
 endtask
 
 // =============================================================================
@@ -1060,6 +1225,7 @@ task automatic test_lane_change();
     end
   end
   test_finish("lane_change");
+  test_balance("lane_change", 0, 1);
 endtask
 
 // =============================================================================

@@ -677,6 +677,7 @@ module tb_top;
       if (missed > 0) harness_fail($sformatf("%0d of the four peak-load targets missed", missed));
       i2c.set_rate(1000);
       mtx_reconcile("top_peak", 0, 1);
+      test_balance("top_peak", 0, 1);
     endtask
 
     static task automatic smoke();
@@ -686,8 +687,9 @@ module tb_top;
       crossings = 400;
       if ($value$plusargs("RATE=%f", rate)) $display("smoke: %f hits per column per crossing", rate);
       if ($value$plusargs("CROSSINGS=%d", crossings)) $display("smoke: %0d crossings", crossings);
-      set_watchdog(crossings);
+      set_watchdog(crossings + TEST_BALANCE_CYCLES);
       power_up();
+      i2c.set_rate(1000);
       tracks.pileup_fraction = 0.05;
       model.measuring = 1;
       start_random_tracks(rate);
@@ -696,6 +698,7 @@ module tb_top;
       model.measuring = 0;
       finish_own_test();
       if (scoreboard.delivered_hits == 0) harness_fail("no hit was delivered");
+      test_balance("smoke", 0, 1);
     endtask
 
   endclass
