@@ -69,6 +69,8 @@ package oq_tb_trigger_pkg;
     longint hits_in_events;
     bit     missing_hits[longint];
     longint missing_by_column[int];
+    int     periphery_resets;
+    int     periphery_reset_at;
 
     function new(oq_tb_config cfg, oq_ref_model model, oq_scoreboard scoreboard);
       this.cfg        = cfg;
@@ -82,6 +84,8 @@ package oq_tb_trigger_pkg;
       truncate_through = NO_CROSSING;
       taken           = 0;
       newest_got      = NO_CROSSING;
+      periphery_resets = 0;
+      periphery_reset_at = NO_CROSSING;
     endfunction
 
     function longint hit_key(oq_hit hit);
@@ -188,6 +192,8 @@ package oq_tb_trigger_pkg;
     // A periphery reset drops every pending trigger, so those still owed an
     // event may give none, and those after it until recovery may too
     function void periphery_reset(int settle);
+      periphery_resets++;
+      periphery_reset_at = model.next_crossing;
       foreach (triggers[i]) begin
         if (!triggers[i].got) begin
           triggers[i].need         = TRIG_MAY_SKIP;
@@ -406,6 +412,74 @@ package oq_tb_trigger_pkg;
         end
       end
       return missing_sure + required_missing;
+    endfunction
+
+    // Missing copies that account() excuses by a busy rule or a reset, in
+    // events that are not truncated, and the distinct hits behind them. Such
+    // a hit must be in no event and no crossing, because a copy anywhere
+    // shows that it was not lost.
+    function void excused_hits(int due, ref longint excused_copies, ref longint excused_distinct,
+                               ref longint excused_by_busy, ref longint seen_elsewhere);
+      oq_trig_expect entry;
+      oq_hit         hit;
+      longint        key;
+      bit            counted[longint];
+      bit            reported[longint];
+
+      excused_copies   = 0;
+      excused_distinct = 0;
+      excused_by_busy  = 0;
+      seen_elsewhere   = 0;
+      foreach (triggers[i]) begin
+        entry = triggers[i];
+        if (entry.crossing > due || !entry.got || entry.truncated) continue;
+        for (int k = 0; k < entry.width; k++) begin
+          for (int sp = 0; sp < cfg.n_sp_cols * cfg.n_stations; sp++) begin
+            key = model.group_key(sp, entry.first + k);
+            if (!model.groups.exists(key)) continue;
+            foreach (model.groups[key].members[m]) begin
+              hit = model.groups[key].members[m];
+              if (!hit.at_risk) continue;
+              if (copies.exists(hit_key(hit)) && copies[hit_key(hit)].exists(entry.index)) continue;
+              excused_copies++;
+              if (hit.delivered || copies.exists(hit_key(hit))) begin
+                if (!reported.exists(hit_key(hit))) begin
+                  reported[hit_key(hit)] = 1;
+                  seen_elsewhere++;
+                  fail($sformatf("event of the trigger at crossing %0d lacks %s, which another event or crossing holds",
+                                 entry.crossing, hit.sprint(cfg)));
+                end
+              end else if (!counted.exists(hit_key(hit))) begin
+                counted[hit_key(hit)] = 1;
+                excused_distinct++;
+                if (hit.busy_risk) excused_by_busy++;
+                if (excused_distinct <= 5)
+                  $display("trigger: event of the trigger at crossing %0d lacks %s, which no event holds%s",
+                           entry.crossing, hit.sprint(cfg), hit.busy_risk ? "" : ", excused by a reset alone");
+              end
+
+              // The periphery reset drops the records it holds without a
+              // count, so an event after it whose window reaches them must
+              // be marked truncated
+              if (!hit.busy_risk && hit.crossing <= periphery_reset_at && entry.crossing > periphery_reset_at)
+                fail($sformatf("event of the trigger at crossing %0d lacks %s, from before the periphery reset at crossing %0d, and is not marked truncated",
+                               entry.crossing, hit.sprint(cfg), periphery_reset_at));
+            end
+          end
+        end
+      end
+    endfunction
+
+    // Hits up to due with a busy cause that reached no event and no crossing,
+    // which bounds the pixel losses from above
+    function longint risky_undelivered(int due);
+      longint count;
+      count = 0;
+      foreach (model.hits[i]) begin
+        if (model.hits[i].crossing > due || !model.hits[i].at_risk || model.hits[i].delivered) continue;
+        if (!copies.exists(hit_key(model.hits[i]))) count++;
+      end
+      return count;
     endfunction
 
     function void print_needs(string what);

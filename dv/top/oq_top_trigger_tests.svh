@@ -29,6 +29,10 @@ longint          trig_missing_events;
 longint          trig_window_hits;
 longint          trig_delivered_copies;
 longint          trig_at_risk;
+longint          trig_excused_copies;
+longint          trig_excused_hits;
+longint          trig_excused_by_busy;
+test_totals_t    trig_totals;
 
 // Triggers are queued a symbol ahead of the driver, so they act exactly
 // trig_period crossings apart
@@ -130,7 +134,7 @@ class trigger_tasks;
   endtask
 
   static task automatic trig_start(int crossings);
-    set_watchdog(crossings + TRIG_DRAIN + 15000);
+    set_watchdog(crossings + TRIG_DRAIN + TEST_BALANCE_CYCLES + 15000);
     trig_board = new(cfg, model, scoreboard);
     power_up();
     i2c.set_rate(1000);
@@ -182,8 +186,64 @@ class trigger_tasks;
     $display("%s: %0d crossings outside events (%0d late, %0d gap), %0d hits in them",
              what, scoreboard.normal_crossings + scoreboard.late_crossings, scoreboard.late_crossings,
              scoreboard.gap_crossings, scoreboard.delivered_hits);
+    trig_balance(what, due);
     final_checked = 1;
     final_not_due = 0;
+  endtask
+
+  // Losses against the chip-wide counters. Every hit is written into an end
+  // of column (TOTAL_HITS), lost at its pixel (TOTAL_LOST_HITS) or dropped at
+  // a full end of column (TOTAL_OVERFLOW_HITS), which the gap crossings
+  // report. TOTAL_LOST_HITS also holds hits outside every window, which no
+  // event shows, so the excused copies are matched against it as a bound:
+  // their hits must be within the counted losses, and every counted pixel
+  // loss must be a hit with a busy cause that reached no event and no
+  // crossing. A periphery reset counts the hits that it flushes twice and
+  // loses the gap records that the periphery holds, so it leaves bounds only.
+  static task automatic trig_balance(string what, int due);
+    longint sent;
+    longint gap_total;
+    longint counted;
+    longint risky;
+    longint elsewhere;
+    bit     exact;
+
+    // Hits of the last crossings are still in their columns
+    wait_bx(TOT_MAX + 4 * N_STATIONS + 64);
+    test_read_totals(directed_tasks::test_totals_from_columns(), trig_totals);
+    trig_board.excused_hits(due, trig_excused_copies, trig_excused_hits, trig_excused_by_busy, elsewhere);
+    risky     = trig_board.risky_undelivered(due);
+    sent      = 0;
+    foreach (model.hits[i]) if (model.hits[i].crossing <= due) sent++;
+    gap_total = 0;
+    foreach (scoreboard.gap_hits[c]) gap_total += scoreboard.gap_hits[c];
+    counted   = trig_totals.lost_hits + trig_totals.overflow_hits;
+    exact     = trig_board.periphery_resets == 0;
+
+    $display("%s: hits sent %0d, TOTAL_HITS %0d, TOTAL_LOST_HITS %0d, TOTAL_OVERFLOW_HITS %0d in %0d packets (gap crossings report %0d), PER_LOST_HITS %0d",
+             what, sent, trig_totals.hits, trig_totals.lost_hits, trig_totals.overflow_hits,
+             trig_totals.overflow_packets, gap_total, trig_totals.per_lost_hits);
+    $display("%s: %0d copies missing from events that are not truncated excused by a busy pixel or a reset, %0d distinct hits in no event (%0d of them with a busy cause), counted losses %0d, hits with a busy cause or a reset in no event %0d",
+             what, trig_excused_copies, trig_excused_hits, trig_excused_by_busy, counted, risky);
+
+    if (exact && trig_totals.hits + counted != sent)
+      harness_fail($sformatf("%s: %0d hits sent, TOTAL_HITS + TOTAL_LOST_HITS + TOTAL_OVERFLOW_HITS %0d", what, sent,
+                             trig_totals.hits + counted));
+    if (!exact && trig_totals.hits + counted < sent)
+      harness_fail($sformatf("%s: %0d hits sent, TOTAL_HITS + TOTAL_LOST_HITS + TOTAL_OVERFLOW_HITS only %0d", what, sent,
+                             trig_totals.hits + counted));
+    if (exact && trig_totals.per_lost_hits == 0 && gap_total != trig_totals.overflow_hits)
+      harness_fail($sformatf("%s: gap crossings report %0d hits, TOTAL_OVERFLOW_HITS %0d", what, gap_total,
+                             trig_totals.overflow_hits));
+    if (exact && trig_excused_hits > counted)
+      harness_fail($sformatf("%s: %0d excused hits in no event, %0d counted as lost", what, trig_excused_hits,
+                             counted));
+    if (!exact && trig_excused_by_busy > counted)
+      harness_fail($sformatf("%s: %0d hits in no event with a busy cause, %0d counted as lost", what,
+                             trig_excused_by_busy, counted));
+    if (trig_totals.lost_hits > risky)
+      harness_fail($sformatf("%s: TOTAL_LOST_HITS %0d, only %0d hits with a busy cause reached no event", what,
+                             trig_totals.lost_hits, risky));
   endtask
 endclass
 
@@ -241,6 +301,11 @@ task automatic trig_target();
   $display("  hits outside every window delivered: %0d of %0d, %s",
            scoreboard.delivered_hits - hits_before, outside,
            (scoreboard.delivered_hits == hits_before) ? "met" : "MISSED");
+  $display("  copies delivered of copies in windows: %0d of %0d; %0d copies excused by a busy pixel, from %0d hits in no event",
+           trig_delivered_copies, trig_window_hits, trig_excused_copies, trig_excused_hits);
+  $display("  excused hits within the counted losses: %0d of TOTAL_LOST_HITS %0d (+ TOTAL_OVERFLOW_HITS %0d), %s",
+           trig_excused_hits, trig_totals.lost_hits, trig_totals.overflow_hits,
+           (trig_excused_hits <= trig_totals.lost_hits + trig_totals.overflow_hits) ? "met" : "MISSED");
   if (unexplained != 0 || scoreboard.delivered_hits != hits_before) harness_fail("trigger-mode target missed");
   if (trig_board.events_received < 200) harness_fail($sformatf("only %0d events", trig_board.events_received));
 endtask
@@ -289,6 +354,7 @@ task automatic trig_per_reset();
   trig_period = 20;
   wait_bx(700);
   trig_board.periphery_reset(1000000);
+  $display("trigger_per_reset: periphery reset at crossing %0d", model.next_crossing);
   per_reset(5);
   trig_board.periphery_reset(TRIG_SETTLE + 400);
   wait_bx(1500);
