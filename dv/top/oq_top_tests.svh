@@ -320,6 +320,8 @@ class directed_tasks;
     longint       counted;
     longint       missing;
     longint       gap_total;
+    string        kind;
+    string        source;
 
     scoreboard.hit_balance(first, model.next_crossing, sent, delivered, excused, unexcused, reset_excused);
     test_read_totals(test_totals_from_columns(), totals);
@@ -328,8 +330,9 @@ class directed_tasks;
     gap_total = 0;
     foreach (scoreboard.gap_hits[c]) gap_total += scoreboard.gap_hits[c];
 
-    $display("%s: loss balance of the whole matrix from crossing %0d (%s, %s)", what, first,
-             exact ? "exact" : "bound", test_totals_from_columns() ? "sums of the column counters" : "chip-wide totals");
+    kind   = exact ? "exact" : "bound";
+    source = test_totals_from_columns() ? "sums of the column counters" : "chip-wide totals";
+    $display("%s: loss balance of the whole matrix from crossing %0d (%s, %s)", what, first, kind, source);
     $display("  hits sent                        %9d", sent);
     $display("  delivered                        %9d", delivered);
     $display("  TOTAL_LOST_HITS                  %9d", totals.lost_hits);
