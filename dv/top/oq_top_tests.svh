@@ -35,15 +35,16 @@ localparam logic [15:0] TEST_ADDR_DROPPED_HI      = 16'h0023;
 
 // Counters of the loss balance, low halves. TOTAL_HITS, TOTAL_LOST_HITS,
 // TOTAL_OVERFLOW_PACKETS and TOTAL_OVERFLOW_HITS follow one another.
-localparam logic [15:0] TEST_ADDR_COLUMN_COUNTERS  = 16'h2000;
-localparam logic [15:0] TEST_ADDR_TOTAL_HITS       = 16'h3010;
-localparam logic [15:0] TEST_ADDR_PER_LOST_PACKETS = 16'h3102;
-localparam int          TEST_TOTAL_COUNTERS        = 4;
-localparam int          TEST_PER_LOSS_COUNTERS     = 2;
+localparam logic [15:0] TEST_ADDR_COLUMN_COUNTERS   = 16'h2000;
+localparam logic [15:0] TEST_ADDR_TOTAL_HITS        = 16'h3010;
+localparam logic [15:0] TEST_ADDR_PER_LOST_PACKETS  = 16'h3102;
+localparam logic [15:0] TEST_ADDR_TRUNCATED_PACKETS = 16'h310E;
+localparam int          TEST_TOTAL_COUNTERS         = 4;
+localparam int          TEST_PER_LOSS_COUNTERS      = 2;
 
-// Bx cycles of one balance at 1 MHz: the totals in one transfer and the
-// periphery losses in another, with margin
-localparam int TEST_BALANCE_CYCLES = 14000;
+// Bx cycles of one balance at 1 MHz: the totals, the periphery losses and
+// the truncation losses in three transfers, with margin
+localparam int TEST_BALANCE_CYCLES = 17000;
 
 // Crossings from a packet's crossing to its delivery, with margin: sort
 // window, column service, lane training and receiver lock.
@@ -81,6 +82,7 @@ typedef struct {
   longint overflow_hits;
   longint per_lost_packets;
   longint per_lost_hits;
+  longint truncated_packets;
 } test_totals_t;
 
 oq_fastcmd_model test_decoder = new();
@@ -258,7 +260,8 @@ class directed_tasks;
   endfunction
 
   // Totals of HITS, LOST_HITS, OVERFLOW_PACKETS and OVERFLOW_HITS, from the
-  // chip-wide counters or summed over the columns, and the periphery losses
+  // chip-wide counters or summed over the columns, and the periphery and
+  // truncation losses
   static task automatic test_read_totals(bit from_columns, output test_totals_t totals);
     logic [15:0] words[$];
     longint      values[TEST_TOTAL_COUNTERS];
@@ -302,6 +305,14 @@ class directed_tasks;
     end
     totals.per_lost_packets = longint'({words[1], words[0]});
     totals.per_lost_hits    = longint'({words[3], words[2]});
+
+    i2c.read_words(i2c.chip_address(chip_id), TEST_ADDR_TRUNCATED_PACKETS, 2, words, ok);
+    if (!ok || words.size() != 2) begin
+      test_fail("TRUNCATED_PACKETS not read");
+      totals = '{default: -1};
+      return;
+    end
+    totals.truncated_packets = longint'({words[1], words[0]});
   endtask
 
   // Whole-matrix balance of the hits of crossings from first on, once they
@@ -340,12 +351,17 @@ class directed_tasks;
              totals.overflow_hits, totals.overflow_packets, gap_total);
     $display("  PER_LOST_HITS                    %9d  in %0d packets", totals.per_lost_hits,
              totals.per_lost_packets);
+    $display("  TRUNCATED_PACKETS                %9d  packets", totals.truncated_packets);
     $display("  delivered + counted losses       %9d  of %0d sent, difference %0d", delivered + counted, sent,
              delivered + counted - sent);
     $display("  missing                          %9d  (%0d excused by a busy rule or a reset, %0d of them by a reset, %0d not)",
              missing, excused, reset_excused, unexcused);
     $display("  TOTAL_HITS                       %9d  delivered + PER_LOST_HITS %0d", totals.hits,
              delivered + totals.per_lost_hits);
+
+    // The trigger matcher truncates nothing in triggerless mode
+    if (totals.truncated_packets != 0)
+      test_fail($sformatf("%s: TRUNCATED_PACKETS %0d in triggerless mode", what, totals.truncated_packets));
 
     if (exact) begin
       if (delivered + counted != sent)

@@ -220,9 +220,9 @@ class trigger_tasks;
     counted   = trig_totals.lost_hits + trig_totals.overflow_hits;
     exact     = trig_board.periphery_resets == 0;
 
-    $display("%s: hits sent %0d, TOTAL_HITS %0d, TOTAL_LOST_HITS %0d, TOTAL_OVERFLOW_HITS %0d in %0d packets (gap crossings report %0d), PER_LOST_HITS %0d",
+    $display("%s: hits sent %0d, TOTAL_HITS %0d, TOTAL_LOST_HITS %0d, TOTAL_OVERFLOW_HITS %0d in %0d packets (gap crossings report %0d), PER_LOST_HITS %0d, TRUNCATED_PACKETS %0d",
              what, sent, trig_totals.hits, trig_totals.lost_hits, trig_totals.overflow_hits,
-             trig_totals.overflow_packets, gap_total, trig_totals.per_lost_hits);
+             trig_totals.overflow_packets, gap_total, trig_totals.per_lost_hits, trig_totals.truncated_packets);
     $display("%s: %0d copies missing from events that are not truncated excused by a busy pixel or a reset, %0d distinct hits in no event (%0d of them with a busy cause), counted losses %0d, hits with a busy cause or a reset in no event %0d",
              what, trig_excused_copies, trig_excused_hits, trig_excused_by_busy, counted, risky);
 
@@ -241,6 +241,9 @@ class trigger_tasks;
     if (!exact && trig_excused_by_busy > counted)
       harness_fail($sformatf("%s: %0d hits in no event with a busy cause, %0d counted as lost", what,
                              trig_excused_by_busy, counted));
+    if (trig_board.events_truncated == 0 && trig_totals.truncated_packets != 0)
+      harness_fail($sformatf("%s: TRUNCATED_PACKETS %0d with no event marked truncated", what,
+                             trig_totals.truncated_packets));
     if (trig_totals.lost_hits > risky)
       harness_fail($sformatf("%s: TOTAL_LOST_HITS %0d, only %0d hits with a busy cause reached no event", what,
                              trig_totals.lost_hits, risky));
