@@ -7,8 +7,20 @@ Known issues
 Failing tests
 =============
 
-No test of the suite fails. A failing test stays in the suite and is listed
-here, and ``make test`` reports it as a known issue without failing on it.
+A failing test stays in the suite and is listed here, and ``make test``
+reports it as a known issue without failing on it.
+
+- ``top_trigger_per_reset:1`` An event whose window lies before a periphery
+  reset is sent without the truncated flag and lacks records that the
+  periphery dropped at the reset. The test runs 0.1 hits per column per
+  crossing on the 32 x 32 build, latency 100, window 3 and a trigger every 20
+  crossings, and resets the periphery for 5 periphery cycles at crossing
+  5,420. The event of the trigger at crossing 5,462 (window 5,362 to 5,364)
+  arrives untruncated without 7 hits of its window that no busy rule
+  explains, and that of 5,482 without 2 such hits of crossing 5,382. No
+  other event holds these hits and no counter counts them. Events whose windows reach crossings before the periphery has
+  left its internal reset must be marked truncated (interface, section
+  Trigger-matched mode, Resets).
 
 Missed targets
 ==============
@@ -136,9 +148,32 @@ Weaknesses found by reasoning
   testbench cannot see when the register image or the internal reset takes
   effect. ``top_trigger_latency_buffer`` runs 2,000 crossings at peak rather
   than 10,000.
-- The peak test of the default build reconciles column 0 only over I2C,
-  because each column's read costs about 10,000 bx cycles of simulation.
-  Every column is reconciled on the 32 x 32 build by ``top_peak_counters``.
+- The peak test of the default build balances the whole matrix against the
+  chip-wide totals, but checks ``HITS``, ``LATE_PACKETS`` and ``UPSETS`` of
+  column 0 alone, because each column's read costs about 10,000 bx cycles of
+  simulation. Every column is checked on the 32 x 32 build by
+  ``top_peak_counters``, which also compares the totals with the sums of the
+  columns.
+- A test balances the hits it sends against the delivered hits and the
+  counted losses exactly only where no reset falls inside the balance. A bx
+  reset clears the bx counters and the hits that it finds in the matrix, so
+  ``top_bx_reset_alone``, ``top_bx_reset_in_flight``,
+  ``top_bx_reset_peak``, ``top_bx_reset_peak_m32``, ``top_fastcmd_align`` and
+  ``top_fastcmd_lock`` balance the time base after their last bx reset only.
+  A periphery reset drops the hits that the periphery holds without a count,
+  so ``top_per_reset_alone`` and ``top_per_reset_after_bcr`` only check that
+  the counted losses do not exceed the missing hits, and that every missing
+  hit beyond them was excused by the reset.
+- In trigger mode the hits outside every window are counted in
+  ``TOTAL_LOST_HITS`` like any other, and the events cannot show which of
+  them were lost. The trigger tests balance ``TOTAL_HITS``,
+  ``TOTAL_LOST_HITS`` and ``TOTAL_OVERFLOW_HITS`` exactly against the hits
+  sent, but match the in-window hits that a busy pixel excuses against the
+  counted losses as a bound: they must not exceed them, and the pixel losses
+  must not exceed the hits with a busy cause that reached no event.
+- The matrix tests other than ``top_peak_counters`` (configuration, masks,
+  test pulses, counter traffic, resets and upsets) still excuse hits at risk
+  of a busy loss without matching them against the counters.
 - The matcher's unit test of mode changes (``trigger_mode_change``) runs
   without triggers, so events around a mode change are left to the top-level
   test ``top_trigger_mode_change``.

@@ -15,8 +15,8 @@ top_peak_SEEDS   := 1
 top_peak_DUT     := oq_top
 top_peak_BUILD   := default
 # Each column's counters take about 10,000 bx cycles of I2C, so the full
-# build reconciles its first column and top_peak_counters every column of
-# the small one
+# build checks the counters of its first column alone and balances the
+# whole matrix on the chip-wide totals
 top_peak_ARGS    := +TEST=peak +RECONCILE_COLUMNS=1 +WATCHDOG=60000
 top_peak_TIMEOUT := 3600
 
