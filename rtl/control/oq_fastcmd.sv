@@ -7,17 +7,23 @@ module oq_fastcmd
 (
     input  logic                   i_clk,
     input  logic                   i_rst_n,
+    input  logic                   i_per_rst_n,
     input  logic     [        7:0] i_fastcmd,
     input  logic     [        7:0] i_lock_count,
     input  logic     [        7:0] i_unlock_count,
     input  logic     [LABEL_W-1:0] i_bcr_value,
     output oq_time_t               o_crossing,
+    output oq_base_t               o_base,
     output logic                   o_xing_valid,
     output oq_xing_t               o_xing,
+    input  logic                   i_xing_ready,
     output logic                   o_locked,
     output logic                   o_cal,
     output logic                   o_corrected_inc,
     output logic                   o_dropped_inc,
+    output logic                   o_trigger_inc,
+    output logic                   o_bcr_inc,
+    output logic                   o_ecr_inc,
     output logic                   o_upset
 );
 
@@ -46,6 +52,11 @@ module oq_fastcmd
     oq_label_t          label;
     logic [EVENT_W-1:0] event_number;
   } sequence_t;
+
+  typedef struct packed {
+    logic     running;
+    oq_base_t base;
+  } base_state_t;
 
   localparam align_t ALIGN_RESET = '0;
   localparam sequence_t SEQUENCE_RESET = '{started: 1'b0, restart: 1'b1, default: '0};
@@ -291,35 +302,131 @@ module oq_fastcmd
   end
 
   // ---------------------------------------------------------------------------
+  // Time-base number
+  // ---------------------------------------------------------------------------
+
+  // The number counts bx resets, so it is kept apart from the bx reset and
+  // cleared by the periphery reset, brought over to the bx clock. That
+  // synchronizer has no reset of its own and settles two bx cycles after
+  // power-up, well inside the periphery reset.
+  logic        per_rst_n;
+  base_state_t base_q;
+  base_state_t base_nxt;
+  logic        base_mismatch;
+
+  oq_sync #(
+      .WIDTH      (1),
+      .STAGES     (2),
+      .RESET_VALUE(1'b0)
+  ) u_per_rst_sync (
+      .i_clk  (i_clk),
+      .i_rst_n(1'b1),
+      .i_d    (i_per_rst_n),
+      .o_q    (per_rst_n)
+  );
+
+  // Steps in the first cycle of every bx reset
+  always_comb begin
+    base_nxt         = base_q;
+    base_nxt.running = i_rst_n;
+    if (!i_rst_n && base_q.running) begin
+      base_nxt.base = base_q.base + 1'b1;
+    end
+  end
+
+  oq_tmr_reg #(
+      .WIDTH       ($bits(base_state_t)),
+      .RESET_VALUE ('0),
+      .SELF_CORRECT(1'b1)
+  ) u_base (
+      .i_clk     (i_clk),
+      .i_rst_n   (per_rst_n),
+      .i_load    (1'b1),
+      .i_d       (base_nxt),
+      .o_q       (base_q),
+      .o_mismatch(base_mismatch)
+  );
+
+  assign o_base = base_q.base;
+
+  // ---------------------------------------------------------------------------
   // Record and count increments
   // ---------------------------------------------------------------------------
+
+  oq_xing_t record_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       o_xing_valid    <= 1'b0;
-      o_xing          <= '0;
+      record_r        <= '0;
       o_cal           <= 1'b0;
       o_corrected_inc <= 1'b0;
       o_dropped_inc   <= 1'b0;
-      o_upset         <= 1'b0;
     end else begin
-      o_xing_valid        <= sequence_q.started;
-      o_xing.crossing     <= window_crossing;
-      o_xing.label        <= label;
-      o_xing.event_number <= event_number;
-      o_xing.restart      <= sequence_q.restart;
-      o_xing.trigger      <= act_trigger;
-      o_xing.bcr          <= act_bcr;
-      o_xing.ecr          <= act_ecr;
-      o_cal               <= act_cal;
-      o_corrected_inc     <= count_corrected;
-      o_dropped_inc       <= count_dropped;
-      o_upset             <= crossing_mismatch || align_mismatch || sequence_mismatch;
+      o_xing_valid          <= sequence_q.started;
+      record_r.crossing     <= window_crossing;
+      record_r.label        <= label;
+      record_r.event_number <= event_number;
+      record_r.restart      <= sequence_q.restart;
+      record_r.trigger      <= act_trigger;
+      record_r.bcr          <= act_bcr;
+      record_r.ecr          <= act_ecr;
+      o_cal                 <= act_cal;
+      o_corrected_inc       <= count_corrected;
+      o_dropped_inc         <= count_dropped;
     end
   end
 
-  assign o_crossing = crossing_q;
-  assign o_locked   = align_q.locked;
+  assign o_trigger_inc = o_xing_valid && record_r.trigger;
+  assign o_bcr_inc     = o_xing_valid && record_r.bcr;
+  assign o_ecr_inc     = o_xing_valid && record_r.ecr;
+  assign o_crossing    = crossing_q;
+  assign o_locked      = align_q.locked;
+
+  // ---------------------------------------------------------------------------
+  // Restart flag
+  // ---------------------------------------------------------------------------
+
+  // The flag is held until a record is actually written, because the FIFO can
+  // still be closed by its reset handshake when the first record after a bx
+  // reset is offered
+  logic restart_pending_q;
+  logic restart_pending_nxt;
+  logic restart_mismatch;
+
+  assign restart_pending_nxt = restart_pending_q && !(o_xing_valid && i_xing_ready);
+
+  oq_tmr_reg #(
+      .WIDTH       (1),
+      .RESET_VALUE (1'b1),
+      .SELF_CORRECT(1'b1)
+  ) u_restart (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_load    (1'b1),
+      .i_d       (restart_pending_nxt),
+      .o_q       (restart_pending_q),
+      .o_mismatch(restart_mismatch)
+  );
+
+  always_comb begin
+    o_xing         = record_r;
+    o_xing.restart = record_r.restart || restart_pending_q;
+    o_xing.base    = base_q.base;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Upsets
+  // ---------------------------------------------------------------------------
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_upset <= 1'b0;
+    end else begin
+      o_upset <= crossing_mismatch || align_mismatch || sequence_mismatch || base_mismatch
+               || restart_mismatch;
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Assertions
@@ -365,11 +472,11 @@ module oq_fastcmd
   else $error("oq_fastcmd: label did not step by one");
 
   property p_restart_once;
-    @(posedge i_clk) disable iff (!i_rst_n) o_xing_valid |=> !o_xing.restart;
+    @(posedge i_clk) disable iff (!i_rst_n) o_xing_valid && i_xing_ready |=> !o_xing.restart;
   endproperty
   a_restart_once :
   assert property (p_restart_once)
-  else $error("oq_fastcmd: restart flag after the first record");
+  else $error("oq_fastcmd: restart flag after the first written record");
 
   property p_commands_only_locked;
     @(posedge i_clk) disable iff (!i_rst_n)

@@ -31,111 +31,47 @@ module oq_top
   logic [7:0]      unlock_count;
   oq_label_t       bcr_value;
   oq_time_t        crossing;
+  oq_base_t        base;
   logic            xing_valid;
   oq_xing_t        xing;
+  logic            xing_fifo_ready;
   logic            fastcmd_locked;
   logic            fastcmd_corrected;
   logic            fastcmd_dropped;
+  logic            fastcmd_trigger;
+  logic            fastcmd_bcr;
+  logic            fastcmd_ecr;
   logic            fastcmd_cal;
   logic            fastcmd_upset;
 
   oq_fastcmd u_fastcmd (
     .i_clk            (i_bx_clk),
     .i_rst_n          (i_bx_rst_n),
+    .i_per_rst_n      (i_per_rst_n),
     .i_fastcmd        (i_fastcmd),
     .i_lock_count     (lock_count),
     .i_unlock_count   (unlock_count),
     .i_bcr_value      (bcr_value),
     .o_crossing       (crossing),
+    .o_base           (base),
     .o_xing_valid     (xing_valid),
     .o_xing           (xing),
+    .i_xing_ready     (xing_fifo_ready),
     .o_locked         (fastcmd_locked),
     .o_cal            (fastcmd_cal),
     .o_corrected_inc  (fastcmd_corrected),
     .o_dropped_inc    (fastcmd_dropped),
+    .o_trigger_inc    (fastcmd_trigger),
+    .o_bcr_inc        (fastcmd_bcr),
+    .o_ecr_inc        (fastcmd_ecr),
     .o_upset          (fastcmd_upset)
   );
 
   assign o_fastcmd_locked = fastcmd_locked;
 
   // ---------------------------------------------------------------------------
-  // Time-base number
-  // ---------------------------------------------------------------------------
-
-  // The number counts bx resets, so it is kept apart from the bx reset and
-  // cleared by the periphery reset, brought over to the bx clock. That
-  // synchronizer has no reset of its own and settles two bx cycles after
-  // power-up, well inside the periphery reset.
-  typedef struct packed {
-    logic     running;
-    oq_base_t base;
-  } base_state_t;
-
-  logic        per_rst_bx_n;
-  base_state_t base_r;
-  base_state_t base_nxt;
-  logic        base_upset;
-
-  oq_sync #(
-    .WIDTH      (1),
-    .STAGES     (2),
-    .RESET_VALUE(1'b0)
-  ) u_per_rst_sync (
-    .i_clk  (i_bx_clk),
-    .i_rst_n(1'b1),
-    .i_d    (i_per_rst_n),
-    .o_q    (per_rst_bx_n)
-  );
-
-  // Steps in the first cycle of every bx reset
-  always_comb begin
-    base_nxt         = base_r;
-    base_nxt.running = i_bx_rst_n;
-    if (!i_bx_rst_n && base_r.running) begin
-      base_nxt.base = base_r.base + 1'b1;
-    end
-  end
-
-  oq_tmr_reg #(
-    .WIDTH       ($bits(base_state_t)),
-    .RESET_VALUE ('0),
-    .SELF_CORRECT(1'b1)
-  ) u_base (
-    .i_clk     (i_bx_clk),
-    .i_rst_n   (per_rst_bx_n),
-    .i_load    (1'b1),
-    .i_d       (base_nxt),
-    .o_q       (base_r),
-    .o_mismatch(base_upset)
-  );
-
-  // ---------------------------------------------------------------------------
   // Crossing records into the periphery
   // ---------------------------------------------------------------------------
-
-  // The restart flag is held until a record is actually written, because the
-  // FIFO can still be closed by its reset handshake when the first record after
-  // a bx reset is offered.
-  logic     restart_pending_r;
-  logic     xing_fifo_ready;
-  logic     xing_write;
-  oq_xing_t xing_write_data;
-
-  assign xing_write = xing_valid && xing_fifo_ready;
-
-  always_comb begin
-    xing_write_data         = xing;
-    xing_write_data.restart = xing.restart || restart_pending_r;
-    xing_write_data.base    = base_r.base;
-  end
-
-  always_ff @(posedge i_bx_clk) begin
-    if (!i_bx_rst_n) begin
-      restart_pending_r <= 1'b1;
-    end else if (xing_write) begin
-      restart_pending_r <= 1'b0;
-    end
-  end
 
   logic     per_xing_valid;
   oq_xing_t per_xing;
@@ -153,7 +89,7 @@ module oq_top
     .i_wr_clk     (i_bx_clk),
     .i_wr_rst_n   (i_bx_rst_n),
     .i_wr_valid   (xing_valid),
-    .i_wr_data    (xing_write_data),
+    .i_wr_data    (xing),
     .o_wr_ready   (xing_fifo_ready),
     .o_wr_open    (),
     .o_wr_restart (),
@@ -291,7 +227,7 @@ module oq_top
     ) u_eoc (
       .i_bx_clk              (i_bx_clk),
       .i_bx_rst_n            (i_bx_rst_n),
-      .i_base                (base_r.base),
+      .i_base                (base),
       .i_bus_valid           (bus_valid),
       .i_bus_packet          (bus_packet),
       .o_hits_inc            (hits_inc[column]),
@@ -386,12 +322,12 @@ module oq_top
     .i_overflow_hits_inc   (overflow_hits_inc),
     .i_column_upset_inc    (column_upset_inc),
     .i_eoc_upset           (eoc_upset),
-    .i_bx_upset            ({bridge_bx_upset, fastcmd_upset, slowctrl_upset, xing_wr_upset || base_upset}),
+    .i_bx_upset            ({bridge_bx_upset, fastcmd_upset, slowctrl_upset, xing_wr_upset}),
     .i_fast_corrected      (fastcmd_corrected),
     .i_fast_dropped        (fastcmd_dropped),
-    .i_fast_trigger        (xing_valid && xing.trigger),
-    .i_fast_bcr            (xing_valid && xing.bcr),
-    .i_fast_ecr            (xing_valid && xing.ecr),
+    .i_fast_trigger        (fastcmd_trigger),
+    .i_fast_bcr            (fastcmd_bcr),
+    .i_fast_ecr            (fastcmd_ecr),
     .i_fast_cal            (fastcmd_cal),
     .i_cnt_req             (cnt_req),
     .i_cnt_write           (cnt_write),

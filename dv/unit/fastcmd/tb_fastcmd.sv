@@ -19,6 +19,7 @@ module tb_fastcmd;
   localparam int RANDOM_RUNS = 12;
   localparam int RANDOM_LENGTH = 2500;
   localparam int MAX_CROSSINGS = 4096;
+  localparam int PER_SYNC_EDGES = 3;
 
   // ---------------------------------------------------------------------------
   // Clock, reset and DUT
@@ -26,17 +27,23 @@ module tb_fastcmd;
 
   logic                   clk;
   logic                   rst_n;
+  logic                   per_rst_n;
   logic     [        7:0] fastcmd;
   logic     [        7:0] lock_count;
   logic     [        7:0] unlock_count;
   logic     [LABEL_W-1:0] bcr_value;
   oq_time_t               crossing;
+  oq_base_t               base;
   logic                   xing_valid;
   oq_xing_t               xing;
+  logic                   xing_ready;
   logic                   locked;
   logic                   cal;
   logic                   corrected_inc;
   logic                   dropped_inc;
+  logic                   trigger_inc;
+  logic                   bcr_inc;
+  logic                   ecr_inc;
   logic                   upset;
 
   initial clk = 1'b0;
@@ -45,17 +52,23 @@ module tb_fastcmd;
   oq_fastcmd u_dut (
       .i_clk            (clk),
       .i_rst_n          (rst_n),
+      .i_per_rst_n      (per_rst_n),
       .i_fastcmd        (fastcmd),
       .i_lock_count     (lock_count),
       .i_unlock_count   (unlock_count),
       .i_bcr_value      (bcr_value),
       .o_crossing       (crossing),
+      .o_base           (base),
       .o_xing_valid     (xing_valid),
       .o_xing           (xing),
+      .i_xing_ready     (xing_ready),
       .o_locked         (locked),
       .o_cal            (cal),
       .o_corrected_inc  (corrected_inc),
       .o_dropped_inc    (dropped_inc),
+      .o_trigger_inc    (trigger_inc),
+      .o_bcr_inc        (bcr_inc),
+      .o_ecr_inc        (ecr_inc),
       .o_upset          (upset)
   );
 
@@ -101,6 +114,8 @@ module tb_fastcmd;
   int               m_event_next;
   logic      [31:0] m_corrected;
   logic      [31:0] m_dropped;
+  oq_base_t         m_base;
+  bit               m_restart_pending;
   bit               m_locked_hist         [$];
   expect_t          expect_q              [$];
 
@@ -115,6 +130,8 @@ module tb_fastcmd;
   int               seen_bcr;
   int               seen_ecr;
   int               seen_cal;
+  int               seen_restart_held;
+  int               seen_base_step;
 
   // Injected upsets
   int               upset_window;
@@ -152,6 +169,7 @@ module tb_fastcmd;
     m_event_next = 0;
     m_corrected  = '0;
     m_dropped    = '0;
+    m_restart_pending = 1;
     m_locked_hist.delete();
     expect_q.delete();
   endtask
@@ -301,6 +319,14 @@ module tb_fastcmd;
           fail("record with no expected record");
         end else begin
           entry = expect_q.pop_front();
+
+          // The restart flag stays until a record is taken
+          entry.record.restart = m_restart_pending;
+          entry.record.base    = m_base;
+          seen_restart_held += int'(m_restart_pending && entry.record.crossing != 0);
+          if (xing_ready === 1'b1) begin
+            m_restart_pending = 0;
+          end
           if (xing !== entry.record) begin
             fail($sformatf("record %p, expected %p", xing, entry.record));
           end
@@ -327,6 +353,13 @@ module tb_fastcmd;
         end
       end else if (cal !== 1'b0 || corrected_inc !== 1'b0 || dropped_inc !== 1'b0) begin
         fail("o_cal or a count increment without a record");
+      end
+      if (trigger_inc !== (xing_valid && xing.trigger) || bcr_inc !== (xing_valid && xing.bcr) ||
+          ecr_inc !== (xing_valid && xing.ecr)) begin
+        fail("command count strobes differ from the record");
+      end
+      if (base !== m_base) begin
+        fail($sformatf("o_base %0d, expected %0d", base, m_base));
       end
       if (upset === 1'b1) begin
         if (upset_window > 0) begin
@@ -356,9 +389,13 @@ module tb_fastcmd;
   // the window.
   localparam int UPSET_WINDOW = 4;
 
-  logic [13:0] upset_crossing;
-  logic [19:0] upset_align;
-  logic [31:0] upset_sequence;
+  localparam int BASE_STATE_W = $bits(oq_base_t) + 1;
+
+  logic [            13:0] upset_crossing;
+  logic [            19:0] upset_align;
+  logic [            31:0] upset_sequence;
+  logic [BASE_STATE_W-1:0] upset_base;
+  logic                    upset_restart;
 
   always @(posedge clk) begin
     if (upset_window > 0) begin
@@ -374,7 +411,7 @@ module tb_fastcmd;
 
   task automatic inject_upset();
     int which;
-    which = $urandom_range(0, 2);
+    which = $urandom_range(0, 4);
     @(negedge clk);
     upset_window = UPSET_WINDOW;
     upset_seen   = 1'b0;
@@ -383,17 +420,27 @@ module tb_fastcmd;
     upset_crossing = u_dut.u_crossing.copy1_r ^ (14'd1 << $urandom_range(0, 13));
     upset_align    = u_dut.u_align.copy2_r ^ (20'd1 << $urandom_range(0, 19));
     upset_sequence = u_dut.u_sequence.copy0_r ^ (32'd1 << $urandom_range(0, 31));
+    upset_base     = u_dut.u_base.copy1_r ^ (BASE_STATE_W'(1) << $urandom_range(0, BASE_STATE_W - 1));
+    upset_restart  = ~u_dut.u_restart.copy2_r;
     case (which)
-      0:       force u_dut.u_crossing.copy1_r = upset_crossing;
-      1:       force u_dut.u_align.copy2_r = upset_align;
-      default: force u_dut.u_sequence.copy0_r = upset_sequence;
+      0: force u_dut.u_crossing.copy1_r = upset_crossing;
+      1: force u_dut.u_align.copy2_r = upset_align;
+      2: force u_dut.u_sequence.copy0_r = upset_sequence;
+      3: force u_dut.u_base.copy1_r = upset_base;
+      default: force u_dut.u_restart.copy2_r = upset_restart;
     endcase
 
     // A released variable keeps the forced value until the next edge loads it
     #1;
+    release_upsets();
+  endtask
+
+  task automatic release_upsets();
     release u_dut.u_crossing.copy1_r;
     release u_dut.u_align.copy2_r;
     release u_dut.u_sequence.copy0_r;
+    release u_dut.u_base.copy1_r;
+    release u_dut.u_restart.copy2_r;
   endtask
 
   task automatic inject_upsets(int count);
@@ -457,12 +504,31 @@ module tb_fastcmd;
   // Running a stream
   // ---------------------------------------------------------------------------
 
-  task automatic apply_reset(int length);
+  // The time base steps at the first edge of a bx reset, and a periphery
+  // reset held through it clears the time base once its synchronizer has
+  // passed it on
+  task automatic apply_reset(int length, bit periphery = 0, int ready_hold = 0);
     @(negedge clk);
-    rst_n   = 1'b0;
-    fastcmd = 8'($urandom());
-    repeat (length) @(negedge clk);
+    if (rst_n) begin
+      m_base++;
+      seen_base_step++;
+    end
+    rst_n      = 1'b0;
+    per_rst_n  = !periphery;
+    xing_ready = 1'b0;
+    fastcmd    = 8'($urandom());
+    repeat (length + (periphery ? PER_SYNC_EDGES : 0)) @(negedge clk);
+    if (periphery) begin
+      m_base = '0;
+    end
+    per_rst_n = 1'b1;
     model_reset();
+    fork
+      begin
+        repeat (ready_hold) @(negedge clk);
+        xing_ready = 1'b1;
+      end
+    join_none
     got_count       = 0;
     edge_index      = 0;
     corrected_count = '0;
@@ -490,6 +556,11 @@ module tb_fastcmd;
 
   oq_xing_t reference_record[MAX_CROSSINGS];
   int       reference_count;
+
+  function automatic oq_xing_t without_base(oq_xing_t record);
+    record.base = '0;
+    return record;
+  endfunction
 
   task automatic isolated_commands();
     logic [3:0] commands    [4] = '{CMD_TRIGGER, CMD_BCR, CMD_ECR, CMD_CAL};
@@ -571,7 +642,8 @@ module tb_fastcmd;
         end
       end else begin
         for (int i = 0; i < got_count && i < reference_count; i++) begin
-          if (got_record[i] !== reference_record[i]) begin
+          // The time base steps at every reset
+          if (without_base(got_record[i]) !== without_base(reference_record[i])) begin
             fail($sformatf("offset %0d: record %0d differs from offset 0", offset, i));
           end
         end
@@ -754,7 +826,7 @@ module tb_fastcmd;
       end
     end
 
-    apply_reset($urandom_range(1, 6));
+    apply_reset($urandom_range(1, 6), run % 4 == 2, (run % 2 == 1) ? $urandom_range(1, 8) : 0);
     fork
       begin
         repeat ($urandom_range(
@@ -770,6 +842,8 @@ module tb_fastcmd;
     join_none
     drive_stream(4);
     disable fork;
+    release_upsets();
+    xing_ready = 1'b1;
 
     // A short reset in the middle of traffic
     if (run % 3 == 1) begin
@@ -790,12 +864,17 @@ module tb_fastcmd;
     errors       = 0;
     cycles       = 0;
     rst_n        = 1'b0;
+    per_rst_n    = 1'b0;
+    xing_ready   = 1'b1;
+    m_base       = '0;
     fastcmd      = '0;
     lock_count   = 8'd4;
     unlock_count = 8'd4;
     bcr_value    = '0;
     edge_index   = 0;
     model_reset();
+    repeat (PER_SYNC_EDGES + 1) @(negedge clk);
+    per_rst_n = 1'b1;
 
     isolated_commands();
     labels_and_events();
@@ -810,13 +889,16 @@ module tb_fastcmd;
 
     if (seen_lock == 0 || seen_unlock == 0 || seen_move == 0 || seen_corrected == 0 ||
         seen_dropped_locked == 0 || seen_dropped_unlocked == 0 || seen_trigger == 0 ||
-        seen_bcr == 0 || seen_ecr == 0 || seen_cal == 0 || upsets_injected == 0) begin
+        seen_bcr == 0 || seen_ecr == 0 || seen_cal == 0 || upsets_injected == 0 ||
+        seen_restart_held == 0 || seen_base_step < 4) begin
       fail("a scenario was not reached");
     end
     $display("locks %0d unlocks %0d moves %0d corrected %0d dropped %0d/%0d", seen_lock,
              seen_unlock, seen_move, seen_corrected, seen_dropped_locked, seen_dropped_unlocked);
     $display("triggers %0d BCR %0d ECR %0d CAL %0d", seen_trigger, seen_bcr, seen_ecr, seen_cal);
     $display("upsets injected %0d, flagged %0d", upsets_injected, upsets_flagged);
+    $display("time-base steps %0d, records with the restart flag held %0d", seen_base_step,
+             seen_restart_held);
 
     if (errors == 0) begin
       $display("TEST PASSED");
