@@ -66,12 +66,16 @@ Crossings and time
 Crossing numbering
 ------------------
 
-Let E0 be the first rising edge of ``i_bx_clk`` at which ``i_bx_rst_n`` is
-sampled high. Inputs sampled at E0 belong to crossing 0 and those sampled at
-the k-th edge after it to crossing k, modulo 2^14. This is the internal time.
-It is cleared only by the bx reset and never jumps, because a bunch-crossing
-reset changes labels and leaves the internal time alone. Inputs sampled while
-``i_bx_rst_n`` is low are ignored.
+The bx reset is registered once before it reaches the bx units, so they take
+every change of ``i_bx_rst_n`` one bx cycle after the edge that samples it.
+Let E0 be the rising edge of ``i_bx_clk`` that follows the first edge at
+which ``i_bx_rst_n`` is sampled high. Inputs sampled at E0 belong to crossing
+0 and those sampled at the k-th edge after it to crossing k, modulo 2^14.
+This is the internal time. It is cleared only by the bx reset and never
+jumps, because a bunch-crossing reset changes labels and leaves the internal
+time alone. Inputs sampled at the edge that first samples ``i_bx_rst_n``
+low still belong to the running time base. Inputs sampled from the next edge
+up to the edge before E0 are ignored.
 
 Labels and epochs
 -----------------
@@ -251,9 +255,9 @@ fall before it, for every register, including words that take the longest to
 fetch, such as counters. That leaves margin to the 450 ns that fast-mode plus
 allows.
 
-The target takes the bus as idle at the first edge at which ``i_bx_rst_n`` is
-sampled high, so an SDA fall sampled at that edge while SCL is high is a
-START. A reset released while SCL is high and SDA is low is also taken as a
+The target takes the bus as idle at E0, the edge after the first one at
+which ``i_bx_rst_n`` is sampled high, so an SDA fall sampled at E0 while SCL
+is high is a START. A reset released while SCL is high and SDA is low is also taken as a
 START. The target then receives eight whole bits before it can acknowledge
 a byte.
 
@@ -1242,9 +1246,9 @@ handshake, flush walk
 end of column, periphery side: read pointer and     ``PER_UPSETS``
 reset handshake
 scrubber position, register file, I2C target,       ``BX_UPSETS``
-fast-command decoder, bx sides of the crossing
-FIFO, of the register bridge and of the counter
-access path
+fast-command decoder, bx reset register, bx sides
+of the crossing FIFO, of the register bridge and
+of the counter access path
 sorter state, and SECDED corrections of its         ``PER_UPSETS``
 pointers (at most three per cycle)
 periphery sides of the crossing FIFO, of the        ``PER_UPSETS``

@@ -517,7 +517,7 @@ task automatic test_matrix_config(bit every_station);
   // The bx reset clears the configuration
   bx_reset(3);
   mtx_forget_configuration();
-  @(posedge dut.i_bx_rst_n);
+  @(posedge bx_units_rst_n);
   fastcmd.send_sync(8);
   mtx_check_station(columns[0], stations[0], "after the bx reset");
   mtx_check_station(columns[columns.size() - 1], stations[stations.size() - 1], "after the bx reset");
@@ -927,7 +927,7 @@ task automatic test_counter_resets();
   stop_tracks();
   bx_reset(4);
   mtx_forget_configuration();
-  @(posedge dut.i_bx_rst_n);
+  @(posedge bx_units_rst_n);
   mtx_read_column(0, columns);
   foreach (columns[k])
     if (columns[k] != 0)

@@ -89,7 +89,7 @@ endfunction
 // harness model.
 always @(posedge dut.i_bx_clk) begin
   int acted;
-  if (dut.i_bx_rst_n !== 1'b1) begin
+  if (bx_units_rst_n !== 1'b1) begin
     if (test_bx_running) begin
       test_generation++;
       test_epoch_step_due = 1;
@@ -168,7 +168,7 @@ class directed_tasks;
     // Called at the edge that samples a one-cycle reset, the monitor above may
     // not have run yet. The harness has already moved to the new time base, so
     // the hit is named in it too.
-    reset_pending  = (dut.i_bx_rst_n !== 1'b1) && test_bx_running;
+    reset_pending  = (bx_units_rst_n !== 1'b1) && test_bx_running;
     hit.row        = row;
     hit.col        = col;
     hit.generation = reset_pending ? test_generation + 1 : test_generation;
@@ -932,7 +932,7 @@ task automatic test_bx_reset_alone();
     bx_reset(TEST_RESET_LENGTHS[i]);
     add_hit(2 * i, 30, 0, 3);
     test_hit(2 * i + 1, 31, 2, 2);
-    @(posedge dut.i_bx_rst_n);
+    @(posedge bx_units_rst_n);
     test_write(TEST_ADDR_BCR_VALUE, 16'(100 + i));
     test_expect_reg(TEST_ADDR_BCR_VALUE, 16'(100 + i), $sformatf("bx reset of %0d cycles", TEST_RESET_LENGTHS[i]));
     test_wait_drained();
@@ -952,7 +952,7 @@ task automatic test_bx_reset_alone();
       if (ok) test_fail("read acknowledged during the bx reset");
     end
   join
-  @(posedge dut.i_bx_rst_n);
+  @(posedge bx_units_rst_n);
   test_read(TEST_ADDR_BCR_VALUE, data);
   if (data !== 16'h0000) test_fail($sformatf("BCR_VALUE %h after a write during the bx reset", data));
   test_lock(0);
@@ -1015,7 +1015,7 @@ task automatic test_bx_reset_in_flight();
   test_burst(44, 30, 0);
   wait_bx(70);
   bx_reset(5);
-  @(posedge dut.i_bx_rst_n);
+  @(posedge bx_units_rst_n);
   fastcmd.send_sync(8);
   test_burst(4, 60);
   test_finish("bx_reset_in_flight", 1);

@@ -42,6 +42,7 @@ module tb_top;
   logic                  bx_clk;
   logic                  per_clk;
   logic                  bx_rst_n;
+  logic                  bx_units_rst_n;
   logic                  per_rst_n;
   logic [N_PIXELS-1:0]   discriminator;
   logic [7:0]            fastcmd_word;
@@ -154,6 +155,7 @@ module tb_top;
 
   initial begin
     bx_rst_n       = 1'b0;
+    bx_units_rst_n = 1'b0;
     per_rst_n      = 1'b0;
     discriminator  = '0;
     fastcmd_word   = 8'h00;
@@ -180,14 +182,17 @@ module tb_top;
     low_now.delete();
     pulses.delete();
     if (env_ready) begin
+      // The design registers the bx reset, so its units take every change
+      // of the port one edge later
+      if (bx_units_rst_n && !bx_rst_n) begin
+        model.bx_reset();
+        matrix.clear(low_now);
+        discriminator = '0;
+        fastcmd_model.reset();
+        enabled_lanes = N_LANES;
+      end
+      bx_units_rst_n = bx_rst_n;
       if (bx_reset_left > 0) begin
-        if (bx_rst_n) begin
-          model.bx_reset();
-          matrix.clear(low_now);
-          discriminator = '0;
-          fastcmd_model.reset();
-          enabled_lanes = N_LANES;
-        end
         bx_rst_n = 1'b0;
         bx_reset_left--;
       end else begin
@@ -196,7 +201,7 @@ module tb_top;
 
       fastcmd_word = fastcmd.next_word();
 
-      if (bx_rst_n) begin
+      if (bx_units_rst_n) begin
         tracks.crossing_pulses(model.next_crossing, pulses);
         foreach (pulses[i]) matrix.add_pulse(pulses[i]);
         matrix.step(model.next_crossing);
@@ -222,7 +227,7 @@ module tb_top;
       $display("TEST FAILED: watchdog after %0d bx cycles", bx_cycles);
       $fatal(1, "watchdog");
     end
-    if (env_ready && bx_rst_n) begin
+    if (env_ready && bx_units_rst_n) begin
       command = fastcmd_model.sample(fastcmd_word);
       model.commit(command, per_rst_n);
       if (model.next_crossing % progress_step == 0) begin
@@ -380,12 +385,13 @@ module tb_top;
       repeat (n) @(posedge per_clk);
     endtask
 
-    // The periphery leaves its reset with the bx domain, or after it
+    // The periphery leaves its reset with the bx domain, or after it. The
+    // task returns at the last edge at which the units sample the reset.
     static task automatic bx_reset(input int cycles);
       @(posedge bx_clk);
       bx_reset_left = (cycles < 1) ? 1 : cycles;
       wait (bx_reset_left == 0);
-      @(posedge bx_clk);
+      repeat (2) @(posedge bx_clk);
     endtask
 
     static task automatic per_reset(input int cycles);
@@ -452,7 +458,7 @@ module tb_top;
     // Lanes train and fast commands lock after the resets of power-up
     static task automatic power_up();
       int waited;
-      wait (bx_reset_left == 0 && bx_rst_n && per_rst_n);
+      wait (bx_reset_left == 0 && bx_units_rst_n && per_rst_n);
 
       fastcmd.send_sync(8);
       waited = 0;

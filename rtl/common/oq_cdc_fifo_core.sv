@@ -247,7 +247,7 @@ module oq_cdc_fifo_core #(
   else $error("oq_cdc_fifo_core: write restart while open");
 
   property p_flushed_bound;
-    @(posedge i_wr_clk) disable iff (!i_wr_rst_n)
+    @(posedge i_wr_clk) disable iff (!$sampled(i_wr_rst_n))
     o_wr_restart |-> (o_wr_flushed <= PTR_W'(DEPTH));
   endproperty
   a_flushed_bound :
@@ -283,14 +283,14 @@ module oq_cdc_fifo_core #(
   else $error("oq_cdc_fifo_core: read restart while open");
 
   property p_rd_session;
-    @(posedge i_rd_clk) disable iff (!i_rd_rst_n) rd_en |=> rd_session;
+    @(posedge i_rd_clk) disable iff (!$sampled(i_rd_rst_n)) rd_en |=> rd_session;
   endproperty
   a_rd_session :
   assert property (p_rd_session)
   else $error("oq_cdc_fifo_core: read outside a session");
 
   property p_rd_hold;
-    @(posedge i_rd_clk) disable iff (!i_rd_rst_n)
+    @(posedge i_rd_clk) disable iff (!$sampled(i_rd_rst_n))
     o_rd_valid && !i_rd_ready |=> !rd_port_open
                                                     || (o_rd_valid && $stable(o_rd_data));
   endproperty

@@ -24,6 +24,20 @@ module oq_top
   localparam int UPSET_W       = $clog2(N_STATIONS + 2);
 
   // ---------------------------------------------------------------------------
+  // Bx reset
+  // ---------------------------------------------------------------------------
+
+  logic bx_rst_n;
+  logic bx_reset_upset;
+
+  oq_bx_reset u_bx_reset (
+    .i_clk  (i_bx_clk),
+    .i_rst_n(i_bx_rst_n),
+    .o_rst_n(bx_rst_n),
+    .o_upset(bx_reset_upset)
+  );
+
+  // ---------------------------------------------------------------------------
   // Fast commands and time base
   // ---------------------------------------------------------------------------
 
@@ -46,7 +60,7 @@ module oq_top
 
   oq_fastcmd u_fastcmd (
     .i_clk            (i_bx_clk),
-    .i_rst_n          (i_bx_rst_n),
+    .i_rst_n          (bx_rst_n),
     .i_per_rst_n      (i_per_rst_n),
     .i_fastcmd        (i_fastcmd),
     .i_lock_count     (lock_count),
@@ -87,7 +101,7 @@ module oq_top
     .DEPTH(XING_FIFO_DEPTH)
   ) u_xing_fifo (
     .i_wr_clk     (i_bx_clk),
-    .i_wr_rst_n   (i_bx_rst_n),
+    .i_wr_rst_n   (bx_rst_n),
     .i_wr_valid   (xing_valid),
     .i_wr_data    (xing),
     .o_wr_ready   (xing_fifo_ready),
@@ -132,7 +146,7 @@ module oq_top
 
   oq_slowctrl u_slowctrl (
     .i_clk            (i_bx_clk),
-    .i_rst_n          (i_bx_rst_n),
+    .i_rst_n          (bx_rst_n),
     .i_scl            (i_scl),
     .i_sda            (i_sda),
     .o_sda_low        (o_sda_low),
@@ -160,7 +174,7 @@ module oq_top
 
   oq_bridge u_bridge (
     .i_bx_clk       (i_bx_clk),
-    .i_bx_rst_n     (i_bx_rst_n),
+    .i_bx_rst_n     (bx_rst_n),
     .i_cfg          (bx_cfg),
     .o_bx_per_ready (bx_per_ready),
     .o_bx_upset     (bridge_bx_upset),
@@ -207,7 +221,7 @@ module oq_top
       .N_STATIONS(N_STATIONS)
     ) u_column (
       .i_clk          (i_bx_clk),
-      .i_rst_n        (i_bx_rst_n),
+      .i_rst_n        (bx_rst_n),
       .i_crossing     (crossing),
       .i_discriminator(discriminator),
       .i_test_pulse   (test_pulse),
@@ -226,7 +240,7 @@ module oq_top
       .COLUMN(column)
     ) u_eoc (
       .i_bx_clk              (i_bx_clk),
-      .i_bx_rst_n            (i_bx_rst_n),
+      .i_bx_rst_n            (bx_rst_n),
       .i_base                (base),
       .i_bus_valid           (bus_valid),
       .i_bus_packet          (bus_packet),
@@ -310,11 +324,11 @@ module oq_top
   oq_seu #(
     .LOST_W           (LOST_W),
     .UPSET_W          (UPSET_W),
-    .BX_UPSET_SOURCES (4),
+    .BX_UPSET_SOURCES (5),
     .PER_UPSET_SOURCES(5)
   ) u_seu (
     .i_bx_clk              (i_bx_clk),
-    .i_bx_rst_n            (i_bx_rst_n),
+    .i_bx_rst_n            (bx_rst_n),
     .o_scrub_station       (scrub_station),
     .i_hits_inc            (hits_inc),
     .i_lost_hits_inc       (lost_hits_inc),
@@ -322,7 +336,7 @@ module oq_top
     .i_overflow_hits_inc   (overflow_hits_inc),
     .i_column_upset_inc    (column_upset_inc),
     .i_eoc_upset           (eoc_upset),
-    .i_bx_upset            ({bridge_bx_upset, fastcmd_upset, slowctrl_upset, xing_wr_upset}),
+    .i_bx_upset            ({bx_reset_upset, bridge_bx_upset, fastcmd_upset, slowctrl_upset, xing_wr_upset}),
     .i_fast_corrected      (fastcmd_corrected),
     .i_fast_dropped        (fastcmd_dropped),
     .i_fast_trigger        (fastcmd_trigger),

@@ -1,2 +1,3 @@
+rtl/top/oq_bx_reset.sv
 rtl/top/oq_periphery.sv
 rtl/top/oq_top.sv
