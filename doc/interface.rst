@@ -1246,9 +1246,12 @@ handshake, flush walk
 end of column, periphery side: read pointer and     ``PER_UPSETS``
 reset handshake
 scrubber position, register file, I2C target,       ``BX_UPSETS``
-fast-command decoder, bx reset register, bx sides
-of the crossing FIFO, of the register bridge and
-of the counter access path
+fast-command decoder (with its CAL output,
+time-base number and restart flag), matrix
+configuration window (with its readback stages,
+write word and station value), bx reset
+register, bx sides of the crossing FIFO, of the
+register bridge and of the counter access path
 sorter state, and SECDED corrections of its         ``PER_UPSETS``
 pointers (at most three per cycle)
 periphery sides of the crossing FIFO, of the        ``PER_UPSETS``

@@ -110,10 +110,6 @@ Weaknesses found by reasoning
   (not counted).
 - A periphery reset drops the packets the periphery held without a count, as
   the specification states.
-- The configuration data of a window write and the CAL output of the
-  fast-command decoder are single flops. An upset in the cycle between merge
-  and write can write a wrong station value, which the scrubber then keeps,
-  and an upset of CAL starts a test-pulse sequence.
 - In slow control, the branch that drives the first bit of a read word after
   the SCL fall cannot be reached at legal I2C timing with the counter bank's
   8-cycle answer, so a fault there is not caught by the tests.

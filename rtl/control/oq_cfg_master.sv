@@ -73,11 +73,14 @@ module oq_cfg_master
   // ---------------------------------------------------------------------------
 
   // Columns are gathered in banks of eight near the matrix, then across banks,
-  // one register stage each, because the bus spans the whole matrix width
+  // one register stage each, because the bus spans the whole matrix width.
+  // Both stages feed the merge of a write, so they are voted.
   logic [      N_BANKS-1:0][STATION_CFG_W-1:0] bank_nxt;
-  logic [      N_BANKS-1:0][STATION_CFG_W-1:0] bank_r;
+  logic [      N_BANKS-1:0][STATION_CFG_W-1:0] bank_q;
   logic [STATION_CFG_W-1:0]                    readback_nxt;
-  logic [STATION_CFG_W-1:0]                    readback_r;
+  logic [STATION_CFG_W-1:0]                    readback_q;
+  logic                                        bank_mismatch;
+  logic                                        readback_mismatch;
 
   always_comb begin
     for (int b = 0; b < N_BANKS; b++) begin
@@ -90,19 +93,35 @@ module oq_cfg_master
 
     readback_nxt = '0;
     for (int b = 0; b < N_BANKS; b++) begin
-      readback_nxt = readback_nxt | bank_r[b];
+      readback_nxt = readback_nxt | bank_q[b];
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      bank_r     <= '0;
-      readback_r <= '0;
-    end else begin
-      bank_r     <= bank_nxt;
-      readback_r <= readback_nxt;
-    end
-  end
+  oq_tmr_reg #(
+      .WIDTH       (N_BANKS * STATION_CFG_W),
+      .RESET_VALUE ('0),
+      .SELF_CORRECT(1'b1)
+  ) u_bank (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_load    (1'b1),
+      .i_d       (bank_nxt),
+      .o_q       (bank_q),
+      .o_mismatch(bank_mismatch)
+  );
+
+  oq_tmr_reg #(
+      .WIDTH       (STATION_CFG_W),
+      .RESET_VALUE ('0),
+      .SELF_CORRECT(1'b1)
+  ) u_readback (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_load    (1'b1),
+      .i_d       (readback_nxt),
+      .o_q       (readback_q),
+      .o_mismatch(readback_mismatch)
+  );
 
   // ---------------------------------------------------------------------------
   // Triplicated state
@@ -110,6 +129,7 @@ module oq_cfg_master
 
   cfg_t cfg_q;
   cfg_t cfg_nxt;
+  logic state_mismatch;
 
   oq_tmr_reg #(
       .WIDTH       ($bits(cfg_t)),
@@ -121,14 +141,14 @@ module oq_cfg_master
       .i_load    (1'b1),
       .i_d       (cfg_nxt),
       .o_q       (cfg_q),
-      .o_mismatch(o_mismatch)
+      .o_mismatch(state_mismatch)
   );
 
   // ---------------------------------------------------------------------------
   // Window access
   // ---------------------------------------------------------------------------
 
-  logic [    SP_PIXELS-1:0] wdata_r;
+  logic [    SP_PIXELS-1:0] wdata_q;
   logic [    SP_PIXELS-1:0] mask_now;
   logic [    SP_PIXELS-1:0] tp_now;
   logic [STATION_CFG_W-1:0] merged;
@@ -136,10 +156,10 @@ module oq_cfg_master
 
   always_comb begin
     for (int p = 0; p < SP_PIXELS; p++) begin
-      mask_now[p] = readback_r[2*p];
-      tp_now[p] = readback_r[2*p+1];
-      merged[2*p] = cfg_q.tp_word ? mask_now[p] : wdata_r[p];
-      merged[2*p+1] = cfg_q.tp_word ? wdata_r[p] : tp_now[p];
+      mask_now[p] = readback_q[2*p];
+      tp_now[p] = readback_q[2*p+1];
+      merged[2*p] = cfg_q.tp_word ? mask_now[p] : wdata_q[p];
+      merged[2*p+1] = cfg_q.tp_word ? wdata_q[p] : tp_now[p];
     end
   end
 
@@ -174,19 +194,54 @@ module oq_cfg_master
     endcase
   end
 
+  // ---------------------------------------------------------------------------
+  // Write data in flight
+  // ---------------------------------------------------------------------------
+
+  // The word waits here from the request to the merge, and the merged station
+  // value until the write. An upset of either would be written into every copy
+  // of the station, where the scrubber then keeps it.
+  logic write_data_mismatch;
+  logic station_data_mismatch;
+
+  oq_tmr_reg #(
+      .WIDTH       (SP_PIXELS),
+      .RESET_VALUE ('0),
+      .SELF_CORRECT(1'b1)
+  ) u_write_data (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_load    ((cfg_q.state == CFG_IDLE) && i_wr_en),
+      .i_d       (i_wdata[SP_PIXELS-1:0]),
+      .o_q       (wdata_q),
+      .o_mismatch(write_data_mismatch)
+  );
+
+  oq_tmr_reg #(
+      .WIDTH       (STATION_CFG_W),
+      .RESET_VALUE ('0),
+      .SELF_CORRECT(1'b1)
+  ) u_station_data (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_load    (fetched && cfg_q.write),
+      .i_d       (merged),
+      .o_q       (o_cfg_data),
+      .o_mismatch(station_data_mismatch)
+  );
+
+  assign o_mismatch = state_mismatch || bank_mismatch || readback_mismatch || write_data_mismatch
+                    || station_data_mismatch;
+
+  // ---------------------------------------------------------------------------
+  // Read answer
+  // ---------------------------------------------------------------------------
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      wdata_r    <= '0;
-      o_cfg_data <= '0;
       o_rd_valid <= 1'b0;
       o_rdata    <= '0;
     end else begin
-      if ((cfg_q.state == CFG_IDLE) && i_wr_en) begin
-        wdata_r <= i_wdata[SP_PIXELS-1:0];
-      end
-      if (fetched && cfg_q.write) begin
-        o_cfg_data <= merged;
-      end
       o_rd_valid <= fetched && !cfg_q.write;
       o_rdata    <= REG_DATA_W'(cfg_q.tp_word ? tp_now : mask_now);
     end

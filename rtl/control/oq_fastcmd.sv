@@ -354,12 +354,12 @@ module oq_fastcmd
   // ---------------------------------------------------------------------------
 
   oq_xing_t record_r;
+  logic     cal_mismatch;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       o_xing_valid    <= 1'b0;
       record_r        <= '0;
-      o_cal           <= 1'b0;
       o_corrected_inc <= 1'b0;
       o_dropped_inc   <= 1'b0;
     end else begin
@@ -371,11 +371,24 @@ module oq_fastcmd
       record_r.trigger      <= act_trigger;
       record_r.bcr          <= act_bcr;
       record_r.ecr          <= act_ecr;
-      o_cal                 <= act_cal;
       o_corrected_inc       <= count_corrected;
       o_dropped_inc         <= count_dropped;
     end
   end
+
+  // CAL starts a test-pulse sequence, so it is voted like the state
+  oq_tmr_reg #(
+      .WIDTH       (1),
+      .RESET_VALUE (1'b0),
+      .SELF_CORRECT(1'b1)
+  ) u_cal (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_load    (1'b1),
+      .i_d       (act_cal),
+      .o_q       (o_cal),
+      .o_mismatch(cal_mismatch)
+  );
 
   assign o_trigger_inc = o_xing_valid && record_r.trigger;
   assign o_bcr_inc     = o_xing_valid && record_r.bcr;
@@ -424,7 +437,7 @@ module oq_fastcmd
       o_upset <= 1'b0;
     end else begin
       o_upset <= crossing_mismatch || align_mismatch || sequence_mismatch || base_mismatch
-               || restart_mismatch;
+               || restart_mismatch || cal_mismatch;
     end
   end
 

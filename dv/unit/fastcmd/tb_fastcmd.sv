@@ -139,6 +139,8 @@ module tb_fastcmd;
   int               upsets_flagged;
   bit               upset_seen;
   int               upset_pulses;
+  int               cal_upsets_high;
+  int               cal_upsets_low;
 
   // Symbol counts summed from the increment strobes, as the counter bank does
   logic      [31:0] corrected_count;
@@ -396,6 +398,7 @@ module tb_fastcmd;
   logic [            31:0] upset_sequence;
   logic [BASE_STATE_W-1:0] upset_base;
   logic                    upset_restart;
+  logic                    upset_cal;
 
   always @(posedge clk) begin
     if (upset_window > 0) begin
@@ -409,10 +412,20 @@ module tb_fastcmd;
     end
   end
 
+  // CAL is flipped either at once, mostly while it is low, where an upset
+  // would start a test-pulse sequence, or while a pulse is on its way out
   task automatic inject_upset();
     int which;
-    which = $urandom_range(0, 4);
+    int waited;
+    which = $urandom_range(0, 6);
     @(negedge clk);
+    if (which == 6) begin
+      waited = 0;
+      while (cal !== 1'b1 && waited < 400) begin
+        @(negedge clk);
+        waited++;
+      end
+    end
     upset_window = UPSET_WINDOW;
     upset_seen   = 1'b0;
     upset_pulses = 0;
@@ -422,12 +435,18 @@ module tb_fastcmd;
     upset_sequence = u_dut.u_sequence.copy0_r ^ (32'd1 << $urandom_range(0, 31));
     upset_base     = u_dut.u_base.copy1_r ^ (BASE_STATE_W'(1) << $urandom_range(0, BASE_STATE_W - 1));
     upset_restart  = ~u_dut.u_restart.copy2_r;
+    upset_cal      = ~u_dut.u_cal.copy0_r;
     case (which)
       0: force u_dut.u_crossing.copy1_r = upset_crossing;
       1: force u_dut.u_align.copy2_r = upset_align;
       2: force u_dut.u_sequence.copy0_r = upset_sequence;
       3: force u_dut.u_base.copy1_r = upset_base;
-      default: force u_dut.u_restart.copy2_r = upset_restart;
+      4: force u_dut.u_restart.copy2_r = upset_restart;
+      default: begin
+        force u_dut.u_cal.copy0_r = upset_cal;
+        cal_upsets_high += int'(cal === 1'b1);
+        cal_upsets_low += int'(cal === 1'b0);
+      end
     endcase
 
     // A released variable keeps the forced value until the next edge loads it
@@ -441,6 +460,7 @@ module tb_fastcmd;
     release u_dut.u_sequence.copy0_r;
     release u_dut.u_base.copy1_r;
     release u_dut.u_restart.copy2_r;
+    release u_dut.u_cal.copy0_r;
   endtask
 
   task automatic inject_upsets(int count);
@@ -890,13 +910,14 @@ module tb_fastcmd;
     if (seen_lock == 0 || seen_unlock == 0 || seen_move == 0 || seen_corrected == 0 ||
         seen_dropped_locked == 0 || seen_dropped_unlocked == 0 || seen_trigger == 0 ||
         seen_bcr == 0 || seen_ecr == 0 || seen_cal == 0 || upsets_injected == 0 ||
-        seen_restart_held == 0 || seen_base_step < 4) begin
+        seen_restart_held == 0 || seen_base_step < 4 || cal_upsets_high == 0 || cal_upsets_low == 0) begin
       fail("a scenario was not reached");
     end
     $display("locks %0d unlocks %0d moves %0d corrected %0d dropped %0d/%0d", seen_lock,
              seen_unlock, seen_move, seen_corrected, seen_dropped_locked, seen_dropped_unlocked);
     $display("triggers %0d BCR %0d ECR %0d CAL %0d", seen_trigger, seen_bcr, seen_ecr, seen_cal);
-    $display("upsets injected %0d, flagged %0d", upsets_injected, upsets_flagged);
+    $display("upsets injected %0d, flagged %0d, CAL flipped high %0d and low %0d", upsets_injected,
+             upsets_flagged, cal_upsets_high, cal_upsets_low);
     $display("time-base steps %0d, records with the restart flag held %0d", seen_base_step,
              seen_restart_held);
 

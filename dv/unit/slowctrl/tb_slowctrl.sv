@@ -223,6 +223,8 @@ module tb_slowctrl;
   bit in_reset_prev;
   int upset_window;
   bit upset_seen;
+  int upset_pulses;
+  bit upset_single;
   int upsets_flagged;
 
   // The target drives SDA only while SCL is low, apart from the release at reset
@@ -241,6 +243,7 @@ module tb_slowctrl;
       if (upset_window > 0) begin
         upsets_flagged += int'(!upset_seen);
         upset_seen = 1'b1;
+        upset_pulses++;
       end else begin
         fail("o_upset with no injected upset");
       end
@@ -249,6 +252,9 @@ module tb_slowctrl;
       upset_window--;
       if (upset_window == 0 && !upset_seen) begin
         fail("injected upset not flagged on o_upset");
+      end
+      if (upset_window == 0 && upset_single && upset_pulses != 1) begin
+        fail($sformatf("one upset in flight gave %0d cycles of o_upset", upset_pulses));
       end
     end
   end
@@ -481,6 +487,7 @@ module tb_slowctrl;
     @(negedge clk);
     upset_window = UPSET_WINDOW;
     upset_seen   = 1'b0;
+    upset_single = 1'b0;
     upsets_injected++;
     upset_target = u_dut.u_target.u_state.copy2_r ^
         (TARGET_W'(1) << $urandom_range(0, TARGET_W - 1));
@@ -504,6 +511,66 @@ module tb_slowctrl;
     release u_dut.u_regfile.g_reg[6].u_reg.copy1_r;
     release u_dut.u_pulse_seq.u_state.copy0_r;
     release u_dut.u_cfg_master.u_state.copy1_r;
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Upsets of window data in flight
+  // ---------------------------------------------------------------------------
+
+  // One copy of the write word, a readback stage or the merged station value
+  // is flipped while it is held for a window write. The columns must still
+  // take the written value at the usual edge, and the upset must give exactly
+  // one cycle of o_upset.
+  localparam int FLIGHT_STAGES = 4;
+
+  int flight_upsets[FLIGHT_STAGES];
+
+  task automatic flip_in_flight(string name);
+    string fragments[$];
+    int    found    [$];
+    int    index;
+    bit    done;
+
+    fragments = '{".u_cfg_master.", name};
+    oq_upset_pkg::find(fragments, found);
+    if (found.size() != 1) begin
+      fail($sformatf("%0d window registers named %s", found.size(), name));
+      return;
+    end
+    index        = found[0];
+    upset_window = UPSET_WINDOW;
+    upset_seen   = 1'b0;
+    upset_pulses = 0;
+    upset_single = 1'b1;
+    upsets_injected++;
+    oq_upset_pkg::flip(index, $urandom_range(0, 2), $urandom_range(0, oq_upset_pkg::widths[index] - 1),
+                       done);
+    if (!done) begin
+      fail($sformatf("%s not flipped", oq_upset_pkg::paths[index]));
+    end
+  endtask
+
+  // Stage k flips at the k-th falling edge after the edge that takes the
+  // write: the word waits until the merge, the readback passes its two
+  // stages, and the merged value waits for the write
+  task automatic window_upsets_in_flight();
+    int stage;
+    stage = 0;
+    forever begin
+      @(negedge clk);
+      if (rst_n && taken_write && taken_addr inside {ADDR_MATRIX_MASK, ADDR_MATRIX_TP_ENABLE} &&
+          int'(u_dut.matrix_column) < N_SP_COLS && int'(u_dut.matrix_station) < N_STATIONS) begin
+        repeat (stage + 1) @(negedge clk);
+        case (stage)
+          0:       flip_in_flight(".u_write_data.");
+          1:       flip_in_flight(($urandom_range(0, 1) == 0) ? ".u_write_data." : ".u_bank.");
+          2:       flip_in_flight(($urandom_range(0, 1) == 0) ? ".u_write_data." : ".u_readback.");
+          default: flip_in_flight(".u_station_data.");
+        endcase
+        flight_upsets[stage]++;
+        stage = (stage + 1) % FLIGHT_STAGES;
+      end
+    end
   endtask
 
   // ---------------------------------------------------------------------------
@@ -1414,6 +1481,14 @@ module tb_slowctrl;
     counter_access(1000);
     disable fork;
     check_matrix("after upsets");
+
+    // Window writes with one copy of their data flipped in flight
+    fork
+      window_upsets_in_flight();
+    join_none
+    window_access(1000, 12);
+    disable fork;
+    check_matrix("after upsets in flight");
     foreach (rates[r]) begin
       for (int i = 0; i < 3; i++) begin
         reset_mid_transfer(rates[r]);
@@ -1423,6 +1498,7 @@ module tb_slowctrl;
     $display("acknowledges checked %0d, spikes %0d, alias accesses %0d", acks_checked,
              spikes_injected, alias_reads);
     $display("upsets injected %0d, flagged %0d", upsets_injected, upsets_flagged);
+    $display("window upsets in flight by stage %p", flight_upsets);
     $display("window writes on time %0d, counter requests %0d, slowest answer %0d cycles",
              window_writes_timed, cnt_requests, cnt_slowest);
     $display("sequences %0d, starts ignored %0d, stops %0d, pulse crossings %0d",
@@ -1432,7 +1508,8 @@ module tb_slowctrl;
              write_edge_most);
     if (spikes_injected == 0 || alias_reads == 0 || upsets_injected == 0 ||
         window_writes_timed == 0 || cnt_slowest != CNT_LATENCY_MAX || sequences_started == 0 ||
-        starts_ignored == 0 || stops_applied == 0 || pulse_crossings == 0) begin
+        starts_ignored == 0 || stops_applied == 0 || pulse_crossings == 0 ||
+        flight_upsets[FLIGHT_STAGES-1] == 0) begin
       fail("a scenario was not reached");
     end
     if (errors == 0) begin
