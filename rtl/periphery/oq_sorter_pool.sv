@@ -192,16 +192,24 @@ module oq_sorter_pool #(
 
   assign spill = i_push && !pop_in && (state_r.in_count == 3'd4);
 
+  // The pop comes late from the sorter's bank choice, so both outcomes of a
+  // push are formed from registers first and the pop only selects between
+  // them. A spill refills slot 0, which is slot in_count[1:0] at a count of 4.
+  index_t in_word_popped[WORD_INDICES];
+  index_t in_word_pushed[WORD_INDICES];
+
   always_comb begin
-    in_word_nxt = in_word_r;
-    if (i_push) begin
-      if (pop_in) begin
-        in_word_nxt[state_r.in_count[1:0]-2'd1] = i_push_index;
-      end else if (spill) begin
-        in_word_nxt[0] = i_push_index;
-      end else begin
-        in_word_nxt[state_r.in_count[1:0]] = i_push_index;
-      end
+    in_word_popped = in_word_r;
+    in_word_pushed = in_word_r;
+    in_word_popped[state_r.in_count[1:0]-2'd1] = i_push_index;
+    in_word_pushed[state_r.in_count[1:0]] = i_push_index;
+
+    if (!i_push) begin
+      in_word_nxt = in_word_r;
+    end else if (pop_in) begin
+      in_word_nxt = in_word_popped;
+    end else begin
+      in_word_nxt = in_word_pushed;
     end
   end
 
