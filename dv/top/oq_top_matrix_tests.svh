@@ -517,7 +517,7 @@ task automatic test_matrix_config(bit every_station);
   // The bx reset clears the configuration
   bx_reset(3);
   mtx_forget_configuration();
-  @(posedge dut.i_bx_rst_n);
+  @(posedge bx_units_rst_n);
   fastcmd.send_sync(8);
   mtx_check_station(columns[0], stations[0], "after the bx reset");
   mtx_check_station(columns[columns.size() - 1], stations[stations.size() - 1], "after the bx reset");
@@ -793,17 +793,18 @@ task automatic test_upset();
   // Kind, path fragments that find it, and its counter
   names        = '{"pixel configuration", "pixel state", "super-pixel control", "token position",
                    "end-of-column write pointer", "end-of-column read pointer", "register file",
-                   "fast-command decoder", "bridge, bx side", "bridge, periphery side", "merge node",
-                   "trigger matcher", "framer"};
+                   "fast-command decoder", "fast-command CAL", "configuration write word",
+                   "configuration station value", "bx reset", "bridge, bx side", "bridge, periphery side",
+                   "merge node", "trigger matcher", "framer"};
   first_parts  = '{".u_pixel.u_config.", ".u_pixel.u_state.", ".u_superpixel.u_control.",
                    ".u_token_ring.u_token.", ".u_eoc.", ".u_eoc.", ".u_regfile.", ".u_fastcmd.",
-                   ".u_bridge.", ".u_bridge.", ".u_periphery.u_merge.", ".u_periphery.u_trigger.",
-                   ".u_periphery.u_framer."};
-  second_parts = '{"", "", "", "", ".u_write.u_ptr.", ".u_read.u_ptr.", "", "", ".u_bx_", ".u_per_", "", "",
-                   ""};
+                   ".u_fastcmd.", ".u_cfg_master.", ".u_cfg_master.", ".u_bx_reset.", ".u_bridge.",
+                   ".u_bridge.", ".u_periphery.u_merge.", ".u_periphery.u_trigger.", ".u_periphery.u_framer."};
+  second_parts = '{"", "", "", "", ".u_write.u_ptr.", ".u_read.u_ptr.", "", "", ".u_cal.", ".u_write_data.",
+                   ".u_station_data.", "", ".u_bx_", ".u_per_", "", "", ""};
   counters     = '{MTX_TO_COLUMN, MTX_TO_COLUMN, MTX_TO_COLUMN, MTX_TO_COLUMN, MTX_TO_COLUMN,
-                   MTX_TO_PERIPHERY, MTX_TO_BX, MTX_TO_BX, MTX_TO_BX, MTX_TO_PERIPHERY, MTX_TO_PERIPHERY,
-                   MTX_TO_PERIPHERY, MTX_TO_PERIPHERY};
+                   MTX_TO_PERIPHERY, MTX_TO_BX, MTX_TO_BX, MTX_TO_BX, MTX_TO_BX, MTX_TO_BX, MTX_TO_BX,
+                   MTX_TO_BX, MTX_TO_PERIPHERY, MTX_TO_PERIPHERY, MTX_TO_PERIPHERY, MTX_TO_PERIPHERY};
 
   test_start();
   start_random_tracks(0.1);
@@ -928,7 +929,7 @@ task automatic test_counter_resets();
   stop_tracks();
   bx_reset(4);
   mtx_forget_configuration();
-  @(posedge dut.i_bx_rst_n);
+  @(posedge bx_units_rst_n);
   mtx_read_column(0, columns);
   foreach (columns[k])
     if (columns[k] != 0)
