@@ -21,15 +21,15 @@ Missed targets
   followed by ``top_matrix_config_sample`` (498 s) and ``top_peak``
   (417 s), and the models of the builds that run short tests only, which
   are built at a lower priority and were ready after 631 to 728 s.
-- The layout estimate of ``make synth-top`` misses the 384 MHz periphery
-  clock by 309 ps, so the target fails, although every path meets the
-  clock in the synthesis timing (+48 ps at 384 MHz, +1,584 ps at 40 MHz).
-  Every missing path of the estimate starts at the bx reset input
-  ``i_bx_rst_n`` (input delay 7,500 ps on the 40 MHz clock), which the
-  estimate needs at about 7,367 ps at the reset pin of the column black
-  boxes and at the first stages of the end-of-column synchronizers. The
-  cause was not traced, and neither the RTL nor the constraints were
-  changed for it. A registered bx reset in the top is the candidate fix.
+- ``make synth-top`` fails. With the bx reset registered in the top, its
+  first run met the layout estimate at 384 MHz with 6 ps to spare, but the
+  synthesis timing missed that clock by 117.6 ps (40 MHz met with 1,574.9 ps
+  to spare). All 88 failing endpoints were push staging words of the sorter's
+  free pools in banks 2 and 3, reached from the pool state of bank 0 through
+  the sorter's bank choice. The staging update was then changed so that the
+  pop only selects between two words formed ahead of it. No run of the target
+  has timed that change, because the machine ended both later runs for lack
+  of memory.
 
 Features not built yet
 ======================
