@@ -6,26 +6,29 @@
 // written again for the simulator. The testbench follows one accepted hit at
 // a time and drives the events of that hit.
 module chain_sp_sva #(
+    parameter int N_STATIONS = 8,
+    parameter int TIME_W     = 14,
     parameter int LOST_W     = 8,
     parameter int HITS_W     = 5,
     parameter int SEND_LIMIT = 48
 ) (
-    input logic              i_bx_clk,
-    input logic              i_per_clk,
-    input logic              i_rst_n,
-    input logic [LOST_W-1:0] i_column_lost,
-    input logic [LOST_W-1:0] i_shown_lost,
-    input logic              i_accept,
-    input logic              i_released,
-    input logic [       2:0] i_held,
-    input logic              i_on_bus,
-    input logic              i_at_eoc,
-    input logic              i_write,
-    input logic              i_drop,
-    input logic              i_overflow,
-    input logic [HITS_W-1:0] i_overflow_hits,
-    input logic [HITS_W-1:0] i_packet_hits,
-    input logic              i_delivered
+    input logic                              i_bx_clk,
+    input logic                              i_per_clk,
+    input logic                              i_rst_n,
+    input logic [N_STATIONS-1:0][TIME_W-1:0] i_stamp,
+    input logic [    LOST_W-1:0]             i_column_lost,
+    input logic [    LOST_W-1:0]             i_shown_lost,
+    input logic                              i_accept,
+    input logic                              i_released,
+    input logic [           2:0]             i_held,
+    input logic                              i_on_bus,
+    input logic                              i_at_eoc,
+    input logic                              i_write,
+    input logic                              i_drop,
+    input logic                              i_overflow,
+    input logic [    HITS_W-1:0]             i_overflow_hits,
+    input logic [    HITS_W-1:0]             i_packet_hits,
+    input logic                              i_delivered
 );
 
   logic lost_r;
@@ -53,6 +56,20 @@ module chain_sp_sva #(
     end
   end
 
+  // Crossing of the followed hit, which the stations stamp in one bx cycle
+  logic              following_r;
+  logic [TIME_W-1:0] stamp_r;
+
+  always_ff @(posedge i_bx_clk) begin
+    if (!i_rst_n) begin
+      following_r <= 1'b0;
+      stamp_r     <= '0;
+    end else if (i_accept) begin
+      following_r <= 1'b1;
+      stamp_r     <= i_stamp[0];
+    end
+  end
+
   // A new hit is taken only after the last one left or was counted, so a
   // periphery cycle that sees the accept clears the delivered flag in time
   logic accept_seen_r;
@@ -74,6 +91,15 @@ module chain_sp_sva #(
   // ---------------------------------------------------------------------------
   // Super-pixel and column
   // ---------------------------------------------------------------------------
+
+  a_one_stamp :
+  assert property (@(posedge i_bx_clk) disable iff (!i_rst_n) i_stamp == {N_STATIONS{i_stamp[0]}})
+  else $error("chain_sp_sva: stations stamp different crossings");
+
+  a_stamped_once :
+  assert property (@(posedge i_bx_clk) disable iff (!i_rst_n)
+    following_r && !i_accept |-> i_stamp[0] != stamp_r)
+  else $error("chain_sp_sva: crossing %0d of the followed hit stamped again", stamp_r);
 
   a_loss_counted :
   assert property (@(posedge i_bx_clk) disable iff (!i_rst_n) i_column_lost == i_shown_lost)
@@ -101,8 +127,7 @@ module chain_sp_sva #(
   else $error("chain_sp_sva: followed hit held in more than one slot or group");
 
   a_held_until_sent :
-  assert property (@(posedge i_bx_clk) disable iff (!i_rst_n)
-    (i_held != '0) |-> !lost_r && !sent_r)
+  assert property (@(posedge i_bx_clk) disable iff (!i_rst_n) (i_held != '0) |-> !lost_r && !sent_r)
   else $error("chain_sp_sva: followed hit still held after it was sent or lost");
 
   a_sent_in_time :

@@ -213,6 +213,7 @@ module tb_chain;
   logic [N_STATIONS-1:0][SP_PIXELS-1:0] sp_busy_loss;
   logic [N_STATIONS-1:0][SP_PIXELS-1:0] sp_released;
   oq_time_t                             sp_crossing;
+  oq_time_t [N_STATIONS-1:0]            sp_stamp;
   logic [LOST_W-1:0]                    shown_lost;
 
   logic [N_STATIONS-1:0][2:0] sp_held;
@@ -224,6 +225,7 @@ module tb_chain;
     assign sp_hit[s]       = u_column.g_station[s].u_superpixel.hit;
     assign sp_busy_loss[s] = u_column.g_station[s].u_superpixel.lost;
     assign sp_released[s]  = u_column.g_station[s].u_superpixel.release_pixel;
+    assign sp_stamp[s]     = u_column.g_station[s].u_superpixel.sample_crossing_r;
 
     // A slot or the waiting group holds the followed hit
     for (genvar i = 0; i < 2; i++) begin : g_slot
@@ -388,6 +390,8 @@ module tb_chain;
   end
 
   chain_sp_sva #(
+      .N_STATIONS(N_STATIONS),
+      .TIME_W    (TIME_W),
       .LOST_W    (LOST_W),
       .HITS_W    (HITS_W),
       .SEND_LIMIT(SEND_LIMIT)
@@ -395,6 +399,7 @@ module tb_chain;
       .i_bx_clk       (bx_clk),
       .i_per_clk      (per_clk),
       .i_rst_n        (rst_n),
+      .i_stamp        (sp_stamp),
       .i_column_lost  (column_lost),
       .i_shown_lost   (shown_lost),
       .i_accept       (hit_accept),
