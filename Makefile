@@ -44,7 +44,7 @@ endif
 
 design_files = -f rtl/builds/$(1).f $(addprefix -f ,$(DESIGN_LISTS))
 
-.PHONY: ci lint test elab formal mutants synth-unit synth synth-top synth-column synth-summary print-tools versions clean FORCE
+.PHONY: ci lint test elab formal formal-all mutants synth-unit synth synth-top synth-column synth-summary print-tools versions clean FORCE
 
 # -----------------------------------------------------------------------------
 # Lint
@@ -321,13 +321,46 @@ elab-%: FORCE
 # Formal
 # -----------------------------------------------------------------------------
 
-FORMAL :=
+# A formal.mk registers each run with FORMAL += NAME and these variables:
+#
+#   NAME_SBY    SymbiYosys file
+#   NAME_REACH  label of the assertion that a run expected to fail must fail
+#
+# make formal runs FORMAL_CI, the set that make ci runs, and make formal-all
+# every registered run. A proof passes only when the solver proves it, so an
+# undecided result or a run past the timeout of its .sby file fails. A run
+# with NAME_REACH passes only when its own reach assertion fails, and no other.
+FORMAL    :=
+FORMAL_CI :=
 include $(wildcard dv/formal/*/formal.mk)
 
-formal: $(addprefix formal-,$(FORMAL))
+# The longest runs start first, so that they do not close make formal
+FORMAL_FIRST ?= chain_reach trigger sorter sorter_reach
+
+formal: $(addprefix formal-,$(foreach run,$(FORMAL_FIRST),$(filter $(run),$(FORMAL_CI))) \
+          $(filter-out $(FORMAL_FIRST),$(FORMAL_CI)))
+	@echo "make formal passed $(words $(FORMAL_CI)) runs"
+
+formal-all: $(addprefix formal-,$(FORMAL))
+	@echo "make formal-all passed $(words $(FORMAL)) runs"
 
 formal-%: FORCE
-	sby -f $($*_SBY) -d $(BUILD)/formal/$*
+	@test -n "$($*_SBY)" || { echo "formal-$*: no run of that name"; exit 1; }
+	@mkdir -p $(BUILD)/formal
+	@log=$(BUILD)/formal/$*.log; start=$$SECONDS; status=0; \
+	sby -f $($*_SBY) -d $(BUILD)/formal/$* > $$log 2>&1 || status=$$?; \
+	result=$$(sed -n 's/.*DONE (\([A-Z]*\),.*/\1/p' $$log | tail -1); \
+	echo "formal-$*: $${result:-ERROR} in $$((SECONDS - start)) s"; \
+	test $$status = 0 || { tail -20 $$log; echo "formal-$*: failed, log in $$log"; exit 1; }; \
+	if [ -n "$($*_REACH)" ]; then \
+	  failed=$$(sed -n 's/.*summary: *failed assertion \([^ ]*\) at .*/\1/p' $$log | sort -u); \
+	  test -n "$$failed" || { echo "formal-$*: no failed assertion in $$log"; exit 1; }; \
+	  for name in $$failed; do \
+	    case $$name in *.$($*_REACH)) ;; \
+	      *) echo "formal-$*: $$name failed, not $($*_REACH)"; exit 1;; esac; \
+	  done; \
+	  echo "formal-$*: $($*_REACH) reached as expected"; \
+	fi
 
 # -----------------------------------------------------------------------------
 # Mutants
@@ -447,9 +480,10 @@ synth-column:
 # CI
 # -----------------------------------------------------------------------------
 
-# The tests run beside lint, the mutants and the elaboration check, whose
-# 512 x 512 build takes a memory slot of the tests
-CI_BESIDE_TEST ?= lint mutants elab
+# The tests run beside the proofs, lint, the mutants and the elaboration
+# check, whose 512 x 512 build takes a memory slot of the tests. The proofs
+# go first, since their longest runs take several minutes each.
+CI_BESIDE_TEST ?= formal lint mutants elab
 CI_AFTER_TEST  ?=
 
 ci:

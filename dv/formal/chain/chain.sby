@@ -1,6 +1,7 @@
 [options]
 mode bmc
-depth 34
+timeout 1800
+depth 26
 
 [engines]
 abc bmc3

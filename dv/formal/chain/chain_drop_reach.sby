@@ -1,7 +1,9 @@
 [options]
 mode bmc
+timeout 7200
 depth 34
 expect fail
+aigsmt bitwuzla
 
 [engines]
 abc bmc3

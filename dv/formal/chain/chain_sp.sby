@@ -1,5 +1,6 @@
 [options]
 mode bmc
+timeout 7200
 depth 26
 
 [engines]

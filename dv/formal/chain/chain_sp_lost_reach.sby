@@ -1,7 +1,9 @@
 [options]
 mode bmc
+timeout 1800
 depth 12
 expect fail
+aigsmt bitwuzla
 
 [engines]
 abc bmc3

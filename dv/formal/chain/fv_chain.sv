@@ -200,7 +200,7 @@ module fv_chain
 `ifdef REACH
   always_comb begin
     if (rst_n) begin
-      assert (!delivered);
+      reach_delivered : assert (!delivered);
     end
   end
 `endif
@@ -208,6 +208,7 @@ module fv_chain
 `ifdef REACH_DROPPED
   always_comb begin
     if (rst_n) begin
+      reach_dropped :
       assert (!(at_eoc && g_eoc[0].u_eoc.drop_packet && g_eoc[0].u_eoc.fifo_wr_open
                 && !g_eoc[0].u_eoc.fifo_wr_ready));
     end

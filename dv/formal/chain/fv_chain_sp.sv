@@ -430,7 +430,7 @@ module fv_chain_sp
 `ifdef REACH_DELIVERED
   always_comb begin
     if (rst_n) begin
-      assert (!delivered);
+      reach_delivered : assert (!delivered);
     end
   end
 `endif
@@ -438,7 +438,7 @@ module fv_chain_sp
 `ifdef REACH_DROPPED
   always_comb begin
     if (rst_n) begin
-      assert (!dropped_r);
+      reach_dropped : assert (!dropped_r);
     end
   end
 `endif
@@ -449,7 +449,7 @@ module fv_chain_sp
 `ifdef REACH_LOST
   always_comb begin
     if (rst_n) begin
-      assert (!lost_r);
+      reach_lost : assert (!lost_r);
     end
   end
 `endif

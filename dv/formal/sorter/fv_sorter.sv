@@ -118,9 +118,12 @@ module fv_sorter
   end
 
 `ifdef FV_REACH
-  // Reach check: two crossings leave in turn within the depth
+  // Reach check: two crossings leave in turn across the wrap of the time
+  // within the depth
   always_comb begin
-    assert (!(transfer && sorted && !in_crossing_r && have_previous_r));
+    reach_wrap :
+    assert (!(transfer && sorted && !in_crossing_r && have_previous_r
+              && (data.record.crossing < previous_r)));
   end
 `else
   always_comb begin

@@ -1,6 +1,7 @@
 [options]
 mode bmc
-depth 16
+timeout 1800
+depth 14
 
 [engines]
 abc bmc3

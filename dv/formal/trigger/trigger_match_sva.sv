@@ -234,9 +234,11 @@ module trigger_match_sva
   always_comb begin
     if (i_rst_n) begin
 `ifdef FV_OVERLAP
+      reach_second_event :
       assert (!(out_end && watched_event && record_seen_r && record_in_window && (copies_r == 2'd1)
                 && copied_before_r));
 `else
+      reach_event :
       assert (!(out_end && watched_event && record_seen_r && record_in_window && (copies_r == 2'd1)));
 `endif
     end

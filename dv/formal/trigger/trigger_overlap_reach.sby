@@ -1,6 +1,8 @@
 [options]
 mode bmc
+timeout 7200
 expect fail
+aigsmt bitwuzla
 depth 20
 
 [engines]

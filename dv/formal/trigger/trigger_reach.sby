@@ -1,7 +1,9 @@
 [options]
 mode bmc
+timeout 1800
 expect fail
-depth 16
+aigsmt bitwuzla
+depth 14
 
 [engines]
 abc bmc3
