@@ -44,6 +44,10 @@ module chain_sva (
   assert property (@(posedge i_bx_clk) disable iff (!i_rst_n) i_at_eoc |-> i_write != i_drop)
   else $error("chain_sva: followed packet neither or both written and dropped");
 
+  a_one_arrival :
+  assert property (@(posedge i_bx_clk) disable iff (!i_rst_n) i_at_eoc |-> !written_r && !dropped_r)
+  else $error("chain_sva: followed packet reached the end of column twice");
+
   a_drop_counted :
   assert property (@(posedge i_bx_clk) disable iff (!i_rst_n) i_at_eoc && i_drop |-> i_overflow)
   else $error("chain_sva: followed packet dropped without an overflow count");

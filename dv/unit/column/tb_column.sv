@@ -59,6 +59,18 @@ module tb_column #(
       .o_upset_inc    (upset_inc)
   );
 
+  column_sva #(
+      .N_STATIONS(N_STATIONS),
+      .STATION_W (STATION_W)
+  ) u_sva (
+      .i_clk        (clk),
+      .i_rst_n      (rst_n),
+      .i_request    (dut.request),
+      .i_grant      (dut.grant),
+      .i_bus_valid  (bus_valid),
+      .i_bus_station(bus_packet.station)
+  );
+
   // ---------------------------------------------------------------------------
   // Watchdog
   // ---------------------------------------------------------------------------
