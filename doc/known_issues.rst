@@ -20,7 +20,9 @@ Missed targets
   default build's model (column library and model ready after about 280 s)
   followed by ``top_matrix_config_sample`` (498 s) and ``top_peak``
   (417 s), and the models of the builds that run short tests only, which
-  are built at a lower priority and were ready after 631 to 728 s.
+  are built at a lower priority and were ready after 631 to 728 s. The
+  proofs joined ``make ci`` after that run, and CI has not been timed with
+  them. ``make formal`` took 281 s with 3 jobs on the shared machine.
 - The layout estimate of ``make synth-top`` misses the 384 MHz periphery
   clock by 309 ps, so the target fails, although every path meets the
   clock in the synthesis timing (+48 ps at 384 MHz, +1,584 ps at 40 MHz).
@@ -38,20 +40,26 @@ Features not built yet
   and the netlist test with single-copy upsets.
 - The proof that nothing is lost or duplicated is unbounded from the
   discriminators to the column bus (``make formal-chain_sp_column``, by
-  induction) and bounded beyond it: at depth 26 from the discriminators to the
-  merge output (``formal-chain_sp``) and at depth 34 from the column bus
-  (``formal-chain``), where a drop at a full end-of-column buffer can be
-  reached. With the two clocks of the end of column apart
-  (``formal-chain_split``) it is bounded at 24 steps, which ends before a
-  packet can leave the merge. The proofs use two active stations of an
-  eight-station 2 x 4 column, without configuration writes, test pulses or
-  upsets. A bounded time to the bus (48 crossings) and "every written packet
-  leaves" are checked in simulation only (``chain``). Two induction helpers
-  of the harness (every station stamps the same crossing, the followed
-  crossing is stamped once) are not written again as concurrent assertions.
-- The trigger-matching proofs are bounded at 16 cycles (general case) and 20
-  cycles (overlapping windows), on a buffer of 4 entries and 2 pending
-  triggers, without mode changes or bx resets.
+  induction) and bounded beyond it. From the column bus to the merge output
+  it is bounded at 26 cycles in CI (``formal-chain``), where a followed
+  packet first leaves the merge at step 19, and at 34 cycles outside CI
+  (``formal-chain_deep``), where a drop at a full end-of-column buffer can be
+  reached. A PDR run on a copy of that harness with free crossing times was
+  stopped after 35 minutes at frame 12 without a result. From the
+  discriminators to the merge output (``formal-chain_sp``) it is bounded at
+  26 cycles and left out of CI for its time. With the two clocks of the end
+  of column apart (``formal-chain_split``) it is bounded at 24 steps, which
+  ends before a packet can leave the merge. The proofs use two active
+  stations of an eight-station 2 x 4 column, without configuration writes,
+  test pulses or upsets. A bounded time to the bus (48 crossings) and "every
+  written packet leaves" are checked in simulation only (``chain``).
+- Exact trigger matching is proved on a buffer of 4 entries and 2 pending
+  triggers, without mode changes or bx resets, at 14 cycles in CI
+  (``formal-trigger``) and at 16 cycles outside it (``formal-trigger_deep``).
+  A record copied into two overlapping events is first reached at step 18,
+  so only the 20-cycle run outside CI (``formal-trigger_overlap``) covers
+  it. That run was stopped at frame 16 of 20 after 164 s of solver time, so
+  its result on the current design is not known.
 - A Verilator model of ``oq_top`` on the 32 x 32 build that has a
   hierarchical block cannot be built again in its folder: Verilator 5.052
   calls itself through the folder's makefile until it stops with "re-entered
@@ -120,9 +128,11 @@ Weaknesses found by reasoning
 - The faulty line of mutant M31 (a free pool taking a push and a pop in one
   cycle) cannot be reached from the sorter, so only ``sorter_pool`` covers
   it.
-- The sorted-order proof is bounded at depth 18 and leaves out the restart
-  after a bx reset. The FIFO upset proof uses one clock for both sides, so
-  clock ratios are covered by simulation only.
+- The sorted-order proof is bounded at 17 cycles in CI (``formal-sorter``)
+  and 18 outside it (``formal-sorter_deep``), and leaves out the restart
+  after a bx reset. A PDR run on its harness was stopped after 9 minutes at
+  frame 12 without a result. The FIFO upset proof uses one clock for both
+  sides, so clock ratios are covered by simulation only.
 - The column library of the Verilator models is verilated with
   ``-fno-gate``, for which Verilator warns that ordering problems may
   follow. The column has one clock, and the library's outputs matched those
