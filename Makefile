@@ -323,15 +323,20 @@ elab-%: FORCE
 
 # A formal.mk registers each run with FORMAL += NAME and these variables:
 #
-#   NAME_SBY    SymbiYosys file
-#   NAME_REACH  label of the assertion that a run expected to fail must fail
+#   NAME_SBY      SymbiYosys file
+#   NAME_REACH    label of the assertion that a run expected to fail must fail
+#   NAME_TIMEOUT  wall-clock limit in seconds (FORMAL_TIMEOUT)
 #
 # make formal runs FORMAL_CI, the set that make ci runs, and make formal-all
 # every registered run. A proof passes only when the solver proves it, so an
-# undecided result or a run past the timeout of its .sby file fails. A run
-# with NAME_REACH passes only when its own reach assertion fails, and no other.
-FORMAL    :=
-FORMAL_CI :=
+# undecided result or a run past its limit fails. A run with NAME_REACH passes
+# only when its own reach assertion fails, and no other.
+#
+# The limit is kept here rather than in the .sby file, because SymbiYosys
+# 0.68 was seen to hang after its own timeout in a prove run.
+FORMAL_TIMEOUT ?= 1800
+FORMAL         :=
+FORMAL_CI      :=
 include $(wildcard dv/formal/*/formal.mk)
 
 # The longest runs start first, so that they do not close make formal
@@ -348,8 +353,10 @@ formal-%: FORCE
 	@test -n "$($*_SBY)" || { echo "formal-$*: no run of that name"; exit 1; }
 	@mkdir -p $(BUILD)/formal
 	@log=$(BUILD)/formal/$*.log; start=$$SECONDS; status=0; \
-	sby -f $($*_SBY) -d $(BUILD)/formal/$* > $$log 2>&1 || status=$$?; \
+	timeout -k 60 $(or $($*_TIMEOUT),$(FORMAL_TIMEOUT)) sby -f $($*_SBY) -d $(BUILD)/formal/$* \
+	  > $$log 2>&1 || status=$$?; \
 	result=$$(sed -n 's/.*DONE (\([A-Z]*\),.*/\1/p' $$log | tail -1); \
+	test $$status != 124 -a $$status != 137 || result=TIMEOUT; \
 	echo "formal-$*: $${result:-ERROR} in $$((SECONDS - start)) s"; \
 	test $$status = 0 || { tail -20 $$log; echo "formal-$*: failed, log in $$log"; exit 1; }; \
 	if [ -n "$($*_REACH)" ]; then \

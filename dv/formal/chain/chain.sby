@@ -1,6 +1,5 @@
 [options]
 mode bmc
-timeout 1800
 depth 26
 
 [engines]

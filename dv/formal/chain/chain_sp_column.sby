@@ -1,6 +1,5 @@
 [options]
 mode prove
-timeout 1800
 depth 2
 
 [engines]

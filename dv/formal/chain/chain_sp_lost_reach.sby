@@ -1,6 +1,5 @@
 [options]
 mode bmc
-timeout 1800
 depth 12
 expect fail
 aigsmt bitwuzla

@@ -31,3 +31,10 @@ FORMAL += chain_sp chain_sp_reach
 chain_sp_SBY         := dv/formal/chain/chain_sp.sby
 chain_sp_reach_SBY   := dv/formal/chain/chain_sp_reach.sby
 chain_sp_reach_REACH := reach_delivered
+
+# The runs outside CI get two hours
+chain_deep_TIMEOUT       := 7200
+chain_drop_reach_TIMEOUT := 7200
+chain_split_TIMEOUT      := 7200
+chain_sp_TIMEOUT         := 7200
+chain_sp_reach_TIMEOUT   := 7200

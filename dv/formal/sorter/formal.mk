@@ -10,3 +10,6 @@ sorter_reach_REACH := reach_wrap
 # The same bounded at 18 cycles, outside CI for its time
 FORMAL += sorter_deep
 sorter_deep_SBY := dv/formal/sorter/sorter_deep.sby
+
+# The runs outside CI get two hours
+sorter_deep_TIMEOUT := 7200

@@ -16,3 +16,8 @@ trigger_deep_SBY            := dv/formal/trigger/trigger_deep.sby
 trigger_overlap_SBY         := dv/formal/trigger/trigger_overlap.sby
 trigger_overlap_reach_SBY   := dv/formal/trigger/trigger_overlap_reach.sby
 trigger_overlap_reach_REACH := reach_second_event
+
+# The runs outside CI get two hours
+trigger_deep_TIMEOUT          := 7200
+trigger_overlap_TIMEOUT       := 7200
+trigger_overlap_reach_TIMEOUT := 7200

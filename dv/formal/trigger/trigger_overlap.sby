@@ -1,6 +1,5 @@
 [options]
 mode bmc
-timeout 7200
 depth 20
 
 [engines]

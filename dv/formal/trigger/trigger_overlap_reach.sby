@@ -1,6 +1,5 @@
 [options]
 mode bmc
-timeout 7200
 expect fail
 aigsmt bitwuzla
 depth 20

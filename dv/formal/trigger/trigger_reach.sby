@@ -1,6 +1,5 @@
 [options]
 mode bmc
-timeout 1800
 expect fail
 aigsmt bitwuzla
 depth 14
