@@ -22,7 +22,8 @@ Missed targets
   (417 s), and the models of the builds that run short tests only, which
   are built at a lower priority and were ready after 631 to 728 s. The
   proofs joined ``make ci`` after that run, and CI has not been timed with
-  them. ``make formal`` took 281 s with 3 jobs on the shared machine.
+  them. ``make formal`` took 585 s with 3 jobs on the shared machine at a
+  load average of 35 to 45, of which ``formal-trigger`` took 528 s.
 - The layout estimate of ``make synth-top`` misses the 384 MHz periphery
   clock by 309 ps, so the target fails, although every path meets the
   clock in the synthesis timing (+48 ps at 384 MHz, +1,584 ps at 40 MHz).
@@ -43,23 +44,26 @@ Features not built yet
   induction) and bounded beyond it. From the column bus to the merge output
   it is bounded at 26 cycles in CI (``formal-chain``), where a followed
   packet first leaves the merge at step 19, and at 34 cycles outside CI
-  (``formal-chain_deep``), where a drop at a full end-of-column buffer can be
-  reached. A PDR run on a copy of that harness with free crossing times was
-  stopped after 35 minutes at frame 12 without a result. From the
-  discriminators to the merge output (``formal-chain_sp``) it is bounded at
-  26 cycles and left out of CI for its time. With the two clocks of the end
-  of column apart (``formal-chain_split``) it is bounded at 24 steps, which
-  ends before a packet can leave the merge. The proofs use two active
-  stations of an eight-station 2 x 4 column, without configuration writes,
-  test pulses or upsets. A bounded time to the bus (48 crossings) and "every
-  written packet leaves" are checked in simulation only (``chain``).
+  (``formal-chain_deep``), where a drop at a full end-of-column buffer can
+  be reached. The last attempt of that run was stopped at frame 27 of 34,
+  where its solver time (156 s) roughly doubled with each frame. A PDR run
+  on a copy of that harness with free crossing times was stopped after 35
+  minutes at frame 12 without a result. From the discriminators to the merge
+  output (``formal-chain_sp``) it is bounded at 26 cycles and left out of CI
+  for its time, and its last run was stopped at frame 24 of 26 after 32
+  minutes beside other work, as was a run of ``formal-chain_drop_reach`` at
+  frame 31 of 34. With the two clocks of the end of column apart
+  (``formal-chain_split``) it is bounded at 24 steps, which ends before a
+  packet can leave the merge. The proofs use two active stations of an
+  eight-station 2 x 4 column, without configuration writes, test pulses or
+  upsets. A bounded time to the bus (48 crossings) and "every written packet
+  leaves" are checked in simulation only (``chain``).
 - Exact trigger matching is proved on a buffer of 4 entries and 2 pending
   triggers, without mode changes or bx resets, at 14 cycles in CI
   (``formal-trigger``) and at 16 cycles outside it (``formal-trigger_deep``).
   A record copied into two overlapping events is first reached at step 18,
-  so only the 20-cycle run outside CI (``formal-trigger_overlap``) covers
-  it. That run was stopped at frame 16 of 20 after 164 s of solver time, so
-  its result on the current design is not known.
+  so only the 20-cycle run outside CI (``formal-trigger_overlap``, 1,323 s
+  beside other work) covers it.
 - A Verilator model of ``oq_top`` on the 32 x 32 build that has a
   hierarchical block cannot be built again in its folder: Verilator 5.052
   calls itself through the folder's makefile until it stops with "re-entered
