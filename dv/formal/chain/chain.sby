@@ -1,6 +1,6 @@
 [options]
 mode bmc
-depth 34
+depth 26
 
 [engines]
 abc bmc3

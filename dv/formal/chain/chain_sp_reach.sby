@@ -2,6 +2,7 @@
 mode bmc
 depth 26
 expect fail
+aigsmt bitwuzla
 
 [engines]
 abc bmc3

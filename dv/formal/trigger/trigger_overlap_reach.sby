@@ -1,6 +1,7 @@
 [options]
 mode bmc
 expect fail
+aigsmt bitwuzla
 depth 20
 
 [engines]

@@ -1,7 +1,8 @@
 [options]
 mode bmc
 expect fail
-depth 16
+aigsmt bitwuzla
+depth 14
 
 [engines]
 abc bmc3
