@@ -28,8 +28,8 @@ Missed targets
   free pools in banks 2 and 3, reached from the pool state of bank 0 through
   the sorter's bank choice. The staging update was then changed so that the
   pop only selects between two words formed ahead of it. No run of the target
-  has timed that change, because the machine ended both later runs for lack
-  of memory.
+  has timed that change, because the machine ended the three later runs for
+  lack of memory.
 
 Features not built yet
 ======================
