@@ -44,7 +44,7 @@ endif
 
 design_files = -f rtl/builds/$(1).f $(addprefix -f ,$(DESIGN_LISTS))
 
-.PHONY: ci lint test elab formal mutants synth-unit synth synth-top synth-column synth-summary print-tools versions clean FORCE
+.PHONY: ci lint test elab formal mutants coverage synth-unit synth synth-top synth-column synth-summary print-tools versions clean FORCE
 
 # -----------------------------------------------------------------------------
 # Lint
@@ -104,6 +104,12 @@ lint-%: FORCE
 # of those builds run from one Verilator model per build.
 TESTS :=
 include $(wildcard dv/unit/*/test.mk dv/top/*.mk)
+
+# make coverage builds every model with coverage and its cover groups
+ifneq ($(COVER),)
+VERILATOR_OPTIONS += --coverage-line --coverage-user
+$(foreach test,$(TESTS),$(eval $(test)_FILES += dv/cover/cover.f))
+endif
 
 SIM              ?=
 VERILATOR_BUILDS ?= $(filter-out m32,$(BUILDS))
@@ -339,6 +345,44 @@ mutants:
 	$(PYTHON) scripts/mutants.py --table $(MUTANT_TABLE) --work $(BUILD)/mutants run --joined
 
 # -----------------------------------------------------------------------------
+# Coverage
+# -----------------------------------------------------------------------------
+
+# Line, branch and cover-group coverage of the shipped RTL, from the unit
+# tests and the 32 x 32 top-level tests, each run in Verilator from a model
+# built with coverage and with the cover groups of dv/cover bound in. The
+# simulator runs these tests in make test and keeps no Verilator model, so
+# these models are compiled once per testbench and build for this step alone.
+# The full-size builds take the same RTL files at larger parameters and are
+# not rebuilt for coverage.
+#
+# COVER_SKIP leaves out the runs whose code the other runs cover, with the
+# reason beside each.
+COVER_BUILD     ?= $(BUILD)/coverage
+COVER_LINES     ?= 90
+COVER_BRANCHES  ?= 90
+COVER_EXCLUDED  ?= dv/cover/exclusions.tsv
+COVER_SHIPPED   ?= rtl/*/*.sv
+COVER_SKIP      ?=
+COVER_TESTS     ?= $(filter-out $(COVER_SKIP),$(foreach test,$(TESTS), \
+                     $(if $(call full_size,$(test)),,$(test))))
+COVER_RUNS       = $(foreach test,$(COVER_TESTS),$(addprefix $(test):,$($(test)_SEEDS)))
+
+# The tests' own verdicts stay with make test, and a run that failed leaves
+# its coverage out and fails this step unless it is a listed known issue
+coverage:
+	@start=$$SECONDS; rm -rf $(COVER_BUILD); mkdir -p $(COVER_BUILD); \
+	$(MAKE) test SIM=verilator COVER=1 BUILD=$(COVER_BUILD) TESTS="$(COVER_TESTS)" \
+	  > $(COVER_BUILD).log 2>&1 || echo "make test in coverage failed, see $(COVER_BUILD).log"; \
+	tail -3 $(COVER_BUILD).log; \
+	$(PYTHON) scripts/coverage.py --build $(COVER_BUILD)/test --out $(COVER_BUILD)/report \
+	  --exclusions $(COVER_EXCLUDED) --groups dv/cover --known "$(KNOWN_ISSUES)" \
+	  $(foreach pattern,$(COVER_SHIPPED),--shipped '$(pattern)') --lines $(COVER_LINES) --branches $(COVER_BRANCHES) \
+	  $(COVER_RUNS) || status=1; \
+	echo "make coverage took $$((SECONDS - start)) s with $(JOBS) jobs"; \
+	exit $${status:-0}
+
+# -----------------------------------------------------------------------------
 # Synthesis
 # -----------------------------------------------------------------------------
 
@@ -447,9 +491,9 @@ synth-column:
 # CI
 # -----------------------------------------------------------------------------
 
-# The tests run beside lint, the mutants and the elaboration check, whose
-# 512 x 512 build takes a memory slot of the tests
-CI_BESIDE_TEST ?= lint mutants elab
+# The tests run beside lint, the mutants, the elaboration check, whose
+# 512 x 512 build takes a memory slot of the tests, and coverage
+CI_BESIDE_TEST ?= lint mutants elab coverage
 CI_AFTER_TEST  ?=
 
 ci:
