@@ -356,17 +356,28 @@ mutants:
 # The full-size builds take the same RTL files at larger parameters and are
 # not rebuilt for coverage.
 #
-# COVER_SKIP leaves out the runs whose code the other runs cover, with the
-# reason beside each.
+# COVER_SKIP leaves out tests for run time alone. top_registers_100k and
+# top_matrix_config are the two longest runs of the 32 x 32 build (1,400 to
+# 1,500 s each in Verilator), and slowctrl also runs the I2C rates and the
+# configuration read-back that they reach. top_upset and top_counter_resets
+# need a second model of oq_top without a hierarchical block, for their
+# upset probes.
 COVER_BUILD     ?= $(BUILD)/coverage
 COVER_LINES     ?= 90
 COVER_BRANCHES  ?= 90
 COVER_EXCLUDED  ?= dv/cover/exclusions.tsv
 COVER_SHIPPED   ?= rtl/*/*.sv
-COVER_SKIP      ?=
+COVER_SKIP      ?= top_registers_100k top_matrix_config top_upset top_counter_resets
 COVER_TESTS     ?= $(filter-out $(COVER_SKIP),$(foreach test,$(TESTS), \
                      $(if $(call full_size,$(test)),,$(test))))
 COVER_RUNS       = $(foreach test,$(COVER_TESTS),$(addprefix $(test):,$($(test)_SEEDS)))
+
+# Coverage makes the constructors of a model large, and they run once, so
+# they are compiled without optimization
+ifneq ($(COVER),)
+VERILATOR_COMPILE = verilator --binary $(VERILATOR_FLAGS) -j $(VERILATOR_JOBS) \
+                    -MAKEFLAGS OPT_FAST=$(VERILATOR_OPT) -MAKEFLAGS OPT_SLOW=-O0
+endif
 
 # The tests' own verdicts stay with make test, and a run that failed leaves
 # its coverage out and fails this step unless it is a listed known issue
