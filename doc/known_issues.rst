@@ -34,7 +34,7 @@ Missed targets
 Features not built yet
 ======================
 
-- The layout run (``make pnr``), the equivalence check of routed netlists, ``make coverage``
+- The layout run (``make pnr``), the equivalence check of routed netlists
   and the netlist test with single-copy upsets.
 - The proof that nothing is lost or duplicated is unbounded from the
   discriminators to the column bus (``make formal-chain_sp_column``, by
@@ -57,6 +57,18 @@ Features not built yet
   calls itself through the folder's makefile until it stops with "re-entered
   17 levels deep", and the runs become build errors. CI builds into an empty
   folder. Removing the model's folder under ``build/model`` first avoids it.
+
+Coverage limits
+===============
+
+- ``make coverage`` measures the unit tests and the 32 x 32 top-level tests.
+  The full-size builds are not run for it, and neither are
+  ``top_registers_100k`` and ``top_matrix_config`` (run time) or
+  ``top_upset`` and ``top_counter_resets`` (a second model of ``oq_top``),
+  so code that only these reach counts as a hole.
+- Verilator places line points on procedural statements and branch points
+  on ``if``, ``case`` and the conditional operator. A continuous assignment
+  without a conditional operator has no point, so it is not measured.
 
 Weaknesses found by reasoning
 =============================
