@@ -31,6 +31,29 @@ Missed targets
   cause was not traced, and neither the RTL nor the constraints were
   changed for it. A registered bx reset in the top is the candidate fix.
 
+- ``make coverage`` has not completed a full run, so it has no figure and
+  fails. On the shared machine, at load averages of 20 to 86, the unit models
+  took 30 to 453 s of CPU each (1,955 s for 19 of the 28) but up to an hour
+  of wall time, and the run was stopped before the 32 x 32 model of
+  ``oq_top`` was built. The unit-test seeds of the 21 unit models that were
+  built (221 runs, started by hand from those models rather than by ``make
+  coverage``) gave 99.71 % of lines (1,693 of 1,698) and 99.09 % of branches
+  (979 of 988) over the files they reach. ``oq_top``, ``oq_periphery``, the
+  slow-control files and the trigger matcher have no figure yet, nor do the
+  cover groups ``cg_cfg``, ``cg_i2c`` and ``cg_trigger``. The bin
+  ``cg_lanes.lanes.three`` was not hit by the unit tests, and only
+  ``top_lane_change`` selects three lanes.
+- The holes left by those unit runs were not yet closed by tests: the
+  framer's lane count of 0 and above the build's lanes (``oq_framer``, the
+  conditional of ``lanes_enabled``), a lane enabled again after it was
+  disabled during training (``oq_framer_lane``), the dropped time base of
+  the label queue (``oq_label_queue``, ``drop_base``), a restart with no
+  crossing record in that cycle and the saturation of the upset backlog
+  (``oq_sorter``), a push and a pop of one free pool in one cycle
+  (``oq_sorter_pool``, which ``sorter_pool`` reaches but was not run), and
+  the padding columns of the counter multiplexer (``oq_seu_per_bank``),
+  which depend on the column count alone.
+
 Features not built yet
 ======================
 

@@ -13,7 +13,7 @@ from pathlib import Path
 
 KNOWN_ENTRY = re.compile(r"^\s*[-*+]\s+``([A-Za-z0-9_]+)(?::([0-9]+))?``")
 COVERGROUP = re.compile(r"^\s*covergroup\s+([A-Za-z_][A-Za-z0-9_]*)", re.MULTILINE)
-KINDS = ("file", "unsynthesized", "line", "branch")
+KINDS = ("file", "unsynthesized", "function", "line", "branch")
 
 
 # -----------------------------------------------------------------------------
@@ -117,6 +117,26 @@ def unsynthesized_lines(source):
     return skipped
 
 
+def function_lines(source, file_name, rows):
+    """Lines of the functions named in function rows, from the header to
+    endfunction"""
+    lines = set()
+    for row in rows:
+        if row["kind"] != "function" or not fnmatch.fnmatch(file_name, row["file"]):
+            continue
+        header = re.compile(r"\bfunction\b.*\b" + re.escape(row["text"]) + r"\s*\(")
+        inside = False
+        for number, text in enumerate(source, 1):
+            if not inside and header.search(text):
+                inside = True
+                row["used"] += 1
+            if inside:
+                lines.add(number)
+                if re.search(r"\bendfunction\b", text):
+                    inside = False
+    return lines
+
+
 PROCEDURAL = re.compile(r"\b(always|always_ff|always_comb|always_latch|initial|final|function|task)\b")
 
 
@@ -152,6 +172,7 @@ def figures(lines, branches, rows, shipped):
             row["kind"] == "unsynthesized" and fnmatch.fnmatch(file_name, row["file"]) for row in rows) else set()
         if skipped:
             excluded(rows, "unsynthesized", file_name, "")
+        skipped |= function_lines(source, file_name, rows)
 
         def text_of(number):
             return source[number - 1] if 0 < number <= len(source) else ""
