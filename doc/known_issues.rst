@@ -30,29 +30,32 @@ Missed targets
   boxes and at the first stages of the end-of-column synchronizers. The
   cause was not traced, and neither the RTL nor the constraints were
   changed for it. A registered bx reset in the top is the candidate fix.
-
 - ``make coverage`` has not completed a full run, so it has no figure and
   fails. On the shared machine, at load averages of 20 to 86, the unit models
-  took 30 to 453 s of CPU each (1,955 s for 19 of the 28) but up to an hour
+  took 30 to 453 s of CPU each (2,133 s for 22 of the 28) but up to an hour
   of wall time, and the run was stopped before the 32 x 32 model of
-  ``oq_top`` was built. The unit-test seeds of the 21 unit models that were
-  built (221 runs, started by hand from those models rather than by ``make
-  coverage``) gave 99.71 % of lines (1,693 of 1,698) and 99.09 % of branches
-  (979 of 988) over the files they reach. ``oq_top``, ``oq_periphery``, the
-  slow-control files and the trigger matcher have no figure yet, nor do the
-  cover groups ``cg_cfg``, ``cg_i2c`` and ``cg_trigger``. The bin
-  ``cg_lanes.lanes.three`` was not hit by the unit tests, and only
-  ``top_lane_change`` selects three lanes.
-- The holes left by those unit runs were not yet closed by tests: the
-  framer's lane count of 0 and above the build's lanes (``oq_framer``, the
-  conditional of ``lanes_enabled``), a lane enabled again after it was
-  disabled during training (``oq_framer_lane``), the dropped time base of
-  the label queue (``oq_label_queue``, ``drop_base``), a restart with no
+  ``oq_top`` was built. Every seed of the unit tests of those 22 models (257
+  runs, started by hand from the models rather than by ``make coverage``,
+  all passed) gave 99.85 % of lines (2,024 of 2,027) and 98.79 % of
+  branches (1,147 of 1,161) over the files they reach. ``slowctrl``,
+  ``slowctrl_sp2x4``, ``superpixel``, ``sorter_win64``, ``sorter_win1024``,
+  ``sorter_store_full`` and the top-level tests were not run, so ``oq_top``,
+  ``oq_periphery`` and the slow-control files (``oq_slowctrl``,
+  ``oq_i2c_target``, ``oq_regfile``, ``oq_cfg_master``) have no figure yet,
+  nor do the cover groups ``cg_cfg`` and ``cg_i2c``. The bin ``cg_lanes.lanes.three`` was
+  not hit by the unit tests, and only ``top_lane_change`` selects three
+  lanes. Every other bin was hit.
+- The holes left by those unit runs were not yet closed by tests: register
+  values out of range, which the matcher and the framer clamp (a latency or
+  window of 0 or above its maximum in ``oq_trigger``, a lane count of 0 or
+  above the build's lanes in ``oq_framer``), a lane enabled again after it
+  was disabled during training (``oq_framer_lane``), the dropped time base
+  of the label queue (``oq_label_queue``, ``drop_base``), a restart with no
   crossing record in that cycle and the saturation of the upset backlog
-  (``oq_sorter``), a push and a pop of one free pool in one cycle
-  (``oq_sorter_pool``, which ``sorter_pool`` reaches but was not run), and
-  the padding columns of the counter multiplexer (``oq_seu_per_bank``),
-  which depend on the column count alone.
+  (``oq_sorter``), the saturation of the refused count and the entry read in
+  the cycle it is accepted (``oq_trigger_queue``), one ``else`` of a spill
+  in ``oq_sorter_pool``, and the padding columns of the counter multiplexer
+  (``oq_seu_per_bank``), which depend on the column count alone.
 
 Features not built yet
 ======================
