@@ -44,7 +44,7 @@ endif
 
 design_files = -f rtl/builds/$(1).f $(addprefix -f ,$(DESIGN_LISTS))
 
-.PHONY: ci lint test elab formal formal-all mutants synth-unit synth synth-top synth-column synth-summary print-tools versions clean FORCE
+.PHONY: ci lint test elab formal formal-all mutants coverage synth-unit synth synth-top synth-column synth-summary print-tools versions clean FORCE
 
 # -----------------------------------------------------------------------------
 # Lint
@@ -104,6 +104,12 @@ lint-%: FORCE
 # of those builds run from one Verilator model per build.
 TESTS :=
 include $(wildcard dv/unit/*/test.mk dv/top/*.mk)
+
+# make coverage builds every model with coverage and its cover groups
+ifneq ($(COVER),)
+VERILATOR_OPTIONS += --coverage-line --coverage-user
+$(foreach test,$(TESTS),$(eval $(test)_FILES += dv/cover/cover.f))
+endif
 
 SIM              ?=
 VERILATOR_BUILDS ?= $(filter-out m32,$(BUILDS))
@@ -379,6 +385,55 @@ mutants:
 	$(PYTHON) scripts/mutants.py --table $(MUTANT_TABLE) --work $(BUILD)/mutants run --joined
 
 # -----------------------------------------------------------------------------
+# Coverage
+# -----------------------------------------------------------------------------
+
+# Line, branch and cover-group coverage of the shipped RTL, from the unit
+# tests and the 32 x 32 top-level tests, each run in Verilator from a model
+# built with coverage and with the cover groups of dv/cover bound in. The
+# simulator runs these tests in make test and keeps no Verilator model, so
+# these models are compiled once per testbench and build for this step alone.
+# The full-size builds take the same RTL files at larger parameters and are
+# not rebuilt for coverage.
+#
+# COVER_SKIP leaves out tests for run time alone. top_registers_100k and
+# top_matrix_config are the two longest runs of the 32 x 32 build (1,400 to
+# 1,500 s each in Verilator), and slowctrl also runs the I2C rates and the
+# configuration read-back that they reach. top_upset and top_counter_resets
+# need a second model of oq_top without a hierarchical block, for their
+# upset probes.
+COVER_BUILD     ?= $(BUILD)/coverage
+COVER_LINES     ?= 90
+COVER_BRANCHES  ?= 90
+COVER_EXCLUDED  ?= dv/cover/exclusions.tsv
+COVER_SHIPPED   ?= rtl/*/*.sv
+COVER_SKIP      ?= top_registers_100k top_matrix_config top_upset top_counter_resets
+COVER_TESTS     ?= $(filter-out $(COVER_SKIP),$(foreach test,$(TESTS), \
+                     $(if $(call full_size,$(test)),,$(test))))
+COVER_RUNS       = $(foreach test,$(COVER_TESTS),$(addprefix $(test):,$($(test)_SEEDS)))
+
+# Coverage makes the constructors of a model large, and they run once, so
+# they are compiled without optimization
+ifneq ($(COVER),)
+VERILATOR_COMPILE = verilator --binary $(VERILATOR_FLAGS) -j $(VERILATOR_JOBS) \
+                    -MAKEFLAGS OPT_FAST=$(VERILATOR_OPT) -MAKEFLAGS OPT_SLOW=-O0
+endif
+
+# The tests' own verdicts stay with make test, and a run that failed leaves
+# its coverage out and fails this step unless it is a listed known issue
+coverage:
+	@start=$$SECONDS; rm -rf $(COVER_BUILD); mkdir -p $(COVER_BUILD); \
+	$(MAKE) test SIM=verilator COVER=1 BUILD=$(COVER_BUILD) TESTS="$(COVER_TESTS)" \
+	  > $(COVER_BUILD).log 2>&1 || echo "make test in coverage failed, see $(COVER_BUILD).log"; \
+	tail -3 $(COVER_BUILD).log; \
+	$(PYTHON) scripts/coverage.py --build $(COVER_BUILD)/test --out $(COVER_BUILD)/report \
+	  --exclusions $(COVER_EXCLUDED) --groups dv/cover --known "$(KNOWN_ISSUES)" \
+	  $(foreach pattern,$(COVER_SHIPPED),--shipped '$(pattern)') --lines $(COVER_LINES) --branches $(COVER_BRANCHES) \
+	  $(COVER_RUNS) || status=1; \
+	echo "make coverage took $$((SECONDS - start)) s with $(JOBS) jobs"; \
+	exit $${status:-0}
+
+# -----------------------------------------------------------------------------
 # Synthesis
 # -----------------------------------------------------------------------------
 
@@ -489,7 +544,9 @@ synth-column:
 
 # The tests run beside the proofs, lint, the mutants and the elaboration
 # check, whose 512 x 512 build takes a memory slot of the tests. The proofs
-# go first, since their longest runs take several minutes each.
+# go first, since their longest runs take several minutes each. make coverage
+# is not a step of CI yet, because it has not completed a run on this machine
+# (see the known-issues list).
 CI_BESIDE_TEST ?= formal lint mutants elab
 CI_AFTER_TEST  ?=
 

@@ -57,11 +57,37 @@ Missed targets
   pop only selects between two words formed ahead of it. No run of the target
   has timed that change, because the machine ended the three later runs for
   lack of memory.
+- ``make coverage`` has not completed a full run, so it has no figure, fails,
+  and is not a step of ``make ci``. On the shared machine, at load averages of 20 to 86, the unit models
+  took 30 to 453 s of CPU each (2,133 s for 22 of the 28) but up to an hour
+  of wall time, and the run was stopped before the 32 x 32 model of
+  ``oq_top`` was built. Every seed of the unit tests of those 22 models (257
+  runs, started by hand from the models rather than by ``make coverage``,
+  all passed) gave 99.85 % of lines (2,024 of 2,027) and 98.79 % of
+  branches (1,147 of 1,161) over the files they reach. ``slowctrl``,
+  ``slowctrl_sp2x4``, ``superpixel``, ``sorter_win64``, ``sorter_win1024``,
+  ``sorter_store_full`` and the top-level tests were not run, so ``oq_top``,
+  ``oq_periphery`` and the slow-control files (``oq_slowctrl``,
+  ``oq_i2c_target``, ``oq_regfile``, ``oq_cfg_master``) have no figure yet,
+  nor do the cover groups ``cg_cfg`` and ``cg_i2c``. The bin ``cg_lanes.lanes.three`` was
+  not hit by the unit tests, and only ``top_lane_change`` selects three
+  lanes. Every other bin was hit.
+- The holes left by those unit runs were not yet closed by tests: register
+  values out of range, which the matcher and the framer clamp (a latency or
+  window of 0 or above its maximum in ``oq_trigger``, a lane count of 0 or
+  above the build's lanes in ``oq_framer``), a lane enabled again after it
+  was disabled during training (``oq_framer_lane``), the dropped time base
+  of the label queue (``oq_label_queue``, ``drop_base``), a restart with no
+  crossing record in that cycle and the saturation of the upset backlog
+  (``oq_sorter``), the saturation of the refused count and the entry read in
+  the cycle it is accepted (``oq_trigger_queue``), one ``else`` of a spill
+  in ``oq_sorter_pool``, and the padding columns of the counter multiplexer
+  (``oq_seu_per_bank``), which depend on the column count alone.
 
 Features not built yet
 ======================
 
-- The layout run (``make pnr``), the equivalence check of routed netlists, ``make coverage``
+- The layout run (``make pnr``), the equivalence check of routed netlists
   and the netlist test with single-copy upsets.
 - The proof that nothing is lost or duplicated is unbounded from the
   discriminators to the column bus (``make formal-chain_sp_column``, by
@@ -93,6 +119,18 @@ Features not built yet
   calls itself through the folder's makefile until it stops with "re-entered
   17 levels deep", and the runs become build errors. CI builds into an empty
   folder. Removing the model's folder under ``build/model`` first avoids it.
+
+Coverage limits
+===============
+
+- ``make coverage`` measures the unit tests and the 32 x 32 top-level tests.
+  The full-size builds are not run for it, and neither are
+  ``top_registers_100k`` and ``top_matrix_config`` (run time) or
+  ``top_upset`` and ``top_counter_resets`` (a second model of ``oq_top``),
+  so code that only these reach counts as a hole.
+- Verilator places line points on procedural statements and branch points
+  on ``if``, ``case`` and the conditional operator. A continuous assignment
+  without a conditional operator has no point, so it is not measured.
 
 Weaknesses found by reasoning
 =============================
