@@ -366,6 +366,7 @@ package oq_tb_env_pkg;
     int              bcr_value;
     int              periphery_generation;
     bit              periphery_timed;
+    int              restart_crossing;
     oq_crossing_info info[int];
     int              crossings_of_key[int][$];
     int              crossings_of_label[int][$];
@@ -404,6 +405,7 @@ package oq_tb_env_pkg;
       bcr_value            = 0;
       periphery_generation = 0;
       periphery_timed      = 0;
+      restart_crossing     = 0;
       last_hit_crossing    = NO_CROSSING;
       measuring            = 0;
       event_counter        = 0;
@@ -584,6 +586,7 @@ package oq_tb_env_pkg;
       info[next_crossing]        = entry;
       crossings_of_key[epoch * LABEL_MOD + label].push_back(next_crossing);
       crossings_of_label[label].push_back(next_crossing);
+      if (periphery_running && !periphery_timed) restart_crossing = next_crossing;
       if (periphery_running) periphery_timed = 1;
 
       next_crossing++;
@@ -613,8 +616,10 @@ package oq_tb_env_pkg;
       event_counter = 0;
     endfunction
 
-    // The periphery drops what it holds, so no undelivered hit is sure to
-    // arrive, and the epoch restarts for the crossings after it.
+    // The periphery drops what it holds without a count, so no undelivered
+    // hit is sure to arrive. Records of crossings before its first crossing
+    // record after the reset are dropped and counted in PER_LOST_*, which a
+    // test balances against the hits around the reset.
     function void periphery_reset();
       foreach (hits[i]) if (!hits[i].delivered) hits[i].at_risk = 1;
       periphery_generation++;
@@ -737,7 +742,6 @@ package oq_tb_env_pkg;
     function void take(oq_rx_crossing rx);
       int crossing;
       oq_crossing_info entry;
-      bit label_only;
 
       if (rx.is_event) begin
         if (event_sink == null) fail($sformatf("lane %0d: event outside the trigger-matched mode", rx.lane));
@@ -760,6 +764,7 @@ package oq_tb_env_pkg;
         if (model.crossing_of(rx.epoch, rx.label, 1) == NO_CROSSING) begin
           fail($sformatf("lane %0d: gap crossing label %0d names no past crossing", rx.lane, rx.label));
         end
+        check_after_restart(rx, model.crossing_of(rx.epoch, rx.label, 0));
         if (strict_gaps) begin
           gap_named.push_back(model.crossing_of(rx.epoch, rx.label, 0));
           gap_named_column.push_back(rx.gap_column);
@@ -768,21 +773,15 @@ package oq_tb_env_pkg;
         return;
       end
 
-      // Crossings of a time before the last periphery reset may carry either
-      // epoch numbering, so they are matched on the label alone. The
-      // periphery labels those that reach it after its reset by counting back
-      // from its first crossing record, in the epoch that restarts at 0, and
-      // a late one may also keep the old epoch.
-      label_only = model.periphery_generation > 0;
-      crossing = model.crossing_of(rx.epoch, rx.label, label_only);
+      crossing = model.crossing_of(rx.epoch, rx.label, 0);
       if (crossing == NO_CROSSING) begin
         fail($sformatf("lane %0d: crossing epoch %0d label %0d names no past crossing", rx.lane,
                        rx.epoch, rx.label));
         return;
       end
+      check_after_restart(rx, crossing);
       entry = model.info[crossing];
-      if (entry.epoch != rx.epoch && !(label_only && entry.periphery_generation <
-                                        model.periphery_generation)) begin
+      if (entry.epoch != rx.epoch) begin
         fail($sformatf("lane %0d: crossing %0d label %0d sent with epoch %0d, expected %0d", rx.lane,
                        crossing, rx.label, rx.epoch, entry.epoch));
       end
@@ -809,6 +808,17 @@ package oq_tb_env_pkg;
       end
 
       foreach (rx.packets[i]) take_packet(rx, rx.packets[i], crossing);
+    endfunction
+
+    // No sorted, late or gap crossing before the periphery's first crossing
+    // record after its reset leaves. That record is at or after the first
+    // crossing the model commits with the periphery running.
+    function void check_after_restart(oq_rx_crossing rx, int crossing);
+      if (model.periphery_generation == 0 || !model.periphery_timed || crossing == NO_CROSSING) return;
+      if (crossing >= model.restart_crossing) return;
+      fail($sformatf("lane %0d: %s crossing %0d (epoch %0d label %0d) sent after a periphery reset, before its first crossing record at or after crossing %0d",
+                     rx.lane, rx.gap ? "gap" : rx.late ? "late" : "sorted", crossing, rx.epoch, rx.label,
+                     model.restart_crossing));
     endfunction
 
     function void take_packet(oq_rx_crossing rx, oq_rx_packet packet, int crossing);
