@@ -873,6 +873,8 @@ endtask
 // Counts in both domains, then each reset alone under traffic with the
 // counters read in the first access after it. A periphery counter read
 // while its access path restarts may return 0, so it is read again later.
+// Random traffic pauses around the periphery reset, whose own groups must
+// each arrive or be counted in PER_LOST_*.
 task automatic test_counter_resets();
   int     pick;
   int     found[$];
@@ -882,6 +884,12 @@ task automatic test_counter_resets();
   longint hits_before;
   longint hits_after;
   longint columns[MTX_COLUMN_COUNTERS];
+  int     reset_at;
+  int     first;
+  int     last;
+  longint overflow[2];
+  longint gaps[2];
+  longint per_lost[2];
 
   test_start();
   start_random_tracks(0.1);
@@ -904,10 +912,28 @@ task automatic test_counter_resets();
 
   // Periphery reset alone
   test_read_counter(mtx_column_address(0, MTX_HITS), hits_before);
+  test_read_counter_pair(TEST_ADDR_TOTAL_OVERFLOW, overflow[0], overflow[1]);
+  gaps = '{0, 0};
+  foreach (scoreboard.gap_packets[c]) begin
+    gaps[0] += scoreboard.gap_packets[c];
+    gaps[1] += scoreboard.gap_hits[c];
+  end
+  stop_tracks();
+  wait_bx(TEST_PER_QUIET);
+  first    = model.hits.size();
+  reset_at = test_crossing + 20;
+  test_per_reset_groups(reset_at);
+  wait_bx(reset_at - test_crossing);
   per_reset(3);
   test_epoch_restart_due = 1;
   test_read_counter(MTX_ADDR_PER_UPSETS, value);
   if (value != 0) test_fail($sformatf("counter_resets: PER_UPSETS %0d in the first access after the periphery reset", value));
+
+  // Traffic resumes before the other reads, because the receivers' lane
+  // merge orders labels only within half their range
+  test_wait_periphery_ready("counter_resets");
+  last = model.hits.size();
+  start_random_tracks(0.1);
   test_read_counter(MTX_ADDR_BX_UPSETS, value);
   if (value != 1) test_fail($sformatf("counter_resets: BX_UPSETS %0d after the periphery reset, expected 1", value));
   test_read_counter(mtx_column_address(0, MTX_HITS), hits_after);
@@ -917,6 +943,8 @@ task automatic test_counter_resets();
   wait_bx(400);
   test_read_counter(MTX_ADDR_PER_UPSETS, value);
   if (value != 0) test_fail($sformatf("counter_resets: PER_UPSETS %0d after the periphery reset, expected 0", value));
+  wait_bx(TEST_DRAIN);
+  test_per_reset_balance("counter_resets", first, last, overflow, gaps, per_lost);
 
   // A new periphery upset, then the bx reset alone with hits in flight.
   // New hits wait until the first access has read the cleared counters.

@@ -912,6 +912,134 @@ endtask
 
 localparam int TEST_RESET_LENGTHS[5] = '{1, 2, 3, 7, 50};
 
+localparam logic [15:0] TEST_ADDR_TOTAL_OVERFLOW = 16'h3014;
+localparam logic [15:0] TEST_ADDR_PER_LOST       = 16'h3102;
+
+// Crossings without random traffic before a periphery reset, after which
+// every earlier packet is in the periphery or on the lanes. The
+// specification bounds no latency from a hit to the end of column, so the
+// margin is generous.
+localparam int TEST_PER_QUIET = TOT_MAX + 4 * TEST_STATIONS + 64;
+
+// Crossings from periphery ready to its first crossing record, with margin
+localparam int TEST_PER_READY_LAG = 32;
+
+// Two adjacent counters in one transfer, low halves first
+task automatic test_read_counter_pair(logic [15:0] low_address, output longint first, output longint second);
+  logic [15:0] words[$];
+  bit          ok;
+  i2c.read_words(i2c.chip_address(chip_id), low_address, 4, words, ok);
+  if (!ok || words.size() != 4) begin
+    test_fail($sformatf("counter read at %h not acknowledged", low_address));
+    first  = -1;
+    second = -1;
+    return;
+  end
+  first  = longint'({words[1], words[0]});
+  second = longint'({words[3], words[2]});
+endtask
+
+task automatic test_wait_periphery_ready(string what);
+  logic [15:0] status;
+  int          polls;
+  polls  = 0;
+  status = '0;
+  while (status[1] !== 1'b1 && polls < 8) begin
+    test_read(TEST_ADDR_STATUS, status);
+    polls++;
+  end
+  if (status[1] !== 1'b1) test_fail($sformatf("%s: periphery not ready after %0d reads of STATUS", what, polls));
+  wait_bx(TEST_PER_READY_LAG);
+endtask
+
+// One to three pixels of a super-pixel at an internal crossing, each with a
+// ToT from tot_min to tot_max
+task automatic test_group(int column, int station, int crossing, int tot_min, int tot_max);
+  logic [TEST_HITMAP_W-1:0] hitmap;
+  int                       count;
+  int                       row;
+  int                       col;
+  hitmap = '0;
+  count  = $urandom_range(3, 1);
+  while ($countones(hitmap) < count) hitmap[$urandom_range(TEST_HITMAP_W - 1)] = 1'b1;
+  for (int p = 0; p < TEST_HITMAP_W; p++) begin
+    if (!hitmap[p]) continue;
+    test_pixel_of(column, station, p, row, col);
+    test_hit(row, col, crossing - test_crossing, $urandom_range(tot_max, tot_min), 0);
+  end
+endtask
+
+// Groups around a periphery reset at an internal crossing, each in a
+// super-pixel of its own. Per column, one is still high at the reset, one
+// rises just after it and one a little later, so the periphery's first
+// crossing record falls among them.
+task automatic test_per_reset_groups(int reset_at);
+  for (int column = 0; column < TEST_SP_COLUMNS; column++) begin
+    test_group(column, column % TEST_STATIONS, reset_at - 12 + column, TOT_MAX, TOT_MAX);
+    test_group(column, (column + 3) % TEST_STATIONS, reset_at + 2 + 2 * column, 1, 4);
+    test_group(column, (column + 6) % TEST_STATIONS, reset_at + 16 + column % 6, 10, TOT_MAX);
+  end
+endtask
+
+// Balance of the groups around one periphery reset, model hits first to
+// last - 1, once they are due. Each hit arrives, or its record is dropped and
+// counted in PER_LOST_*, because the periphery held none of them at the
+// reset. Those that met a closed end of column are counted again in
+// OVERFLOW_*, read as totals against the previous read. Random traffic makes
+// no gap, so any gap crossing seen meanwhile is taken off the overflow.
+task automatic test_per_reset_balance(string what, int first, int last, ref longint overflow[2],
+                                      ref longint gaps[2], output longint per_lost[2]);
+  bit     counted[longint];
+  longint key;
+  longint sent;
+  longint delivered;
+  longint groups;
+  longint groups_missing;
+  longint overflow_now[2];
+  longint gaps_now[2];
+  longint closed[2];
+
+  test_read_counter_pair(TEST_ADDR_PER_LOST, per_lost[0], per_lost[1]);
+  test_read_counter_pair(TEST_ADDR_TOTAL_OVERFLOW, overflow_now[0], overflow_now[1]);
+  gaps_now = '{0, 0};
+  foreach (scoreboard.gap_packets[c]) begin
+    gaps_now[0] += scoreboard.gap_packets[c];
+    gaps_now[1] += scoreboard.gap_hits[c];
+  end
+
+  sent           = 0;
+  delivered      = 0;
+  groups         = 0;
+  groups_missing = 0;
+  for (int i = first; i < last; i++) begin
+    sent++;
+    if (model.hits[i].delivered) delivered++;
+    key = model.group_key(model.hits[i].sp, model.hits[i].crossing);
+    if (counted.exists(key)) continue;
+    counted[key] = 1;
+    groups++;
+    if (model.groups[key].packets == 0) groups_missing++;
+  end
+  closed[0] = overflow_now[0] - overflow[0] - (gaps_now[0] - gaps[0]);
+  closed[1] = overflow_now[1] - overflow[1] - (gaps_now[1] - gaps[1]);
+
+  $display("%s: %0d groups of %0d hits around the periphery reset, %0d groups of %0d hits delivered", what,
+           groups, sent, groups - groups_missing, delivered);
+  $display("%s: PER_LOST_PACKETS %0d, PER_LOST_HITS %0d; %0d packets of %0d hits met a closed end of column", what,
+           per_lost[0], per_lost[1], closed[0], closed[1]);
+  if (per_lost[0] != groups_missing || per_lost[1] != sent - delivered)
+    test_fail($sformatf("%s: PER_LOST_PACKETS %0d and PER_LOST_HITS %0d, %0d groups of %0d hits not delivered",
+                        what, per_lost[0], per_lost[1], groups_missing, sent - delivered));
+  if (sent == delivered) test_fail($sformatf("%s: every hit around the periphery reset was delivered", what));
+  if (closed[0] < 0 || closed[1] < 0 || closed[0] > per_lost[0] || closed[1] > per_lost[1])
+    test_fail($sformatf("%s: OVERFLOW_PACKETS rose by %0d and OVERFLOW_HITS by %0d besides gap crossings, PER_LOST_PACKETS %0d and PER_LOST_HITS %0d",
+                        what, closed[0], closed[1], per_lost[0], per_lost[1]));
+  overflow = overflow_now;
+  gaps     = gaps_now;
+  scoreboard.uncovered_packets += (per_lost[0] > 0) ? per_lost[0] : 0;
+  scoreboard.uncovered_hits    += (per_lost[1] > 0) ? per_lost[1] : 0;
+endtask
+
 // Bx reset alone under traffic. Right after each one: a register write, a
 // hit at crossing 1 (and a pulse high at crossing 0, which gives no hit), and
 // a SYNC train from the first word.
@@ -970,22 +1098,43 @@ task automatic test_bx_reset_alone();
   test_finish("bx_reset_alone");
 endtask
 
-// Periphery reset alone under traffic; the harness checks that the lanes are
-// zero during it. Probes after every recovery must arrive with epoch 0.
+// Periphery reset alone with the sorter full of traffic; the harness checks
+// that the lanes are zero during it. Random traffic pauses around each reset,
+// whose own groups must each arrive or be counted in PER_LOST_*. Probes after
+// every recovery must arrive with epoch 0.
 task automatic test_per_reset_alone(bit after_bcr);
-  int crossing;
+  string  what;
+  int     crossing;
+  int     reset_at;
+  int     first;
+  int     last;
+  longint overflow[2];
+  longint gaps[2];
+  longint per_lost[2];
+  what = after_bcr ? "per_reset_after_bcr" : "per_reset_alone";
   test_start();
   if (after_bcr) begin
     test_write(TEST_ADDR_BCR_VALUE, 16'h2345);
     test_command(FC_BCR, 10, crossing);
     if (crossing < 0) test_fail("BCR did not act in the decoder model");
   end
+  test_read_counter_pair(TEST_ADDR_TOTAL_OVERFLOW, overflow[0], overflow[1]);
+  gaps = '{0, 0};
   start_random_tracks(0.05);
 
   foreach (TEST_RESET_LENGTHS[i]) begin
     wait_bx(100);
+    stop_tracks();
+    wait_bx(TEST_PER_QUIET);
+    first    = model.hits.size();
+    reset_at = test_crossing + 20;
+    test_per_reset_groups(reset_at);
+    wait_bx(reset_at - test_crossing);
     per_reset(TEST_RESET_LENGTHS[i]);
     test_epoch_restart_due = 1;
+    test_wait_periphery_ready(what);
+    last = model.hits.size();
+    start_random_tracks(0.05);
     wait_bx(TEST_WINDOW / 2 + 250);
     stop_tracks();
     wait_bx(40);
@@ -996,9 +1145,11 @@ task automatic test_per_reset_alone(bit after_bcr);
     // The next reset drops what the periphery holds, so the probes must
     // have left the sorter first
     wait_bx(TEST_DRAIN);
+    test_per_reset_balance($sformatf("%s, reset of %0d cycles", what, TEST_RESET_LENGTHS[i]), first,
+                           last, overflow, gaps, per_lost);
   end
   wait_bx(200);
-  test_finish(after_bcr ? "per_reset_after_bcr" : "per_reset_alone");
+  test_finish(what);
 endtask
 
 // Bx reset in the middle of a burst on several lanes: older crossings are
