@@ -920,6 +920,7 @@ task automatic test_counter_resets();
   end
   stop_tracks();
   wait_bx(TEST_PER_QUIET);
+  test_start_span();
   first    = model.hits.size();
   reset_at = test_crossing + 20;
   test_per_reset_groups(reset_at);
@@ -943,7 +944,7 @@ task automatic test_counter_resets();
   wait_bx(400);
   test_read_counter(MTX_ADDR_PER_UPSETS, value);
   if (value != 0) test_fail($sformatf("counter_resets: PER_UPSETS %0d after the periphery reset, expected 0", value));
-  wait_bx(TEST_DRAIN);
+  test_check_span("counter_resets");
   test_per_reset_balance("counter_resets", first, last, overflow, gaps, per_lost);
 
   // A new periphery upset, then the bx reset alone with hits in flight.

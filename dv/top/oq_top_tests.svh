@@ -81,6 +81,10 @@ bit         test_locked_seen;
 test_time_t test_times[longint];
 test_hit_t  test_hits[$];
 
+// Lane crossings before these indexes are left to earlier checks. Labels
+// repeat every 16,384 crossings, so a long test checks its hits in spans.
+int         test_rx_first[int];
+
 function automatic longint test_key(int generation, int crossing);
   return (longint'(generation) << 32) | longint'(crossing);
 endfunction
@@ -286,6 +290,7 @@ class directed_tasks;
       foreach (rx[lane].done[i]) begin
         crossing = rx[lane].done[i];
         if (crossing.gap) continue;
+        if (test_rx_first.exists(lane) && i < test_rx_first[lane]) continue;
         foreach (crossing.packets[j]) begin
           tot_index = 0;
           for (int p = 0; p < TEST_HITMAP_W; p++) begin
@@ -981,6 +986,18 @@ task automatic test_per_reset_groups(int reset_at);
   end
 endtask
 
+// Lane crossings from here on are checked against the next directed hits
+function automatic void test_start_span();
+  foreach (rx[lane]) test_rx_first[lane] = rx[lane].done.size();
+endfunction
+
+// Directed hits of the span, checked and then dropped
+function automatic void test_check_span(string what);
+  test_check_hits(what);
+  $display("%s: %0d directed hits checked", what, test_hits.size());
+  test_hits.delete();
+endfunction
+
 // Balance of the groups around one periphery reset, model hits first to
 // last - 1, once they are due. Each hit arrives, or its record is dropped and
 // counted in PER_LOST_*, because the periphery held none of them at the
@@ -1126,6 +1143,7 @@ task automatic test_per_reset_alone(bit after_bcr);
     wait_bx(100);
     stop_tracks();
     wait_bx(TEST_PER_QUIET);
+    test_start_span();
     first    = model.hits.size();
     reset_at = test_crossing + 20;
     test_per_reset_groups(reset_at);
@@ -1145,6 +1163,7 @@ task automatic test_per_reset_alone(bit after_bcr);
     // The next reset drops what the periphery holds, so the probes must
     // have left the sorter first
     wait_bx(TEST_DRAIN);
+    test_check_span($sformatf("%s, reset of %0d cycles", what, TEST_RESET_LENGTHS[i]));
     test_per_reset_balance($sformatf("%s, reset of %0d cycles", what, TEST_RESET_LENGTHS[i]), first,
                            last, overflow, gaps, per_lost);
   end
