@@ -56,6 +56,11 @@ module oq_trigger
   // Kept crossings older than this are forgotten, well beyond any window
   localparam int FORGET_AGE_BIT = 12;
 
+  // The first record after a periphery reset is kept as long as the framer
+  // keeps its boundary. An event still waiting then has a trigger crossing
+  // that the framer can no longer label, so it never leaves unmarked.
+  localparam int FIRST_FORGET_AGE = 6144;
+
   typedef logic [PTR_W-1:0] pointer_t;
 
   typedef enum logic [1:0] {
@@ -87,6 +92,7 @@ module oq_trigger
     logic              lost_valid;
     logic              released_valid;
     logic              restart_show;
+    logic              first_valid;
   } state_t;
 
   state_t state_r;
@@ -143,6 +149,16 @@ module oq_trigger
       now_r <= '0;
     end else if (i_xing_valid) begin
       now_r <= i_xing.crossing;
+    end
+  end
+
+  // Crossings before the first record after a periphery reset were lost to
+  // it, and the framer drops them outside events for the same reason
+  oq_time_t first_r;
+
+  always_ff @(posedge i_clk) begin
+    if (i_xing_valid && !state_r.now_valid) begin
+      first_r <= i_xing.crossing;
     end
   end
 
@@ -365,6 +381,8 @@ module oq_trigger
       .i_floor_load      (floor_load),
       .i_floor_valid     (i_released_valid),
       .i_floor           (i_released),
+      .i_first_valid     (state_r.first_valid),
+      .i_first           (first_r),
       .i_released_ok     (i_released_valid && (state_r.record_base == state_r.xing_base)),
       .i_released        (i_released),
       .i_input_valid     (state_r.input_valid),
@@ -514,6 +532,19 @@ module oq_trigger
     end
     if (rebase) begin
       state_nxt.record_base = state_r.record_base + 1'b1;
+    end
+
+    // First crossing record after a periphery reset, until a bx reset
+    if (i_xing_valid && !state_r.now_valid) begin
+      state_nxt.first_valid = 1'b1;
+    end else if (restart) begin
+      state_nxt.first_valid = 1'b0;
+    end else begin
+      oq_time_t first_age;
+      first_age = now_r - first_r;
+      if (!first_age[TIME_W-1] && (first_age >= oq_time_t'(FIRST_FORGET_AGE))) begin
+        state_nxt.first_valid = 1'b0;
+      end
     end
 
     // Input pipeline

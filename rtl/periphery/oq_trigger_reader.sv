@@ -24,6 +24,8 @@ module oq_trigger_reader
     input logic                     i_floor_load,
     input logic                     i_floor_valid,
     input oq_time_t                 i_floor,
+    input logic                     i_first_valid,
+    input oq_time_t                 i_first,
 
     // Completion
     input logic     i_released_ok,
@@ -314,7 +316,8 @@ module oq_trigger_reader
 
   always_comb begin
     start_head = i_head;
-    start_head.truncated = i_head_lost || (state_r.freed_valid && !precedes(freed_r, i_head_start));
+    start_head.truncated = i_head_lost || (state_r.freed_valid && !precedes(freed_r, i_head_start))
+                        || (i_first_valid && precedes(i_head_start, i_first));
   end
 
   always_ff @(posedge i_clk) begin

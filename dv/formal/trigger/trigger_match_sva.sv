@@ -138,6 +138,8 @@ module trigger_match_sva
   logic                          full_seen_r;
   logic                          floor_valid_r;
   oq_time_t                      floor_r;
+  logic                          first_valid_r;
+  oq_time_t                      first_r;
 
   assign out_transfer = i_valid && i_ready;
   assign out_start    = out_transfer && (i_data.kind == OUT_EVENT_START);
@@ -155,6 +157,8 @@ module trigger_match_sva
       full_seen_r    <= 1'b0;
       floor_valid_r  <= 1'b0;
       floor_r        <= '0;
+      first_valid_r  <= 1'b0;
+      first_r        <= '0;
     end else begin
       if (out_start) begin
         in_event_r     <= 1'b1;
@@ -179,6 +183,10 @@ module trigger_match_sva
       if (i_floor_load) begin
         floor_valid_r <= i_floor_valid;
         floor_r       <= i_floor;
+      end
+      if (i_xing_valid && !first_valid_r) begin
+        first_valid_r <= 1'b1;
+        first_r       <= i_xing.crossing;
       end
     end
   end
@@ -213,9 +221,12 @@ module trigger_match_sva
                       : (copies_r == 2'(record_in_window));
 
   // Truncation only after a full buffer, or for a window reaching crossings
-  // that were never held
+  // that were never held or that precede the first crossing record after
+  // the reset
   assign truncation_allowed = full_seen_r || (floor_valid_r && !precedes(
       floor_r, event_start_crossing
+  )) || (first_valid_r && precedes(
+      event_start_crossing, first_r
   ));
 
 `ifdef FV_REACH
