@@ -44,6 +44,7 @@ module tb_trigger;
   bit    exact_losses;
   bit    exact_window_losses;
   bit    expect_window_losses;
+  bit    quiet_after_reset;
   int    reset_cycles;
   int    latency_at[$];
   int    latency_to[$];
@@ -286,6 +287,7 @@ module tb_trigger;
     exact_losses      = 1;
     exact_window_losses = 1;
     expect_window_losses = 0;
+    quiet_after_reset = 1;
     reset_cycles      = 0;
     big_at            = -1;
     big_count         = 0;
@@ -395,6 +397,20 @@ module tb_trigger;
         per_reset_at = '{1000, 1600, 2200, 2800};
         out_percent  = 30;
         reset_cycles = 1;
+        exact_unmatched = 0;
+        exact_losses    = 0;
+      end
+      // Triggers go on through each reset, so the windows of the first
+      // triggers after it start before its first crossing record
+      "per_reset_pending": begin
+        crossings       = 4000;
+        latency         = 100;
+        window          = 8;
+        release_delay   = 64;
+        trigger_percent = 5;
+        per_reset_at    = '{1300, 2500};
+        out_percent     = 40;
+        quiet_after_reset = 0;
         exact_unmatched = 0;
         exact_losses    = 0;
       end
@@ -984,7 +1000,7 @@ module tb_trigger;
           && (model.in_event || now_n >= per_reset_at[reset_index] + 300)) begin
         reset_index++;
         reset_all((reset_cycles > 0) ? reset_cycles : $urandom_range(1, 6));
-        quiet_until = now_n + latency + 1;
+        if (quiet_after_reset) quiet_until = now_n + latency + 1;
       end
     end
     // The stand-in may still hold a backlog, and its crossings are sent first
@@ -1013,6 +1029,9 @@ module tb_trigger;
                      out_released_valid, model.time_of(now_n)));
     end
     if (expect_refusal && model.refused_total == 0) fail("no trigger was refused");
+    if (!quiet_after_reset && model.events_before_first == 0) begin
+      fail("no event had a window before the first crossing record after a reset");
+    end
 
     // Packets taken in trigger mode are all counted as unmatched by now
     if (mode_at.size() > 0) begin
@@ -1086,9 +1105,9 @@ module tb_trigger;
                model.count_truncated_packets);
     end
 
-    $display("tb_trigger: %0d triggers accepted, %0d refused, %0d events (%0d empty, %0d truncated), %0d records, %0d copies, %0d gaps, pending up to %0d",
+    $display("tb_trigger: %0d triggers accepted, %0d refused, %0d events (%0d empty, %0d truncated, %0d before the first crossing record after a reset), %0d records, %0d copies, %0d gaps, pending up to %0d",
              model.accepted, model.refused_total, model.events_out, model.events_empty,
-             model.events_truncated, model.records_out, model.copies_out, model.gaps_out, model.max_pending);
+             model.events_truncated, model.events_before_first, model.records_out, model.copies_out, model.gaps_out, model.max_pending);
     $display("tb_trigger: matching properties %s, watching accepted trigger %0d and input record %0d%s",
              (mode_trigger && latency_at.size() == 0 && restart_at.size() == 0) ? "on" : "off",
              watch_trigger, watch_record, watch_record_set ? " of its window" : "");

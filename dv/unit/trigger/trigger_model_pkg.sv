@@ -30,6 +30,7 @@ package trigger_model_pkg;
     int        width;
     int        refused;
     bit        may_truncate;
+    bit        must_truncate;
   endclass
 
   // ===========================================================================
@@ -82,9 +83,12 @@ package trigger_model_pkg;
     // Results
     bit truncation_allowed;
     int truncate_through_n;
+    int first_n;
+    bit first_due;
     int events_out;
     int events_empty;
     int events_truncated;
+    int events_before_first;
     int records_out;
     int copies_out;
     int gaps_out;
@@ -120,6 +124,8 @@ package trigger_model_pkg;
       now_n              = -1;
       pending_full_seen  = 0;
       truncate_through_n = -1000000;
+      first_n            = -1000000;
+      first_due          = 1;
     endfunction
 
     // A raised latency cannot bring back crossings already discarded as
@@ -139,6 +145,7 @@ package trigger_model_pkg;
       in_event           = 0;
       ended              = accepted;
       refused_unreported = 0;
+      first_due          = 1;
     endfunction
 
     function void fail(string message);
@@ -179,6 +186,13 @@ package trigger_model_pkg;
     function bit take_crossing(int n, bit trigger, oq_label_t label, int event_number);
       trig_event entry;
       now_n = n;
+
+      // Windows that start before the first crossing record after a reset
+      // lost records to it
+      if (first_due) begin
+        first_n   = n;
+        first_due = 0;
+      end
       if (!trigger_mode || !trigger) return 0;
       if (pending() >= TRIG_PENDING) begin
         refused_total++;
@@ -195,7 +209,8 @@ package trigger_model_pkg;
       entry.first_n       = n - latency;
       entry.width         = window;
       entry.refused       = (refused_unreported > 255) ? 255 : refused_unreported;
-      entry.may_truncate  = entry.first_n <= truncate_through_n;
+      entry.must_truncate = entry.first_n < first_n;
+      entry.may_truncate  = entry.first_n <= truncate_through_n || entry.must_truncate;
       refused_unreported  = 0;
       events.push_back(entry);
       all_events.push_back(entry);
@@ -405,6 +420,12 @@ package trigger_model_pkg;
         fail($sformatf("event %0d (trigger crossing %0d, window from %0d) marked truncated",
                        current.event_number, current.trigger_time, time_of(current.first_n)));
       end
+      if (!head_truncated && current.must_truncate) begin
+        fail($sformatf("event %0d (trigger crossing %0d, window from %0d) not marked truncated, though its window starts before the first crossing record %0d after the reset",
+                       current.event_number, current.trigger_time, time_of(current.first_n),
+                       time_of(first_n)));
+      end
+      if (current.must_truncate) events_before_first++;
 
       expected_count = 0;
       missing        = 0;
