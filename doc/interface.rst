@@ -775,7 +775,12 @@ truncated in the cases below and in no other:
 * Its window starts at or before the released-through crossing that the
   sorter showed when the matcher began to hold crossings in trigger mode, that
   is after a change to trigger mode, after a periphery reset and after the
-  restart of a bx reset.
+  restart of a bx reset. No crossing is excluded in this way when the sorter
+  showed no valid released-through crossing at that moment.
+* Its window starts before the first crossing record that the matcher took
+  after the periphery left its internal reset, and no bx reset has acted since
+  that record. These are the crossings whose records the framer drops outside
+  events (see `Periphery reset alone`_).
 * Its window starts at or before the newest crossing of which the matcher
   had discarded a record at its input before the trigger was taken. With a
   constant latency in trigger mode this cannot happen. It follows a raised
@@ -876,9 +881,10 @@ Resets
 A periphery reset alone clears the matcher with its buffer, its pending
 triggers and any event being sent, and none of them is counted. Triggers are
 taken again from the first crossing record after the periphery has left its
-internal reset. Events whose windows reach crossings before that time are
-marked truncated as given in `Events`_, and the packets lost meanwhile are
-reported by the gap records of the ends of column.
+internal reset. Every event whose window starts before the crossing of that
+record is marked truncated as given in `Events`_, even when its window also
+holds later crossings, and the packets lost meanwhile are reported by the gap
+records of the ends of column.
 
 A bx reset alone is seen by the matcher as the crossing record with the
 restart flag, the first one of the new time base. At that record every pending

@@ -22,17 +22,6 @@ reports it as a known issue without failing on it. The tests below fail.
   the same reason.
 - ``top_counter_resets`` fails on seed 1 with 11 scoreboard errors, for the
   same reason, at its periphery reset.
-- ``top_trigger_per_reset:1`` An event whose window lies before a periphery
-  reset is sent without the truncated flag and lacks records that the
-  periphery dropped at the reset. The test runs 0.1 hits per column per
-  crossing on the 32 x 32 build, latency 100, window 3 and a trigger every 20
-  crossings, and resets the periphery for 5 periphery cycles at crossing
-  5,420. The event of the trigger at crossing 5,462 (window 5,362 to 5,364)
-  arrives untruncated without 7 hits of its window that no busy rule
-  explains, and that of 5,482 without 2 such hits of crossing 5,382. No
-  other event holds these hits and no counter counts them. Events whose
-  windows reach crossings before the periphery has left its internal reset
-  must be marked truncated (interface, section Trigger-matched mode, Resets).
 
 Missed targets
 ==============
