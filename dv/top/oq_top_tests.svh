@@ -337,7 +337,9 @@ class directed_tasks;
     longint       gap_total;
     string        kind;
     string        source;
+    longint       start_queue_hits;
 
+    start_queue_hits = (first > 0) ? longint'(TEST_SP_COLUMNS) * 4 * (4 * TEST_SP_COLS) : 0;
     scoreboard.hit_balance(first, model.next_crossing, sent, delivered, excused, unexcused, reset_excused);
     test_read_totals(test_totals_from_columns(), totals);
     counted   = totals.lost_hits + totals.overflow_hits + totals.per_lost_hits;
@@ -370,7 +372,11 @@ class directed_tasks;
     if (exact) begin
       if (delivered + counted != sent)
         test_fail($sformatf("%s: %0d hits missing, %0d counted as lost", what, missing, counted));
-      if (totals.hits != delivered + totals.per_lost_hits)
+      // After a bx reset TOTAL_HITS also counts the packets that waited in
+      // the start queue of their end of column, at most four a column, whose
+      // hits belong to crossings before the reset
+      if (totals.hits < delivered + totals.per_lost_hits ||
+          totals.hits > delivered + totals.per_lost_hits + start_queue_hits)
         test_fail($sformatf("%s: TOTAL_HITS %0d, %0d hits delivered and %0d lost in the periphery", what, totals.hits,
                             delivered, totals.per_lost_hits));
     end else begin

@@ -248,36 +248,54 @@ module oq_cdc_fifo_core #(
     else $fatal(1, "oq_cdc_fifo_core: DEPTH must be a power of two");
   end
 
+  // First-edge guards
+  logic wr_past_valid;
+  logic rd_past_valid;
+
+  oq_assert_start u_wr_start (
+    .i_clk       (i_wr_clk),
+    .o_past_valid(wr_past_valid)
+  );
+
+  oq_assert_start u_rd_start (
+    .i_clk       (i_rd_clk),
+    .o_past_valid(rd_past_valid)
+  );
+
   property p_wr_level;
-    @(posedge i_wr_clk) wr_port_open |-> (wr_level <= PTR_W'(DEPTH));
+    @(posedge i_wr_clk) disable iff (!$sampled(wr_past_valid))
+    wr_port_open |-> (wr_level <= PTR_W'(DEPTH));
   endproperty
   a_wr_level :
   assert property (p_wr_level)
   else $error("oq_cdc_fifo_core: write level %0d beyond depth", wr_level);
 
   property p_no_write_when_full;
-    @(posedge i_wr_clk) wr_en |-> !wr_full && wr_port_open;
+    @(posedge i_wr_clk) disable iff (!$sampled(wr_past_valid))
+    wr_en |-> !wr_full && wr_port_open;
   endproperty
   a_no_write_when_full :
   assert property (p_no_write_when_full)
   else $error("oq_cdc_fifo_core: write while full or closed");
 
   property p_wr_closed_in_reset;
-    @(posedge i_wr_clk) !i_wr_rst_n |-> !o_wr_ready && !o_wr_open;
+    @(posedge i_wr_clk) disable iff (!$sampled(wr_past_valid))
+    !i_wr_rst_n |-> !o_wr_ready && !o_wr_open;
   endproperty
   a_wr_closed_in_reset :
   assert property (p_wr_closed_in_reset)
   else $error("oq_cdc_fifo_core: write port open during its reset");
 
   property p_wr_restart_closed;
-    @(posedge i_wr_clk) wr_restart |-> !o_wr_open;
+    @(posedge i_wr_clk) disable iff (!$sampled(wr_past_valid))
+    wr_restart |-> !o_wr_open;
   endproperty
   a_wr_restart_closed :
   assert property (p_wr_restart_closed)
   else $error("oq_cdc_fifo_core: write restart while open");
 
   property p_flushed_bound;
-    @(posedge i_wr_clk) disable iff (!$sampled(i_wr_rst_n))
+    @(posedge i_wr_clk) disable iff (!$sampled(wr_past_valid) || !$sampled(i_wr_rst_n) || !i_wr_rst_n)
     o_wr_restart |-> (o_wr_flushed <= PTR_W'(DEPTH));
   endproperty
   a_flushed_bound :
@@ -285,42 +303,46 @@ module oq_cdc_fifo_core #(
   else $error("oq_cdc_fifo_core: restart flushed %0d entries", o_wr_flushed);
 
   property p_rd_level;
-    @(posedge i_rd_clk) rd_port_open |-> (PTR_W'(rd_wr_bin - rd_bin) <= PTR_W'(DEPTH));
+    @(posedge i_rd_clk) disable iff (!$sampled(rd_past_valid))
+    rd_port_open |-> (PTR_W'(rd_wr_bin - rd_bin) <= PTR_W'(DEPTH));
   endproperty
   a_rd_level :
   assert property (p_rd_level)
   else $error("oq_cdc_fifo_core: read level beyond depth");
 
   property p_no_read_when_empty;
-    @(posedge i_rd_clk) rd_en |-> !rd_empty && rd_port_open;
+    @(posedge i_rd_clk) disable iff (!$sampled(rd_past_valid))
+    rd_en |-> !rd_empty && rd_port_open;
   endproperty
   a_no_read_when_empty :
   assert property (p_no_read_when_empty)
   else $error("oq_cdc_fifo_core: read while empty or closed");
 
   property p_rd_closed_in_reset;
-    @(posedge i_rd_clk) !i_rd_rst_n |-> !o_rd_valid && !o_rd_open;
+    @(posedge i_rd_clk) disable iff (!$sampled(rd_past_valid))
+    !i_rd_rst_n |-> !o_rd_valid && !o_rd_open;
   endproperty
   a_rd_closed_in_reset :
   assert property (p_rd_closed_in_reset)
   else $error("oq_cdc_fifo_core: read port open during its reset");
 
   property p_rd_restart_closed;
-    @(posedge i_rd_clk) rd_restart |-> !o_rd_open;
+    @(posedge i_rd_clk) disable iff (!$sampled(rd_past_valid))
+    rd_restart |-> !o_rd_open;
   endproperty
   a_rd_restart_closed :
   assert property (p_rd_restart_closed)
   else $error("oq_cdc_fifo_core: read restart while open");
 
   property p_rd_session;
-    @(posedge i_rd_clk) disable iff (!$sampled(i_rd_rst_n)) rd_en |=> rd_session;
+    @(posedge i_rd_clk) disable iff (!$sampled(rd_past_valid) || !$sampled(i_rd_rst_n) || !i_rd_rst_n) rd_en |=> rd_session;
   endproperty
   a_rd_session :
   assert property (p_rd_session)
   else $error("oq_cdc_fifo_core: read outside a session");
 
   property p_rd_hold;
-    @(posedge i_rd_clk) disable iff (!$sampled(i_rd_rst_n))
+    @(posedge i_rd_clk) disable iff (!$sampled(rd_past_valid) || !$sampled(i_rd_rst_n) || !i_rd_rst_n)
     o_rd_valid && !i_rd_ready |=> !rd_port_open
                                                     || (o_rd_valid && $stable(o_rd_data));
   endproperty

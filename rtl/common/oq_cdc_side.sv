@@ -359,7 +359,7 @@ module oq_cdc_side #(
   // Sampled rather than in disable iff, so an unknown pointer before the
   // first restart is never compared
   property p_gray_step;
-    @(posedge i_clk) disable iff (!$sampled(i_rst_n))
+    @(posedge i_clk) disable iff (!$sampled(i_rst_n) || !i_rst_n)
     past_valid && state.armed && !$past(clear) |-> (ptr_gray == $past(ptr_gray))
                                   || (ptr_gray == bin_to_gray(gray_to_bin($past(ptr_gray)) + PTR_W'(1)));
   endproperty

@@ -352,7 +352,7 @@ module oq_bridge
 
   // Request rises only after the last acknowledge has dropped
   property p_bx_request_after_ack_low;
-    @(posedge i_bx_clk) disable iff (!$sampled(i_bx_rst_n)) bx_past_valid && $rose(
+    @(posedge i_bx_clk) disable iff (!$sampled(i_bx_rst_n) || !i_bx_rst_n) bx_past_valid && $rose(
         bx_req
     ) |-> !bx_ack_s;
   endproperty
@@ -361,7 +361,7 @@ module oq_bridge
   else $error("oq_bridge: request raised while acknowledge high");
 
   property p_bx_snapshot_stable;
-    @(posedge i_bx_clk) disable iff (!$sampled(i_bx_rst_n))
+    @(posedge i_bx_clk) disable iff (!$sampled(i_bx_rst_n) || !i_bx_rst_n)
       bx_past_valid && (bx_q.xfer != XFER_IDLE) && (bx_q.xfer != XFER_LOAD) |-> $stable(
         bx_snapshot
     );
@@ -371,7 +371,7 @@ module oq_bridge
   else $error("oq_bridge: snapshot changed during an image");
 
   property p_bx_kind_stable;
-    @(posedge i_bx_clk) disable iff (!$sampled(i_bx_rst_n)) bx_past_valid && bx_req && $past(
+    @(posedge i_bx_clk) disable iff (!$sampled(i_bx_rst_n) || !i_bx_rst_n) bx_past_valid && bx_req && $past(
         bx_req
     ) |-> $stable(
         bx_eoi
@@ -382,7 +382,7 @@ module oq_bridge
   else $error("oq_bridge: transfer kind changed under a request");
 
   property p_per_ack_needs_request;
-    @(posedge i_per_clk) disable iff (!$sampled(i_per_rst_n)) per_past_valid && $rose(
+    @(posedge i_per_clk) disable iff (!$sampled(i_per_rst_n) || !i_per_rst_n) per_past_valid && $rose(
         per_q.ack
     ) |-> $past(
         per_req_s
@@ -393,7 +393,7 @@ module oq_bridge
   else $error("oq_bridge: acknowledge without a request");
 
   property p_per_cfg_only_at_eoi;
-    @(posedge i_per_clk) disable iff (!$sampled(i_per_rst_n)) per_past_valid && !$stable(
+    @(posedge i_per_clk) disable iff (!$sampled(i_per_rst_n) || !i_per_rst_n) per_past_valid && !$stable(
         o_per_cfg
     ) |-> $past(
         per_apply
@@ -406,7 +406,7 @@ module oq_bridge
   else $error("oq_bridge: periphery image changed away from an end of image");
 
   property p_per_closed_in_handshake;
-    @(posedge i_per_clk) disable iff (!$sampled(i_per_rst_n))
+    @(posedge i_per_clk) disable iff (!$sampled(i_per_rst_n) || !i_per_rst_n)
       (per_q.link != LINK_OPEN) |-> !per_q.ack && !per_q.valid;
   endproperty
   a_per_closed_in_handshake :

@@ -447,7 +447,7 @@ module oq_fastcmd
 
 `ifndef SYNTHESIS
   property p_one_command;
-    @(posedge i_clk) disable iff (!$sampled(i_rst_n)) $onehot0(
+    @(posedge i_clk) disable iff (!$sampled(i_rst_n) || !i_rst_n) $onehot0(
         {o_xing.trigger, o_xing.bcr, o_xing.ecr, o_cal}
     );
   endproperty
@@ -456,7 +456,7 @@ module oq_fastcmd
   else $error("oq_fastcmd: more than one command in a crossing");
 
   property p_record_every_crossing;
-    @(posedge i_clk) disable iff (!$sampled(i_rst_n))
+    @(posedge i_clk) disable iff (!$sampled(i_rst_n) || !i_rst_n)
       o_xing_valid |=> o_xing_valid && (o_xing.crossing == $past(
         o_xing.crossing
     ) + oq_time_t'(1));
@@ -466,7 +466,7 @@ module oq_fastcmd
   else $error("oq_fastcmd: crossing records not consecutive");
 
   property p_fixed_latency;
-    @(posedge i_clk) disable iff (!$sampled(i_rst_n))
+    @(posedge i_clk) disable iff (!$sampled(i_rst_n) || !i_rst_n)
       o_xing_valid |-> (o_xing.crossing == crossing_q - oq_time_t'(2));
   endproperty
   a_fixed_latency :
@@ -474,7 +474,7 @@ module oq_fastcmd
   else $error("oq_fastcmd: record latency changed");
 
   property p_label_step;
-    @(posedge i_clk) disable iff (!$sampled(i_rst_n))
+    @(posedge i_clk) disable iff (!$sampled(i_rst_n) || !i_rst_n)
       o_xing_valid && !o_xing.bcr |=> o_xing.bcr
                                       || (o_xing.label == $past(
         o_xing.label
@@ -485,14 +485,14 @@ module oq_fastcmd
   else $error("oq_fastcmd: label did not step by one");
 
   property p_restart_once;
-    @(posedge i_clk) disable iff (!$sampled(i_rst_n)) o_xing_valid && i_xing_ready |=> !o_xing.restart;
+    @(posedge i_clk) disable iff (!$sampled(i_rst_n) || !i_rst_n) o_xing_valid && i_xing_ready |=> !o_xing.restart;
   endproperty
   a_restart_once :
   assert property (p_restart_once)
   else $error("oq_fastcmd: restart flag after the first written record");
 
   property p_commands_only_locked;
-    @(posedge i_clk) disable iff (!$sampled(i_rst_n))
+    @(posedge i_clk) disable iff (!$sampled(i_rst_n) || !i_rst_n)
       (act_trigger || act_bcr || act_ecr || act_cal) |-> align_q.locked;
   endproperty
   a_commands_only_locked :

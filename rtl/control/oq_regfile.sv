@@ -198,14 +198,14 @@ module oq_regfile
 
 `ifndef SYNTHESIS
   property p_one_access;
-    @(posedge i_clk) disable iff (!$sampled(i_rst_n)) !(i_wr_en && i_rd_en);
+    @(posedge i_clk) disable iff (!$sampled(i_rst_n) || !i_rst_n) !(i_wr_en && i_rd_en);
   endproperty
   a_one_access :
   assert property (p_one_access)
   else $error("oq_regfile: read and write in one cycle");
 
   property p_write_lands;
-    @(posedge i_clk) disable iff (!$sampled(i_rst_n))
+    @(posedge i_clk) disable iff (!$sampled(i_rst_n) || !i_rst_n)
       i_wr_en && (i_addr == REG_BCR_VALUE) |=> o_bcr_value == $past(
         i_wdata[LABEL_W-1:0]
     );

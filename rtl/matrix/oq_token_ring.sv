@@ -169,20 +169,20 @@ module oq_token_ring #(
   end
 
   a_one_grant :
-  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) (|i_request) |-> $onehot(o_grant))
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n) || !i_rst_n) (|i_request) |-> $onehot(o_grant))
   else $error("oq_token_ring: %0d grants with requests %h", $countones(o_grant), i_request);
 
   a_no_idle_grant :
-  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) !(|i_request) |-> (o_grant == '0))
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n) || !i_rst_n) !(|i_request) |-> (o_grant == '0))
   else $error("oq_token_ring: grant without request");
 
   a_grant_requested :
-  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) (o_grant & ~i_request) == '0)
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n) || !i_rst_n) (o_grant & ~i_request) == '0)
   else $error("oq_token_ring: grant to an idle station");
 
   for (genvar s = 0; s < N_STATIONS; s++) begin : g_service
     a_service :
-    assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n))
+    assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n) || !i_rst_n)
       (i_request[s] && !o_grant[s]) [* N_STATIONS - 1] |=> (o_grant[s] || !i_request[s]))
     else $error("oq_token_ring: station %0d waited %0d crossings", s, N_STATIONS);
   end

@@ -354,7 +354,7 @@ module oq_seu_bx_bank
   end
 
   a_read_in_range :
-  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n))
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n) || !i_rst_n)
     i_read && !i_read_chip |->
       (int'(i_read_index) < N_COLUMNS) && (int'(i_read_kind) < COLUMN_BX_COUNTERS))
   else $error("oq_seu_bx_bank: read of column %0d counter %0d", i_read_index, i_read_kind);

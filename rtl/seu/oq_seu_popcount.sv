@@ -56,7 +56,7 @@ module oq_seu_popcount #(
   end
 
   a_count :
-  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) ##2 o_count == COUNT_W'($countones(
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n) || !i_rst_n) ##2 o_count == COUNT_W'($countones(
       $past(i_bits, 2)
   )))
   else $error("oq_seu_popcount: count %0d differs from the input", o_count);

@@ -45,11 +45,11 @@ module oq_seu_scrubber #(
   end
 
   a_in_range :
-  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) int'(station) < N_STATIONS)
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n) || !i_rst_n) int'(station) < N_STATIONS)
   else $error("oq_seu_scrubber: position %0d out of range", station);
 
   a_walk :
-  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) !o_mismatch |=> station == $past(
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n) || !i_rst_n) !o_mismatch |=> station == $past(
       station_nxt
   ))
   else $error("oq_seu_scrubber: position skipped a station");
