@@ -1,5 +1,5 @@
 # =============================================================================
-# tools.mk : command lines of the simulator and synthesis
+# tools.mk : command lines of the simulator, synthesis and layout
 # =============================================================================
 
 # Programs that CI needs on PATH
@@ -55,3 +55,57 @@ synth_copies = grep -cE '^ *DFF[A-Za-z0-9_]* +[^ ]*copy$(2)_r\[' $(1) || true
 synth_estimate = grep -o 'FLOW-040.*' $(1) | head -1
 
 SYNTH_VERSION := gatesyn --version
+
+# -----------------------------------------------------------------------------
+# Layout
+# -----------------------------------------------------------------------------
+
+# The stock OpenROAD-flow-scripts flow runs with laypnr as its OpenROAD
+PNR_EXE = $(shell command -v laypnr)
+
+# $(call pnr_flow,CONFIG,WORK_DIR,VARIABLES): the flow's make with the
+# layout's config and its own work folder, followed by the flow's targets.
+# The flow runs one step at a time, because with parallel jobs it looked for
+# 2_1_floorplan.sdc before the floorplan step had written it.
+pnr_flow = $(MAKE) -j1 --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath $(1)) \
+           WORK_HOME=$(abspath $(2)) FLOW_HOME=$(FLOW_HOME) OPENROAD_EXE=$(PNR_EXE) $(3)
+
+PNR_VERSION := laypnr -version
+
+# -----------------------------------------------------------------------------
+# Equivalence
+# -----------------------------------------------------------------------------
+
+# $(call eq_reference,TOP,FILE,LISTS,BOXES): the RTL of TOP written as the
+# reference of the check, with the RAM macros and the modules BOXES as boxes
+eq_reference = gatesyn ref --top $(1) $(addprefix --lib ,$(ASAP7_SLOW_LIB) $(ASAP7_MACRO_LIB)) \
+               $(addprefix --blackbox ,$(4)) -o $(2) --findings $(2).findings $(addprefix -f ,$(3))
+
+comma := ,
+
+# $(call eq_job,JOB,TOP,CLOCKS,BUDGET_S): a job on in/ref.v, in/net.v and
+# the synthesis stages in in/stages, to be run from the folder of JOB. With
+# two clocks the pulse and crossing rule is off, so the crossings are left
+# to the constraints and the tests.
+define eq_job
+	printf '%s\n' \
+	  "input_paths:" \
+	  "  - ['in/ref.v', 'in/ref.v.boxes']" \
+	  "  - ['in/net.v', 'in/ref.v.boxes']" \
+	  "verilog_design1_top: '$(2)'" \
+	  "verilog_design2_top: '$(2)'" \
+	  "liberty_files: [$(subst $(eval) ,$(comma) ,$(patsubst %,'%',$(ASAP7_SLOW_LIB) $(ASAP7_MACRO_LIB)))]" \
+	  "mode: replace" \
+	  "golden_x: free" \
+	  "coarse_cells: true" \
+	  "clock: [$(subst $(eval) ,$(comma) ,$(patsubst %,'%',$(3)))]" \
+	  $(if $(word 2,$(3)),"control_rule: off") \
+	  "hints: ['in/stages']" \
+	  "budget_wall_s: $(4)" \
+	  "report_json: 'report.json'" > $(1)
+endef
+
+# $(call eq_run,DIR,JOB): exit code 0 only for a proof
+eq_run = cd $(1) && eqcheck --config $(2)
+
+EQ_VERSION := eqcheck --version
