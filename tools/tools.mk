@@ -14,6 +14,12 @@ TOOL_COMMANDS := poppy gatesyn
 sim_command = poppy sim --seed $(2) --two-state=random:$(2) --two-state-module $(3) \
               --status $(1) --status-ended
 
+# $(call sim_netlist_command,STATUS_FILE,SEED,DUT): a gate netlist with its
+# cell models' timing off, from unknown values, or with DUT started from a
+# random state drawn from the seed where DUT is given
+sim_netlist_command = poppy sim --seed $(2) -nospecify $(if $(3),--two-state=random:$(2) --two-state-module $(3)) \
+                      --status $(1) --status-ended
+
 # First word of the status file when the sources did not compile
 SIM_REFUSED := refused
 
@@ -83,10 +89,11 @@ eq_reference = gatesyn ref --top $(1) $(addprefix --lib ,$(ASAP7_SLOW_LIB) $(ASA
 
 comma := ,
 
-# $(call eq_job,JOB,TOP,CLOCKS,BUDGET_S): a job on in/ref.v, in/net.v and
-# the synthesis stages in in/stages, to be run from the folder of JOB. With
-# two clocks the pulse and crossing rule is off, so the crossings are left
-# to the constraints and the tests.
+# $(call eq_job,JOB,TOP,CLOCKS,BUDGET_S,GOLDEN_X): a job on in/ref.v,
+# in/net.v and the synthesis stages in in/stages, to be run from the folder
+# of JOB. With two clocks the pulse and crossing rule is off, so the
+# crossings are left to the constraints and the tests. GOLDEN_X is free, or
+# dont_care where the reference's findings name an x.
 define eq_job
 	printf '%s\n' \
 	  "input_paths:" \
@@ -96,7 +103,7 @@ define eq_job
 	  "verilog_design2_top: '$(2)'" \
 	  "liberty_files: [$(subst $(eval) ,$(comma) ,$(patsubst %,'%',$(ASAP7_SLOW_LIB) $(ASAP7_MACRO_LIB)))]" \
 	  "mode: replace" \
-	  "golden_x: free" \
+	  "golden_x: $(5)" \
 	  "coarse_cells: true" \
 	  "clock: [$(subst $(eval) ,$(comma) ,$(patsubst %,'%',$(3)))]" \
 	  $(if $(word 2,$(3)),"control_rule: off") \
@@ -107,5 +114,8 @@ endef
 
 # $(call eq_run,DIR,JOB): exit code 0 only for a proof
 eq_run = cd $(1) && eqcheck --config $(2)
+
+# $(call eq_x_findings,FINDINGS): the findings that need golden_x: dont_care
+eq_x_findings = grep -E '^(x|undriven|full_case|parallel_case) ' $(1) || true
 
 EQ_VERSION := eqcheck --version
