@@ -44,7 +44,7 @@ endif
 
 design_files = -f rtl/builds/$(1).f $(addprefix -f ,$(DESIGN_LISTS))
 
-.PHONY: ci lint test elab formal mutants synth-unit synth synth-top synth-column synth-summary print-tools versions clean FORCE
+.PHONY: ci lint test elab formal mutants synth-unit synth synth-top synth-column synth-summary pnr pnr-report equivalence netlist-test netlist-reset netlist-smoke print-tools versions clean FORCE
 
 # -----------------------------------------------------------------------------
 # Lint
@@ -444,6 +444,129 @@ synth-column:
 	$(call synth_check,$(SYNTH_COLUMN_DIR))
 
 # -----------------------------------------------------------------------------
+# Layout
+# -----------------------------------------------------------------------------
+
+# The 32 x 64 build (syn/pnr/build.f) is placed and routed at both ASAP7
+# corners. One run of the whole build does not fit the machine, so each unit
+# of PNR_UNITS is synthesized and laid out on its own from the one config and
+# SDC in syn/pnr/.
+PNR_CONFIG  ?= syn/pnr/config.mk
+PNR_DEFINES ?= syn/pnr/build.f
+PNR_DIR      = $(BUILD)/pnr
+PNR_UNITS   ?= oq_column
+PNR_CORES   ?= 3
+
+# Synthesis of each unit takes the unit constraints of its clock and the
+# file list that defines it. oq_top is synthesized as by make synth-top, with
+# the columns as black boxes.
+PNR_BX_UNITS ?= oq_column oq_fastcmd oq_slowctrl
+pnr_synth_sdc   = $(if $(filter $(1),oq_top),syn/top.sdc,$(if $(filter $(1),oq_column),syn/column.sdc, \
+                    $(if $(filter $(1),$(PNR_BX_UNITS)),syn/bx.sdc,syn/periphery.sdc)))
+pnr_synth_lists = $(if $(filter $(1),oq_top),$(DESIGN_LISTS), \
+                    rtl/pkg/pkg.f rtl/common/common.f $(filter-out rtl/common/common.f,$(call unit_list,$(1))))
+pnr_synth_words = $(if $(filter $(1),oq_top),blackbox=oq_column memory_bits=$(SYNTH_MEMORY_BITS)) $(synth_words)
+
+pnr_synth_dir = $(PNR_DIR)/synth/$(1)
+pnr_work_dir  = $(PNR_DIR)/$(1)
+pnr_results   = $(PNR_DIR)/$(1)/results/asap7/$(1)/base
+pnr_variables = PNR_UNIT=$(1) PNR_NETLIST=$(abspath $(call pnr_synth_dir,$(1)))/netlist_layout.v NUM_CORES=$(PNR_CORES) \
+                PNR_BLOCK_RESULTS=$(abspath $(call pnr_results,oq_column))
+pnr_targets   = finish $(if $(filter oq_column,$(1)),generate_abstract)
+
+pnr: $(addprefix pnr-,$(PNR_UNITS))
+	$(PYTHON) scripts/pnr_report.py $(foreach unit,$(PNR_UNITS),--unit $(unit)=$(call pnr_work_dir,$(unit)))
+
+pnr-report:
+	$(PYTHON) scripts/pnr_report.py $(foreach unit,$(PNR_UNITS),--unit $(unit)=$(call pnr_work_dir,$(unit)))
+
+pnr-synth-%: FORCE
+	@mkdir -p $(call pnr_synth_dir,$*)
+	$(call synth_run,$(call pnr_synth_dir,$*)/run.json,$*,$(call pnr_synth_dir,$*),$(call pnr_synth_sdc,$*), \
+	  $(PNR_DEFINES) $(call pnr_synth_lists,$*),$(call pnr_synth_words,$*)) \
+	  > $(call pnr_synth_dir,$*)/synth.log 2>&1 || { tail -20 $(call pnr_synth_dir,$*)/synth.log; exit 1; }
+	$(call synth_check,$(call pnr_synth_dir,$*))
+
+# The router's netlist reader takes no parameters on a macro, so they are
+# dropped from the column instances of oq_top, whose macro is laid out with
+# the same N_STATIONS. The first call of the flow copies the netlist and SDC
+# in, and the second is told that both are up to date, because the flow
+# would otherwise redo every stage on each call.
+pnr-%: FORCE
+	@test -f $(call pnr_synth_dir,$*)/netlist.v || $(MAKE) pnr-synth-$*
+	@mkdir -p $(call pnr_work_dir,$*)
+	sed -E 's/^( *oq_column) #\(\.N_STATIONS\([^)]*\)\)/\1/' $(call pnr_synth_dir,$*)/netlist.v \
+	  > $(call pnr_synth_dir,$*)/netlist_layout.v
+	$(call pnr_flow,$(PNR_CONFIG),$(call pnr_work_dir,$*),$(call pnr_variables,$*) synth) \
+	  > $(call pnr_work_dir,$*)/flow.log 2>&1 || { tail -30 $(call pnr_work_dir,$*)/flow.log; exit 1; }
+	$(call pnr_flow,$(PNR_CONFIG),$(call pnr_work_dir,$*),$(call pnr_variables,$*) \
+	  -o $(abspath $(call pnr_results,$*))/1_2_yosys.v -o $(abspath $(call pnr_results,$*))/1_2_yosys.sdc $(call pnr_targets,$*)) \
+	  >> $(call pnr_work_dir,$*)/flow.log 2>&1 || { tail -30 $(call pnr_work_dir,$*)/flow.log; exit 1; }
+
+# -----------------------------------------------------------------------------
+# Equivalence
+# -----------------------------------------------------------------------------
+
+# Each routed netlist of make pnr is proved equal to the RTL of its unit, with
+# the RAM macros compared at their pins. A run that ends without a proof,
+# within EQ_BUDGET_S or not, fails.
+EQ_BUDGET_S ?= 1800
+eq_dir       = $(PNR_DIR)/equivalence/$(1)
+eq_clocks    = $(if $(filter oq_top,$(1)),i_bx_clk i_per_clk,i_clk)
+
+equivalence: $(addprefix equivalence-,$(PNR_UNITS))
+
+equivalence-%: FORCE
+	@test -f $(call pnr_results,$*)/6_final.v || { echo "no routed netlist of $*"; exit 1; }
+	@rm -rf $(call eq_dir,$*) && mkdir -p $(call eq_dir,$*)/in
+	$(call eq_reference,$*,$(call eq_dir,$*)/in/ref.v,$(PNR_DEFINES) $(call pnr_synth_lists,$*),$(if $(filter oq_top,$*),oq_column)) \
+	  > $(call eq_dir,$*)/ref.log 2>&1 || { tail -20 $(call eq_dir,$*)/ref.log; exit 1; }
+	cp $(call pnr_results,$*)/6_final.v $(call eq_dir,$*)/in/net.v
+	cp -r $(call pnr_synth_dir,$*)/stages $(call eq_dir,$*)/in/stages
+	@x_findings="$$($(call eq_x_findings,$(call eq_dir,$*)/in/ref.v.findings))"; \
+	test -z "$$x_findings" || echo "$$x_findings" | sed 's/^/reference holds an x: /'; \
+	golden_x=$$(test -z "$$x_findings" && echo free || echo dont_care); \
+	$(call eq_job,$(call eq_dir,$*)/job.yaml,$*,$(call eq_clocks,$*),$(EQ_BUDGET_S),$$golden_x)
+	@status=0; ($(call eq_run,$(call eq_dir,$*),job.yaml)) > $(call eq_dir,$*)/eq.log 2>&1 || status=$$?; \
+	grep -i "verdict" $(call eq_dir,$*)/eq.log | tail -1; \
+	echo "equivalence $*: exit code $$status"; exit $$status
+
+# -----------------------------------------------------------------------------
+# Netlist tests
+# -----------------------------------------------------------------------------
+
+# The synthesized netlist of the layout build runs with the platform's cell
+# models and the RAM macros' models, the column netlist taking the place of
+# the column black boxes of oq_top. netlist-reset starts it from unknown
+# values and checks that every output is known after reset. netlist-smoke
+# runs the top-level smoke test on it, started from a random state.
+ASAP7_CELL_MODELS = $(sort $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v)) \
+                    $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
+NETLIST_DIR       = $(PNR_DIR)/netlist
+NETLIST_TIMEOUT  ?= 3600
+NETLIST_SOURCES   = -f $(PNR_DEFINES) -f rtl/pkg/pkg.f rtl/macros/oq_macro_model.sv $(wildcard rtl/macros/fakeram*.sv) \
+                    $(ASAP7_CELL_MODELS) $(call pnr_synth_dir,oq_top)/netlist_layout.v $(call pnr_synth_dir,oq_column)/netlist.v
+
+netlist-reset_TOP  := tb_netlist_reset
+netlist-reset_DUT  :=
+netlist-reset_ARGS := dv/netlist/tb_netlist_reset.sv
+netlist-smoke_TOP  := tb_top
+netlist-smoke_DUT  := oq_top
+netlist-smoke_ARGS := -f dv/top/tb_top.f +TEST=smoke +RATE=0.10 +CROSSINGS=200
+
+netlist-test: netlist-reset netlist-smoke
+
+netlist-reset netlist-smoke: FORCE
+	@test -f $(call pnr_synth_dir,oq_top)/netlist_layout.v -a -f $(call pnr_synth_dir,oq_column)/netlist.v \
+	  || { echo "run make pnr-oq_column and make pnr-oq_top first"; exit 1; }
+	@mkdir -p $(NETLIST_DIR)/$@
+	@$(PYTHON) scripts/testrun.py run --dir $(NETLIST_DIR)/$@ --test $@ --seed 1 --refused $(SIM_REFUSED) \
+	  --timeout $(NETLIST_TIMEOUT) -- \
+	  $(call sim_netlist_command,$(CURDIR)/$(NETLIST_DIR)/$@/status.txt,1,$($@_DUT)) \
+	  $(NETLIST_SOURCES) $($@_ARGS) --top $($@_TOP)
+	@grep -q '^passed' $(NETLIST_DIR)/$@/result
+
+# -----------------------------------------------------------------------------
 # CI
 # -----------------------------------------------------------------------------
 
@@ -478,6 +601,8 @@ print-tools:
 versions:
 	@$(SIM_VERSION)
 	@$(SYNTH_VERSION)
+	@$(PNR_VERSION)
+	@$(EQ_VERSION)
 	@verilator --version
 	@slang --version
 
