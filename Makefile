@@ -450,11 +450,12 @@ synth-column:
 # The 32 x 64 build (syn/pnr/build.f) is placed and routed at both ASAP7
 # corners. One run of the whole build does not fit the machine, so each unit
 # of PNR_UNITS is synthesized and laid out on its own from the one config and
-# SDC in syn/pnr/.
+# SDC in syn/pnr/: one column, and then oq_top with the column's abstract
+# placed as a macro for each of its columns.
 PNR_CONFIG  ?= syn/pnr/config.mk
 PNR_DEFINES ?= syn/pnr/build.f
 PNR_DIR      = $(BUILD)/pnr
-PNR_UNITS   ?= oq_column
+PNR_UNITS   ?= oq_column oq_top
 PNR_CORES   ?= 3
 
 # Synthesis of each unit takes the unit constraints of its clock and the
@@ -474,8 +475,14 @@ pnr_variables = PNR_UNIT=$(1) PNR_NETLIST=$(abspath $(call pnr_synth_dir,$(1)))/
                 PNR_BLOCK_RESULTS=$(abspath $(call pnr_results,oq_column))
 pnr_targets   = finish $(if $(filter oq_column,$(1)),generate_abstract)
 
-pnr: $(addprefix pnr-,$(PNR_UNITS))
-	$(PYTHON) scripts/pnr_report.py $(foreach unit,$(PNR_UNITS),--unit $(unit)=$(call pnr_work_dir,$(unit)))
+# The units run one after the other, since oq_top places the column's
+# abstract, and the report covers every unit even after a failed run
+pnr:
+	@failed=""; \
+	for unit in $(PNR_UNITS); do $(MAKE) pnr-$$unit || failed="$$failed $$unit"; done; \
+	$(PYTHON) scripts/pnr_report.py $(foreach unit,$(PNR_UNITS),--unit $(unit)=$(call pnr_work_dir,$(unit))) \
+	  || failed="$$failed report"; \
+	test -z "$$failed" || { echo "make pnr failed:$$failed"; exit 1; }
 
 pnr-report:
 	$(PYTHON) scripts/pnr_report.py $(foreach unit,$(PNR_UNITS),--unit $(unit)=$(call pnr_work_dir,$(unit)))
@@ -487,13 +494,15 @@ pnr-synth-%: FORCE
 	  > $(call pnr_synth_dir,$*)/synth.log 2>&1 || { tail -20 $(call pnr_synth_dir,$*)/synth.log; exit 1; }
 	$(call synth_check,$(call pnr_synth_dir,$*))
 
-# The router's netlist reader takes no parameters on a macro, so they are
-# dropped from the column instances of oq_top, whose macro is laid out with
-# the same N_STATIONS. The first call of the flow copies the netlist and SDC
-# in, and the second is told that both are up to date, because the flow
-# would otherwise redo every stage on each call.
+# A netlist whose synthesis checks failed is laid out all the same, because
+# the layout times it in full. The router's netlist reader takes no
+# parameters on a macro, so they are dropped from the column instances of
+# oq_top, whose macro is laid out with the same N_STATIONS. The first call of
+# the flow copies the netlist and SDC in, and the second is told that both
+# are up to date, because the flow would otherwise redo every stage on each
+# call.
 pnr-%: FORCE
-	@test -f $(call pnr_synth_dir,$*)/netlist.v || $(MAKE) pnr-synth-$*
+	@test -f $(call pnr_synth_dir,$*)/netlist.v || $(MAKE) pnr-synth-$* || test -f $(call pnr_synth_dir,$*)/netlist.v
 	@mkdir -p $(call pnr_work_dir,$*)
 	sed -E 's/^( *oq_column) #\(\.N_STATIONS\([^)]*\)\)/\1/' $(call pnr_synth_dir,$*)/netlist.v \
 	  > $(call pnr_synth_dir,$*)/netlist_layout.v
@@ -539,13 +548,15 @@ equivalence-%: FORCE
 # models and the RAM macros' models, the column netlist taking the place of
 # the column black boxes of oq_top. netlist-reset starts it from unknown
 # values and checks that every output is known after reset. netlist-smoke
-# runs the top-level smoke test on it, started from a random state.
+# runs the top-level smoke test on it, started from a random state. The
+# netlists are given by full paths, because the test runs in its own folder.
 ASAP7_CELL_MODELS = $(sort $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v)) \
                     $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
 NETLIST_DIR       = $(PNR_DIR)/netlist
 NETLIST_TIMEOUT  ?= 3600
 NETLIST_SOURCES   = -f $(PNR_DEFINES) -f rtl/pkg/pkg.f rtl/macros/oq_macro_model.sv $(wildcard rtl/macros/fakeram*.sv) \
-                    $(ASAP7_CELL_MODELS) $(call pnr_synth_dir,oq_top)/netlist_layout.v $(call pnr_synth_dir,oq_column)/netlist.v
+                    $(ASAP7_CELL_MODELS) $(abspath $(call pnr_synth_dir,oq_top)/netlist_layout.v \
+                    $(call pnr_synth_dir,oq_column)/netlist.v)
 
 netlist-reset_TOP  := tb_netlist_reset
 netlist-reset_DUT  :=
