@@ -7,8 +7,20 @@ Known issues
 Failing tests
 =============
 
-No test of the suite fails. A failing test stays in the suite and is listed
-here, and ``make test`` reports it as a known issue without failing on it.
+No test of ``make test`` fails. A failing test stays in the suite and is
+listed here, and ``make test`` reports it as a known issue without failing
+on it.
+
+- ``make netlist-reset`` fails. The synthesized netlist of the 32 x 64 build,
+  started from unknown values, gives every output a known value within 64 bx
+  cycles of the reset release (1,920 periphery cycles checked, none with an
+  unknown output), but the models of all twelve RAM macros (four sorter
+  banks, eight latency-buffer macros) report an unknown enable, write enable
+  or address at the first two periphery edges of the reset (1,302 ps and
+  3,906 ps), 24 errors in all, so the simulator exits with code 1. The
+  registers that drive the macro controls are reset synchronously and hold
+  unknown values until the first reset edge. Holding the enables low during
+  reset is the candidate fix in the RTL.
 
 Missed targets
 ==============
@@ -31,11 +43,29 @@ Missed targets
   cause was not traced, and neither the RTL nor the constraints were
   changed for it. A registered bx reset in the top is the candidate fix.
 
+- ``make pnr`` has no result for ``oq_top`` (346,869 cells from synthesis,
+  12 RAM macros and 8 column macros). Its run had passed clock-tree
+  synthesis, with a worst setup slack of +391 ps on the placement's wire
+  estimate at the slow corner, and was still running when these results
+  were written, so routed nets, DRC and the slack per corner and clock are
+  not known, and neither is the equivalence of its routed netlist (``make
+  equivalence-oq_top``). A check of its synthesized netlist by hand, with the
+  same job and a budget of 2,400 s, ended without an answer (exit code 2).
+- The synthesis of ``oq_top`` on the 32 x 64 build meets both clocks in its
+  own timing (+141 ps at 384 MHz, +1,604 ps at 40 MHz), but its layout
+  estimate misses 384 MHz by 153 ps, so the synthesis checks of that run
+  fail. The netlist was made by ``make synth-top`` with the defines of the
+  layout build, the command of ``make pnr-synth-oq_top``, and it is laid out
+  all the same.
+- ``make netlist-smoke`` (the top-level smoke test, 200 crossings at 0.10
+  hits per super-pixel column per crossing, on the synthesized netlist of
+  the 32 x 64 build) had not finished when these results were written.
+
 Features not built yet
 ======================
 
-- The layout run (``make pnr``), the equivalence check of routed netlists, ``make coverage``
-  and the netlist test with single-copy upsets.
+- ``make coverage`` and the netlist test with single-copy upsets (a FIFO
+  pointer, the token position and a configuration bit forced in one copy).
 - The proof that nothing is lost or duplicated is unbounded from the
   discriminators to the column bus (``make formal-chain_sp_column``, by
   induction) and bounded beyond it: at depth 26 from the discriminators to the
@@ -60,6 +90,16 @@ Features not built yet
 
 Weaknesses found by reasoning
 =============================
+
+- The router warns, when it reads the fast-corner models of the RAM macros
+  and of the column abstract in ``make pnr-oq_top``, that a library of the
+  same name was read before, since each macro's library has one name at both
+  corners. Whether the fast corner of the ``oq_top`` layout times the column
+  pins with the column's fast model was not checked.
+- Synthesis warns that the read of ``g_macros.row_data`` in ``oq_ram_sp``
+  can pass the end of its one-entry array, so the reference of ``oq_top``
+  for the equivalence check holds an x there, and that check runs with
+  ``golden_x: dont_care``, which lets any value of the netlist pass at it.
 
 - The time-base number is 2 bits wide, so four or more bx resets within the
   life of a record in the periphery, or between two crossing records that
