@@ -59,7 +59,10 @@ Missed targets
   all the same.
 - ``make netlist-smoke`` (the top-level smoke test, 200 crossings at 0.10
   hits per super-pixel column per crossing, on the synthesized netlist of
-  the 32 x 64 build) had not finished when these results were written.
+  the 32 x 64 build) gave no verdict. Its run had started the test and was
+  stopped by hand after 1,950 s, at 5.5 GB and still growing, to leave the
+  machine's memory to the layout run of ``oq_top``, so the target recorded
+  it as failed (exit code 143).
 
 Features not built yet
 ======================
