@@ -44,13 +44,21 @@ Missed targets
   changed for it. A registered bx reset in the top is the candidate fix.
 
 - ``make pnr`` has no result for ``oq_top`` (346,869 cells from synthesis,
-  12 RAM macros and 8 column macros). Its run had passed clock-tree
-  synthesis, with a worst setup slack of +391 ps on the placement's wire
-  estimate at the slow corner, and was still running when these results
-  were written, so routed nets, DRC and the slack per corner and clock are
-  not known, and neither is the equivalence of its routed netlist (``make
-  equivalence-oq_top``). A check of its synthesized netlist by hand, with the
-  same job and a budget of 2,400 s, ended without an answer (exit code 2).
+  12 RAM macros and 8 column macros). Its run was still in the global-route
+  step when these results were written, so routed nets, DRC and the slack
+  per corner and clock are not known, and neither is the equivalence of its
+  routed netlist (``make equivalence-oq_top``). After clock-tree synthesis
+  the worst setup slack was +543 ps. On the global routes the flow's hold
+  repair found 46,997 endpoints short of hold, the worst at the
+  ``i_discriminator`` pins of the column macros (-246 ps), and after 15
+  passes and 18,506 buffers the worst was -57.7 ps at
+  ``g_column[6].u_eoc.bus_packet_r[69]``, whose data comes from a column
+  macro. Both are paths across the column boundary. The cause was not
+  traced, and the clock latency inside the column macro, against which the
+  top's clock tree is not balanced, is the candidate. A check of the
+  synthesized netlist of ``oq_top`` by hand, with the job of ``make
+  equivalence-oq_top`` and a budget of 2,400 s, ended without an answer
+  (exit code 2).
 - The synthesis of ``oq_top`` on the 32 x 64 build meets both clocks in its
   own timing (+141 ps at 384 MHz, +1,604 ps at 40 MHz), but its layout
   estimate misses 384 MHz by 153 ps, so the synthesis checks of that run
