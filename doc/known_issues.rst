@@ -55,10 +55,14 @@ Missed targets
   ``g_column[6].u_eoc.bus_packet_r[69]``, whose data comes from a column
   macro. Both are paths across the column boundary. The cause was not
   traced, and the clock latency inside the column macro, against which the
-  top's clock tree is not balanced, is the candidate. A check of the
-  synthesized netlist of ``oq_top`` by hand, with the job of ``make
-  equivalence-oq_top`` and a budget of 2,400 s, ended without an answer
-  (exit code 2).
+  top's clock tree is not balanced, is the candidate. The repair ended with
+  99,582 hold buffers (+3.1 % area) and a worst hold slack of -32.6 ps
+  (-2,030 ps in total) at ``u_seu.u_access.u_control.copy1_r[0]``, with 217
+  endpoints whose hold it could only mend with setup slack, which it took
+  back. The global route that followed started with an overflow of 5,860.
+  A check of the synthesized netlist of ``oq_top`` by hand, with the job of
+  ``make equivalence-oq_top`` and a budget of 2,400 s, ended without an
+  answer (exit code 2).
 - The synthesis of ``oq_top`` on the 32 x 64 build meets both clocks in its
   own timing (+141 ps at 384 MHz, +1,604 ps at 40 MHz), but its layout
   estimate misses 384 MHz by 153 ps, so the synthesis checks of that run
