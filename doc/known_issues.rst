@@ -43,26 +43,28 @@ Missed targets
   cause was not traced, and neither the RTL nor the constraints were
   changed for it. A registered bx reset in the top is the candidate fix.
 
-- ``make pnr`` has no result for ``oq_top`` (346,869 cells from synthesis,
-  12 RAM macros and 8 column macros). Its run was still in the global-route
-  step when these results were written, so routed nets, DRC and the slack
-  per corner and clock are not known, and neither is the equivalence of its
-  routed netlist (``make equivalence-oq_top``). After clock-tree synthesis
-  the worst setup slack was +543 ps. On the global routes the flow's hold
-  repair found 46,997 endpoints short of hold, the worst at the
-  ``i_discriminator`` pins of the column macros (-246 ps), and after 15
-  passes and 18,506 buffers the worst was -57.7 ps at
-  ``g_column[6].u_eoc.bus_packet_r[69]``, whose data comes from a column
-  macro. Both are paths across the column boundary. The cause was not
-  traced, and the clock latency inside the column macro, against which the
-  top's clock tree is not balanced, is the candidate. The repair ended with
-  99,582 hold buffers (+3.1 % area) and a worst hold slack of -32.6 ps
-  (-2,030 ps in total) at ``u_seu.u_access.u_control.copy1_r[0]``, with 217
-  endpoints whose hold it could only mend with setup slack, which it took
-  back. The global route that followed started with an overflow of 5,860.
-  A check of the synthesized netlist of ``oq_top`` by hand, with the job of
-  ``make equivalence-oq_top`` and a budget of 2,400 s, ended without an
-  answer (exit code 2).
+- ``make pnr`` fails on ``oq_top`` (columns as macros), which misses hold at
+  the fast corner (``BC``) by 30.7 ps on ``bx_clk`` and by 15.5 ps on
+  ``per_clk``. Every one of its 566,261 nets is routed, the router reports
+  no DRC violation, and setup is met at both corners. The worst paths,
+  listed in ``6_failing_hold_BC.rpt`` of the run, are cases for the
+  designers:
+
+  ================================================================= ======================================= ========= ======= ======
+  Start point                                                       End point                               Slack     Clock   Levels
+  ================================================================= ======================================= ========= ======= ======
+  ``u_seu.u_access.u_control.copy0_r[0]``                           ``u_seu.u_access.u_control.copy1_r[0]`` -30.7 ps  bx      3
+  ``u_periphery.u_merge.g_level[1].g_node[0].u_node.entry_r[1][2]`` the same register                       -15.5 ps  per     1
+  ================================================================= ======================================= ========= ======= ======
+
+  On the first path the capture clock arrives 39 ps after the launch clock,
+  and the bx clock's uncertainty of 100 ps applies to hold as well. The
+  flow's hold repair on the global routes added 99,582 buffers (+3.1 % of
+  cell area) and left 217 endpoints whose hold it could only mend with
+  setup slack. The routed netlist of ``oq_top`` was not run through
+  ``make equivalence-oq_top`` in the time available. A check of its
+  synthesized netlist by hand, with the same job and a budget of 2,400 s,
+  ended without an answer (exit code 2).
 - The synthesis of ``oq_top`` on the 32 x 64 build meets both clocks in its
   own timing (+141 ps at 384 MHz, +1,604 ps at 40 MHz), but its layout
   estimate misses 384 MHz by 153 ps, so the synthesis checks of that run
