@@ -7,8 +7,20 @@ Known issues
 Failing tests
 =============
 
-No test of the suite fails. A failing test stays in the suite and is listed
-here, and ``make test`` reports it as a known issue without failing on it.
+No test of ``make test`` fails. A failing test stays in the suite and is
+listed here, and ``make test`` reports it as a known issue without failing
+on it.
+
+- ``make netlist-reset`` fails. The synthesized netlist of the 32 x 64 build,
+  started from unknown values, gives every output a known value within 64 bx
+  cycles of the reset release (1,920 periphery cycles checked, none with an
+  unknown output), but the models of all twelve RAM macros (four sorter
+  banks, eight latency-buffer macros) report an unknown enable, write enable
+  or address at the first two periphery edges of the reset (1,302 ps and
+  3,906 ps), 24 errors in all, so the simulator exits with code 1. The
+  registers that drive the macro controls are reset synchronously and hold
+  unknown values until the first reset edge. Holding the enables low during
+  reset is the candidate fix in the RTL.
 
 Missed targets
 ==============
@@ -60,11 +72,46 @@ Missed targets
   in ``oq_sorter_pool``, and the padding columns of the counter multiplexer
   (``oq_seu_per_bank``), which depend on the column count alone.
 
+- ``make pnr`` fails on ``oq_top`` (columns as macros), which misses hold at
+  the fast corner (``BC``) by 30.7 ps on ``bx_clk`` and by 15.5 ps on
+  ``per_clk``. Every one of its 566,261 nets is routed, the router reports
+  no DRC violation, and setup is met at both corners. The worst paths,
+  listed in ``6_failing_hold_BC.rpt`` of the run, are cases for the
+  designers:
+
+  ================================================================= ======================================= ========= ======= ======
+  Start point                                                       End point                               Slack     Clock   Levels
+  ================================================================= ======================================= ========= ======= ======
+  ``u_seu.u_access.u_control.copy0_r[0]``                           ``u_seu.u_access.u_control.copy1_r[0]`` -30.7 ps  bx      3
+  ``u_periphery.u_merge.g_level[1].g_node[0].u_node.entry_r[1][2]`` the same register                       -15.5 ps  per     1
+  ================================================================= ======================================= ========= ======= ======
+
+  On the first path the capture clock arrives 39 ps after the launch clock,
+  and the bx clock's uncertainty of 100 ps applies to hold as well. The
+  flow's hold repair on the global routes added 99,582 buffers (+3.1 % of
+  cell area) and left 217 endpoints whose hold it could only mend with
+  setup slack. The routed netlist of ``oq_top`` was not run through
+  ``make equivalence-oq_top`` in the time available. A check of its
+  synthesized netlist by hand, with the same job and a budget of 2,400 s,
+  ended without an answer (exit code 2).
+- The synthesis of ``oq_top`` on the 32 x 64 build meets both clocks in its
+  own timing (+141 ps at 384 MHz, +1,604 ps at 40 MHz), but its layout
+  estimate misses 384 MHz by 153 ps, so the synthesis checks of that run
+  fail. The netlist was made by ``make synth-top`` with the defines of the
+  layout build, the command of ``make pnr-synth-oq_top``, and it is laid out
+  all the same.
+- ``make netlist-smoke`` (the top-level smoke test, 200 crossings at 0.10
+  hits per super-pixel column per crossing, on the synthesized netlist of
+  the 32 x 64 build) gave no verdict. Its run had started the test and was
+  stopped by hand after 1,950 s, at 5.5 GB and still growing, to leave the
+  machine's memory to the layout run of ``oq_top``, so the target recorded
+  it as failed (exit code 143).
+
 Features not built yet
 ======================
 
-- The layout run (``make pnr``), the equivalence check of routed netlists
-  and the netlist test with single-copy upsets.
+- The netlist test with single-copy upsets (a FIFO pointer, the token
+  position and a configuration bit forced in one copy).
 - The proof that nothing is lost or duplicated is unbounded from the
   discriminators to the column bus (``make formal-chain_sp_column``, by
   induction) and bounded beyond it. From the column bus to the merge output
@@ -110,6 +157,16 @@ Coverage limits
 
 Weaknesses found by reasoning
 =============================
+
+- The router warns, when it reads the fast-corner models of the RAM macros
+  and of the column abstract in ``make pnr-oq_top``, that a library of the
+  same name was read before, since each macro's library has one name at both
+  corners. Whether the fast corner of the ``oq_top`` layout times the column
+  pins with the column's fast model was not checked.
+- Synthesis warns that the read of ``g_macros.row_data`` in ``oq_ram_sp``
+  can pass the end of its one-entry array, so the reference of ``oq_top``
+  for the equivalence check holds an x there, and that check runs with
+  ``golden_x: dont_care``, which lets any value of the netlist pass at it.
 
 - The time-base number is 2 bits wide, so four or more bx resets within the
   life of a record in the periphery, or between two crossing records that
