@@ -36,15 +36,18 @@ Missed targets
   proofs joined ``make ci`` after that run, and CI has not been timed with
   them. ``make formal`` took 585 s with 3 jobs on the shared machine at a
   load average of 35 to 45, of which ``formal-trigger`` took 528 s.
-- ``make synth-top`` fails. With the bx reset registered in the top, its
-  first run met the layout estimate at 384 MHz with 6 ps to spare, but the
-  synthesis timing missed that clock by 117.6 ps (40 MHz met with 1,574.9 ps
-  to spare). All 88 failing endpoints were push staging words of the sorter's
-  free pools in banks 2 and 3, reached from the pool state of bank 0 through
-  the sorter's bank choice. The staging update was then changed so that the
-  pop only selects between two words formed ahead of it. No run of the target
-  has timed that change, because the machine ended the three later runs for
-  lack of memory.
+- ``make synth-top`` fails. With the bx reset registered in the top, the
+  layout estimate meets 384 MHz with 1 ps to spare, and no path starts at
+  the bx reset input any more, but the synthesis timing misses that clock by
+  144.6 ps (total negative slack 2,566 ps, 40 MHz met with 1,565 ps to
+  spare). Of the 43 failing endpoints, the worst are the head and entry
+  registers of the trigger queue, reached from bit 83 of the matcher's input
+  register (-144.6 ps to the head, about -75 ps to each entry), and three
+  entry bits of the last merge level, reached from an end-of-column read
+  pointer (-4.1 ps). The run was taken before the last change to the trigger
+  matcher, whose unit synthesis moved its worst slack from +62.7 ps to
+  +39.1 ps (``make synth-unit UNIT=oq_trigger``). The earlier miss on the
+  sorter's free pools is gone after the change to their staging update.
 - ``make coverage`` has not completed a full run, so it has no figure, fails,
   and is not a step of ``make ci``. On the shared machine, at load averages of 20 to 86, the unit models
   took 30 to 453 s of CPU each (2,133 s for 22 of the 28) but up to an hour
