@@ -402,3 +402,56 @@ fixed in the RTL, and the table names the test that covers it.
      - The models of the tests that carry the upset probes have no
        hierarchical block.
      - ``top_upset``, ``top_counter_resets`` under Verilator
+
+Review of the reset changes
+===========================
+
+The read-out of the end-of-column buffer at a bx reset, the drop of records
+before the first crossing record after a periphery reset, the matcher's
+truncation against that record and the registered bx reset were reviewed by
+a reviewer who had no part in them. The review read the code, the changes
+and the interface, and ran nothing. It worked through a second bx reset
+during the read-out, a bx reset with the periphery stalled and a periphery
+reset after it, the Gray pointers during the drain, an acknowledge cut by a
+periphery reset, the flush walk, the matcher's first-record flag and a
+one-copy upset of the reset register, and found no fault there. The faults
+it found are given below. None is fixed yet, and each is listed among the
+known issues.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 30 28
+
+   * - No.
+     - Failing case
+     - Severity
+     - Change
+     - Covered by
+   * - 25
+     - A bx reset is followed by a periphery reset alone before the end of
+       column reopens. The periphery reset clears the time-base number,
+       while the start queue, the pending gap and the flushed entries keep
+       the number of the time base before the bx reset. A kept record whose
+       crossing falls after the periphery's first crossing record then
+       carries the current number and leaves with a label of the current
+       time base, uncounted.
+     - serious
+     - None yet. The proposed change clears the time-base number only while
+       both resets are asserted, as the end of column's kept state is, so
+       that a kept record carries a number without a boundary and is dropped
+       and counted.
+     - no test yet
+   * - 26
+     - The three copies of the time-base number take their reset from one
+       synchronizer of the periphery reset, so a single upset in it clears
+       the number without a counted mismatch.
+     - moderate
+     - None yet. The proposed change votes the reset of the number.
+     - no test yet
+   * - 27
+     - A packet that finds the start queue full is dropped into the pending
+       gap even in the cycle in which the queue writes its head and frees a
+       slot.
+     - minor
+     - None yet. The loss is counted.
+     - no test yet

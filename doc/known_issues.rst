@@ -161,6 +161,19 @@ Coverage limits
 Weaknesses found by reasoning
 =============================
 
+- A bx reset followed by a periphery reset alone before the end of column
+  reopens can send a kept record of the older time base with a label of the
+  current one, without a count. The periphery reset clears the time-base
+  number, while the start queue, the pending gap and the entries flushed
+  from the buffer keep the number of the time base before the bx reset, so
+  the two can alias. Found by review (design review, case 25) and not yet
+  fixed or tested.
+- The three copies of the time-base number take their reset from one
+  synchronizer of the periphery reset, so a single upset in it clears the
+  number without a counted mismatch (design review, case 26).
+- A packet that finds the start queue full is dropped into the pending gap
+  even in the cycle in which the queue frees a slot. The loss is counted
+  (design review, case 27).
 - The router warns, when it reads the fast-corner models of the RAM macros
   and of the column abstract in ``make pnr-oq_top``, that a library of the
   same name was read before, since each macro's library has one name at both
