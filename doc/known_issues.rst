@@ -25,17 +25,16 @@ on it.
 Missed targets
 ==============
 
-- The CI run (``make ci``) takes longer than its ten-minute aim. The last
-  run of ``.ci/run`` took 901 s on 8 cores with no other work on the
-  machine, and the one before it 1,117 s beside other work, within the
-  twenty minutes asked of it. In the latter run the longest chains were the
-  default build's model (column library and model ready after about 280 s)
-  followed by ``top_matrix_config_sample`` (498 s) and ``top_peak``
-  (417 s), and the models of the builds that run short tests only, which
-  are built at a lower priority and were ready after 631 to 728 s. The
-  proofs joined ``make ci`` after that run, and CI has not been timed with
-  them. ``make formal`` took 585 s with 3 jobs on the shared machine at a
-  load average of 35 to 45, of which ``formal-trigger`` took 528 s.
+- ``make ci`` takes longer than its aim of half an hour. The last run of
+  ``.ci/run``, on a fresh clone with no other work on the machine, took
+  2,085 s on 8 cores with the proofs included. The test step set the time
+  (2,084 s). The proofs took 471 s, lint 320 s, the mutants 725 s and the
+  elaboration check 187 s beside it, in that order. The models of the
+  builds that run short tests only are built at a lower priority and were
+  ready after 671 to 1,062 s (the 2 x 4 build last), and the longest runs
+  were ``top_peak`` (549 s), ``top_matrix_config_sample`` (540 s) and
+  ``top_trigger_latency_buffer`` (479 s, after the window-64 model at
+  671 s). ``make coverage`` is not yet a step of it.
 - ``make synth-top`` fails. With the bx reset registered in the top, the
   layout estimate meets 384 MHz with 1 ps to spare, and no path starts at
   the bx reset input any more, but the synthesis timing misses that clock by
