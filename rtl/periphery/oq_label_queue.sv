@@ -411,7 +411,7 @@ module oq_label_queue
   end
 
   /* verilator lint_off UNUSEDSIGNAL */
-  // The restart mark of a chosen boundary is not needed
+  // Not every field of the chosen boundaries is needed
   boundary_t lookup_base;
   boundary_t release_base;
   boundary_t oldest_base;
