@@ -197,43 +197,38 @@ module oq_trigger_queue
   // Coverage
   // ---------------------------------------------------------------------------
 
+  // Entry queued between the pointer and the tail
+  function automatic logic queued_from(logic [INDEX_W-1:0] index, pointer_t first, pointer_t last);
+    logic [INDEX_W-1:0] position;
+    position = index - first[INDEX_W-1:0];
+    return PTR_W'(position) < PTR_W'(last - first);
+  endfunction
+
+  // Window of the entry holds the crossing
+  function automatic logic window_holds(oq_time_t start, logic [3:0] width, oq_time_t crossing);
+    oq_time_t offset;
+    offset = crossing - start;
+    return (offset[TIME_W-1:4] == '0) && (offset[3:0] < width);
+  endfunction
+
   // Every held entry is compared in parallel. Entries already served can no
   // longer match, because their windows end before the released crossing.
-  logic [PENDING-1:0] held;
-  logic [PENDING-1:0] covers;
-
-  always_comb begin
-    for (int index = 0; index < PENDING; index++) begin
-      logic     [INDEX_W-1:0] position;
-      oq_time_t               offset;
-      position = INDEX_W'(index) - state_r.retire[INDEX_W-1:0];
-      held[index] = PTR_W'(position) < PTR_W'(state_r.tail - state_r.retire);
-      offset = i_check_crossing - entry_r[index].start;
-      covers[index] = held[index] && (offset[TIME_W-1:4] == '0)
-                   && (offset[3:0] < entry_r[index].width);
-    end
-  end
-
-  assign o_covered = covers != '0;
-
   // A freed entry that a window still to be served covers was lost to that
   // window's truncation. Only a raised latency puts such a window behind the
   // head's.
-  logic [PENDING-1:0] unserved;
+  logic [PENDING-1:0] covers;
   logic [PENDING-1:0] drop_covers;
 
   always_comb begin
     for (int index = 0; index < PENDING; index++) begin
-      logic     [INDEX_W-1:0] position;
-      oq_time_t               offset;
-      position = INDEX_W'(index) - state_r.serve[INDEX_W-1:0];
-      unserved[index] = PTR_W'(position) < PTR_W'(state_r.tail - state_r.serve);
-      offset = i_drop_crossing - entry_r[index].start;
-      drop_covers[index] = unserved[index] && (offset[TIME_W-1:4] == '0)
-                        && (offset[3:0] < entry_r[index].width);
+      covers[index] = queued_from(INDEX_W'(index), state_r.retire, state_r.tail)
+                   && window_holds(entry_r[index].start, entry_r[index].width, i_check_crossing);
+      drop_covers[index] = queued_from(INDEX_W'(index), state_r.serve, state_r.tail)
+                        && window_holds(entry_r[index].start, entry_r[index].width, i_drop_crossing);
     end
   end
 
+  assign o_covered      = covers != '0;
   assign o_drop_covered = drop_covers != '0;
 
   // ---------------------------------------------------------------------------
