@@ -288,6 +288,7 @@ package oq_tb_env_pkg;
     bit reset_risk;
     bit delivered;
     bit measured;
+    bit withdrawn;
     int sp;
     int column;
 
@@ -376,6 +377,11 @@ package oq_tb_env_pkg;
     int              time_base;
     oq_label_history history;
 
+    // Latest periphery reset and counter clears, for the loss balance
+    int              periphery_reset_crossing;
+    int              bx_clear_crossing;
+    int              periphery_clear_crossing;
+
     // Hits
     oq_hit   hits[$];
     oq_hit   pixel_hits[int][$];
@@ -414,6 +420,10 @@ package oq_tb_env_pkg;
       bx_reset_crossing    = NO_CROSSING;
       time_base            = 0;
       history              = new();
+
+      periphery_reset_crossing = NO_CROSSING;
+      bx_clear_crossing        = NO_CROSSING;
+      periphery_clear_crossing = NO_CROSSING;
     endfunction
 
     function longint group_key(int sp, int crossing);
@@ -632,8 +642,16 @@ package oq_tb_env_pkg;
         hits[i].reset_risk = 1;
       end
       periphery_generation++;
-      periphery_timed = 0;
-      epoch           = 0;
+      periphery_timed          = 0;
+      epoch                    = 0;
+      periphery_reset_crossing = next_crossing;
+    endfunction
+
+    // A write to COUNTER_CLEAR, bit 0 for the bx counters and bit 1 for the
+    // periphery counters
+    function void counters_cleared(bit bx_side, bit periphery_side);
+      if (bx_side) bx_clear_crossing = next_crossing;
+      if (periphery_side) periphery_clear_crossing = next_crossing;
     endfunction
 
     function void mark_recent_at_risk(int window);
@@ -931,6 +949,7 @@ package oq_tb_env_pkg;
       longint sorter_gap_packets;
       int     printed;
       bit     sure;
+      bit     sent;
 
       missing_total   = 0;
       missing_at_risk = 0;
@@ -951,7 +970,10 @@ package oq_tb_env_pkg;
           continue;
         end
         sure = 0;
+        sent = 0;
         foreach (model.groups[key].members[i]) begin
+          if (model.groups[key].members[i].withdrawn) continue;
+          sent = 1;
           if (model.groups[key].members[i].delivered) continue;
           missing_all[model.groups[key].column]++;
           missing_total++;
@@ -970,7 +992,7 @@ package oq_tb_env_pkg;
                      model.groups[key].members[i].sprint(cfg));
           end
         end
-        if (model.groups[key].packets == 0) begin
+        if (sent && model.groups[key].packets == 0) begin
           groups_lost_all[model.groups[key].column]++;
           if (sure) groups_lost_sure[model.groups[key].column]++;
         end
@@ -1029,7 +1051,8 @@ package oq_tb_env_pkg;
 
     // Hits of crossings first to last, with those missing split into the
     // ones a busy rule or a reset excuses and the rest. Those that a reset
-    // excuses are also given apart.
+    // excuses are also given apart. A withdrawn hit was only a candidate of
+    // the model and was never sent.
     function void hit_balance(int first, int last, ref longint sent, ref longint delivered,
                               ref longint excused, ref longint unexcused, ref longint reset_excused);
       sent          = 0;
@@ -1039,6 +1062,7 @@ package oq_tb_env_pkg;
       reset_excused = 0;
       foreach (model.hits[i]) begin
         if (model.hits[i].crossing < first || model.hits[i].crossing > last) continue;
+        if (model.hits[i].withdrawn) continue;
         sent++;
         if (model.hits[i].delivered) begin
           delivered++;

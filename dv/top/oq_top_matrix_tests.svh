@@ -376,18 +376,34 @@ class matrix_tasks;
   endfunction
 
   // Exactly one of two candidate sequences, one crossing apart, was delivered
-  // whole, and nothing of the other
+  // whole, and nothing of the other. The hits of the other are then taken
+  // out of the model's balance, because they were never sent.
   static function automatic void mtx_check_candidates(string what, int first_index, int per_candidate);
-    int seen[2];
+    int        seen[2];
+    int        unsent;
+    int        base;
+    oq_hit     hit;
+    test_hit_t candidate;
     seen = '{0, 0};
     for (int c = 0; c < 2; c++) begin
       for (int i = 0; i < per_candidate; i++) seen[c] += test_hits[first_index + c * per_candidate + i].seen;
     end
-    if (!((seen[0] == per_candidate && seen[1] == 0) || (seen[1] == per_candidate && seen[0] == 0)))
+    if (!((seen[0] == per_candidate && seen[1] == 0) || (seen[1] == per_candidate && seen[0] == 0))) begin
       test_fail($sformatf("%s: %0d and %0d of %0d hits of the two candidate starts delivered", what, seen[0],
                           seen[1], per_candidate));
-    else
-      $display("%s: START taken at the %s edge at or after the SCL fall", what, seen[0] != 0 ? "fifth" : "sixth");
+      return;
+    end
+    $display("%s: START taken at the %s edge at or after the SCL fall", what, seen[0] != 0 ? "fifth" : "sixth");
+
+    unsent = (seen[0] != 0) ? 1 : 0;
+    base   = model.next_crossing - model.next_internal;
+    for (int i = 0; i < per_candidate; i++) begin
+      candidate = test_hits[first_index + unsent * per_candidate + i];
+      hit       = model.find_hit(candidate.row * TEST_COLS + candidate.col, base + candidate.crossing);
+      if (hit == null) test_fail($sformatf("%s: candidate hit of pixel (%0d,%0d) missing from the model", what,
+                                           candidate.row, candidate.col));
+      else hit.withdrawn = 1;
+    end
   endfunction
 endclass
 

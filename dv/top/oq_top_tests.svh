@@ -46,6 +46,10 @@ localparam int          TEST_PER_LOSS_COUNTERS      = 2;
 // the truncation losses in three transfers, with margin
 localparam int TEST_BALANCE_CYCLES = 17000;
 
+// Crossings from a COUNTER_CLEAR seen on the bus to the first hit that the
+// cleared counters are sure to cover
+localparam int TEST_CLEAR_MARGIN = 16;
+
 // Crossings from a packet's crossing to its delivery, with margin: sort
 // window, column service, lane training and receiver lock.
 localparam int TEST_DRAIN = TEST_WINDOW + TEST_STATIONS + 200;
@@ -88,6 +92,7 @@ typedef struct {
 oq_fastcmd_model test_decoder = new();
 
 bit         test_exclusive;
+bit         test_balanced;
 int         test_errors;
 int         test_generation;
 int         test_crossing;
@@ -339,6 +344,7 @@ class directed_tasks;
     string        source;
     longint       start_queue_hits;
 
+    test_balanced    = 1;
     start_queue_hits = (first > 0) ? longint'(TEST_SP_COLUMNS) * 4 * (4 * TEST_SP_COLS) : 0;
     scoreboard.hit_balance(first, model.next_crossing, sent, delivered, excused, unexcused, reset_excused);
     test_read_totals(test_totals_from_columns(), totals);
@@ -397,6 +403,75 @@ class directed_tasks;
       else
         $display("  totals equal the sums of the %0d columns' counters", TEST_SP_COLUMNS);
     end
+  endtask
+
+  // Balance at the end of every test that excused a missing hit and did
+  // not call test_balance. It is exact when the counters have counted every
+  // hit of the run and nothing else, that is with no reset of either domain
+  // and no clear after the first hit. Otherwise it starts at the last bx
+  // reset or clear and is a bound: the missing hits that no reset excuses,
+  // whether a busy rule excused them or not, must not exceed the counted
+  // losses.
+  static task automatic test_close_balance(string what);
+    test_totals_t totals;
+    longint       sent;
+    longint       delivered;
+    longint       excused;
+    longint       unexcused;
+    longint       reset_excused;
+    longint       counted;
+    longint       missing;
+    int           first;
+    bit           exact;
+
+    if (test_balanced) return;
+    scoreboard.hit_balance(0, model.next_crossing, sent, delivered, excused, unexcused, reset_excused);
+    if (excused == 0) begin
+      $display("%s: no missing hit excused, no closing balance", what);
+      return;
+    end
+
+    first = 0;
+    if (model.bx_reset_crossing != NO_CROSSING) first = model.bx_reset_crossing;
+    if (model.bx_clear_crossing != NO_CROSSING && model.bx_clear_crossing + TEST_CLEAR_MARGIN > first)
+      first = model.bx_clear_crossing + TEST_CLEAR_MARGIN;
+    if (model.periphery_clear_crossing != NO_CROSSING && model.periphery_clear_crossing + TEST_CLEAR_MARGIN > first)
+      first = model.periphery_clear_crossing + TEST_CLEAR_MARGIN;
+    exact = (model.bx_reset_crossing == NO_CROSSING && model.periphery_reset_crossing == NO_CROSSING);
+    foreach (model.hits[i]) begin
+      if (!model.hits[i].withdrawn && model.hits[i].crossing < first) exact = 0;
+    end
+
+    // The test's own budget ends with its checks
+    i2c.set_rate(1000);
+    if (watchdog_bx < bx_cycles + TEST_BALANCE_CYCLES) watchdog_bx = bx_cycles + TEST_BALANCE_CYCLES;
+    $display("%s: closing balance, %0d missing hits excused in the run", what, excused);
+    if (exact) begin
+      test_balance(what, 0, 1);
+      return;
+    end
+
+    scoreboard.hit_balance(first, model.next_crossing, sent, delivered, excused, unexcused, reset_excused);
+    test_read_totals(0, totals);
+    counted = totals.lost_hits + totals.overflow_hits + totals.per_lost_hits;
+    missing = sent - delivered;
+    $display("%s: loss balance of the whole matrix from crossing %0d (bound, chip-wide totals)", what, first);
+    $display("  hits sent                        %9d", sent);
+    $display("  delivered                        %9d", delivered);
+    $display("  TOTAL_LOST_HITS                  %9d", totals.lost_hits);
+    $display("  TOTAL_OVERFLOW_HITS              %9d  in %0d packets", totals.overflow_hits,
+             totals.overflow_packets);
+    $display("  PER_LOST_HITS                    %9d  in %0d packets", totals.per_lost_hits,
+             totals.per_lost_packets);
+    $display("  missing                          %9d  (%0d excused by a busy rule alone, %0d by a reset, %0d not excused)",
+             missing, excused - reset_excused, reset_excused, unexcused);
+    $display("  missing without a reset excuse   %9d  against %0d counted, difference %0d", missing - reset_excused,
+             counted, counted - (missing - reset_excused));
+    if (totals.truncated_packets != 0)
+      test_fail($sformatf("%s: TRUNCATED_PACKETS %0d in triggerless mode", what, totals.truncated_packets));
+    if (missing - reset_excused > counted)
+      test_fail($sformatf("%s: %0d missing hits without a reset excuse, %0d counted as lost", what,
+                          missing - reset_excused, counted));
   endtask
 
   // The output must rise no earlier than the edge of the last SYNC, and at
@@ -682,6 +757,10 @@ endtask
 
 task automatic test_balance(string what, int first, bit exact, bit check_columns = 0);
   directed_tasks::test_balance(what, first, exact, check_columns);
+endtask
+
+task automatic test_close_balance(string what);
+  directed_tasks::test_close_balance(what);
 endtask
 
 task automatic test_check_lock_time(string what);

@@ -34,6 +34,7 @@ module tb_top;
   localparam logic [15:0] ADDR_BCR_VALUE = 16'h0003;
   localparam logic [15:0] ADDR_LOCK      = 16'h0005;
   localparam logic [15:0] ADDR_UNLOCK    = 16'h0006;
+  localparam logic [15:0] ADDR_CLEAR     = 16'h3F00;
 
   // ===========================================================================
   // Signals and design
@@ -344,6 +345,7 @@ module tb_top;
       ADDR_BCR_VALUE: model.bcr_value = int'(data[13:0]);
       ADDR_LOCK:      fastcmd_model.lock_count = int'(data[7:0]);
       ADDR_UNLOCK:    fastcmd_model.unlock_count = int'(data[7:0]);
+      ADDR_CLEAR:     model.counters_cleared(data[0], data[1]);
       default: ;
     endcase
   endfunction
@@ -732,6 +734,10 @@ module tb_top;
       own = !final_checked;
       if (!final_checked) finish_own_test();
     end
+
+    // Excused hits against the counted losses, where the test did not
+    // balance them itself
+    if (!trig_test_known(name)) test_close_balance(name);
 
     errors = scoreboard.errors + harness_errors;
     if (own) begin
