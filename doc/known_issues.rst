@@ -289,7 +289,14 @@ Weaknesses found by reasoning
   A periphery reset drops the hits that the periphery holds without a count,
   so ``top_per_reset_alone`` and ``top_per_reset_after_bcr`` only check that
   the counted losses do not exceed the missing hits, and that every missing
-  hit beyond them was excused by the reset.
+  hit beyond them was excused by the reset. Every other test in triggerless
+  mode that excuses a missing hit balances at its end against
+  ``TOTAL_LOST_HITS``, ``TOTAL_OVERFLOW_HITS`` and ``PER_LOST_HITS``. The
+  balance is exact when no reset and no counter clear falls after the first
+  hit, and otherwise it starts at the last bx reset or clear and is a bound,
+  in which the missing hits that no reset excuses must not exceed the
+  counted losses. A bound cannot catch a loss counted twice, nor a hit that
+  a reset excused and that was lost without a count for another reason.
 - In trigger mode the hits outside every window are counted in
   ``TOTAL_LOST_HITS`` like any other, and the events cannot show which of
   them were lost. The trigger tests balance ``TOTAL_HITS``,
@@ -297,9 +304,6 @@ Weaknesses found by reasoning
   sent, but match the in-window hits that a busy pixel excuses against the
   counted losses as a bound: they must not exceed them, and the pixel losses
   must not exceed the hits with a busy cause that reached no event.
-- The matrix tests other than ``top_peak_counters`` (configuration, masks,
-  test pulses, counter traffic, resets and upsets) still excuse hits at risk
-  of a busy loss without matching them against the counters.
 - The matcher's unit test of mode changes (``trigger_mode_change``) runs
   without triggers, so events around a mode change are left to the top-level
   test ``top_trigger_mode_change``.
