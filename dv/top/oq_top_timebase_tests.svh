@@ -1102,6 +1102,251 @@ task automatic tb_per_reset_labels(string what);
 endtask
 
 // =============================================================================
+// Periphery reset alone before the ends of column reopen after a bx reset
+// =============================================================================
+
+// Groups of the new time base per column that reach the closed ends of
+// column before the periphery reset, fewer than a start queue holds
+localparam int TB_QUEUED = 3;
+
+// Crossings of the new time base from the bx reset to the periphery reset
+localparam int TB_PER_AFTER_BX = 30;
+
+// Feed of the held ends of column: column c takes a packet every other
+// crossing from TB_FEED_STEP * c crossings after the first fed crossing
+localparam int TB_FEED_STEP = 3;
+localparam int TB_FEED_SPAN = TB_FEED_STEP * (TEST_SP_COLUMNS - 1) + 2 * TB_FEED;
+
+// Crossing value, in the new time base, aimed at by the oldest packets that
+// the ends of column still hold at the periphery reset, and the fed packets
+// per column that the merge and the sorter input are taken to hold by then
+localparam int TB_KEPT_AIM    = 48;
+localparam int TB_KEPT_MERGED = 3;
+
+// A hold and a feed whose column c starts TB_FEED_STEP * c crossings late,
+// so that the oldest packet each end of column holds has a crossing of its
+// own. Returns when the bx reset is due, with the keys of the fed groups.
+task automatic tb_stall_staggered(int first, int stall, ref longint fed[$]);
+  int     feed_first;
+  int     station;
+  longint key;
+  for (int k = 0; k < stall + 8; k++) begin
+    for (int column = 0; column < TEST_SP_COLUMNS; column++) begin
+      station = tb_hold_station(k, column);
+      if (station >= 0) tb_group(column, station, first + k, MTX_PIXEL_BITS, 1, TB_HOLD_TOT, key);
+    end
+  end
+
+  feed_first = first + TEST_WINDOW + stall;
+  for (int column = 0; column < TEST_SP_COLUMNS; column++) begin
+    for (int i = 0; i < TB_FEED; i++) begin
+      tb_group(column, (i + column) % TEST_STATIONS, feed_first + TB_FEED_STEP * column + 2 * i, tb_few_pixels(),
+               1, TB_HOLD_TOT, key);
+      fed.push_back(key);
+    end
+  end
+  wait_bx(feed_first + TB_FEED_SPAN + TB_SETTLE - model.next_internal);
+endtask
+
+// Every end of column holds packets of the old time base in its buffer and
+// the sorter input is stalled when the bx reset comes. Groups of the new time
+// base then wait in the start queues, and a periphery reset alone follows
+// before the buffers reopen. The old time base runs past the wrap of its
+// 14-bit time first, so that the held packets carry crossing values that the
+// new time base reaches just after the periphery reset. A kept record that
+// took the number of the running time base would then be labelled as one
+// of its crossings.
+//
+// The shaped stimulus loses no hit in a pixel. The bx reset clears the bx
+// counters, so OVERFLOW_* count the flushed packets alone, and the periphery
+// reset clears PER_LOST_*, which must count the flushed packets again and
+// the queued groups of the new time base, all of crossings before the first
+// crossing record after the periphery reset. Every later group must arrive
+// with its label.
+task automatic tb_bx_then_per_reset(string what);
+  longint fed[$];
+  longint queued[$];
+  longint light[$];
+  longint key;
+  int     old_base;
+  int     stall;
+  int     first;
+  int     aim;
+  int     released;
+  int     crossing;
+  int     held[int];
+  int     kept_first[int];
+  int     fed_missing;
+  int     fed_missing_hits;
+  int     queued_missing;
+  int     queued_hits;
+  int     queued_missing_hits;
+  int     light_missing;
+  int     light_missing_hits;
+  longint lost;
+  longint overflow_packets;
+  longint overflow_hits;
+  longint total_lost;
+  longint total_overflow_packets;
+  longint total_overflow_hits;
+  longint per_lost_packets;
+  longint per_lost_hits;
+  longint old_gaps;
+  longint sent[int];
+  longint delivered[int];
+  longint total_sent;
+  longint total_delivered;
+  longint uncounted;
+  longint old_missing;
+
+  test_start();
+  scoreboard.strict_gaps = 1;
+  old_base = model.time_base;
+  test_write(TEST_ADDR_LANES, 16'd1);
+
+  // Old time base up to the wrap
+  stall = int'($ceil(real'(TB_FEED_SPAN + TB_SETTLE + TB_STALL_MARGIN) / (tb_hold_rate() - 1.0)));
+  aim   = TB_KEPT_AIM;
+  void'($value$plusargs("KEPT_AIM=%d", aim));
+  first = TEST_LABEL_MOD + aim - (TEST_WINDOW + stall + 2 * TB_KEPT_MERGED);
+  while (first < model.next_internal + 4) first += TEST_LABEL_MOD;
+  $display("%s: hold from crossing %0d of the old time base, feed from %0d, held packets aimed at crossing value %0d",
+           what, first, first + TEST_WINDOW + stall, aim);
+  wait_bx(first - 4 - model.next_internal);
+  first = model.next_internal + 4;
+  tb_stall_staggered(first, stall, fed);
+  tb_count_held(what, fed, held);
+  for (int c = 0; c < TEST_SP_COLUMNS; c++) kept_first[c] = -1;
+  foreach (fed[i]) begin
+    if (model.groups[fed[i]].packets != 0) continue;
+    crossing = model.info.exists(model.groups[fed[i]].crossing) ?
+               model.info[model.groups[fed[i]].crossing].internal % TEST_LABEL_MOD : -1;
+    if (kept_first[model.groups[fed[i]].column] < 0) kept_first[model.groups[fed[i]].column] = crossing;
+  end
+
+  // Bx reset, then groups of the new time base into the start queues
+  fastcmd.send_sync(24);
+  bx_reset(3);
+  tb_note_base();
+  for (int column = 0; column < TEST_SP_COLUMNS; column++) begin
+    for (int i = 0; i < TB_QUEUED; i++) begin
+      tb_group(column, (column + 2 * i) % TEST_STATIONS, 4 + 3 * i + column % 2, tb_few_pixels(), 1, TB_HOLD_TOT,
+               key);
+      queued.push_back(key);
+    end
+  end
+  queued_hits = 0;
+  wait_bx(TB_PER_AFTER_BX - model.next_internal);
+  foreach (queued[i]) queued_hits += model.groups[queued[i]].members.size();
+
+  // Periphery reset alone, ends of column still closed
+  per_reset(TB_PER_RESET);
+  test_epoch_restart_due = 1;
+  released = model.next_internal;
+  test_wait_periphery_ready(what);
+  $display("%s: periphery reset released at crossing %0d of the new time base, ready by %0d", what, released,
+           model.next_internal);
+  for (int c = 0; c < TEST_SP_COLUMNS; c++)
+    $display("%s: column %0d: oldest fed packet off the lanes at the bx reset has crossing value %0d", what, c,
+             kept_first[c]);
+
+  // New time base after the periphery's restart
+  tb_light(model.next_internal + 4, TEST_WINDOW + 200, light);
+  wait_bx(TEST_WINDOW + 200 + TB_SETTLE);
+  drain();
+
+  // Counters after the drain
+  test_read_counter(TB_ADDR_PER_LOST_PACKETS, per_lost_packets);
+  test_read_counter(TB_ADDR_PER_LOST_HITS, per_lost_hits);
+  total_lost             = 0;
+  total_overflow_packets = 0;
+  total_overflow_hits    = 0;
+  $display("%s: loss counters read over I2C after the drain", what);
+  $display("  column  LOST_HITS  OVERFLOW_PACKETS  OVERFLOW_HITS");
+  for (int c = 0; c < TEST_SP_COLUMNS; c++) begin
+    tb_read_losses(c, lost, overflow_packets, overflow_hits);
+    $display("  %6d  %9d  %16d  %13d", c, lost, overflow_packets, overflow_hits);
+    total_lost             += lost;
+    total_overflow_packets += overflow_packets;
+    total_overflow_hits    += overflow_hits;
+    if (lost != 0) test_fail($sformatf("%s: column %0d LOST_HITS %0d, the stimulus loses no hit", what, c, lost));
+    if (overflow_packets == 0)
+      test_fail($sformatf("%s: column %0d flushed no packet, its end of column had reopened", what, c));
+  end
+
+  // Kept hits: flushed ones counted twice, queued ones once
+  fed_missing    = tb_undelivered(fed, fed_missing_hits);
+  queued_missing = tb_undelivered(queued, queued_missing_hits);
+  light_missing  = tb_undelivered(light, light_missing_hits);
+  mtx_model_hits(0, sent, delivered);
+  total_sent      = 0;
+  total_delivered = 0;
+  foreach (sent[c]) begin
+    total_sent      += sent[c];
+    total_delivered += delivered[c];
+  end
+  uncounted   = total_sent - total_delivered - per_lost_hits - total_lost;
+  old_missing = 0;
+  foreach (model.hits[i])
+    if (model.hits[i].crossing < model.bx_reset_crossing && !model.hits[i].delivered) old_missing++;
+  $display("%s: balance of every hit", what);
+  $display("  hits sent                        %9d", total_sent);
+  $display("  delivered                        %9d", total_delivered);
+  $display("  LOST_HITS, all columns           %9d", total_lost);
+  $display("  OVERFLOW_HITS, flushed           %9d  in %0d packets", total_overflow_hits, total_overflow_packets);
+  $display("  PER_LOST_HITS                    %9d  in %0d packets", per_lost_hits, per_lost_packets);
+  $display("  queued groups of the new base    %9d  hits in %0d groups, %0d hits delivered", queued_hits,
+           queued.size(), queued_hits - queued_missing_hits);
+  $display("  fed hits of the old base missing %9d  in %0d groups", fed_missing_hits, fed_missing);
+  $display("  later groups of the new base     %9d  groups, %0d missing (%0d hits)", light.size(), light_missing,
+           light_missing_hits);
+  $display("  PER_LOST_HITS - flushed - queued %9d  (difference, 0 expected)",
+           per_lost_hits - total_overflow_hits - queued_hits);
+  $display("  PER_LOST_PACKETS - flushed - queued %6d  (difference, 0 expected)",
+           per_lost_packets - total_overflow_packets - queued.size());
+  $display("  missing and uncounted            %9d  (%0d hits of the old base missing and not flushed, which the periphery held at its reset)",
+           uncounted, old_missing - total_overflow_hits);
+
+  if (per_lost_hits != total_overflow_hits + queued_hits || per_lost_packets != total_overflow_packets + queued.size())
+    test_fail($sformatf("%s: PER_LOST_PACKETS %0d and PER_LOST_HITS %0d, flushed %0d packets of %0d hits and %0d queued groups of %0d hits",
+                        what, per_lost_packets, per_lost_hits, total_overflow_packets, total_overflow_hits,
+                        queued.size(), queued_hits));
+  if (queued_missing_hits != queued_hits)
+    test_fail($sformatf("%s: %0d of %0d queued hits of crossings before the periphery's restart delivered", what,
+                        queued_hits - queued_missing_hits, queued_hits));
+  if (total_overflow_hits > fed_missing_hits)
+    test_fail($sformatf("%s: %0d hits flushed, only %0d fed hits missing", what, total_overflow_hits,
+                        fed_missing_hits));
+  if (uncounted != old_missing - total_overflow_hits)
+    test_fail($sformatf("%s: %0d hits missing without a count, %0d hits of the old base neither delivered nor flushed",
+                        what, uncounted, old_missing - total_overflow_hits));
+  if (light_missing != 0)
+    test_fail($sformatf("%s: %0d groups of %0d hits after the periphery's restart not delivered", what,
+                        light_missing, light_missing_hits));
+
+  // No gap record of the old time base reaches a lane after the periphery
+  // reset, because each one holds kept packets
+  old_gaps = 0;
+  foreach (rx[lane]) begin
+    foreach (rx[lane].done[i]) begin
+      if (!rx[lane].done[i].gap) continue;
+      old_gaps++;
+      $display("%s: gap crossing on lane %0d, epoch %0d label %0d, column %0d, %0d packets of %0d hits", what, lane,
+               rx[lane].done[i].epoch, rx[lane].done[i].label, rx[lane].done[i].gap_column,
+               rx[lane].done[i].gap_packets, rx[lane].done[i].gap_hits);
+    end
+  end
+  if (old_gaps != 0)
+    test_fail($sformatf("%s: %0d gap crossings sent, every gap holds packets of crossings before the periphery's restart",
+                        what, old_gaps));
+  if (model.time_base != old_base + 1)
+    test_fail($sformatf("%s: %0d bx resets seen by the model, 1 driven", what, model.time_base - old_base));
+
+  scoreboard.uncovered_hits    = (per_lost_hits > 0) ? per_lost_hits : 0;
+  scoreboard.uncovered_packets = (per_lost_packets > 0) ? per_lost_packets : 0;
+endtask
+
+// =============================================================================
 // Dispatch
 // =============================================================================
 
@@ -1129,6 +1374,10 @@ class timebase_tests;
     tb_per_reset_labels(what);
   endtask
 
+  static task automatic bx_then_per_reset(string what);
+    tb_bx_then_per_reset(what);
+  endtask
+
 endclass
 
 task automatic run_timebase_test(input string name, output bit known);
@@ -1151,6 +1400,7 @@ task automatic run_timebase_test(input string name, output bit known);
     "framer_loss_bcr":      timebase_tests::framer_loss_counted(FC_BCR, "framer_loss_bcr");
     "bx_reset_eoc_held":    timebase_tests::bx_reset_eoc_held("bx_reset_eoc_held");
     "per_reset_labels":     timebase_tests::per_reset_labels("per_reset_labels");
+    "bx_then_per_reset":    timebase_tests::bx_then_per_reset("bx_then_per_reset");
     default:                known = 0;
   endcase
 endtask
