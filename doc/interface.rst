@@ -95,11 +95,14 @@ Time bases
 ----------
 
 Every bx reset starts a new time base. The time base has a 2-bit number, which
-is cleared by the periphery reset and steps by one (modulo 4) at every bx reset,
-however short. It is kept in the bx domain apart from the bx reset. The number
-travels with the data as listed below, so that every unit of the periphery
-sees every bx reset, including one whose time base sent no crossing record to
-the periphery.
+steps by one (modulo 4) at every bx reset, however short. It is kept in the bx
+domain apart from the bx reset, and it is cleared only when both resets are
+asserted together for at least four bx cycles, as at power-up. A periphery
+reset alone leaves it unchanged, as it leaves the records kept by the ends of
+column (see `End of column`_), so that a kept record of an older time base
+cannot carry the number of the running one. The number travels with the data
+as listed below, so that every unit of the periphery sees every bx reset,
+including one whose time base sent no crossing record to the periphery.
 
 =================== ====================================================
 Record              Time-base number carried
@@ -210,9 +213,11 @@ gap record of its column. The bx reset clears ``OVERFLOW_PACKETS`` and
 reset counts more packets than these counters. A packet that is dropped or
 flushed while the bx reset is asserted, such as the packet of the crossing
 before the reset when the start queue is full, is counted in the gap record
-only. When both resets are asserted together, as they must be for at
-least four bx cycles at power-up, the buffer, the start queue and the pending
-gap are cleared without a count.
+only. When both resets are asserted together for at least four bx cycles,
+as they must be at power-up, the buffer, the start queue and the pending gap
+are cleared without a count, and the time-base number is cleared. A shorter
+overlap of the two resets can clear the contents of the ends of column
+without the number, but never the number without them.
 
 Fast commands
 =============
@@ -1043,6 +1048,10 @@ the cut block. A packet that reaches an end of column in the first bx cycle
 after its buffer reopens joins the pending gap, so that the gap record is
 written first.
 
+The time-base number is not changed by a periphery reset alone. The first
+crossing record after the reset carries the number of the running time base,
+and the label history then holds boundaries of that number only.
+
 No crossing before that first crossing record is sent as a sorted, late or
 gap crossing, because a BCR or an ECR can have acted at it while the periphery
 was in reset. The framer drops the records of such crossings and counts them
@@ -1055,6 +1064,12 @@ again in ``PER_LOST_HITS``. In trigger-matched mode such packets can still
 travel inside an event, which is labelled by its trigger crossing. The
 released valid bit of the IDLE blocks stays 0 until the released-through
 crossing has reached the first crossing record.
+
+A record that an end of column kept from a time base before the running one,
+in its start queue, in its pending gap or among its flushed packets, carries
+a number of which the periphery holds no boundary after its reset. The
+framer drops it and counts it in the same way whatever its crossing, in both
+modes, so no such record reaches a lane.
 
 Bx reset alone
 --------------
@@ -1075,6 +1090,18 @@ after the periphery has read it out, so with the sorter input stalled the
 packets of the new time base join the pending gap once the start queue is
 full. The gap records count them, and the held packets reach the lanes or are
 dropped and counted by the framer as given in `Labels of older crossings`_.
+
+A periphery reset alone that follows a bx reset before the ends of column
+have reopened leaves the time-base number at that of the new time base. The
+packets kept in the start queues from the old time base (the packet of the
+crossing before the bx reset), the buffer contents flushed into the gaps and
+every gap record whose first loss belongs to the old time base carry the old
+number. The framer drops them and counts them in ``PER_LOST_PACKETS`` and
+``PER_LOST_HITS``, a gap record with its own packet and hit counts, and none
+of them reaches a lane with a label. The kept packets of the new time base are
+sent with their labels when their crossings are at or after the first
+crossing record after the periphery reset, and are dropped and counted
+otherwise.
 
 The crossings still held are drained in at most ``SORT_WINDOW`` + P + 40
 periphery cycles after the first crossing record of the new time base reaches
