@@ -2,6 +2,7 @@ rtl/common/oq_assert_start.sv
 rtl/common/oq_voter.sv
 rtl/common/oq_tmr_reg.sv
 rtl/common/oq_sync.sv
+rtl/common/oq_tmr_reset_sync.sv
 rtl/macros/oq_macro_model.sv
 rtl/macros/fakeram7_2048x39.sv
 rtl/macros/fakeram7_256x256.sv

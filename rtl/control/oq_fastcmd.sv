@@ -305,25 +305,41 @@ module oq_fastcmd
   // Time-base number
   // ---------------------------------------------------------------------------
 
-  // The number counts bx resets, so it is kept apart from the bx reset and
-  // cleared by the periphery reset, brought over to the bx clock. That
-  // synchronizer has no reset of its own and settles two bx cycles after
-  // power-up, well inside the periphery reset.
-  logic        per_rst_n;
-  base_state_t base_q;
-  base_state_t base_nxt;
-  logic        base_mismatch;
+  // The number counts bx resets, so it is kept through the bx reset. It is
+  // also kept through a periphery reset alone, as the start queues and gaps
+  // of the ends of column are, so that a kept record cannot take the number
+  // of a later time base. Only an overlap of both resets clears it, after
+  // CLEAR_OVERLAP cycles. An end of column clears its kept state after one
+  // cycle of overlap seen through its own synchronizer, which can resolve up
+  // to two cycles apart from this one, so the number never goes without it.
+  localparam int CLEAR_OVERLAP = 3;
 
-  oq_sync #(
-      .WIDTH      (1),
-      .STAGES     (2),
-      .RESET_VALUE(1'b0)
+  logic                     per_rst_n;
+  logic                     per_rst_mismatch;
+  logic                     both_reset;
+  logic [CLEAR_OVERLAP-2:0] overlap_r;
+  logic                     base_rst_n;
+  base_state_t              base_q;
+  base_state_t              base_nxt;
+  logic                     base_mismatch;
+
+  oq_tmr_reset_sync #(
+      .STAGES(2)
   ) u_per_rst_sync (
-      .i_clk  (i_clk),
-      .i_rst_n(1'b1),
-      .i_d    (i_per_rst_n),
-      .o_q    (per_rst_n)
+      .i_clk     (i_clk),
+      .i_d       (i_per_rst_n),
+      .o_q       (per_rst_n),
+      .o_mismatch(per_rst_mismatch)
   );
+
+  assign both_reset = !i_rst_n && !per_rst_n;
+
+  // Overlap history, settled like the synchronizer inside the power-up reset
+  always_ff @(posedge i_clk) begin
+    overlap_r <= {overlap_r[CLEAR_OVERLAP-3:0], both_reset};
+  end
+
+  assign base_rst_n = !(both_reset && (&overlap_r));
 
   // Steps in the first cycle of every bx reset
   always_comb begin
@@ -340,7 +356,7 @@ module oq_fastcmd
       .SELF_CORRECT(1'b1)
   ) u_base (
       .i_clk     (i_clk),
-      .i_rst_n   (per_rst_n),
+      .i_rst_n   (base_rst_n),
       .i_load    (1'b1),
       .i_d       (base_nxt),
       .o_q       (base_q),
@@ -437,7 +453,7 @@ module oq_fastcmd
       o_upset <= 1'b0;
     end else begin
       o_upset <= crossing_mismatch || align_mismatch || sequence_mismatch || base_mismatch
-               || restart_mismatch || cal_mismatch;
+               || per_rst_mismatch || restart_mismatch || cal_mismatch;
     end
   end
 
@@ -498,6 +514,14 @@ module oq_fastcmd
   a_commands_only_locked :
   assert property (p_commands_only_locked)
   else $error("oq_fastcmd: command taken while unlocked");
+
+  // A periphery reset alone neither steps nor clears the number
+  property p_base_kept;
+    @(posedge i_clk) disable iff (!$sampled(i_rst_n) || !i_rst_n) $past(i_rst_n) |-> $stable(o_base);
+  endproperty
+  a_base_kept :
+  assert property (p_base_kept)
+  else $error("oq_fastcmd: time-base number changed outside a bx reset");
 `endif
 
 endmodule

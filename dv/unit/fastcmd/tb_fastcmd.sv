@@ -141,6 +141,7 @@ module tb_fastcmd;
   int               upset_pulses;
   int               cal_upsets_high;
   int               cal_upsets_low;
+  int               sync_upsets;
 
   // Symbol counts summed from the increment strobes, as the counter bank does
   logic      [31:0] corrected_count;
@@ -417,7 +418,7 @@ module tb_fastcmd;
   task automatic inject_upset();
     int which;
     int waited;
-    which = $urandom_range(0, 6);
+    which = $urandom_range(0, 7);
     @(negedge clk);
     if (which == 6) begin
       waited = 0;
@@ -442,6 +443,9 @@ module tb_fastcmd;
       2: force u_dut.u_sequence.copy0_r = upset_sequence;
       3: force u_dut.u_base.copy1_r = upset_base;
       4: force u_dut.u_restart.copy2_r = upset_restart;
+      7: begin
+        inject_sync_upset();
+      end
       default: begin
         force u_dut.u_cal.copy0_r = upset_cal;
         cal_upsets_high += int'(cal === 1'b1);
@@ -461,6 +465,19 @@ module tb_fastcmd;
     release u_dut.u_base.copy1_r;
     release u_dut.u_restart.copy2_r;
     release u_dut.u_cal.copy0_r;
+    release u_dut.u_per_rst_sync.u_sync1.stage_r[0];
+    release u_dut.u_per_rst_sync.u_sync1.stage_r[1];
+  endtask
+
+  // One stage of one copy of the periphery-reset synchronizer reads reset.
+  // The number must keep its value and the upset must be counted.
+  task automatic inject_sync_upset();
+    sync_upsets++;
+    if ($urandom_range(0, 1) == 0) begin
+      force u_dut.u_per_rst_sync.u_sync1.stage_r[0] = 1'b0;
+    end else begin
+      force u_dut.u_per_rst_sync.u_sync1.stage_r[1] = 1'b0;
+    end
   endtask
 
   task automatic inject_upsets(int count);
@@ -808,6 +825,57 @@ module tb_fastcmd;
   endtask
 
   // ---------------------------------------------------------------------------
+  // Directed: periphery reset alone
+  // ---------------------------------------------------------------------------
+
+  // The number is kept through a periphery reset alone, while records flow
+  // and after a bx reset, and through a periphery reset that overlaps a bx
+  // reset for one cycle only. The number is checked every cycle against the
+  // model, which steps it at each bx reset and clears it only at an overlap
+  // of four cycles.
+  int per_resets_alone;
+  int base_kept_nonzero;
+
+  task automatic periphery_pulse(int delay, int length);
+    repeat (delay) @(negedge clk);
+    per_rst_n = 1'b0;
+    repeat (length) @(negedge clk);
+    per_rst_n = 1'b1;
+    per_resets_alone++;
+    base_kept_nonzero += int'(m_base != '0);
+  endtask
+
+  task automatic periphery_reset_alone();
+    lock_count   = 8'd2;
+    unlock_count = 8'd4;
+    bcr_value    = 14'd7;
+
+    for (int pass = 0; pass < 4; pass++) begin
+      stream_clear(pass);
+      repeat (4) push_symbol(CMD_SYNC);
+      repeat (30) begin
+        push_symbol(CMD_TRIGGER);
+        push_idles(2);
+      end
+      apply_reset(2);
+      fork
+        drive_stream(4);
+        periphery_pulse(10 + 5 * pass, 1 + 6 * pass);
+      join
+    end
+
+    // One cycle of overlap
+    stream_clear(0);
+    repeat (4) push_symbol(CMD_SYNC);
+    push_idles(40);
+    fork
+      apply_reset(4);
+      periphery_pulse(2, 1);
+    join
+    drive_stream(4);
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Random: errors, slips, unlock and relock, resets
   // ---------------------------------------------------------------------------
 
@@ -899,6 +967,7 @@ module tb_fastcmd;
     isolated_commands();
     labels_and_events();
     unlock_and_relock();
+    periphery_reset_alone();
     for (int run = 0; run < RANDOM_RUNS; run++) begin
       random_stream(run);
     end
@@ -913,6 +982,11 @@ module tb_fastcmd;
         seen_restart_held == 0 || seen_base_step < 4 || cal_upsets_high == 0 || cal_upsets_low == 0) begin
       fail("a scenario was not reached");
     end
+    if (sync_upsets == 0 || per_resets_alone < 3 || base_kept_nonzero == 0) begin
+      fail("a periphery-reset scenario was not reached");
+    end
+    $display("periphery resets alone %0d, with a nonzero number %0d, synchronizer upsets %0d",
+             per_resets_alone, base_kept_nonzero, sync_upsets);
     $display("locks %0d unlocks %0d moves %0d corrected %0d dropped %0d/%0d", seen_lock,
              seen_unlock, seen_move, seen_corrected, seen_dropped_locked, seen_dropped_unlocked);
     $display("triggers %0d BCR %0d ECR %0d CAL %0d", seen_trigger, seen_bcr, seen_ecr, seen_cal);
