@@ -355,13 +355,19 @@ module oq_eoc
   logic [HITS_W-1:0]  start_hits;
   logic [START_W-1:0] start_tail;
   logic               start_full;
+  logic               start_open;
 
   assign start_entry = start_r[start_head];
   assign start_hits  = hit_count(start_entry.packet.hitmap);
   assign start_tail  = start_head + START_W'(start_count);
   assign start_full  = (start_count == (START_W + 1)'(START_DEPTH));
-  assign start_push  = (starting || !i_bx_rst_n) && bus_valid_r && !start_full;
+  assign start_open  = starting || !i_bx_rst_n;
   assign write_start = starting && fifo_wr_ready && !walking && (start_count != '0);
+
+  // A full queue takes the packet into the slot that its head write frees in
+  // the same cycle. The buffer's ready reaches the push through the head
+  // write alone, as it reaches the buffer through the packet write.
+  assign start_push  = start_open && bus_valid_r && (!start_full || write_start);
 
   always_comb begin
     start_head_nxt  = start_head + START_W'(write_start);
@@ -445,6 +451,14 @@ module oq_eoc
   a_start_bound :
   assert property (p_start_bound)
   else $error("oq_eoc: start queue beyond its depth");
+
+  property p_push_into_freed_slot;
+    @(posedge i_bx_clk) disable iff (!$sampled(i_bx_rst_n) || !i_bx_rst_n)
+    bus_valid_r && start_open && write_start |-> take_packet;
+  endproperty
+  a_push_into_freed_slot :
+  assert property (p_push_into_freed_slot)
+  else $error("oq_eoc: packet dropped while the start queue freed a slot");
 
   property p_gap_waits_for_packet;
     @(posedge i_bx_clk) disable iff (!$sampled(i_bx_rst_n) || !i_bx_rst_n)

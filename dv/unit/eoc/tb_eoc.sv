@@ -287,17 +287,25 @@ module tb_eoc;
   // Resets
   // ---------------------------------------------------------------------------
 
-  // Time-base number as the top steps it, in the first cycle of a bx reset
+  // Time-base number as the top steps it, in the first cycle of a bx reset,
+  // cleared only while both resets are asserted
   bit base_running = 1'b0;
 
   always @(posedge bx_clk) begin
-    if (!per_rst_n) begin
+    if (!per_rst_n && !bx_rst_n) begin
       base         <= '0;
       base_running <= 1'b0;
     end else begin
       base_running <= bx_rst_n;
       if (!bx_rst_n && base_running) base <= base + 1'b1;
     end
+  end
+
+  // Drops while the buffer is open, sampled between edges
+  int drops_while_open = 0;
+
+  always @(negedge bx_clk) begin
+    if (bx_rst_n && u_dut.fifo_wr_open && overflow_packets_inc) drops_while_open++;
   end
 
   // Watchdog
@@ -548,6 +556,29 @@ module tb_eoc;
       end
     end
     drain("start queue");
+
+    // A full start queue takes the packet due in each cycle in which it
+    // writes its head, from the reopening on, so no packet is dropped while
+    // the buffer is open
+    for (int length = 1; length <= 3; length++) begin
+      bus_load   = 100;
+      ready_load = 0;
+      run(EOC_DEPTH + 4);
+      bx_reset(length);
+      run(12);
+      if (u_dut.start_count != 3'(4)) fail("start queue not full under the stall");
+      drops_while_open = 0;
+      ready_load = 100;
+      wait_open();
+      run(40);
+      bus_load = 0;
+      run(10);
+      if (drops_while_open != 0) begin
+        fail($sformatf("%0d packets dropped beside a full start queue writing its head",
+                       drops_while_open));
+      end
+      drain($sformatf("start queue freed under load %0d", length));
+    end
 
     // bx reset while the read side is stalled with the buffer full and a gap
     // pending. The buffer is read out under its old time base once the read
