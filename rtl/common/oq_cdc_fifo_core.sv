@@ -87,23 +87,26 @@ module oq_cdc_fifo_core #(
   // When the read side drains at a write reset, the write session is kept
   // through that reset and cleared only while both sides are in reset, as at
   // power-up. A flush after a read reset during the drain is then counted.
+  // The read reset is voted, because an upset in a single synchronizer would
+  // clear the kept session during a write reset without a count.
+  logic rd_rst_mismatch;
+
   if (DRAIN_AT_WRITE_RESET) begin : g_keep_session
     logic rd_rst_wr_n;
 
-    oq_sync #(
-      .WIDTH      (1),
-      .STAGES     (2),
-      .RESET_VALUE(1'b0)
+    oq_tmr_reset_sync #(
+      .STAGES(2)
     ) u_rd_rst_sync (
-      .i_clk  (i_wr_clk),
-      .i_rst_n(1'b1),
-      .i_d    (i_rd_rst_n),
-      .o_q    (rd_rst_wr_n)
+      .i_clk     (i_wr_clk),
+      .i_d       (i_rd_rst_n),
+      .o_q       (rd_rst_wr_n),
+      .o_mismatch(rd_rst_mismatch)
     );
 
     assign wr_session_rst_n = i_wr_rst_n || rd_rst_wr_n;
   end else begin : g_own_session
     assign wr_session_rst_n = i_wr_rst_n;
+    assign rd_rst_mismatch  = 1'b0;
   end
 
   oq_cdc_side #(
@@ -181,7 +184,7 @@ module oq_cdc_fifo_core #(
   assign o_wr_restart    = flush.restart;
   assign o_wr_flushed    = flush.flushed;
   assign o_wr_flush_addr = flush.address;
-  assign o_wr_mismatch   = side_mismatch || flush_mismatch;
+  assign o_wr_mismatch   = side_mismatch || flush_mismatch || rd_rst_mismatch;
   assign o_wr_peek_data  = mem[i_wr_peek_addr];
 
   // ---------------------------------------------------------------------------

@@ -58,21 +58,20 @@ module oq_eoc
 
   // The start queue, the pending gap and the flush walk are kept through a
   // bx reset, so that nothing held there is lost. They are cleared only
-  // while both domains are in reset, as at power-up. The synchronizer output
-  // is combined without a register, so that an upset there acts only inside
-  // a bx reset.
+  // while both domains are in reset, as at power-up. The periphery reset is
+  // voted, because a single synchronizer upset inside a bx reset would clear
+  // them without a count.
   logic per_rst_bx_n;
+  logic per_rst_mismatch;
   logic hold_rst_n;
 
-  oq_sync #(
-    .WIDTH      (1),
-    .STAGES     (2),
-    .RESET_VALUE(1'b0)
+  oq_tmr_reset_sync #(
+    .STAGES(2)
   ) u_per_rst_sync (
-    .i_clk  (i_bx_clk),
-    .i_rst_n(1'b1),
-    .i_d    (i_per_rst_n),
-    .o_q    (per_rst_bx_n)
+    .i_clk     (i_bx_clk),
+    .i_d       (i_per_rst_n),
+    .o_q       (per_rst_bx_n),
+    .o_mismatch(per_rst_mismatch)
   );
 
   assign hold_rst_n = i_bx_rst_n || per_rst_bx_n;
@@ -410,7 +409,7 @@ module oq_eoc
   // Counter increments
   // ---------------------------------------------------------------------------
 
-  assign o_upset = fifo_mismatch || control_mismatch;
+  assign o_upset = fifo_mismatch || control_mismatch || per_rst_mismatch;
 
   // A flushed gap record was counted when its packets were dropped
   logic walk_packet;

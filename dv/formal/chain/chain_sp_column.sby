@@ -6,7 +6,7 @@ depth 2
 smtbmc bitwuzla
 
 [script]
-read_slang -I . -D SYNTHESIS -D OQ_N_COLS=32 -D OQ_N_ROWS=32 -D OQ_SP_COLS=2 -D COLUMN_ONLY -D FREE_CROSSING -D INVARIANTS -D LOSS_COUNT oq_pkg.sv oq_voter.sv oq_tmr_reg.sv oq_sync.sv oq_tmr_src.sv oq_tmr_sync.sv oq_cdc_side.sv oq_cdc_fifo_core.sv oq_eoc.sv oq_merge_node.sv oq_merge.sv oq_pixel.sv oq_superpixel.sv oq_token_ring.sv oq_column.sv fv_chain_sp.sv --top fv_chain_sp
+read_slang -I . -D SYNTHESIS -D OQ_N_COLS=32 -D OQ_N_ROWS=32 -D OQ_SP_COLS=2 -D COLUMN_ONLY -D FREE_CROSSING -D INVARIANTS -D LOSS_COUNT oq_pkg.sv oq_voter.sv oq_tmr_reg.sv oq_sync.sv oq_tmr_reset_sync.sv oq_tmr_src.sv oq_tmr_sync.sv oq_cdc_side.sv oq_cdc_fifo_core.sv oq_eoc.sv oq_merge_node.sv oq_merge.sv oq_pixel.sv oq_superpixel.sv oq_token_ring.sv oq_column.sv fv_chain_sp.sv --top fv_chain_sp
 prep -top fv_chain_sp
 
 [files]
@@ -15,6 +15,7 @@ rtl/pkg/oq_pkg.sv
 rtl/common/oq_voter.sv
 rtl/common/oq_tmr_reg.sv
 rtl/common/oq_sync.sv
+rtl/common/oq_tmr_reset_sync.sv
 rtl/common/oq_tmr_src.sv
 rtl/common/oq_tmr_sync.sv
 rtl/common/oq_cdc_side.sv

@@ -440,6 +440,21 @@ module tb_eoc;
     end
   endtask
 
+  // The last stage of one copy reads reset for one edge
+  task automatic sync_upset(int variant);
+    case (variant)
+      0: force u_dut.u_per_rst_sync.sync0 = 1'b0;
+      1: force u_dut.u_per_rst_sync.sync2 = 1'b0;
+      2: force u_dut.u_fifo.g_keep_session.u_rd_rst_sync.sync1 = 1'b0;
+      default: force u_dut.u_fifo.g_keep_session.u_rd_rst_sync.sync0 = 1'b0;
+    endcase
+    @(negedge bx_clk);
+    release u_dut.u_per_rst_sync.sync0;
+    release u_dut.u_per_rst_sync.sync2;
+    release u_dut.u_fifo.g_keep_session.u_rd_rst_sync.sync1;
+    release u_dut.u_fifo.g_keep_session.u_rd_rst_sync.sync0;
+  endtask
+
   // ---------------------------------------------------------------------------
   // Main
   // ---------------------------------------------------------------------------
@@ -627,6 +642,36 @@ module tb_eoc;
                        base_delivered[held_base] - held_before, EOC_DEPTH));
       end
       drain($sformatf("bx reset under stall %0d", variant));
+    end
+
+    // One copy of a periphery-reset synchronizer reads reset inside a bx
+    // reset, with the buffer, the start queue and the gap all holding
+    // packets. Nothing kept may be lost, and outside a reset the upset is
+    // counted once.
+    for (int variant = 0; variant < 4; variant++) begin
+      int count_start;
+      bus_load   = 100;
+      ready_load = 0;
+      run(EOC_DEPTH + 8);
+      fork
+        bx_reset(12);
+        begin
+          repeat (6) @(negedge bx_clk);
+          sync_upset(variant);
+        end
+      join
+      ready_load = 100;
+      wait_open();
+      run(20);
+      drain($sformatf("synchronizer upset in a bx reset %0d", variant));
+      count_start = upsets;
+      @(negedge bx_clk);
+      sync_upset(variant);
+      repeat (4) @(posedge bx_clk);
+      if (upsets - count_start != 1) begin
+        fail($sformatf("synchronizer upset reported in %0d cycles, expected one",
+                       upsets - count_start));
+      end
     end
 
     // Counts of one gap beyond 16 bits
