@@ -20,6 +20,7 @@ module tb_fastcmd;
   localparam int RANDOM_LENGTH = 2500;
   localparam int MAX_CROSSINGS = 4096;
   localparam int PER_SYNC_EDGES = 3;
+  localparam int CLEAR_EDGES = 4;
 
   // ---------------------------------------------------------------------------
   // Clock, reset and DUT
@@ -465,19 +466,16 @@ module tb_fastcmd;
     release u_dut.u_base.copy1_r;
     release u_dut.u_restart.copy2_r;
     release u_dut.u_cal.copy0_r;
-    release u_dut.u_per_rst_sync.u_sync1.stage_r[0];
-    release u_dut.u_per_rst_sync.u_sync1.stage_r[1];
+    release u_dut.u_per_rst_sync.sync1;
   endtask
 
-  // One stage of one copy of the periphery-reset synchronizer reads reset.
-  // The number must keep its value and the upset must be counted.
+  // The last stage of one copy of the periphery-reset synchronizer reads
+  // reset for one edge. The number must keep its value and the upset must be
+  // counted.
   task automatic inject_sync_upset();
     sync_upsets++;
-    if ($urandom_range(0, 1) == 0) begin
-      force u_dut.u_per_rst_sync.u_sync1.stage_r[0] = 1'b0;
-    end else begin
-      force u_dut.u_per_rst_sync.u_sync1.stage_r[1] = 1'b0;
-    end
+    force u_dut.u_per_rst_sync.sync1 = 1'b0;
+    @(negedge clk);
   endtask
 
   task automatic inject_upsets(int count);
@@ -542,8 +540,7 @@ module tb_fastcmd;
   // ---------------------------------------------------------------------------
 
   // The time base steps at the first edge of a bx reset, and a periphery
-  // reset held through it clears the time base once its synchronizer has
-  // passed it on
+  // reset held through it for five edges or more clears the time base
   task automatic apply_reset(int length, bit periphery = 0, int ready_hold = 0);
     @(negedge clk);
     if (rst_n) begin
@@ -554,7 +551,7 @@ module tb_fastcmd;
     per_rst_n  = !periphery;
     xing_ready = 1'b0;
     fastcmd    = 8'($urandom());
-    repeat (length + (periphery ? PER_SYNC_EDGES : 0)) @(negedge clk);
+    repeat (length + (periphery ? CLEAR_EDGES : 0)) @(negedge clk);
     if (periphery) begin
       m_base = '0;
     end
