@@ -415,8 +415,8 @@ during the read-out, a bx reset with the periphery stalled and a periphery
 reset after it, the Gray pointers during the drain, an acknowledge cut by a
 periphery reset, the flush walk, the matcher's first-record flag and a
 one-copy upset of the reset register, and found no fault there. The faults
-it found are given below. None is fixed yet, and each is listed among the
-known issues.
+it found and the changes made for them are given below. Each named unit case
+failed on the design before its change and passes after it.
 
 .. list-table::
    :header-rows: 1
@@ -436,22 +436,37 @@ known issues.
        carries the current number and leaves with a label of the current
        time base, uncounted.
      - serious
-     - None yet. The proposed change clears the time-base number only while
-       both resets are asserted, as the end of column's kept state is, so
-       that a kept record carries a number without a boundary and is dropped
-       and counted.
-     - no test yet
+     - The time-base number is kept through a periphery reset alone and is
+       cleared only after both resets have overlapped for three cycles as
+       the bx domain sees them, which takes five bx cycles at the ports. An
+       end of column clears its kept state after one cycle, so the number is
+       never cleared without it. A kept record of the old time base then
+       carries a number of which the periphery holds no boundary, and the
+       framer drops and counts it.
+     - ``fastcmd`` (periphery reset alone while records flow and after a bx
+       reset, and a one-cycle overlap, with the number checked every cycle)
    * - 26
      - The three copies of the time-base number take their reset from one
        synchronizer of the periphery reset, so a single upset in it clears
        the number without a counted mismatch.
      - moderate
-     - None yet. The proposed change votes the reset of the number.
-     - no test yet
+     - The periphery reset passes three synchronizers and a voter
+       (``oq_tmr_reset_sync``). A disagreement that leaves the voted value
+       as it was is counted with the decoder's other upsets, and one that
+       comes with a change of the reset, as at a metastable edge, is not.
+       The synchronizers of the end of column and of its buffer that guard
+       the kept state are voted in the same way.
+     - ``fastcmd`` (upset case with the last stage of one synchronizer copy
+       forced), ``eoc`` (one copy of either synchronizer forced inside a bx
+       reset with the start queue and the gap holding packets, and outside
+       it)
    * - 27
      - A packet that finds the start queue full is dropped into the pending
        gap even in the cycle in which the queue writes its head and frees a
        slot.
      - minor
-     - None yet. The loss is counted.
-     - no test yet
+     - The push takes the slot freed by the head write of the same cycle.
+       The buffer's ready reaches the push through the head write alone, at
+       the depth at which it reaches the packet write.
+     - ``eoc`` (start queue full at the reopening under a packet in every
+       crossing, no drop while the buffer is open)

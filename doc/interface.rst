@@ -96,11 +96,11 @@ Time bases
 
 Every bx reset starts a new time base. The time base has a 2-bit number, which
 steps by one (modulo 4) at every bx reset, however short. It is kept in the bx
-domain apart from the bx reset, and it is cleared only when both resets are
-asserted together for at least four bx cycles, as at power-up. A periphery
-reset alone leaves it unchanged, as it leaves the records kept by the ends of
-column (see `End of column`_), so that a kept record of an older time base
-cannot carry the number of the running one. The number travels with the data
+domain apart from the bx reset and is cleared only by an overlap of both
+resets, as at power-up (see `End of column`_). A periphery reset alone leaves
+it unchanged, as it leaves the records kept by the ends of column, so that a
+kept record of an older time base cannot carry the number of the running
+one. The number travels with the data
 as listed below, so that every unit of the periphery sees every bx reset,
 including one whose time base sent no crossing record to the periphery.
 
@@ -213,11 +213,13 @@ gap record of its column. The bx reset clears ``OVERFLOW_PACKETS`` and
 reset counts more packets than these counters. A packet that is dropped or
 flushed while the bx reset is asserted, such as the packet of the crossing
 before the reset when the start queue is full, is counted in the gap record
-only. When both resets are asserted together for at least four bx cycles,
+only. When both resets are asserted together for at least five bx cycles,
 as they must be at power-up, the buffer, the start queue and the pending gap
 are cleared without a count, and the time-base number is cleared. A shorter
 overlap of the two resets can clear the contents of the ends of column
-without the number, but never the number without them.
+without the number, but never the number without them, because each unit
+takes the periphery reset through its own synchronizer and the number needs
+the longer overlap.
 
 Fast commands
 =============

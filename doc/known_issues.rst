@@ -160,19 +160,6 @@ Coverage limits
 Weaknesses found by reasoning
 =============================
 
-- A bx reset followed by a periphery reset alone before the end of column
-  reopens can send a kept record of the older time base with a label of the
-  current one, without a count. The periphery reset clears the time-base
-  number, while the start queue, the pending gap and the entries flushed
-  from the buffer keep the number of the time base before the bx reset, so
-  the two can alias. Found by review (design review, case 25) and not yet
-  fixed or tested.
-- The three copies of the time-base number take their reset from one
-  synchronizer of the periphery reset, so a single upset in it clears the
-  number without a counted mismatch (design review, case 26).
-- A packet that finds the start queue full is dropped into the pending gap
-  even in the cycle in which the queue frees a slot. The loss is counted
-  (design review, case 27).
 - The router warns, when it reads the fast-corner models of the RAM macros
   and of the column abstract in ``make pnr-oq_top``, that a library of the
   same name was read before, since each macro's library has one name at both
@@ -199,12 +186,22 @@ Weaknesses found by reasoning
   bases are compared, so the label is that of one of the losses but not
   always the first. The counts are exact.
 - The end of column keeps its start queue, pending gap and flush walk through
-  a bx reset and clears them only when both resets are asserted together for
-  at least four bx cycles. The chain proofs hold both resets for two cycles,
-  so their harnesses assume that the periphery-reset synchronizers of the end
-  of column start in reset, as after the longer power-up reset. An upset in
-  one of these synchronizers while the bx reset is asserted clears that state
-  without a count, because they are single flops.
+  a bx reset and clears them only when both resets are asserted together. The
+  chain proofs hold both resets for two cycles, so their harnesses assume
+  that the voted outputs of the periphery-reset synchronizers of the end of
+  column start in reset, as after the longer power-up reset. The upsets of
+  these synchronizers are proved by no formal run, and only the unit test
+  ``eoc`` forces them.
+- The fast-command decoder and every end of column take the periphery reset
+  through synchronizers of their own, which can resolve an edge up to one
+  bx cycle apart. The time-base number is therefore cleared only after three
+  cycles of overlap with the bx reset, against one for the kept state of an
+  end of column, so that it is never cleared alone. An overlap of both
+  resets of three or four bx cycles at the ports can leave the number
+  uncleared while the kept state is cleared, which is harmless, because the
+  periphery takes any number at its first crossing record. The margin was
+  found by reasoning, and the simulators resolve no metastable edge, so no
+  test shows it.
 - A packet that reaches the sorter ahead of the first crossing record of its
   time base is sent as late. It is labelled if the framer holds a boundary of
   that time base by then, and otherwise dropped and counted. This was found
