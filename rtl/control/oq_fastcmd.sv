@@ -305,13 +305,13 @@ module oq_fastcmd
   // Time-base number
   // ---------------------------------------------------------------------------
 
-  // The number counts bx resets, so it is kept through the bx reset. It is
-  // also kept through a periphery reset alone, as the start queues and gaps
-  // of the ends of column are, so that a kept record cannot take the number
-  // of a later time base. Only an overlap of both resets clears it, after
-  // CLEAR_OVERLAP cycles. An end of column clears its kept state after one
-  // cycle of overlap seen through its own synchronizer, which can resolve up
-  // to two cycles apart from this one, so the number never goes without it.
+  // The number counts bx resets, so it is kept through the bx reset, and
+  // through a periphery reset alone as the start queues and gaps of the ends
+  // of column are, so that a kept record cannot take the number of a later
+  // time base. Only CLEAR_OVERLAP cycles of overlap of both resets clear it.
+  // An end of column clears its kept state after one cycle of overlap, and
+  // its own synchronizer can see an overlap up to two cycles shorter than
+  // this one does, so the number is never cleared without that state.
   localparam int CLEAR_OVERLAP = 3;
 
   logic                     per_rst_n;
