@@ -1397,7 +1397,10 @@ three copies with the voted value in every cycle, so a single upset lasts one
 cycle and is counted once. The pixel configuration keeps its copies until the
 scrubber or a configuration write rewrites them, and a disagreement there is
 counted once, at the rewrite. Copies voted after synchronizers are masked and
-never counted, because copies captured one cycle apart are normal.
+never counted, because copies captured one cycle apart are normal. The
+exception is the periphery reset taken into the bx domain through three
+synchronizers, whose disagreement is counted once when the voted reset keeps
+its value across it.
 
 The registers and the counter that each one's upsets go to are listed below.
 
@@ -1408,12 +1411,14 @@ pixel configuration (mask, test-pulse enable)       ``UPSETS`` of the column
 pixel state, super-pixel control and slot timers    ``UPSETS`` of the column
 token ring position                                 ``UPSETS`` of the column
 end of column, bx side: write pointer, reset        ``UPSETS`` of the column
-handshake, flush walk
+handshake, flush walk, periphery-reset
+synchronizers
 end of column, periphery side: read pointer and     ``PER_UPSETS``
 reset handshake
 scrubber position, register file, I2C target,       ``BX_UPSETS``
 fast-command decoder (with its CAL output,
-time-base number and restart flag), matrix
+time-base number, periphery-reset synchronizer
+and restart flag), matrix
 configuration window (with its readback stages,
 write word and station value), bx reset
 register, bx sides of the crossing FIFO, of the
