@@ -444,7 +444,9 @@ failed on the design before its change and passes after it.
        carries a number of which the periphery holds no boundary, and the
        framer drops and counts it.
      - ``fastcmd`` (periphery reset alone while records flow and after a bx
-       reset, and a one-cycle overlap, with the number checked every cycle)
+       reset, and a one-cycle overlap, with the number checked every cycle),
+       ``top_bx_then_per_reset`` (kept records of the old time base dropped
+       and counted exactly, seeds 1 to 3)
    * - 26
      - The three copies of the time-base number take their reset from one
        synchronizer of the periphery reset, so a single upset in it clears

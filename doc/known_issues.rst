@@ -10,27 +10,6 @@ Failing tests
 A failing test stays in the suite and is listed here, and ``make test``
 reports it as a known issue without failing on it.
 
-- ``top_bx_then_per_reset`` fails on seeds 1 to 3 (32 x 32 build). Every end
-  of column holds packets of the power-up time base with the sorter input
-  stalled on one lane, a bx reset follows, three groups per column of the new
-  time base wait in the start queues, and a periphery reset alone comes 30
-  crossings after the bx reset, before the buffers reopen. The power-up time
-  base runs past the wrap of its 14-bit time first, so the flushed packets
-  carry crossing values 41 to 80, which the new time base reaches just after
-  the periphery's restart (release at crossing 53 or 54). Every gap record of
-  the flushed packets must be dropped by the framer and counted in
-  ``PER_LOST_PACKETS`` and ``PER_LOST_HITS``. On every seed the gap records
-  of columns 4 to 7 (24 packets, first losses at crossing values 63, 64, 67
-  and 68) were sent on the lanes with epoch 0 and the labels of those
-  crossings of the new time base, and were not counted. In seed 1
-  ``PER_LOST_PACKETS`` read 45 and ``PER_LOST_HITS`` 94, where the 45 flushed
-  packets of 82 hits and the 24 queued groups of 53 hits give 69 and 135.
-  The periphery reset clears the time-base number, so the kept records of the
-  power-up time base carry the number of the running one (design review,
-  case 25). The same test passes on all three seeds against the RTL that
-  keeps the number through a periphery reset alone, run from a copy before
-  that change was merged.
-
 - ``make netlist-reset`` fails. The synthesized netlist of the 32 x 64 build,
   started from unknown values, gives every output a known value within 64 bx
   cycles of the reset release (1,920 periphery cycles checked, none with an
