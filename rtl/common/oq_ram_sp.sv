@@ -6,6 +6,11 @@
 // rows for the depth and columns for the width. Smaller arrays stay flops. A
 // write returns no read data. With READ_LATENCY 2 the read data is registered
 // once more after the macro, which leaves a whole cycle for the reader's logic.
+//
+// Every access is held off while i_rst_n is asserted. Callers connect a reset
+// that is known before the first clock edge (the periphery port reset), since
+// the registers that drive i_en are unknown until the reset reaches them and a
+// macro would otherwise read or write at random words at power-up.
 module oq_ram_sp #(
   parameter  int WIDTH         = 32,
   parameter  int DEPTH         = 1024,
@@ -14,6 +19,7 @@ module oq_ram_sp #(
   localparam int ADDR_W        = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
   input  logic              i_clk,
+  input  logic              i_rst_n,
   input  logic              i_en,
   input  logic              i_we,
   input  logic [ADDR_W-1:0] i_addr,
@@ -96,6 +102,9 @@ module oq_ram_sp #(
   localparam int TILED_W      = COLUMNS * MACRO_WIDTH;
 
   logic [WIDTH-1:0] read_data;
+  logic             enable;
+
+  assign enable = i_en && i_rst_n;
 
   if (USE_MACROS) begin : g_macros
 
@@ -118,7 +127,7 @@ module oq_ram_sp #(
     assign write_tiled = TILED_W'(i_wdata);
 
     always_ff @(posedge i_clk) begin
-      if (i_en && !i_we) begin
+      if (enable && !i_we) begin
         read_row_r <= row;
       end
     end
@@ -137,7 +146,7 @@ module oq_ram_sp #(
     for (genvar r = 0; r < ROWS; r++) begin : g_row
       logic row_en;
 
-      assign row_en = i_en && (row == ROW_W'(r));
+      assign row_en = enable && (row == ROW_W'(r));
 
       for (genvar c = 0; c < COLUMNS; c++) begin : g_column
         logic [MACRO_WIDTH-1:0] tile_read;
@@ -172,10 +181,10 @@ module oq_ram_sp #(
     logic [WIDTH-1:0] read_r;
 
     always_ff @(posedge i_clk) begin
-      if (i_en && i_we) begin
+      if (enable && i_we) begin
         mem[i_addr] <= i_wdata;
       end
-      if (i_en && !i_we) begin
+      if (enable && !i_we) begin
         read_r <= mem[i_addr];
       end
     end
@@ -227,10 +236,10 @@ module oq_ram_sp #(
   endfunction
 
   always @(posedge i_clk) begin
-    if (i_en && !i_we) begin
+    if (enable && !i_we) begin
       upset_read_r <= upset_mask.exists(int'(i_addr)) ? upset_mask[int'(i_addr)] : '0;
     end
-    if (i_en && i_we) begin
+    if (enable && i_we) begin
       upset_mask.delete(int'(i_addr));
     end
     upset_retime_r <= upset_read_r;
@@ -254,7 +263,7 @@ module oq_ram_sp #(
 
   a_addr_in_range :
   assert property (@(posedge i_clk) disable iff (!$sampled(past_valid))
-    i_en |-> (int'(i_addr) < DEPTH))
+    enable |-> (int'(i_addr) < DEPTH))
   else $error("oq_ram_sp: address %0d beyond depth %0d", i_addr, DEPTH);
 `endif
 

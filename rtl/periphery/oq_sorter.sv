@@ -8,6 +8,7 @@ module oq_sorter #(
 ) (
     input logic             i_clk,
     input logic             i_rst_n,
+    input logic             i_ram_rst_n,
     input oq_pkg::oq_time_t i_now,
     input logic             i_now_valid,
     input logic             i_restart,
@@ -291,6 +292,7 @@ module oq_sorter #(
         .READ_LATENCY(1)
     ) u_ram (
         .i_clk  (i_clk),
+        .i_rst_n(i_ram_rst_n),
         .i_en   (bank_read || bank_write),
         .i_we   (bank_write),
         .i_addr (bank_index),
@@ -304,6 +306,7 @@ module oq_sorter #(
     ) u_pool (
         .i_clk          (i_clk),
         .i_rst_n        (i_rst_n),
+        .i_ram_rst_n    (i_ram_rst_n),
         .i_flush        (discard),
         .o_available    (pool_available[bank]),
         .o_index        (pool_index[bank]),

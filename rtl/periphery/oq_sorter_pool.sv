@@ -9,6 +9,7 @@ module oq_sorter_pool #(
 ) (
     input  logic               i_clk,
     input  logic               i_rst_n,
+    input  logic               i_ram_rst_n,
     input  logic               i_flush,
     output logic               o_available,
     output logic [INDEX_W-1:0] o_index,
@@ -165,6 +166,7 @@ module oq_sorter_pool #(
       .READ_LATENCY(READ_LATENCY)
   ) u_ram (
       .i_clk  (i_clk),
+      .i_rst_n(i_ram_rst_n),
       .i_en   (ram_enable),
       .i_we   (ram_write),
       .i_addr (ram_address),

@@ -12,6 +12,7 @@ module oq_trigger
 ) (
     input logic i_clk,
     input logic i_rst_n,
+    input logic i_ram_rst_n,
 
     // Register values
     input logic                 i_trigger_mode,
@@ -283,6 +284,7 @@ module oq_trigger
   ) u_buffer (
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
+      .i_ram_rst_n    (i_ram_rst_n),
       .i_write        (write),
       .i_write_address(state_r.write[ADDR_W-1:0]),
       .i_write_data   ({class_base_r, class_r.record}),

@@ -12,6 +12,7 @@ module oq_trigger_buffer #(
 ) (
     input logic i_clk,
     input logic i_rst_n,
+    input logic i_ram_rst_n,
 
     input logic              i_write,
     input logic [ADDR_W-1:0] i_write_address,
@@ -43,6 +44,7 @@ module oq_trigger_buffer #(
         .READ_LATENCY(READ_LATENCY)
     ) u_ram (
         .i_clk  (i_clk),
+        .i_rst_n(i_ram_rst_n),
         .i_en   (bank_write || bank_read),
         .i_we   (bank_write),
         .i_addr (bank_index),

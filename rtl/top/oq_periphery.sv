@@ -151,6 +151,7 @@ module oq_periphery
   ) u_sorter (
     .i_clk             (i_clk),
     .i_rst_n           (run_rst_n_r),
+    .i_ram_rst_n       (i_rst_n),
     .i_now             (now_r),
     .i_now_valid       (now_valid_r),
     .i_restart         (restart_r),
@@ -189,6 +190,7 @@ module oq_periphery
   oq_trigger u_trigger (
     .i_clk             (i_clk),
     .i_rst_n           (run_rst_n_r),
+    .i_ram_rst_n       (i_rst_n),
     .i_trigger_mode    (i_cfg.trigger_mode),
     .i_latency         (i_cfg.trigger_latency),
     .i_window          (i_cfg.trigger_window),

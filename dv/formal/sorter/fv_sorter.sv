@@ -38,6 +38,7 @@ module fv_sorter
   ) dut (
       .i_clk             (i_clk),
       .i_rst_n           (i_rst_n),
+      .i_ram_rst_n       (i_rst_n),
       .i_now             (i_now),
       .i_now_valid       (i_now_valid),
       .i_restart         (1'b0),

@@ -130,6 +130,7 @@ module fv_trigger
   ) dut (
       .i_clk             (i_clk),
       .i_rst_n           (i_rst_n),
+      .i_ram_rst_n       (i_rst_n),
       .i_trigger_mode    (1'b1),
       .i_latency         (LATENCY_W'(latency)),
       .i_window          (WINDOW_W'(window)),

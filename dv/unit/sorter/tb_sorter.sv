@@ -58,6 +58,7 @@ module tb_sorter;
   ) dut (
       .i_clk             (clk),
       .i_rst_n           (rst_n),
+      .i_ram_rst_n       (rst_n),
       .i_now             (now),
       .i_now_valid       (now_valid),
       .i_restart         (restart),

@@ -34,6 +34,7 @@ module tb_sorter_pool;
   ) dut (
       .i_clk          (clk),
       .i_rst_n        (rst_n),
+      .i_ram_rst_n    (rst_n),
       .i_flush        (flush),
       .o_available    (available),
       .o_index        (index),

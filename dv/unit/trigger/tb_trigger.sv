@@ -91,6 +91,7 @@ module tb_trigger;
   ) dut (
       .i_clk               (clk),
       .i_rst_n             (rst_n),
+      .i_ram_rst_n         (rst_n),
       .i_trigger_mode      (cfg.trigger_mode),
       .i_latency           (cfg.trigger_latency),
       .i_window            (cfg.trigger_window),
@@ -143,6 +144,7 @@ module tb_trigger;
   ) twin (
       .i_clk               (clk),
       .i_rst_n             (rst_n),
+      .i_ram_rst_n         (rst_n),
       .i_trigger_mode      (cfg.trigger_mode),
       .i_latency           (cfg.trigger_latency),
       .i_window            (cfg.trigger_window),
