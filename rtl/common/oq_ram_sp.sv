@@ -114,7 +114,6 @@ module oq_ram_sp #(
 
     logic [MACRO_ADDR_W-1:0] macro_addr;
     logic [ROW_W-1:0]        row;
-    logic [ROW_W-1:0]        read_row_r;
     logic [TILED_W-1:0]      write_tiled;
     // The padding columns of the last macro are never read
     /* verilator lint_off UNUSEDSIGNAL */
@@ -125,12 +124,6 @@ module oq_ram_sp #(
     assign macro_addr  = MACRO_ADDR_W'(i_addr);
     assign row         = (ROWS > 1) ? ROW_W'(i_addr >> MACRO_ADDR_W) : '0;
     assign write_tiled = TILED_W'(i_wdata);
-
-    always_ff @(posedge i_clk) begin
-      if (enable && !i_we) begin
-        read_row_r <= row;
-      end
-    end
 
     // One tile, the same for every shape but for the macro's name
 `define OQ_RAM_TILE(MACRO) \
@@ -169,7 +162,21 @@ module oq_ram_sp #(
 
 `undef OQ_RAM_TILE
 
-    assign read_data = row_data[read_row_r][WIDTH-1:0];
+    // A single row takes no read select, whose register could otherwise hold
+    // an index past the one-entry array
+    if (ROWS > 1) begin : g_read_select
+      logic [ROW_W-1:0] read_row_r;
+
+      always_ff @(posedge i_clk) begin
+        if (enable && !i_we) begin
+          read_row_r <= row;
+        end
+      end
+
+      assign read_data = row_data[read_row_r][WIDTH-1:0];
+    end else begin : g_one_row
+      assign read_data = row_data[0][WIDTH-1:0];
+    end
 
   end else begin : g_flops
 
