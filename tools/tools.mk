@@ -14,10 +14,12 @@ TOOL_COMMANDS := poppy gatesyn
 sim_command = poppy sim --seed $(2) --two-state=random:$(2) --two-state-module $(3) \
               --status $(1) --status-ended
 
-# $(call sim_netlist_command,STATUS_FILE,SEED,DUT): a gate netlist with its
-# cell models' timing off, from unknown values, or with DUT started from a
-# random state drawn from the seed where DUT is given
-sim_netlist_command = poppy sim --seed $(2) -nospecify $(if $(3),--two-state=random:$(2) --two-state-module $(3)) \
+# $(call sim_netlist_command,STATUS_FILE,SEED,RANDOM_START): a gate netlist
+# with its cell models' timing off, from unknown values, or with every flop
+# started from a state drawn from the seed where RANDOM_START is not empty.
+# The flops' tables take the random start, because --two-state runs a gate
+# netlist at the plain pace.
+sim_netlist_command = poppy sim --seed $(2) -nospecify $(if $(3),-initreg random:$(2)) \
                       --status $(1) --status-ended
 
 # First word of the status file when the sources did not compile
