@@ -44,7 +44,7 @@ endif
 
 design_files = -f rtl/builds/$(1).f $(addprefix -f ,$(DESIGN_LISTS))
 
-.PHONY: ci lint test elab formal formal-all mutants coverage synth-unit synth synth-top synth-column synth-summary pnr pnr-report equivalence netlist-test netlist-reset netlist-smoke print-tools versions clean FORCE
+.PHONY: ci lint test elab formal formal-all mutants coverage synth-unit synth synth-top synth-column synth-summary pnr pnr-report equivalence netlist-test netlist-reset netlist-smoke netlist-upset print-tools versions clean FORCE
 
 # -----------------------------------------------------------------------------
 # Lint
@@ -639,38 +639,77 @@ equivalence-%: FORCE
 # Netlist tests
 # -----------------------------------------------------------------------------
 
-# The synthesized netlist of the layout build runs with the platform's cell
+# The synthesized netlists of the layout build run with the platform's cell
 # models and the RAM macros' models, the column netlist taking the place of
-# the column black boxes of oq_top. netlist-reset starts it from unknown
-# values and checks that every output is known after reset. netlist-smoke
-# runs the top-level smoke test on it, started from a random state. The
-# netlists are given by full paths, because the test runs in its own folder.
+# the column black boxes of oq_top. The column instances lose their parameter
+# in a copy of the top netlist, since the column netlist has none. Netlists
+# are given by full paths, because each test runs in its own folder.
 ASAP7_CELL_MODELS = $(sort $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v)) \
                     $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
 NETLIST_DIR       = $(PNR_DIR)/netlist
 NETLIST_TIMEOUT  ?= 3600
+NETLIST_TOP       = $(call pnr_synth_dir,oq_top)/netlist.v
+NETLIST_COLUMN    = $(call pnr_synth_dir,oq_column)/netlist.v
+NETLIST_TOP_COPY  = $(NETLIST_DIR)/oq_top_netlist.v
 NETLIST_SOURCES   = -f $(PNR_DEFINES) -f rtl/pkg/pkg.f rtl/macros/oq_macro_model.sv $(wildcard rtl/macros/fakeram*.sv) \
-                    $(ASAP7_CELL_MODELS) $(abspath $(call pnr_synth_dir,oq_top)/netlist_layout.v \
-                    $(call pnr_synth_dir,oq_column)/netlist.v)
+                    $(ASAP7_CELL_MODELS) $(abspath $(NETLIST_TOP_COPY) $(NETLIST_COLUMN))
+NETLIST_TESTS     = netlist-reset netlist-smoke netlist-upset
 
-netlist-reset_TOP  := tb_netlist_reset
-netlist-reset_DUT  :=
-netlist-reset_ARGS := dv/netlist/tb_netlist_reset.sv
-netlist-smoke_TOP  := tb_top
-netlist-smoke_DUT  := oq_top
-netlist-smoke_ARGS := -f dv/top/tb_top.f +TEST=smoke +RATE=0.10 +CROSSINGS=200
+# Test, top modules, random start and arguments. netlist-reset starts from
+# unknown values and checks that every output is known after reset. The
+# others start every flop from a random state and run the top-level smoke
+# test.
+netlist-reset_TOP     := tb_netlist_reset
+netlist-reset_RANDOM  :=
+netlist-reset_ARGS    := dv/netlist/tb_netlist_reset.sv
+netlist-smoke_TOP     := tb_top
+netlist-smoke_RANDOM  := yes
+netlist-smoke_ARGS    := -f dv/top/tb_top.f +TEST=smoke +RATE=0.10 +CROSSINGS=200
 
-netlist-test: netlist-reset netlist-smoke
+# netlist-upset runs its smoke test twice, with and without three upsets
+# forced into one copy of a triplicated register each. The copy flops are
+# found by name in the netlists, and both runs record every output change.
+NETLIST_UPSET_CROSSINGS ?= 4000
+netlist-upset_TOP       := tb_top --top tb_netlist_upset
+netlist-upset_RANDOM    := yes
+netlist-upset_ARGS      := -f dv/top/tb_top.f dv/netlist/tb_netlist_upset.sv \
+                           +incdir+$(abspath $(NETLIST_DIR)/netlist-upset) +TEST=smoke +RATE=0.10 \
+                           +CROSSINGS=$(NETLIST_UPSET_CROSSINGS) +OUTPUT_RECORD=outputs.txt
 
-netlist-reset netlist-smoke: FORCE
-	@test -f $(call pnr_synth_dir,oq_top)/netlist_layout.v -a -f $(call pnr_synth_dir,oq_column)/netlist.v \
-	  || { echo "run make pnr-oq_column and make pnr-oq_top first"; exit 1; }
-	@mkdir -p $(NETLIST_DIR)/$@
-	@$(PYTHON) scripts/testrun.py run --dir $(NETLIST_DIR)/$@ --test $@ --seed 1 --refused $(SIM_REFUSED) \
-	  --timeout $(NETLIST_TIMEOUT) -- \
-	  $(call sim_netlist_command,$(CURDIR)/$(NETLIST_DIR)/$@/status.txt,1,$($@_DUT)) \
-	  $(NETLIST_SOURCES) $($@_ARGS) --top $($@_TOP)
+# $(call netlist_run,TEST,RUN_DIR,EXTRA_ARGS)
+netlist_run = $(PYTHON) scripts/testrun.py run --dir $(2) --test $(subst /,-,$(2:$(NETLIST_DIR)/%=%)) --seed 1 --refused $(SIM_REFUSED) \
+                --timeout $(NETLIST_TIMEOUT) -- \
+                $(call sim_netlist_command,$(abspath $(2))/status.txt,1,$($(1)_RANDOM)) \
+                $(NETLIST_SOURCES) $($(1)_ARGS) $(3) --top $($(1)_TOP)
+
+# The tests run one after the other, since each takes a memory slot
+netlist-test:
+	@failed=""; \
+	for test in $(NETLIST_TESTS); do $(MAKE) $$test || failed="$$failed $$test"; done; \
+	test -z "$$failed" || { echo "make netlist-test failed:$$failed"; exit 1; }
+
+$(NETLIST_TOP_COPY): FORCE
+	@test -f $(NETLIST_TOP) -a -f $(NETLIST_COLUMN) \
+	  || { echo "run make pnr-synth-oq_column and make pnr-synth-oq_top first"; exit 1; }
+	@mkdir -p $(@D)
+	sed -E 's/^( *oq_column) #\(\.N_STATIONS\([^)]*\)\)/\1/' $(NETLIST_TOP) > $@
+
+netlist-reset netlist-smoke: $(NETLIST_TOP_COPY) FORCE
+	@$(call netlist_run,$@,$(NETLIST_DIR)/$@)
 	@grep -q '^passed' $(NETLIST_DIR)/$@/result
+
+# Both runs must pass the smoke test's own checks and the upset module's
+# counter check, and their output records must be the same line for line
+netlist-upset: $(NETLIST_TOP_COPY) FORCE
+	@mkdir -p $(NETLIST_DIR)/$@
+	$(PYTHON) dv/netlist/upset_sites.py --top $(NETLIST_TOP_COPY) --column $(NETLIST_COLUMN) \
+	  -o $(NETLIST_DIR)/$@/netlist_upset_sites.svh
+	@$(call netlist_run,$@,$(NETLIST_DIR)/$@/plain)
+	@$(call netlist_run,$@,$(NETLIST_DIR)/$@/upsets,+NETLIST_UPSETS)
+	@grep -q '^passed' $(NETLIST_DIR)/$@/plain/result && grep -q '^passed' $(NETLIST_DIR)/$@/upsets/result
+	@test -s $(NETLIST_DIR)/$@/plain/outputs.txt || { echo "netlist-upset: no output record"; exit 1; }
+	@cmp $(NETLIST_DIR)/$@/plain/outputs.txt $(NETLIST_DIR)/$@/upsets/outputs.txt
+	@echo "netlist-upset: $$(wc -l < $(NETLIST_DIR)/$@/plain/outputs.txt) output changes, the same in both runs"
 
 # -----------------------------------------------------------------------------
 # CI

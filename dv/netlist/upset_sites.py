@@ -1,0 +1,80 @@
+#!/usr/bin/env python3
+# =============================================================================
+# upset_sites.py : copy flops of the netlist upset test
+# =============================================================================
+
+import argparse
+import re
+import sys
+from pathlib import Path
+
+FLOP = re.compile(r"^\s*(DFFHQNx[0-9]_\w+)\s+(\\\S+|\w+)\s*\(", re.MULTILINE)
+COLUMN = re.compile(r"^\s*oq_column\b[^;]*?\s(\\\S+|\w+)\s*\(", re.MULTILINE)
+COPY = re.compile(r"copy([012])_r\[(\d+)\]")
+
+# Name, netlist, pattern of the register's instance names, copy to flip
+SITES = [
+    ("TOKEN",  "token position",               "column", r"u_token_ring\.u_token\.", 1),
+    ("FIFO",   "end-of-column write pointer",  "top",    r"g_column\[{column}\]\.u_eoc\..*u_write\.u_ptr\.", 2),
+    ("CONFIG", "pixel configuration bit",      "column", r"u_pixel\.u_config\.", 0),
+]
+
+
+def flops(text):
+    return {name.lstrip("\\"): cell for cell, name in FLOP.findall(text)}
+
+
+def register_bits(names, pattern):
+    """Bits of the register whose three copies are all flops, by the flop
+    names of each copy"""
+    bits = {}
+    for name in names:
+        if not re.search(pattern, name):
+            continue
+        copy = COPY.search(name)
+        if not copy:
+            continue
+        key = (name[:copy.start()], int(copy.group(2)))
+        bits.setdefault(key, {})[int(copy.group(1))] = name
+    return {key: copies for key, copies in bits.items() if len(copies) == 3}
+
+
+def escaped(name):
+    return "\\" + name + " "
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--top", required=True, help="netlist of oq_top")
+    parser.add_argument("--column", required=True, help="netlist of oq_column")
+    parser.add_argument("--index", type=int, default=2, help="column of every site")
+    parser.add_argument("--dut", default="tb_top.dut")
+    parser.add_argument("-o", "--output", required=True)
+    args = parser.parse_args()
+
+    top_text = Path(args.top).read_text()
+    netlists = {"top": flops(top_text), "column": flops(Path(args.column).read_text())}
+
+    columns = [name.lstrip("\\") for name in COLUMN.findall(top_text)]
+    column_name = f"g_column[{args.index}].u_column"
+    if column_name not in columns:
+        sys.exit(f"upset_sites: no column instance {column_name} in {args.top}")
+
+    lines = ["// Written by dv/netlist/upset_sites.py from the synthesized netlists", "",
+             f"`define NETLIST_COLUMN {args.index}"]
+    for key, title, netlist, pattern, copy in SITES:
+        bits = register_bits(netlists[netlist], pattern.format(column=args.index))
+        if not bits:
+            sys.exit(f"upset_sites: no triplicated flops of the {title} in the {netlist} netlist")
+        copies = bits[min(bits)]
+        scope = args.dut + "." + (escaped(column_name) + "." if netlist == "column" else "")
+        lines.append(f"`define NETLIST_{key}_NAME \"{title}, copy {copy} of {copies[copy]}\"")
+        lines.append(f"`define NETLIST_{key}_D {scope}{escaped(copies[copy])}.int_fwire_d")
+        for index in range(3):
+            lines.append(f"`define NETLIST_{key}_Q{index} {scope}{escaped(copies[index])}.QN")
+        print(f"upset_sites: {title}: {copies[copy]}")
+    Path(args.output).write_text("\n".join(lines) + "\n")
+
+
+if __name__ == "__main__":
+    main()
