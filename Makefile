@@ -682,7 +682,7 @@ netlist_run = $(PYTHON) scripts/testrun.py run --dir $(2) --test $(subst /,-,$(2
                 $(call sim_netlist_command,$(abspath $(2))/status.txt,1,$($(1)_RANDOM)) \
                 $(NETLIST_SOURCES) $($(1)_ARGS) $(3) --top $($(1)_TOP)
 
-# The tests run one after the other, since each takes a memory slot
+# The tests run one after the other, because each is a large simulation
 netlist-test:
 	@failed=""; \
 	for test in $(NETLIST_TESTS); do $(MAKE) $$test || failed="$$failed $$test"; done; \
@@ -701,7 +701,7 @@ netlist-reset netlist-smoke: $(NETLIST_TOP_COPY) FORCE
 # Both runs must pass the smoke test's own checks and the upset module's
 # counter check, and their output records must be the same line for line
 netlist-upset: $(NETLIST_TOP_COPY) FORCE
-	@mkdir -p $(NETLIST_DIR)/$@
+	@mkdir -p $(NETLIST_DIR)/$@ && rm -f $(NETLIST_DIR)/$@/*/outputs.txt
 	$(PYTHON) dv/netlist/upset_sites.py --top $(NETLIST_TOP_COPY) --column $(NETLIST_COLUMN) \
 	  -o $(NETLIST_DIR)/$@/netlist_upset_sites.svh
 	@$(call netlist_run,$@,$(NETLIST_DIR)/$@/plain)
