@@ -11,17 +11,6 @@ No test of ``make test`` fails. A failing test stays in the suite and is
 listed here, and ``make test`` reports it as a known issue without failing
 on it.
 
-- ``make netlist-reset`` fails. The synthesized netlist of the 32 x 64 build,
-  started from unknown values, gives every output a known value within 64 bx
-  cycles of the reset release (1,920 periphery cycles checked, none with an
-  unknown output), but the models of all twelve RAM macros (four sorter
-  banks, eight latency-buffer macros) report an unknown enable, write enable
-  or address at the first two periphery edges of the reset (1,302 ps and
-  3,906 ps), 24 errors in all, so the simulator exits with code 1. The
-  registers that drive the macro controls are reset synchronously and hold
-  unknown values until the first reset edge. Holding the enables low during
-  reset is the candidate fix in the RTL.
-
 Missed targets
 ==============
 
@@ -102,18 +91,10 @@ Missed targets
   fail. The netlist was made by ``make synth-top`` with the defines of the
   layout build, the command of ``make pnr-synth-oq_top``, and it is laid out
   all the same.
-- ``make netlist-smoke`` (the top-level smoke test, 200 crossings at 0.10
-  hits per super-pixel column per crossing, on the synthesized netlist of
-  the 32 x 64 build) gave no verdict. Its run had started the test and was
-  stopped by hand after 1,950 s, at 5.5 GB and still growing, to leave the
-  machine's memory to the layout run of ``oq_top``, so the target recorded
-  it as failed (exit code 143).
 
 Features not built yet
 ======================
 
-- The netlist test with single-copy upsets (a FIFO pointer, the token
-  position and a configuration bit forced in one copy).
 - The proof that nothing is lost or duplicated is unbounded from the
   discriminators to the column bus (``make formal-chain_sp_column``, by
   induction) and bounded beyond it. From the column bus to the merge output
@@ -153,6 +134,12 @@ Coverage limits
   ``top_registers_100k`` and ``top_matrix_config`` (run time) or
   ``top_upset`` and ``top_counter_resets`` (a second model of ``oq_top``),
   so code that only these reach counts as a hole.
+- The netlist upset test (``make netlist-upset``) forces one bit of each of
+  three bx-domain registers of column 2, the token position, an
+  end-of-column write pointer and a pixel configuration bit, with seed 1
+  only. Registers of the periphery domain take upsets in the RTL tests
+  (``top_upset``) but not in the netlist. The random start of the netlist
+  tests reaches every flop, while the RAM macro models start unknown.
 - Verilator places line points on procedural statements and branch points
   on ``if``, ``case`` and the conditional operator. A continuous assignment
   without a conditional operator has no point, so it is not measured.
@@ -178,10 +165,13 @@ Weaknesses found by reasoning
   same name was read before, since each macro's library has one name at both
   corners. Whether the fast corner of the ``oq_top`` layout times the column
   pins with the column's fast model was not checked.
-- Synthesis warns that the read of ``g_macros.row_data`` in ``oq_ram_sp``
-  can pass the end of its one-entry array, so the reference of ``oq_top``
-  for the equivalence check holds an x there, and that check runs with
-  ``golden_x: dont_care``, which lets any value of the netlist pass at it.
+- The reference of ``oq_top`` for the equivalence check held an x where a
+  read of ``oq_ram_sp`` could pass the end of its one-entry row array, so
+  that check ran with ``golden_x: dont_care``, which lets any value of the
+  netlist pass at it. A RAM of one row now reads without a row select, and
+  ``make pnr-synth-oq_top`` no longer warns of that read, but the reference
+  was not written again, so whether the check now runs with ``golden_x:
+  free`` is not known.
 
 - The time-base number is 2 bits wide, so four or more bx resets within the
   life of a record in the periphery, or between two crossing records that
