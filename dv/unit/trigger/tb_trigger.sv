@@ -53,6 +53,12 @@ module tb_trigger;
   int    big_count;
   int    big_packets;
 
+  // Register values written when they differ from the latency and window in
+  // use, which the matcher clamps to its range
+  int    latency_register = -1;
+  int    window_register  = -1;
+  int    saturated_heads;
+
   // ---------------------------------------------------------------------------
   // Clock, reset and design
   // ---------------------------------------------------------------------------
@@ -470,6 +476,35 @@ module tb_trigger;
         trigger_percent = $urandom_range(1, 5);
         packets_mean  = $urandom_range(1, 4);
         for (int n = 100; n < crossings; n += $urandom_range(300, 900)) ecr_at.push_back(n);
+      end
+      "clamp_low": begin
+        latency          = 1;
+        window           = 1;
+        latency_register = 0;
+        window_register  = 0;
+        trigger_percent  = 4;
+      end
+      "clamp_high": begin
+        latency          = TRIG_LATENCY_MAX;
+        window           = TRIG_WINDOW_MAX;
+        latency_register = (1 << LATENCY_W) - 1;
+        window_register  = (1 << WINDOW_W) - 1;
+        release_delay    = 64;
+        packets_mean     = 2;
+      end
+      // Triggers held pending for a sort window, so that more than 255 are
+      // refused, then dropped by a restart on top of the saturated count
+      "refused_restart": begin
+        crossings       = 3000;
+        latency         = 1;
+        window          = 2;
+        trigger_percent = 0;
+        for (int k = 0; k < 300; k++) trigger_at.push_back(600 + k);
+        for (int k = 0; k < 10; k++) trigger_at.push_back(2000 + 40 * k);
+        restart_at      = '{905};
+        expect_refusal  = 1;
+        exact_unmatched = 0;
+        exact_losses    = 0;
       end
       default: fail($sformatf("unknown scenario %s", scenario));
     endcase
@@ -912,6 +947,17 @@ module tb_trigger;
   end
 
   // ---------------------------------------------------------------------------
+  // Saturated refused field
+  // ---------------------------------------------------------------------------
+
+  always @(posedge clk) begin
+    if (rst_n && out_valid && out_ready && out_data.kind == OUT_EVENT_START
+        && restart_index > 0 && out_data.head.refused == '1) begin
+      saturated_heads++;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Run
   // ---------------------------------------------------------------------------
 
@@ -964,6 +1010,8 @@ module tb_trigger;
     cfg.trigger_mode           = mode_trigger;
     cfg.trigger_latency        = LATENCY_W'(latency);
     cfg.trigger_window         = WINDOW_W'(window);
+    if (latency_register >= 0) cfg.trigger_latency = LATENCY_W'(latency_register);
+    if (window_register >= 0) cfg.trigger_window = WINDOW_W'(window_register);
     cfg.lanes                  = LANES_W'(N_LANES);
     cfg.age_limit              = AGE_LIMIT_RESET;
     $display("tb_trigger: scenario %s, %0d crossings, mode %0d, latency %0d, window %0d, release %0d, depth %0d, start %0d",
@@ -1111,6 +1159,13 @@ module tb_trigger;
     $display("tb_trigger: matching properties %s, watching accepted trigger %0d and input record %0d%s",
              (mode_trigger && latency_at.size() == 0 && restart_at.size() == 0) ? "on" : "off",
              watch_trigger, watch_record, watch_record_set ? " of its window" : "");
+    // Out-of-range registers and the saturated refused field
+    if (latency_register >= 0 && model.events_out == 0) fail("no event with the clamped latency and window");
+    if (scenario == "refused_restart") begin
+      if (saturated_heads == 0) fail("no event start after the restart reported 255 refused triggers");
+      $display("tb_trigger: %0d event starts with a saturated refused field", saturated_heads);
+    end
+
     if (upsets_on) u_upsets.report(5);
     errors += model.errors + u_upsets.errors;
     if (errors == 0) $display("TEST PASSED");

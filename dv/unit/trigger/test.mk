@@ -26,3 +26,7 @@ trigger_upset_TOP   := tb_trigger
 trigger_upset_SEEDS := 1 2
 trigger_upset_DUT   := oq_trigger
 trigger_upset_ARGS  := +scenario=random +upsets
+
+# Register values out of range, and the refused field saturated by a restart
+TRIGGER_RANGE_CASES := clamp_low:1 clamp_high:1 refused_restart:1
+$(foreach case,$(TRIGGER_RANGE_CASES),$(eval $(call trigger_case,$(word 1,$(subst :, ,$(case))),$(word 2,$(subst :, ,$(case))))))
