@@ -195,6 +195,36 @@ module tb_sorter;
   endfunction
 
   // ---------------------------------------------------------------------------
+  // Upset port
+  // ---------------------------------------------------------------------------
+
+  // The port passes three corrections a cycle, one cycle after they occur,
+  // and holds up to 63 more in its backlog
+  localparam int UPSETS_PER_CYCLE = 3;
+  localparam int BACKLOG_MAX      = 63;
+
+  int upsets_expected;
+  int backlog_model;
+  int backlog_saturated;
+
+  always @(posedge clk) begin
+    int waiting;
+    int passed;
+    if (!rst_n) begin
+      backlog_model = 0;
+    end else begin
+      waiting = backlog_model + int'(dut.corrections);
+      passed  = (waiting > UPSETS_PER_CYCLE) ? UPSETS_PER_CYCLE : waiting;
+      upsets_expected += passed;
+      backlog_model = waiting - passed;
+      if (backlog_model > BACKLOG_MAX) begin
+        backlog_model = BACKLOG_MAX;
+        backlog_saturated++;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Time base
   // ---------------------------------------------------------------------------
 
@@ -650,6 +680,9 @@ module tb_sorter;
         late_percent = 0;
         gap_percent  = 0;
       end
+      "upset_saturate": begin
+        late_percent = 0;
+      end
       default: begin
         $fatal(1, "tb_sorter: unknown mode %s", mode);
       end
@@ -738,6 +771,15 @@ module tb_sorter;
       @(negedge clk);
       force dut.corrections = 4'd8;
       repeat (2) @(negedge clk);
+      release dut.corrections;
+    end
+
+    // Fifteen corrections a cycle for twelve cycles fill the backlog past
+    // its 63
+    if (mode == "upset_saturate") begin
+      @(negedge clk);
+      force dut.corrections = 4'd15;
+      repeat (12) @(negedge clk);
       release dut.corrections;
     end
 
@@ -918,6 +960,13 @@ module tb_sorter;
         if (corrections_total < 16 || upsets != corrections_total || loss_events != 0) begin
           fail($sformatf("burst of %0d corrections: %0d upsets counted, %0d discards",
                          corrections_total, upsets, loss_events));
+        end
+      end
+      "upset_saturate": begin
+        if (upsets != upsets_expected || backlog_saturated == 0 || upsets >= corrections_total
+            || loss_events != 0) begin
+          fail($sformatf("%0d corrections: %0d upsets counted, %0d expected with %0d cycles saturated, %0d discards",
+                         corrections_total, upsets, upsets_expected, backlog_saturated, loss_events));
         end
       end
       "drain_sparse", "drain_full": begin

@@ -150,3 +150,11 @@ sorter_pool_FILES := rtl/pkg/pkg.f rtl/common/common.f rtl/periphery/sorter.f dv
 sorter_pool_TOP   := tb_sorter_pool
 sorter_pool_SEEDS := 1 2 3
 sorter_pool_DUT   := oq_sorter_pool
+
+# Corrections beyond what the upset backlog holds
+TESTS += sorter_upset_saturate
+sorter_upset_saturate_FILES := $(SORTER_FILES)
+sorter_upset_saturate_TOP   := tb_sorter
+sorter_upset_saturate_SEEDS := 1
+sorter_upset_saturate_DUT   := oq_sorter
+sorter_upset_saturate_ARGS  := +mode=upset_saturate
