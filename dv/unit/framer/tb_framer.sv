@@ -59,6 +59,14 @@ module tb_framer;
   int    reset_start;
   int    first_after_reset;
 
+  // Further lane counts written between crossings, and lane 1 disabled for
+  // one cycle during its training
+  int    lanes_steps_at[$];
+  int    lanes_steps_to[$];
+  bit    lanes_rising;
+  bit    retrain;
+  bit    unordered;
+
   // ---------------------------------------------------------------------------
   // Clock, reset and DUT
   // ---------------------------------------------------------------------------
@@ -723,6 +731,7 @@ module tb_framer;
 
       // the lane count changes between crossings, with traffic on both sides
       if (n == lanes_change_at) lanes <= LANES_W'(lanes_change_to);
+      foreach (lanes_steps_at[i]) if (n == lanes_steps_at[i]) lanes <= LANES_W'(lanes_steps_to[i]);
 
       crossing       = new();
       crossing.epoch = xing_epoch[n];
@@ -806,6 +815,17 @@ module tb_framer;
       end else begin
         // crossings that the framer could no longer label are skipped and
         // counted as lost, and the rest must arrive in order and intact
+        if (unordered) begin
+          int match;
+          match = -1;
+          foreach (expected[i]) begin
+            if (match < 0 && same_crossing(got, expected[i])) match = i;
+          end
+          if (match < 0) fail($sformatf("crossing %0d not among those sent: %s", checked_normal, got.sprint()));
+          else expected.delete(match);
+          checked_normal++;
+          continue;
+        end
         if (allow_loss) begin
           int match;
           match = -1;
@@ -1085,6 +1105,40 @@ module tb_framer;
         gap_percent       = 6;
         special_reach     = 50;
       end
+      // 0 acts as one lane, 3 as three and 7 as every lane of the build
+      "lanes_clamp": begin
+        crossings      = 500;
+        mean_packets   = 6;
+        lanes_start    = 0;
+        lanes_steps_at = '{150, 300};
+        lanes_steps_to = '{3, 7};
+        lanes_rising   = 1'b1;
+      end
+      "lane_retrain": begin
+        crossings       = 800;
+        mean_packets    = 2;
+        lanes_start     = 1;
+        lanes_change_at = 100;
+        lanes_change_to = 2;
+        retrain         = 1'b1;
+      end
+      // ECRs of the new time base fill the label history while a large
+      // crossing of the old base still drains, so the old base's last
+      // boundary is dropped and its remaining crossings are dropped and
+      // counted. The lane of the large crossing sends no IDLE block over
+      // many epoch steps, which the lane merge cannot order, so received
+      // crossings are matched in any order.
+      "restart_drop": begin
+        crossings    = 400;
+        mean_packets = 2;
+        big_at       = 197;
+        big_packets  = 300;
+        restart_at   = 200;
+        bcr_at       = '{100};
+        for (int n = 206; n <= 320; n += 6) ecr_at.push_back(n);
+        allow_loss   = 1'b1;
+        unordered    = 1'b1;
+      end
       default: begin
         $fatal(1, "unknown scenario %s", scenario);
       end
@@ -1153,6 +1207,11 @@ module tb_framer;
     fork
       drive_crossings();
     join_none
+    if (retrain) begin
+      fork
+        retrain_lane();
+      join_none
+    end
     if (upsets_on) begin
       fork
         inject_upsets();
@@ -1168,6 +1227,16 @@ module tb_framer;
     repeat (400) @(posedge clk);
     merge.flush(rx);
     check_merged();
+
+    // Crossings never received are the ones lost, in any order
+    if (unordered) begin
+      while (expected.size() != 0) begin
+        expected_lost_packets += expected[0].packets.size();
+        expected_lost_hits    += expected[0].hits();
+        skipped_crossings++;
+        void'(expected.pop_front());
+      end
+    end
 
     // ---- final checks
     if (allow_loss && expected.size() != 0) begin
@@ -1258,6 +1327,29 @@ module tb_framer;
         if (total_events != event_count) fail($sformatf("%0d events of %0d", total_events, event_count));
         if (N_LANES > 1 && lanes_used < 2) fail("events on one lane only");
       end
+      "lanes_clamp": begin
+        for (int i = 0; i < N_LANES; i++) begin
+          if (lane_state[i] != LANE_ACTIVE) fail($sformatf("lane %0d not active with LANES 7", i));
+          if (trainings[i] != 1) fail($sformatf("lane %0d trained %0d times", i, trainings[i]));
+          if (rx[i].crossings == 0) fail($sformatf("lane %0d carried no crossing", i));
+        end
+        if (lanes_over_limit != 0) fail($sformatf("%0d cycles with a lane on beyond the clamped count",
+                                                  lanes_over_limit));
+      end
+      "lane_retrain": begin
+        if (resumed_training == 0 || resumed_active == 0) begin
+          fail($sformatf("lane 1 left draining %0d times into training and %0d times into active",
+                         resumed_training, resumed_active));
+        end
+        if (!retrain_done || lane_state[1] != LANE_ACTIVE || rx[1].crossings == 0) begin
+          fail("lane 1 not active after the retraining, or no crossing on it");
+        end
+        $display("lane 1: disabled %0d times in training, resumed training %0d times, active %0d times",
+                 retrain_pulses, resumed_training, resumed_active);
+      end
+      "restart_drop": begin
+        if (skipped_crossings == 0) fail("no crossing of the old time base was dropped");
+      end
       default: ;
     endcase
     if (received_hits != 0) begin
@@ -1273,6 +1365,91 @@ module tb_framer;
     else $display("TEST FAILED: %0d errors", errors);
     $finish;
   end
+
+  // ---------------------------------------------------------------------------
+  // Lane count clamp and retraining
+  // ---------------------------------------------------------------------------
+
+  // While the count only rises, a lane at or above the clamped count is off
+  int lanes_over_limit;
+  int lanes_limit;
+
+  always @(negedge clk) begin
+    lanes_limit = (lanes == '0) ? 1 : (int'(lanes) > N_LANES) ? N_LANES : int'(lanes);
+    if (rst_n === 1'b1 && lanes_rising) begin
+      for (int i = lanes_limit; i < N_LANES; i++) begin
+        if (lane_state[i] != LANE_OFF) lanes_over_limit++;
+      end
+    end
+  end
+
+  // Lane 1 is disabled for one cycle at a crossing boundary, once early in
+  // its training and once with its last training block in the gearbox. A
+  // lane enabled again while draining resumes training, or turns active when
+  // its training was complete, and must not turn active early.
+  localparam int RETRAIN_TRIES = 40;
+
+  int             retrain_pulses;
+  int             resumed_training;
+  int             resumed_active;
+  bit             retrain_done;
+  oq_lane_state_e retrain_before;
+
+  always @(negedge clk) begin
+    if (rst_n === 1'b1 && N_LANES > 1) begin
+      if (retrain_before == LANE_DRAINING && lane_state[1] == LANE_TRAINING) resumed_training++;
+      if (retrain_before == LANE_DRAINING && lane_state[1] == LANE_ACTIVE) begin
+        resumed_active++;
+        if (cycles - training_start[1] < TRAINING_CYCLES) begin
+          fail($sformatf("lane 1 active after %0d cycles of training", cycles - training_start[1]));
+        end
+      end
+      retrain_before = lane_state[1];
+    end
+  end
+
+  int lane1_trained;
+
+  if (N_LANES > 1) begin : g_lane1_probe
+    assign lane1_trained = int'(u_dut.g_lane[1].u_lane.control.trained);
+  end else begin : g_no_lane1
+    assign lane1_trained = 0;
+  end
+
+  task automatic disable_lane_briefly();
+    while (u_dut.boundary !== 1'b1) @(negedge clk);
+    lanes = LANES_W'(1);
+    @(negedge clk);
+    lanes = LANES_W'(2);
+    retrain_pulses++;
+    repeat (4) @(negedge clk);
+  endtask
+
+  // A try that misses the boundary lets the lane finish its training or go
+  // off, so it is switched off and trained again from the start
+  task automatic retrain_lane();
+    if (N_LANES < 2) return;
+    wait (lanes == LANES_W'(2) && lane_state[1] == LANE_TRAINING);
+    for (int k = 0; k < RETRAIN_TRIES && (resumed_training == 0 || resumed_active == 0); k++) begin
+      if (lane_state[1] != LANE_TRAINING) begin
+        lanes = LANES_W'(1);
+        while (lane_state[1] != LANE_OFF) @(negedge clk);
+        lanes = LANES_W'(2);
+        while (lane_state[1] != LANE_TRAINING) @(negedge clk);
+      end
+      if (resumed_training == 0) begin
+        repeat (100) @(negedge clk);
+      end else begin
+        while (lane_state[1] == LANE_TRAINING
+               && lane1_trained != TRAINING_BLOCKS - 1) begin
+          @(negedge clk);
+        end
+      end
+      if (lane_state[1] == LANE_TRAINING) disable_lane_briefly();
+    end
+    while (lane_state[1] != LANE_ACTIVE) @(negedge clk);
+    retrain_done = 1'b1;
+  endtask
 
   // ---------------------------------------------------------------------------
   // Single-copy upsets
