@@ -506,6 +506,30 @@ module tb_trigger;
         exact_unmatched = 0;
         exact_losses    = 0;
       end
+      // Each event ends before the next trigger, so every head is read in
+      // the cycle its trigger is taken
+      "sparse": begin
+        latency         = 1;
+        window          = 4;
+        release_delay   = 64;
+        packets_mean    = 3;
+        trigger_percent = 0;
+        trigger_period  = 150;
+      end
+      // Records of 20 crossings are discarded, then only empty crossings
+      // follow for longer than half the time range. A discard or a freed
+      // entry that the matcher still held would then look newer than the
+      // later windows and mark their events truncated.
+      "forget": begin
+        crossings       = 10500;
+        empty_percent   = 100;
+        gap_percent     = 0;
+        big_at          = 500;
+        big_count       = 20;
+        big_packets     = 3;
+        trigger_percent = 0;
+        trigger_period  = 100;
+      end
       default: fail($sformatf("unknown scenario %s", scenario));
     endcase
     void'($value$plusargs("crossings=%d", crossings));
@@ -1164,6 +1188,16 @@ module tb_trigger;
     if (scenario == "refused_restart") begin
       if (saturated_heads == 0) fail("no event start after the restart reported 255 refused triggers");
       $display("tb_trigger: %0d event starts with a saturated refused field", saturated_heads);
+    end
+    if (scenario == "sparse" && model.max_pending != 1) begin
+      fail($sformatf("up to %0d triggers pending, every trigger should find none", model.max_pending));
+    end
+    if (scenario == "forget") begin
+      counted_unmatched = 0;
+      foreach (model.count_unmatched[c]) counted_unmatched += model.count_unmatched[c];
+      if (counted_unmatched == 0 || model.events_out < 90) begin
+        fail($sformatf("%0d records discarded, %0d events", counted_unmatched, model.events_out));
+      end
     end
 
     if (upsets_on) u_upsets.report(5);

@@ -27,6 +27,7 @@ trigger_upset_SEEDS := 1 2
 trigger_upset_DUT   := oq_trigger
 trigger_upset_ARGS  := +scenario=random +upsets
 
-# Register values out of range, and the refused field saturated by a restart
-TRIGGER_RANGE_CASES := clamp_low:1 clamp_high:1 refused_restart:1
+# Register values out of range, the refused field saturated by a restart,
+# heads read as their triggers are taken, and markers of old losses forgotten
+TRIGGER_RANGE_CASES := clamp_low:1 clamp_high:1 refused_restart:1 sparse:1 forget:1
 $(foreach case,$(TRIGGER_RANGE_CASES),$(eval $(call trigger_case,$(word 1,$(subst :, ,$(case))),$(word 2,$(subst :, ,$(case))))))
