@@ -7,9 +7,20 @@ Known issues
 Failing tests
 =============
 
-No test of ``make test`` fails. A failing test stays in the suite and is
+One test of ``make test`` fails. A failing test stays in the suite and is
 listed here, and ``make test`` reports it as a known issue without failing
 on it.
+
+- ``superpixel_both_timeout`` fails. Two slots of a super-pixel that reach
+  the slot timeout in the same crossing do not complete together. The
+  packer takes the older slot first and the other completes one crossing
+  later, after 20 crossings of filling, so ``a_slot_frees`` fails (station 0,
+  slot 1) and the simulator exits with code 1 (seed 1, in the simulator and
+  in Verilator). The interface states that every slot frees within 19
+  crossings of opening. The stimulus needs three upsets: a hitmap emptied
+  in the crossing in which the other slot is granted, so that a waiting and
+  a new group open both slots at once, and a spurious bit in each of them.
+  Either the completion of two timed-out slots or that rule must change.
 
 - ``make netlist-reset`` fails. The synthesized netlist of the 32 x 64 build,
   started from unknown values, gives every output a known value within 64 bx
@@ -156,6 +167,12 @@ Coverage limits
 - Verilator places line points on procedural statements and branch points
   on ``if``, ``case`` and the conditional operator. A continuous assignment
   without a conditional operator has no point, so it is not measured.
+- Verilator 5.052 counts no hit for an ``if`` branch of a function that ends
+  in ``return``, though the branch runs (seen on a small module as well). The
+  one such branch in the RTL, the head forwarded by the trigger queue in the
+  cycle its entry is written, is therefore in the exclusion list, and
+  ``trigger_sparse`` reaches it at every trigger, as a probe in the
+  simulator showed (19 of 19).
 
 Weaknesses found by reasoning
 =============================

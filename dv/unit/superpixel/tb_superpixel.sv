@@ -721,8 +721,70 @@ module tb_superpixel;
   endtask
 
   // ---------------------------------------------------------------------------
+  // Both slots opened at once
+  // ---------------------------------------------------------------------------
+
+  // Slot 0 is emptied by an upset in the cycle that slot 1 is granted, so
+  // both free together while a group waits. A new group in the next crossing
+  // takes the other slot beside the waiting one. With timeout set, spurious
+  // bits then hold both slots to their timeout, which they reach together.
+  localparam int BOTH_OPEN_TRIES = 3;
+
+  task automatic case_both_slots_open(bit timeout);
+    int  time_waiting;
+    int  time_new;
+    bit  both_opened;
+
+    both_opened = 1'b0;
+    for (int delay = 0; delay < BOTH_OPEN_TRIES && !both_opened; delay++) begin
+      apply_reset();
+      model_checks  = 1'b0;
+      grant_percent = 0;
+      ticks(2);
+      high_left[0] = 10;
+      ticks(1);
+      high_left[1] = 1;
+      ticks(3);
+      time_waiting = int'(crossing);
+      high_left[2] = 1;
+      ticks(2);
+      if (!dut.control.waiting || dut.control.slot != {2'd2, 2'd1}) begin
+        fail("both slots open: no waiting group beside a filling and a ready slot");
+      end
+
+      // Slot 0 empties as slot 1 is granted, with the new group's hit
+      time_new = int'(crossing);
+      high_left[3] = 1;
+      ticks(delay);
+      flip_slot_hitmap(0, -1);
+      grant_percent = 100;
+      tick();
+      grant_percent = 0;
+      tick();
+      both_opened = (dut.control.slot == {2'd1, 2'd1}) && !dut.control.waiting;
+    end
+    if (!both_opened) begin
+      fail("both slots open: the waiting and the new group never opened together");
+      return;
+    end
+
+    if (timeout) begin
+      flip_slot_hitmap(0, 9);
+      flip_slot_hitmap(1, 10);
+    end
+    grant_percent = 100;
+    drain_unchecked("both slots open");
+    expect_count(received.size(), 3, "both slots open: packets");
+    expect_packet(1, time_waiting, HITMAP_W'(4), {1}, "both slots open: waiting group");
+    expect_packet(2, time_new, HITMAP_W'(8), {1}, "both slots open: new group");
+    expect_count(lost_total, 1, "both slots open: losses");
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Main
   // ---------------------------------------------------------------------------
+
+  string case_name;
 
   initial begin
     model           = new();
@@ -739,6 +801,18 @@ module tb_superpixel;
     cfg_data        = '0;
     grant           = 1'b0;
     @(negedge clk);
+
+    // Cases run alone
+    if ($value$plusargs("case=%s", case_name)) begin
+      case (case_name)
+        "both_open":    case_both_slots_open(1'b0);
+        "both_timeout": case_both_slots_open(1'b1);
+        default:        fail($sformatf("unknown case %s", case_name));
+      endcase
+      if (errors == 0) $display("TEST PASSED");
+      else $display("TEST FAILED: %0d mismatches", errors);
+      $finish;
+    end
 
     case_single();
     case_saturation();
