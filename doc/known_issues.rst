@@ -65,25 +65,53 @@ Missed targets
   ``oq_top`` was built. Every seed of the unit tests of those 22 models (257
   runs, started by hand from the models rather than by ``make coverage``,
   all passed) gave 99.85 % of lines (2,024 of 2,027) and 98.79 % of
-  branches (1,147 of 1,161) over the files they reach. ``slowctrl``,
-  ``slowctrl_sp2x4``, ``superpixel``, ``sorter_win64``, ``sorter_win1024``,
-  ``sorter_store_full`` and the top-level tests were not run, so ``oq_top``,
-  ``oq_periphery`` and the slow-control files (``oq_slowctrl``,
-  ``oq_i2c_target``, ``oq_regfile``, ``oq_cfg_master``) have no figure yet,
-  nor do the cover groups ``cg_cfg`` and ``cg_i2c``. The bin ``cg_lanes.lanes.three`` was
-  not hit by the unit tests, and only ``top_lane_change`` selects three
-  lanes. Every other bin was hit.
-- The holes left by those unit runs were not yet closed by tests: register
-  values out of range, which the matcher and the framer clamp (a latency or
-  window of 0 or above its maximum in ``oq_trigger``, a lane count of 0 or
-  above the build's lanes in ``oq_framer``), a lane enabled again after it
-  was disabled during training (``oq_framer_lane``), the dropped time base
-  of the label queue (``oq_label_queue``, ``drop_base``), a restart with no
-  crossing record in that cycle and the saturation of the upset backlog
-  (``oq_sorter``), the saturation of the refused count and the entry read in
-  the cycle it is accepted (``oq_trigger_queue``), one ``else`` of a spill
-  in ``oq_sorter_pool``, and the padding columns of the counter multiplexer
-  (``oq_seu_per_bank``), which depend on the column count alone.
+  branches (1,147 of 1,161) over the files they reach. The top-level tests
+  were not run, so ``oq_top`` and ``oq_periphery`` have no figure yet.
+- The unit tests that ``make coverage`` had not reached were run since with
+  seed 1 each, by ``make test SIM=verilator COVER=1`` and
+  ``scripts/coverage.py``, but not by a full ``make coverage``.
+  ``slowctrl_sp2x4`` covers every line and branch of ``oq_slowctrl``,
+  ``oq_i2c_target``, ``oq_regfile`` and ``oq_cfg_master`` and hits every bin
+  of ``cg_cfg`` and ``cg_i2c``. Its model on the default build, for
+  ``slowctrl``, was still compiling after an hour and was not run.
+- The holes in the files of the matcher, framer, sorter and super-pixel are
+  closed, except one. Over seed 1 of their tests and of ``sorter_win64``,
+  ``sorter_win1024`` and ``sorter_store_full``, the new cases raise the
+  files these reach from 1,409 of 1,420 lines and 839 of 863 branches to
+  1,414 of 1,417 lines and 853 of 858 branches, with seven exclusions added
+  meanwhile. The rest lie in ``oq_tmr_reg``, whose load branch
+  ``slowctrl_sp2x4`` reaches. The cases and what they reach are:
+
+  ============================ ========================================================
+  Test                         Code reached
+  ============================ ========================================================
+  ``trigger_clamp_low``,       latency and window of 0, and above 500 and 8, clamped
+  ``trigger_clamp_high``       (``oq_trigger``)
+  ``trigger_refused_restart``  refused count saturated when a restart drops triggers
+                               on top of it (``oq_trigger_queue``)
+  ``trigger_sparse``           head read in the cycle its entry is written
+                               (``oq_trigger_queue``, excluded, see `Coverage limits`_)
+  ``trigger_forget``           loss and free markers forgotten after 4,096 crossings
+                               (``oq_trigger``, ``oq_trigger_reader``)
+  ``framer_lanes_clamp``       LANES of 0 and 7 clamped (``oq_framer``), three lanes
+                               (bin ``cg_lanes.lanes.three``)
+  ``framer_lane_retrain``      lane enabled again while draining from training, into
+                               training and into active (``oq_framer_lane``)
+  ``framer_restart_drop``      old time base dropped from the label queue
+                               (``oq_label_queue``, ``drop_base``)
+  ``sorter_upset_saturate``    upset backlog saturated at 63 (``oq_sorter``)
+  ``superpixel_both_open``     both slots opened in one crossing (``oq_superpixel``)
+  ============================ ========================================================
+
+  The restart of ``oq_sorter`` with no valid now and the spill of
+  ``oq_sorter_pool`` in the cycle after a spill cannot be reached, and are
+  excluded with their reasons. The branch of ``oq_superpixel`` that holds a
+  timed-out slot for a crossing while the older one leaves is reached only
+  by ``superpixel_both_timeout``, a failing test whose coverage is left
+  out. The padding columns of the counter multiplexer (``oq_seu_per_bank``)
+  exist only on builds whose super-pixel column count is not a multiple of
+  16, which the unit tests (64 columns) are not, so by reasoning only the
+  32 x 32 top-level tests (8 columns) reach them. That was not measured.
 
 - ``make pnr`` fails on ``oq_top`` (columns as macros), which misses hold at
   the fast corner (``BC``) by 30.7 ps on ``bx_clk`` and by 15.5 ps on
