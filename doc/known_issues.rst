@@ -70,10 +70,11 @@ Missed targets
 - The unit tests that ``make coverage`` had not reached were run since with
   seed 1 each, by ``make test SIM=verilator COVER=1`` and
   ``scripts/coverage.py``, but not by a full ``make coverage``.
-  ``slowctrl_sp2x4`` covers every line and branch of ``oq_slowctrl``,
-  ``oq_i2c_target``, ``oq_regfile`` and ``oq_cfg_master`` and hits every bin
-  of ``cg_cfg`` and ``cg_i2c``. Its model on the default build, for
-  ``slowctrl``, was still compiling after an hour and was not run.
+  ``slowctrl`` and ``slowctrl_sp2x4`` each cover every line and branch of
+  ``oq_slowctrl``, ``oq_i2c_target``, ``oq_regfile`` and ``oq_cfg_master``,
+  and each hits every bin of ``cg_cfg`` and ``cg_i2c``. Their two models
+  took 1,095 s and 778 s of CPU to compile, but 67 and 53 minutes of wall
+  time on the shared machine.
 - The holes in the files of the matcher, framer, sorter and super-pixel are
   closed, except one. Over seed 1 of their tests and of ``sorter_win64``,
   ``sorter_win1024`` and ``sorter_store_full``, the new cases raise the
