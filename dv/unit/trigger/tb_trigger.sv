@@ -1183,7 +1183,8 @@ module tb_trigger;
     $display("tb_trigger: matching properties %s, watching accepted trigger %0d and input record %0d%s",
              (mode_trigger && latency_at.size() == 0 && restart_at.size() == 0) ? "on" : "off",
              watch_trigger, watch_record, watch_record_set ? " of its window" : "");
-    // Out-of-range registers and the saturated refused field
+
+    // Checks of the added scenarios
     if (latency_register >= 0 && model.events_out == 0) fail("no event with the clamped latency and window");
     if (scenario == "refused_restart") begin
       if (saturated_heads == 0) fail("no event start after the restart reported 255 refused triggers");
