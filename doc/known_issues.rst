@@ -356,6 +356,11 @@ Weaknesses found by reasoning
   verification-only module, ``oq_assert_start``, whose flop starts from an
   initial value. It is outside synthesis, and the only place that relies on
   an initial value.
+- ``superpixel_both_open`` reaches the branch that makes the waiting group
+  the older slot when both slots open in one crossing, but does not check
+  that choice. With the assignment removed from a copy of the RTL it still
+  passes, because its two groups complete in different crossings. Only
+  ``superpixel_both_timeout``, which fails, completes them together.
 - The testbench's lane merge takes a lane's newest IDLE block when one has
   arrived since the lane's last crossing, and otherwise still compares with
   the lane's older released label. A lane that sends crossings back to back
