@@ -69,7 +69,6 @@ module oq_trigger_queue
     logic [REFUSED_W-1:0] refused;
     oq_time_t             start;
     logic [3:0]           width;
-    logic                 lost;
   } entry_t;
 
   typedef logic [PTR_W-1:0] pointer_t;
@@ -109,6 +108,8 @@ module oq_trigger_queue
   // Enqueue, refusal and drops
   // ---------------------------------------------------------------------------
 
+  typedef logic [INDEX_W-1:0] index_t;
+
   pointer_t                 keep_end;
   pointer_t                 tail;
   logic     [  COUNT_W-1:0] dropped;
@@ -134,17 +135,9 @@ module oq_trigger_queue
     refused_total = sum[REFUSED_W] ? '1 : sum[REFUSED_W-1:0];
   end
 
-  // A trigger taken after the input discarded crossings of its window, which
-  // happens only when the latency was raised, is marked at once. The record
-  // discarded in this cycle is the newest loss. Both ages are formed before
-  // the discard decision, which arrives late and only selects between them.
   assign new_start = i_xing.crossing - oq_time_t'(i_latency);
 
   always_comb begin
-    oq_time_t held_age;
-    oq_time_t discard_age;
-    held_age                   = i_lost - new_start;
-    discard_age                = i_check_crossing - new_start;
     new_entry.event_number     = i_xing.event_number;
     new_entry.trigger_crossing = i_xing.crossing;
     new_entry.label            = i_xing.label;
@@ -152,8 +145,6 @@ module oq_trigger_queue
     new_entry.refused          = refused_total;
     new_entry.start            = new_start;
     new_entry.width            = i_window;
-    new_entry.lost             = i_discard ? !discard_age[TIME_W-1]
-                                           : (i_lost_valid && !held_age[TIME_W-1]);
   end
 
   always_ff @(posedge i_clk) begin
@@ -192,6 +183,56 @@ module oq_trigger_queue
 
   assign o_accepted_inc = accept;
   assign o_refused_inc  = dropped + COUNT_W'(refuse);
+
+  // ---------------------------------------------------------------------------
+  // Lost flags
+  // ---------------------------------------------------------------------------
+
+  // Crossing at or after trigger - latency, in one carry-save step and one
+  // adder
+  function automatic logic not_before(oq_time_t crossing, oq_time_t trigger, oq_time_t latency);
+    oq_time_t sum;
+    oq_time_t carry;
+    oq_time_t difference;
+    sum        = crossing ^ ~trigger ^ latency;
+    carry      = ((crossing & ~trigger) | (crossing & latency) | (~trigger & latency)) << 1;
+    difference = sum + carry + 1'b1;
+    return !difference[TIME_W-1];
+  endfunction
+
+  // A trigger taken after the input discarded crossings of its window, which
+  // happens only when the latency was raised, is marked lost. The record
+  // discarded in this cycle is the newest loss. Both candidates are compared
+  // with the window start in the cycle of the trigger and registered with the
+  // late discard decision, and the flag is written one cycle after the entry.
+  // The head takes it from these registers in that cycle.
+  logic [PENDING-1:0] entry_lost_r;
+  logic               mark_r;
+  index_t             mark_index_r;
+  logic               mark_discard_r;
+  logic               mark_held_lost_r;
+  logic               mark_discard_lost_r;
+  logic               mark_lost;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      mark_r <= 1'b0;
+    end else begin
+      mark_r <= accept;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    mark_index_r        <= tail[INDEX_W-1:0];
+    mark_discard_r      <= i_discard;
+    mark_held_lost_r    <= i_lost_valid && not_before(i_lost, i_xing.crossing, oq_time_t'(i_latency));
+    mark_discard_lost_r <= not_before(i_check_crossing, i_xing.crossing, oq_time_t'(i_latency));
+    if (mark_r) begin
+      entry_lost_r[mark_index_r] <= mark_lost;
+    end
+  end
+
+  assign mark_lost = mark_discard_r ? mark_discard_lost_r : mark_held_lost_r;
 
   // ---------------------------------------------------------------------------
   // Coverage
@@ -239,8 +280,6 @@ module oq_trigger_queue
   // with the entry being written forwarded, so that no queue mux lies on the
   // reader's decision path. They follow a new serve pointer one cycle late,
   // and the reader waits that cycle after every event.
-  typedef logic [INDEX_W-1:0] index_t;
-
   function automatic entry_t entry_at(index_t index);
     if (accept && (tail[INDEX_W-1:0] == index)) begin
       return new_entry;
@@ -251,6 +290,8 @@ module oq_trigger_queue
   index_t   serve_index;
   index_t   next_index;
   entry_t   head_r;
+  logic     head_new_r;
+  logic     head_lost_r;
   oq_time_t next_start_r;
 
   assign serve_index = state_r.serve[INDEX_W-1:0];
@@ -260,6 +301,13 @@ module oq_trigger_queue
     head_r <= entry_at(serve_index);
     next_start_r <= (accept && (tail[INDEX_W-1:0] == next_index)) ? new_start
                   : entry_r[next_index].start;
+  end
+
+  // Lost flag of the head, still in the mark registers for an entry written
+  // in the cycle before
+  always_ff @(posedge i_clk) begin
+    head_new_r  <= accept && (tail[INDEX_W-1:0] == serve_index);
+    head_lost_r <= (mark_r && (mark_index_r == serve_index)) ? mark_lost : entry_lost_r[serve_index];
   end
 
   assign o_head_valid = state_r.serve != state_r.tail;
@@ -276,7 +324,7 @@ module oq_trigger_queue
 
   assign o_head_start       = head_r.start;
   assign o_head_width       = head_r.width;
-  assign o_head_lost        = head_r.lost;
+  assign o_head_lost        = head_new_r ? mark_lost : head_lost_r;
   assign o_next_start       = next_start_r;
 
   assign o_pending_valid    = state_r.retire != state_r.tail;
