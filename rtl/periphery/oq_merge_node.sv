@@ -153,12 +153,14 @@ module oq_merge_node
     end
   end
 
-  // A channel is aged while an aged record is in its skid or waits at one
-  // of its inputs, so that every node on the path of an aged record serves
-  // that path first and no young record of another branch passes it
+  // A channel is aged while an aged record is in its skid or waits at or
+  // below one of its inputs, so that every node on the path of an aged record
+  // serves that path first and no young record of another branch passes it.
+  // The input flags are taken without their valid, which keeps the end of
+  // column's empty compare out of the aged chain up the tree.
   assign o_aged = ((state_r.count != 2'd0) && entry_aged[state_r.head])
                || ((state_r.count == 2'd2) && entry_aged[~state_r.head])
-               || ((i_valid & i_aged) != '0);
+               || (i_aged != '0);
 
   // ---------------------------------------------------------------------------
   // Assertions
