@@ -188,14 +188,14 @@ module oq_trigger_queue
   // Lost flags
   // ---------------------------------------------------------------------------
 
-  // Crossing at or after trigger - latency, in one carry-save step and one
+  // Crossing at or after the window start, in one carry-save step and one
   // adder
-  function automatic logic not_before(oq_time_t crossing, oq_time_t trigger, oq_time_t latency);
+  function automatic logic not_before(oq_time_t crossing, oq_time_t trigger_crossing, oq_time_t latency);
     oq_time_t sum;
     oq_time_t carry;
     oq_time_t difference;
-    sum        = crossing ^ ~trigger ^ latency;
-    carry      = ((crossing & ~trigger) | (crossing & latency) | (~trigger & latency)) << 1;
+    sum        = crossing ^ ~trigger_crossing ^ latency;
+    carry      = ((crossing & ~trigger_crossing) | (crossing & latency) | (~trigger_crossing & latency)) << 1;
     difference = sum + carry + 1'b1;
     return !difference[TIME_W-1];
   endfunction
