@@ -8,6 +8,7 @@ module oq_trigger
     parameter  int DEPTH        = TRIG_DEPTH,
     parameter  int PENDING      = TRIG_PENDING,
     parameter  int READ_LATENCY = 2,
+    parameter  int LOSS_DEPTH   = (SORT_WINDOW >= TRIG_LATENCY_MAX) ? 0 : DEPTH,
     localparam int COUNT_W      = $clog2(PENDING + 1)
 ) (
     input logic i_clk,
@@ -244,6 +245,7 @@ module oq_trigger
 
   oq_sorted_t              class_r;
   logic       [BASE_W-1:0] class_base_r;
+  logic                    class_old;
 
   always_ff @(posedge i_clk) begin
     if (input_move) begin
@@ -251,6 +253,8 @@ module oq_trigger
       class_base_r <= input_base_r;
     end
   end
+
+  assign class_old = class_base_r != state_r.xing_base;
 
   // ---------------------------------------------------------------------------
   // Buffer write
@@ -461,31 +465,106 @@ module oq_trigger
   logic [COL_W-1:0] drop_column_r;
   logic             drop_in_head_r;
   logic             drop_check_r;
+  logic             drop_young_r;
   logic             drop_lost;
+  logic             drop_now;
+  logic             hold;
+  logic             hold_full;
+  logic             held_pop;
+  logic             held_truncated;
+  logic [COL_W-1:0] held_column;
+  logic             loss_upset;
+
+  // A record younger than the largest latency may still fall in the window of
+  // a trigger taken after a raised latency, so its count is held back (see
+  // Loss queue below)
+  function automatic logic young(oq_time_t now, oq_time_t crossing);
+    oq_time_t age;
+    age = now - crossing;
+    return age[TIME_W-1] || (age < oq_time_t'(TRIG_LATENCY_MAX));
+  endfunction
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       drop_r                  <= 1'b0;
       drop_in_head_r          <= 1'b0;
       drop_check_r            <= 1'b0;
+      drop_young_r            <= 1'b0;
       o_unmatched_inc         <= 1'b0;
       o_truncated_packets_inc <= 1'b0;
     end else begin
       drop_r                  <= class_count || reader_drop;
       drop_in_head_r          <= reader_drop && reader_in_head;
       drop_check_r            <= reader_drop && !reader_in_head && !reader_old;
-      o_unmatched_inc         <= drop_r && !drop_lost;
-      o_truncated_packets_inc <= drop_r && drop_lost;
+      drop_young_r            <= class_count ? !class_old && young(now_r, class_r.record.crossing)
+                                             : !reader_old && young(now_r, reader_crossing);
+      o_unmatched_inc         <= (drop_now && !drop_lost) || (held_pop && !held_truncated);
+      o_truncated_packets_inc <= (drop_now && drop_lost) || (held_pop && held_truncated);
     end
   end
 
   always_ff @(posedge i_clk) begin
     drop_column_r      <= class_count ? class_r.record.column : reader_column;
-    drop_crossing_r    <= reader_crossing;
-    o_unmatched_column <= drop_column_r;
+    drop_crossing_r    <= class_count ? class_r.record.crossing : reader_crossing;
+    o_unmatched_column <= held_pop ? held_column : drop_column_r;
   end
 
   assign drop_lost = drop_in_head_r || (drop_check_r && drop_covered);
+  assign hold      = drop_r && drop_young_r && !hold_full;
+  assign drop_now  = drop_r && !hold;
+
+  // ---------------------------------------------------------------------------
+  // Loss queue
+  // ---------------------------------------------------------------------------
+
+  // A young record waits here until no later trigger can select it, and is
+  // then counted as a truncation loss if an accepted window holds it. Builds
+  // whose sort window is at least the largest latency need no queue, because
+  // every record reaches the matcher that old. A full queue counts at once.
+  if (LOSS_DEPTH > 0) begin : g_loss_queue
+    oq_base_t drop_base_r;
+    logic     loss_mismatch;
+
+    always_ff @(posedge i_clk) begin
+      drop_base_r <= state_r.xing_base;
+    end
+
+    oq_trigger_defer #(
+        .DEPTH       (LOSS_DEPTH),
+        .READ_LATENCY(READ_LATENCY)
+    ) u_defer (
+        .i_clk          (i_clk),
+        .i_rst_n        (i_rst_n),
+        .i_xing_valid   (i_xing_valid),
+        .i_crossing     (i_xing.crossing),
+        .i_restart      (restart),
+        .i_accept       (o_accepted_inc),
+        .i_latency      (latency),
+        .i_window       (width),
+        .i_now          (now_r),
+        .i_base         (state_r.xing_base),
+        .i_flush        (state_r.mode == MODE_PASS),
+        .i_push         (hold),
+        .i_push_base    (drop_base_r),
+        .i_push_lost    (drop_lost),
+        .i_push_column  (drop_column_r),
+        .i_push_crossing(drop_crossing_r),
+        .o_full         (hold_full),
+        .i_pop_ready    (!drop_now),
+        .o_pop          (held_pop),
+        .o_pop_truncated(held_truncated),
+        .o_pop_column   (held_column),
+        .o_mismatch     (loss_mismatch)
+    );
+
+    assign loss_upset = loss_mismatch;
+  end else begin : g_no_loss_queue
+    assign hold_full      = 1'b1;
+    assign held_pop       = 1'b0;
+    assign held_truncated = 1'b0;
+    assign held_column    = '0;
+    assign loss_upset     = 1'b0;
+  end
 
   // ---------------------------------------------------------------------------
   // Next state
@@ -599,7 +678,7 @@ module oq_trigger
     if (!i_rst_n) begin
       o_upset <= 1'b0;
     end else begin
-      o_upset <= state_mismatch || queue_mismatch || reader_mismatch;
+      o_upset <= state_mismatch || queue_mismatch || reader_mismatch || loss_upset;
     end
   end
 
