@@ -13,6 +13,11 @@ module tb_trigger;
   // ---------------------------------------------------------------------------
 
   localparam int DEPTH           = TRIG_DEPTH;
+
+  // The records arrive younger than the largest latency in some scenarios, as
+  // in a build with a short sort window, so the design holds their loss
+  // counts in a queue as deep as its buffer
+  localparam int LOSS_DEPTH      = DEPTH;
   localparam int CROSSING_CYCLES = 10;
   localparam int RESET_CYCLES    = 8;
 
@@ -87,7 +92,8 @@ module tb_trigger;
   always #1.3 clk = ~clk;
 
   oq_trigger #(
-      .DEPTH(DEPTH)
+      .DEPTH     (DEPTH),
+      .LOSS_DEPTH(LOSS_DEPTH)
   ) dut (
       .i_clk               (clk),
       .i_rst_n             (rst_n),
@@ -139,7 +145,8 @@ module tb_trigger;
   logic                   twin_upset;
 
   oq_trigger #(
-      .DEPTH(DEPTH)
+      .DEPTH     (DEPTH),
+      .LOSS_DEPTH(LOSS_DEPTH)
   ) twin (
       .i_clk               (clk),
       .i_rst_n             (rst_n),
@@ -439,7 +446,6 @@ module tb_trigger;
         latency_at    = '{900, 1700, 2400};
         latency_to    = '{150, 480, 300};
         exact_unmatched = 0;
-        exact_window_losses = 0;
       end
       // Records arrive final, as with the default sort window, so every
       // trigger whose window holds a record is taken before the record
@@ -988,10 +994,11 @@ module tb_trigger;
       join_none
     end
 
-    // Run the crossings, then enough more for every window to close and
-    // every record to become final
+    // Run the crossings, then enough more for every window to close, every
+    // record to become final and every held loss to be counted
     latency_max = latency;
     foreach (latency_to[i]) if (latency_to[i] > latency_max) latency_max = latency_to[i];
+    if (release_delay < TRIG_LATENCY_MAX) latency_max = TRIG_LATENCY_MAX;
     while (now_n < crossings + latency_max + release_delay + lag_length + 20) begin
       @(posedge clk);
 
@@ -1099,6 +1106,9 @@ module tb_trigger;
       if (exact_window_losses && model.count_truncated_packets != unsent_in_window)
         fail($sformatf("%0d truncation losses counted, %0d packets of accepted windows not sent",
                        model.count_truncated_packets, unsent_in_window));
+      if (exact_window_losses && counted_unmatched != unsent_outside)
+        fail($sformatf("%0d unmatched counted, %0d packets outside every accepted window not sent",
+                       counted_unmatched, unsent_outside));
       if (expect_window_losses && unsent_in_window == 0) fail("no packet of an accepted window was lost");
       $display("tb_trigger: %0d packets not sent, %0d of them in accepted windows; %0d counted unmatched, %0d as truncation losses",
                unsent_in_window + unsent_outside, unsent_in_window, counted_unmatched,
