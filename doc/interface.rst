@@ -787,18 +787,26 @@ truncated in the cases below and in no other:
   TRIGGER_LATENCY, or a return to trigger mode while a change to triggerless
   mode was under way.
 
-A record that the matcher frees unsent while it lies in the window of an
-accepted trigger whose event has not been sent is a truncation loss. It is
-counted once in ``TRUNCATED_PACKETS`` and not as unmatched. This happens when
-the full buffer frees it (see `Latency buffer`_), and after a raised
-TRIGGER_LATENCY, when the record precedes the window of the oldest pending
-trigger and lies in the window of a later one. A record is classified by the
-triggers pending when it is freed. A record freed before the trigger whose
-window holds it was taken is therefore counted as unmatched, and that
-trigger's event is marked truncated. With a sort window longer than the
-longest latency every record reaches the matcher final, after every trigger
-whose window holds it, so this can only follow a raised latency in a build
-with a shorter sort window.
+A record that the matcher discards or frees unsent is a truncation loss when
+it lies in the window of an accepted trigger, whether that trigger was taken
+before or after the record was freed. It is counted once in
+``TRUNCATED_PACKETS`` and not as unmatched. Every other record that the
+matcher discards or frees unsent is counted once as unmatched. Truncation
+losses occur when the full buffer frees a record (see `Latency buffer`_), and
+after a raised TRIGGER_LATENCY, when a record precedes the window of the
+oldest pending trigger and lies in the window of a later one, or when it was
+freed before the trigger whose window holds it was taken. In the last case
+that trigger's event is marked truncated as well.
+
+A record of crossing c is counted once the matcher has taken the crossing
+record of c + 500, because no later trigger can select it. With a sort window
+of at least 500 crossings every record reaches the matcher that old and is
+counted when it is freed. In builds with a shorter sort window the matcher
+holds the column, crossing and classification of each younger record that it
+frees in a loss queue of ``TRIG_DEPTH`` entries until then. A record freed
+while the loss queue is full is counted at once, as a truncation loss only if
+the window of a pending trigger holds it. In triggerless mode the loss queue
+counts what it holds without waiting.
 
 Gap and late records
 --------------------
@@ -815,17 +823,17 @@ Latency buffer
 
 The latency buffer holds ``TRIG_DEPTH`` records in single-port RAM, in two
 banks by address parity. Its depth grows as the sort window shrinks, because
-the sorter then holds less of the latency. The depths of the builds are given
-below.
+the sorter then holds less of the latency. The depths of the builds and of
+their loss queues (see `Events`_) are given below.
 
-=============== =========== ==============
-Build           Sort window ``TRIG_DEPTH``
-=============== =========== ==============
-default         512         2,048
-``win64``       64          8,192
-``win1024``     1,024       2,048
-other builds    512         2,048
-=============== =========== ==============
+=============== =========== ============== ==========
+Build           Sort window ``TRIG_DEPTH`` Loss queue
+=============== =========== ============== ==========
+default         512         2,048          none
+``win64``       64          8,192          8,192
+``win1024``     1,024       2,048          none
+other builds    512         2,048          none
+=============== =========== ============== ==========
 
 A record that reaches the matcher in a pending window, or before it is final,
 is written into the buffer. An entry is freed once the last event that covers
@@ -878,8 +886,8 @@ returns to triggerless.
 Resets
 ------
 
-A periphery reset alone clears the matcher with its buffer, its pending
-triggers and any event being sent, and none of them is counted. Triggers are
+A periphery reset alone clears the matcher with its buffer, its loss queue,
+its pending triggers and any event being sent, and none of them is counted. Triggers are
 taken again from the first crossing record after the periphery has left its
 internal reset. Every event whose window starts before the crossing of that
 record is marked truncated as given in `Events`_, even when its window also
@@ -893,7 +901,10 @@ added to the refused field of the next accepted trigger. An event whose start
 has left is finished with the records of its window, which are all held.
 Records of the old time base that still arrive while the sorter drains are
 discarded and counted as unmatched, and so are the entries of the old time
-base left in the buffer that no event has sent. Events of the new time base complete only after the
+base left in the buffer that no event has sent. Records of the old time base
+in the loss queue are counted without waiting, as truncation losses when the
+window of a pending trigger held them as they were freed and as unmatched
+otherwise. Events of the new time base complete only after the
 sorter has restarted its released-through crossing. In triggerless mode the
 matcher passes the restart unchanged.
 

@@ -225,15 +225,15 @@ Weaknesses found by reasoning
   records' time-base number, so after four or more bx resets while the sorter
   still drains (beyond the specified horizon) it can take an old entry for a
   current one.
-- After a raised TRIGGER_LATENCY, a record that the matcher freed before the
-  trigger whose window holds it was taken is counted in
-  ``UNMATCHED_PACKETS`` rather than ``TRUNCATED_PACKETS``, because the
-  matcher classifies a record by the triggers pending when it frees it. It
-  needs records that reach the matcher before they are final, so it cannot
-  occur with the default sort window. In ``trigger_latency_change`` (records
-  64 crossings behind, latency raised from 150 to 480) seed 1 gave 89 such
-  packets in the simulator and 71 in Verilator, and that case checks only the
-  sum of the two counts.
+- The matcher's loss queue keeps one bit per crossing for the windows of
+  accepted triggers, modulo 1,024 crossings, and clears the bit of crossing
+  n + 8 as it takes the crossing record of n. Crossing records that skip
+  crossings (after dropped crossings) can leave a bit of an older window set,
+  and a record counted more than 1,016 crossings after its own would be
+  classified by a later window. Neither was seen in the tests. Only the
+  ``win64`` build has the queue, and of its tests only the unit tests of the
+  matcher, which give their matcher the queue, were run after it was added
+  (not ``top_trigger_latency_buffer``).
 - The sorter's loss counts and its discard gap record saturate at 16 bits,
   because the lane GAP token and the counter port are 16 bits wide. The merge
   treats a record more than 8,192 crossings past the age limit as young,
