@@ -58,7 +58,7 @@ synth_copies = grep -cE '^ *DFF[A-Za-z0-9_]* +[^ ]*copy$(2)_r\[' $(1) || true
 
 # $(call synth_estimate,LOG): the closing note on the clock, timed with
 # estimated wires, clock tree and port buffers; a missed clock reads "missed"
-synth_estimate = grep -o 'FLOW-040.*' $(1) | head -1
+synth_estimate = grep -o 'FLOW-040\] .*' $(1) | head -1
 
 SYNTH_VERSION := gatesyn --version
 
