@@ -27,12 +27,12 @@ module oq_trigger_defer
     input logic     i_flush,
 
     // Freed records
-    input  logic             i_push,
-    input  oq_base_t         i_push_base,
-    input  logic             i_push_lost,
-    input  logic [COL_W-1:0] i_push_column,
-    input  oq_time_t         i_push_crossing,
-    output logic             o_full,
+    input  logic                 i_push,
+    input  oq_base_t             i_push_base,
+    input  logic                 i_push_lost,
+    input  logic     [COL_W-1:0] i_push_column,
+    input  oq_time_t             i_push_crossing,
+    output logic                 o_full,
 
     // Counted records
     input  logic             i_pop_ready,
@@ -97,17 +97,17 @@ module oq_trigger_defer
   // Crossings held by accepted windows
   // ---------------------------------------------------------------------------
 
-  logic                           set_r;
-  logic           [    MAP_W-1:0] set_start_r;
-  logic           [          3:0] set_width_r;
-  logic                           clear_r;
-  logic           [    MAP_W-1:0] clear_crossing_r;
-  logic           [          7:0] map_r          [MAP_WORDS];
-  logic           [         15:0] set_span;
-  logic           [   WORD_W-1:0] set_word;
-  logic           [   WORD_W-1:0] clear_word;
-  logic           [          7:0] set_bits       [MAP_WORDS];
-  logic           [          7:0] clear_bits     [MAP_WORDS];
+  logic              set_r;
+  logic [ MAP_W-1:0] set_start_r;
+  logic [       3:0] set_width_r;
+  logic              clear_r;
+  logic [ MAP_W-1:0] clear_crossing_r;
+  logic [       7:0] map_r            [MAP_WORDS];
+  logic [      15:0] set_span;
+  logic [WORD_W-1:0] set_word;
+  logic [WORD_W-1:0] clear_word;
+  logic [       7:0] set_bits         [MAP_WORDS];
+  logic [       7:0] clear_bits       [MAP_WORDS];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -160,16 +160,16 @@ module oq_trigger_defer
   // Held records
   // ---------------------------------------------------------------------------
 
-  logic                             push_r;
-  held_t                            push_data_r;
-  logic                             read_issue;
-  logic                             read_return;
-  logic           [ PF_CNT_W-1:0] inflight_count;
-  logic           [$bits(held_t)-1:0] read_data;
-  held_t                            pf_r           [PREFETCH];
-  held_t                            head;
-  logic                             head_valid;
-  logic                             head_due;
+  logic                      push_r;
+  held_t                     push_data_r;
+  logic                      read_issue;
+  logic                      read_return;
+  logic  [     PF_CNT_W-1:0] inflight_count;
+  logic  [$bits(held_t)-1:0] read_data;
+  held_t                     pf_r           [PREFETCH];
+  held_t                     head;
+  logic                      head_valid;
+  logic                      head_due;
 
   // A record is written in the cycle after it is offered, which keeps the
   // matcher's window lookup off the RAM inputs, so full leaves room for it
@@ -232,7 +232,7 @@ module oq_trigger_defer
 
   always_comb begin
     oq_time_t age;
-    age      = i_now - head.crossing;
+    age = i_now - head.crossing;
     head_due = (head.base != i_base) || i_flush
             || (!age[TIME_W-1] && (age >= oq_time_t'(TRIG_LATENCY_MAX)));
   end
@@ -298,7 +298,8 @@ module oq_trigger_defer
 
   a_pop_in_map :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(past_valid))
-    o_pop && (head.base == i_base) && !i_flush |-> oq_time_t'(i_now - head.crossing) < oq_time_t'(MAP_BITS - CLEAR_AHEAD))
+    o_pop && (head.base == i_base) && !i_flush
+    |-> oq_time_t'(i_now - head.crossing) < oq_time_t'(MAP_BITS - CLEAR_AHEAD))
   else $error("oq_trigger_defer: record counted after its crossing left the window map");
 `endif
 
