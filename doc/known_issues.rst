@@ -35,18 +35,6 @@ Missed targets
   were ``top_peak`` (549 s), ``top_matrix_config_sample`` (540 s) and
   ``top_trigger_latency_buffer`` (479 s, after the window-64 model at
   671 s). ``make coverage`` is not yet a step of it.
-- ``make synth-top`` fails. With the bx reset registered in the top, the
-  layout estimate meets 384 MHz with 1 ps to spare, and no path starts at
-  the bx reset input any more, but the synthesis timing misses that clock by
-  144.6 ps (total negative slack 2,566 ps, 40 MHz met with 1,565 ps to
-  spare). Of the 43 failing endpoints, the worst are the head and entry
-  registers of the trigger queue, reached from bit 83 of the matcher's input
-  register (-144.6 ps to the head, about -75 ps to each entry), and three
-  entry bits of the last merge level, reached from an end-of-column read
-  pointer (-4.1 ps). The run was taken before the last change to the trigger
-  matcher, whose unit synthesis moved its worst slack from +62.7 ps to
-  +39.1 ps (``make synth-unit UNIT=oq_trigger``). The earlier miss on the
-  sorter's free pools is gone after the change to their staging update.
 - ``make coverage`` has not completed a full run, so it has no figure, fails,
   and is not a step of ``make ci``. On the shared machine, at load averages of 20 to 86, the unit models
   took 30 to 453 s of CPU each (2,133 s for 22 of the 28) but up to an hour
