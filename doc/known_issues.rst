@@ -36,18 +36,6 @@ Missed targets
   were ``top_peak`` (549 s), ``top_matrix_config_sample`` (540 s) and
   ``top_trigger_latency_buffer`` (479 s, after the window-64 model at
   671 s). ``make coverage`` is not yet a step of it.
-- ``make synth-top`` fails. With the bx reset registered in the top, the
-  layout estimate meets 384 MHz with 1 ps to spare, and no path starts at
-  the bx reset input any more, but the synthesis timing misses that clock by
-  144.6 ps (total negative slack 2,566 ps, 40 MHz met with 1,565 ps to
-  spare). Of the 43 failing endpoints, the worst are the head and entry
-  registers of the trigger queue, reached from bit 83 of the matcher's input
-  register (-144.6 ps to the head, about -75 ps to each entry), and three
-  entry bits of the last merge level, reached from an end-of-column read
-  pointer (-4.1 ps). The run was taken before the last change to the trigger
-  matcher, whose unit synthesis moved its worst slack from +62.7 ps to
-  +39.1 ps (``make synth-unit UNIT=oq_trigger``). The earlier miss on the
-  sorter's free pools is gone after the change to their staging update.
 - ``make coverage`` has not completed a full run, so it has no figure, fails,
   and is not a step of ``make ci``. On the shared machine, at load averages of 20 to 86, the unit models
   took 30 to 453 s of CPU each (2,133 s for 22 of the 28) but up to an hour
@@ -259,15 +247,15 @@ Weaknesses found by reasoning
   records' time-base number, so after four or more bx resets while the sorter
   still drains (beyond the specified horizon) it can take an old entry for a
   current one.
-- After a raised TRIGGER_LATENCY, a record that the matcher freed before the
-  trigger whose window holds it was taken is counted in
-  ``UNMATCHED_PACKETS`` rather than ``TRUNCATED_PACKETS``, because the
-  matcher classifies a record by the triggers pending when it frees it. It
-  needs records that reach the matcher before they are final, so it cannot
-  occur with the default sort window. In ``trigger_latency_change`` (records
-  64 crossings behind, latency raised from 150 to 480) seed 1 gave 89 such
-  packets in the simulator and 71 in Verilator, and that case checks only the
-  sum of the two counts.
+- The matcher's loss queue keeps one bit per crossing for the windows of
+  accepted triggers, modulo 1,024 crossings, and clears the bit of crossing
+  n + 8 as it takes the crossing record of n. Crossing records that skip
+  crossings (after dropped crossings) can leave a bit of an older window set,
+  and a record counted more than 1,016 crossings after its own would be
+  classified by a later window. Neither was seen in the tests. Only the
+  ``win64`` build has the queue, and of its tests only the unit tests of the
+  matcher, which give their matcher the queue, were run after it was added
+  (not ``top_trigger_latency_buffer``).
 - The sorter's loss counts and its discard gap record saturate at 16 bits,
   because the lane GAP token and the counter port are 16 bits wide. The merge
   treats a record more than 8,192 crossings past the age limit as young,
