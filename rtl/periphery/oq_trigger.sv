@@ -537,6 +537,7 @@ module oq_trigger
     ) u_defer (
         .i_clk          (i_clk),
         .i_rst_n        (i_rst_n),
+        .i_ram_rst_n    (i_ram_rst_n),
         .i_xing_valid   (i_xing_valid),
         .i_crossing     (i_xing.crossing),
         .i_restart      (restart),

@@ -12,6 +12,7 @@ module oq_trigger_defer
 ) (
     input logic i_clk,
     input logic i_rst_n,
+    input logic i_ram_rst_n,
 
     // Crossing records and accepted windows
     input logic                     i_xing_valid,
@@ -194,6 +195,7 @@ module oq_trigger_defer
   ) u_buffer (
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
+      .i_ram_rst_n    (i_ram_rst_n),
       .i_write        (push_r),
       .i_write_address(state_r.write[ADDR_W-1:0]),
       .i_write_data   (push_data_r),
