@@ -455,3 +455,127 @@ known issues.
      - minor
      - None yet. The loss is counted.
      - no test yet
+
+Review of the release changes
+=============================
+
+The RTL changes made since the review of the reset changes were reviewed by
+a reviewer who had no part in them. They are the split of the sorter into
+``oq_sorter`` and ``oq_sorter_slots`` with the staging update of its free
+pools, the chip-wide totals of the counter bank, the time base, restart flag
+and voted CAL of the fast-command decoder, the voted write data of the
+configuration window, the registered bx reset, and the changes to
+``oq_top`` and ``oq_periphery``. The changes to the pulse sequencer, the
+register file, slow control, the I2C target, the bridge, the column and the
+token ring only move the reset term of their assertions, and were read as
+well.
+
+The diffs of these files were read in full, and so were ``oq_seu_sum``,
+``oq_seu_bx_bank``, ``oq_sorter_slots``, ``oq_bx_reset``, the counter access
+path of ``oq_seu_access`` and the internal reset and time base of
+``oq_periphery``. The code moved out of the sorter was compared with the
+code before the split and differs only in port names. The state machine of
+the sorter, the label queue and the merge were read only where a case led
+into them, and the end of column, the trigger matcher and the framer were
+not read for this review. The review worked through the totals at a clear,
+at saturation and at a bx reset, the read of a total in the cycle of an
+increment, the restart flag while the crossing FIFO is closed, the
+time-base number at resets of each domain alone and together, a single
+upset in each voted register that the changes added, and a jump of the
+14-bit crossing time, and found no fault there.
+
+The faults it found are given below. They lie in registers that a single
+upset reaches without a vote. No test of the project was run. Two cases
+were confirmed with a scratch testbench of the sorter alone in Verilator,
+which is not part of the project. It sends one crossing record every ten
+periphery cycles and one packet per record from 100 crossings before it,
+3,000 records in all. None of the faults is fixed yet, and each is listed
+among the known issues.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 30 28
+
+   * - No.
+     - Failing case
+     - Severity
+     - Change
+     - Covered by
+   * - 28
+     - The internal reset of the periphery (``run_rst_n_r`` in
+       ``oq_periphery``) is one flop. A single upset that clears it while
+       the register image is valid resets the merge, the sorter, the
+       trigger matcher and the framer for one periphery cycle. Every record
+       they hold is lost without a count, the lanes drop to zero and
+       retrain, and no upset is counted. During a bx reset, while the bridge
+       holds its valid flag low, the periphery stays in reset until the
+       register image is sent again, and the old time base that it was
+       draining is lost.
+     - serious
+     - None yet. The proposed change keeps the internal reset in a voted
+       register and counts a disagreement in ``PER_UPSETS``. A case of
+       ``top_upset`` that flips one copy of it at peak load and requires
+       unchanged lanes and one count would catch it.
+     - no test yet
+   * - 29
+     - The time base of the periphery (``now_r``, ``now_valid_r``,
+       ``restart_r``, ``xing_valid_r`` and ``xing_r`` in ``oq_periphery``)
+       is held in single flops. In trigger mode, an upset of bit 12 of
+       ``now_r`` for one crossing moves the sorter's open window 4,096
+       crossings ahead, and the window never moves back. The sorter releases
+       every crossing up to it and discards the packets of about the next
+       3,600 crossings as late, counted only in ``LATE_PACKETS``. The
+       matcher completes every event in that time on the advanced
+       released-through crossing, without the records still on their way,
+       and does not mark it truncated. In the scratch testbench a jump of
+       4,096 at record 1,000 made 2,000 of 3,000 packets late, against none
+       without it. An upset that sets ``xing_valid_r`` between two records
+       gives the last record again, and a TRIGGER in it gives a second event
+       with the same event number.
+     - serious
+     - None yet. The proposed change votes these registers, at least their
+       valid flags, the crossing, the time-base number and the restart,
+       trigger, BCR and ECR flags, and counts a disagreement in
+       ``PER_UPSETS``. A case of ``top_upset`` in trigger mode that flips
+       one copy of a high bit of the time and requires the events of a run
+       without the upset would catch it.
+     - no test yet
+   * - 30
+     - The fast-command decoder votes its restart flag up to the crossing
+       record, but the record register (``record_r`` in ``oq_fastcmd``), its
+       valid flag and the entries of the crossing FIFO are single copies. An
+       upset that sets the restart bit in a running time base writes a
+       restart record. The sorter then drains and reopens 16 crossings back,
+       so the packets of older crossings still on their way are late, the
+       matcher drops every pending trigger whose event has not started, and
+       the epoch steps, with no upset counted. In the scratch testbench, in
+       triggerless mode, such a record at record 1,000 made 84 of 3,000
+       packets late. An upset that clears the valid flag in the crossing of
+       a BCR loses the record. The next record's label then jumps without a
+       step, so the epoch does not step at the BCR, the crossings after it
+       share the epoch of older crossings with higher labels, and
+       ``FAST_BCRS`` misses the command.
+     - moderate
+     - None yet. The proposed change votes the record's valid flag and its
+       restart, trigger, BCR and ECR flags in the decoder, and carries them
+       through the crossing FIFO in three copies that are voted and counted
+       at its read side. An upset case of ``fastcmd`` that flips the
+       record's restart bit, and a case of ``top_upset`` that flips it in
+       the FIFO, would catch it.
+     - no test yet
+   * - 31
+     - The clear of the bx counters reaches the bank through single flops,
+       ``bx_clear_r`` in ``oq_seu_access`` and the new ``total_clear_r`` in
+       ``oq_seu_bx_bank``, although the access control ahead of them and
+       the clear of the periphery bank are voted. An upset that sets
+       ``bx_clear_r`` for one cycle clears every bx counter. One that sets
+       ``total_clear_r`` clears the four totals alone, which then no longer
+       equal the sums of their column counters. The losses counted until
+       then drop out of the balance that ``top_peak`` checks, and no upset
+       is counted.
+     - moderate
+     - None yet. The proposed change votes both flags, or takes the clear
+       from the voted access control, and counts a disagreement in
+       ``BX_UPSETS``. A case of the ``seu`` unit test that flips each flag
+       for one cycle and requires every counter unchanged would catch it.
+     - no test yet

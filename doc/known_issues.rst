@@ -332,3 +332,26 @@ Weaknesses found by reasoning
   the lane's older released label. A lane that sends crossings back to back
   with no IDLE block for four epoch steps could clear a candidate wrongly. It
   needs a lane saturated for about a sort window, and no test produced it.
+- The internal reset of the periphery is a single flop. One upset that
+  clears it resets the merge, the sorter, the matcher and the framer, loses
+  every record they hold without a count and makes the lanes retrain. During
+  a bx reset it holds the periphery in reset until the register image is sent
+  again. Found by review (design review, case 28) and not yet fixed or
+  tested.
+- The time base of the periphery (its time, the restart flag and the
+  crossing record with its valid flag) is held in single flops. One upset of
+  a high bit of the time moves the sorter's window up to 4,096 crossings
+  ahead, so that the packets of the next 3,600 crossings or so are late, and
+  in trigger mode the events of that time leave without them and without
+  the truncated flag. A scratch testbench of the sorter confirmed the late
+  packets (design review, case 29). Not yet fixed or tested.
+- The crossing record leaves the fast-command decoder, and crosses the
+  crossing FIFO, in single copies, although the restart flag is voted up to
+  it. One upset can write a restart record in a running time base, which
+  drains the sorter, makes packets in flight late and drops the pending
+  triggers, or can lose the record of a BCR, so that the epoch does not
+  step at it (design review, case 30). Not yet fixed or tested.
+- The clear of the bx counters reaches the counter bank through single flops
+  in the access path and, for the totals, in the bank. One upset clears
+  every bx counter or only the four totals, without an upset count (design
+  review, case 31). Not yet fixed or tested.
