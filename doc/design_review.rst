@@ -566,13 +566,12 @@ among the known issues.
    * - 31
      - The clear of the bx counters reaches the bank through single flops,
        ``bx_clear_r`` in ``oq_seu_access`` and the new ``total_clear_r`` in
-       ``oq_seu_bx_bank``, although the access control ahead of them and
-       the clear of the periphery bank are voted. An upset that sets
-       ``bx_clear_r`` for one cycle clears every bx counter. One that sets
-       ``total_clear_r`` clears the four totals alone, which then no longer
-       equal the sums of their column counters. The losses counted until
-       then drop out of the balance that ``top_peak`` checks, and no upset
-       is counted.
+       ``oq_seu_bx_bank``, although the access control ahead of them is
+       voted. An upset that sets ``bx_clear_r`` for one cycle clears every
+       bx counter. One that sets ``total_clear_r`` clears the four totals
+       alone, which then no longer equal the sums of their column counters.
+       The losses counted until then drop out of the balance that
+       ``top_peak`` checks, and no upset is counted.
      - moderate
      - None yet. The proposed change votes both flags, or takes the clear
        from the voted access control, and counts a disagreement in
