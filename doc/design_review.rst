@@ -546,9 +546,9 @@ among the known issues.
        valid flag and the entries of the crossing FIFO are single copies. An
        upset that sets the restart bit in a running time base writes a
        restart record. The sorter then drains and reopens 16 crossings back,
-       so the packets of older crossings still on their way are late, the
-       matcher drops every pending trigger whose event has not started, and
-       the epoch steps, with no upset counted. In the scratch testbench, in
+       so the packets of older crossings still on their way are late, in
+       trigger mode the matcher drops every pending trigger whose event has
+       not started, and the epoch steps, with no upset counted. In the scratch testbench, in
        triggerless mode, such a record at record 1,000 made 84 of 3,000
        packets late. An upset that clears the valid flag in the crossing of
        a BCR loses the record. The next record's label then jumps without a
