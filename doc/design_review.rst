@@ -484,13 +484,21 @@ time-base number at resets of each domain alone and together, a single
 upset in each voted register that the changes added, and a jump of the
 14-bit crossing time, and found no fault there.
 
-The faults it found are given below. They lie in registers that a single
-upset reaches without a vote. No test of the project was run. Two cases
-were confirmed with a scratch testbench of the sorter alone in Verilator,
-which is not part of the project. It sends one crossing record every ten
-periphery cycles and one packet per record from 100 crossings before it,
-3,000 records in all. None of the faults is fixed yet, and each is listed
-among the known issues.
+The changes that followed were read in full as they were made: the changes
+for cases 25 to 27 (the time-base number kept through a periphery reset
+alone, the voted periphery-reset synchronizers and the start-queue push),
+the trigger queue's lost flag written a cycle after its entry, the aged
+flags of the merge taken without their valid, and the matcher's loss queue.
+Only the loss queue gave a fault (case 32).
+
+The faults found are given below. Cases 28 to 31 lie in registers that a
+single upset reaches without a vote. No test of the project was run. Cases
+29 and 30 were confirmed with a scratch testbench of the sorter alone in
+Verilator, which is not part of the project. It sends one crossing record
+every ten periphery cycles and one packet per record from 100 crossings
+before it, 3,000 records in all. Case 32 was confirmed with a scratch
+testbench of the loss queue alone. None of the faults is fixed yet, and
+each is listed among the known issues.
 
 .. list-table::
    :header-rows: 1
@@ -577,4 +585,24 @@ among the known issues.
        from the voted access control, and counts a disagreement in
        ``BX_UPSETS``. A case of the ``seu`` unit test that flips each flag
        for one cycle and requires every counter unchanged would catch it.
+     - no test yet
+   * - 32
+     - This case concerns the loss queue of the trigger matcher
+       (``oq_trigger_defer``), which holds the count of a record freed
+       before no later trigger can select it. A held record of crossing c
+       is counted in the cycle after the matcher takes the crossing record
+       of c + 500. With TRIGGER_LATENCY at 500, a TRIGGER in that record has
+       a window that starts at c, but the window reaches the queue's
+       crossing map one cycle after the count, so the record is counted in
+       ``UNMATCHED_PACKETS`` rather than ``TRUNCATED_PACKETS``. A scratch
+       testbench of ``oq_trigger_defer`` alone showed it. The record of
+       crossing 2,000, held from crossing 2,150, was counted as unmatched at
+       crossing 2,500 with a latency of 500, and as truncated with a latency
+       of 499, whose trigger at crossing 2,499 holds it as well.
+     - minor
+     - None yet. The proposed change counts a held record from the crossing
+       record of c + 501, or holds the count while a window is on its way
+       into the map. A case of ``trigger_latency_change`` that raises the
+       latency to 500 and checks both counts against the model would catch
+       it.
      - no test yet
