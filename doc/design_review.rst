@@ -476,8 +476,9 @@ path of ``oq_seu_access`` and the internal reset and time base of
 ``oq_periphery``. The code moved out of the sorter was compared with the
 code before the split and differs only in port names. The state machine of
 the sorter, the label queue and the merge were read only where a case led
-into them, and the end of column, the trigger matcher and the framer were
-not read for this review. The review worked through the totals at a clear,
+into them. The framer, the end of column outside its start queue and
+reset, and the trigger matcher outside its queue and loss counts were not
+read for this review. The review worked through the totals at a clear,
 at saturation and at a bx reset, the read of a total in the cycle of an
 increment, the restart flag while the crossing FIFO is closed, the
 time-base number at resets of each domain alone and together, a single
