@@ -493,11 +493,13 @@ flags of the merge taken without their valid, and the matcher's loss queue.
 Only the loss queue gave a fault (case 32).
 
 The faults found are given below. Cases 28 to 31 lie in registers that a
-single upset reaches without a vote. No test of the project was run. Cases
-29 and 30 were confirmed with a scratch testbench of the sorter alone in
-Verilator, which is not part of the project. It sends one crossing record
-every ten periphery cycles and one packet per record from 100 crossings
-before it, 3,000 records in all. Case 32 was confirmed with a scratch
+single upset reaches without a vote. No test of the project was run. The
+effect at the sorter of cases 29 and 30 was confirmed with a scratch
+testbench of the sorter alone in Verilator, which is not part of the
+project and applies the upset as a jump of the sorter's time or a restart
+flag at its input. It sends one crossing record every ten periphery cycles
+and one packet per record from 100 crossings before it, 3,000 records in
+all. The upsets themselves were not injected. Case 32 was confirmed with a scratch
 testbench of the loss queue alone. None of the faults is fixed yet, and
 each is listed among the known issues.
 
