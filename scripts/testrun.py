@@ -79,9 +79,9 @@ def add_slot_arguments(parser):
     parser.add_argument("--slot-dir", default="build/test/.slots")
 
 
-def record(run_dir, test, seed, result, seconds, reason):
-    (run_dir / "result").write_text(f"{result}\t{seconds:.1f}\t{reason}\n")
-    print(f"{test:<24} {seed:>6}  {result:<12} {seconds:7.1f} s  {reason}")
+def record(run_dir, test, seed, result, seconds, reason, cpu=0.0):
+    (run_dir / "result").write_text(f"{result}\t{seconds:.1f}\t{reason}\t{cpu:.1f}\n")
+    print(f"{test:<24} {seed:>6}  {result:<12} {seconds:7.1f} s {cpu:7.1f} s of CPU  {reason}")
 
 
 def run(args):
@@ -109,14 +109,20 @@ def run(args):
 
     command = command_of(args)
     start = time.monotonic()
+    cpu_start = children_cpu()
     timed_out = False
+    # The simulator gets a process group of its own but stays in the
+    # session of make. A session of its own would also give it a scheduling
+    # group of its own under the kernel's autogroups, where it would take a
+    # full share of the machine beside the whole of make ci, whatever its
+    # nice value.
     with open(run_dir / "sim.log", "w") as log:
         process = subprocess.Popen(command, cwd=run_dir, stdout=log,
                                    stderr=subprocess.STDOUT,
-                                   start_new_session=True)
+                                   preexec_fn=os.setpgrp)
 
-        # The simulator has its own session, so it must be ended here when
-        # make is interrupted
+        # The simulator has its own process group, so it must be ended here
+        # when make is interrupted
         def stop(number, frame):
             os.killpg(process.pid, signal.SIGKILL)
             sys.exit(128 + number)
@@ -130,13 +136,14 @@ def run(args):
             returncode = process.wait()
             timed_out = True
     seconds = time.monotonic() - start
+    cpu = children_cpu() - cpu_start
 
     log_text = (run_dir / "sim.log").read_text(errors="replace")
     status_file = run_dir / "status.txt"
     status_words = status_file.read_text().split() if status_file.exists() else []
     result, reason = verdict(log_text, returncode, status_words,
                              args.refused, timed_out)
-    record(run_dir, args.test, args.seed, result, seconds, reason)
+    record(run_dir, args.test, args.seed, result, seconds, reason, cpu)
 
 
 # -----------------------------------------------------------------------------
@@ -178,6 +185,7 @@ def model(args):
             return
     command = command_of(args)
     log_path = status_file.parent / "build.log"
+    slots = held_slots(args)
     start = time.monotonic()
     returncode = 0
     with open(log_path, "w") as log:
@@ -213,7 +221,7 @@ def model_make(args):
     lines = [f"VM_HIER_LIBS := {library}", "",
              f"{library}:",
              f"\t$(MAKE) -C {library.parent} -f {args.library_makefile} {library.name} "
-             f"OPT_FAST={args.library_opt} OPT_SLOW={args.library_opt}", ""]
+             f"OPT_FAST={args.library_opt} OPT_SLOW={args.library_slow_opt or args.library_opt}", ""]
     large = sorted(path for path in model_dir.glob(f"{args.prefix}*.cpp")
                    if path.stat().st_size > args.large_kb * 1024)
     for path in large:
@@ -254,16 +262,18 @@ def report(args):
     if not args.runs:
         print("no test runs selected")
     rows = []
+    cpu_seconds = 0.0
     for entry in args.runs:
         test, seed = entry.split(":")
         result_file = Path(args.build) / test / seed / "result"
         if result_file.is_file():
             fields = result_file.read_text().rstrip("\n").split("\t")
-            result, seconds, reason = (fields + ["", ""])[:3]
+            result, seconds, reason, cpu = (fields + ["", "", ""])[:4]
         else:
-            result, seconds, reason = "failed", "", "no result recorded"
+            result, seconds, reason, cpu = "failed", "", "no result recorded", ""
         listed = (test, None) in known or (test, seed) in known
         rows.append((test, seed, result, seconds, reason, listed))
+        cpu_seconds += float(cpu or 0)
 
     print()
     print(f"{'test':<24} {'seed':>6}  {'result':<28} {'time':>9}")
@@ -292,6 +302,7 @@ def report(args):
     if expected:
         print(f"{expected} of the failures are listed known issues")
     print(f"{passed} passed, {failed} failed")
+    print(f"runs took {cpu_seconds:.0f} s of CPU in all")
     return 1 if unexpected or not rows else 0
 
 
@@ -313,6 +324,7 @@ def main():
     model_parser.add_argument("--name", required=True)
     model_parser.add_argument("--status", required=True)
     model_parser.add_argument("--needs", action="append", default=[])
+    add_slot_arguments(model_parser)
     model_parser.add_argument("command", nargs=argparse.REMAINDER)
 
     model_make_parser = commands.add_parser("model-make")
@@ -321,6 +333,7 @@ def main():
     model_make_parser.add_argument("--library", required=True)
     model_make_parser.add_argument("--library-makefile", required=True)
     model_make_parser.add_argument("--library-opt", required=True)
+    model_make_parser.add_argument("--library-slow-opt", default="")
     model_make_parser.add_argument("--large-kb", type=int, required=True)
 
     hold_parser = commands.add_parser("hold")
