@@ -114,13 +114,6 @@ endif
 SIM              ?=
 VERILATOR_BUILDS ?= $(filter-out m32,$(BUILDS))
 
-# The longest full-size runs and the runs of the slowest model take their
-# memory slots first, so that they do not close the run
-FIRST_TESTS ?= top_peak top_trigger_target top_smoke_m512 top_trigger_latency_buffer
-RUNS      := $(foreach test,$(filter $(FIRST_TESTS),$(TESTS)) $(filter-out $(FIRST_TESTS),$(TESTS)), \
-               $(addprefix $(test):,$($(test)_SEEDS)))
-RUN_FILES := $(foreach run,$(RUNS),$(BUILD)/test/$(subst :,/,$(run))/result)
-
 run_test   = $(word 1,$(subst /, ,$(1)))
 run_seed   = $(word 2,$(subst /, ,$(1)))
 test_files = $(foreach file,$(1),$(if $(filter %.f,$(file)),-f $(file),$(file)))
@@ -128,6 +121,23 @@ test_build = $(or $($(1)_BUILD),default)
 full_size  = $(and $(filter oq_top,$($(1)_DUT)),$(filter-out m32,$(call test_build,$(1))))
 test_sim   = $(or $(SIM),$($(1)_SIM),$(if $(and $(call full_size,$(1)), \
                $(filter $(call test_build,$(1)),$(VERILATOR_BUILDS))),verilator),simulator)
+
+# Runs start in this order, because make starts its jobs in the order of the
+# list: FIRST_TESTS and the other runs of Verilator models, so that every
+# model and column library starts at once, each ahead of a run longer than
+# any simulator run, then FIRST_SIM_TESTS and the other top-level runs in the
+# simulator, and last the unit runs, which take seconds each
+FIRST_TESTS     ?= top_peak top_matrix_config_sample top_trigger_latency_buffer top_smoke_m512 \
+                   top_smoke_sp2x4 top_smoke_lane1 top_smoke_win1024 top_trigger_target
+FIRST_SIM_TESTS ?= top_upset top_matrix_config top_mask top_peak_counters top_registers_100k
+model_tests      = $(foreach test,$(TESTS),$(if $(filter verilator,$(call test_sim,$(test))),$(test)))
+TEST_ORDER      := $(foreach test,$(FIRST_TESTS),$(filter $(test),$(TESTS)))
+TEST_ORDER      += $(filter-out $(TEST_ORDER),$(model_tests))
+TEST_ORDER      += $(foreach test,$(FIRST_SIM_TESTS),$(filter $(test),$(filter-out $(TEST_ORDER),$(TESTS))))
+TEST_ORDER      += $(filter top_%,$(filter-out $(TEST_ORDER),$(TESTS)))
+TEST_ORDER      += $(filter-out $(TEST_ORDER),$(TESTS))
+RUNS            := $(foreach test,$(TEST_ORDER),$(addprefix $(test):,$($(test)_SEEDS)))
+RUN_FILES       := $(foreach run,$(RUNS),$(BUILD)/test/$(subst :,/,$(run))/result)
 
 # Top-level runs of the larger builds take several GB each in the simulator,
 # so they share HEAVY_SLOTS slots and the 512 x 512 build takes all of them
@@ -152,11 +162,12 @@ test_slots   = $(or $($(1)_SLOTS),$(if $(filter verilator,$(call test_sim,$(1)))
 VERILATOR_HIER    ?= dv/common/hierarchy.vlt
 VERILATOR_JOBS    ?= 4
 VERILATOR_OPT     ?= -O1
+SLOW_OPT          ?= -O0
 VERILATOR_OPTIONS ?=
 VERILATOR_FLAGS    = --timing --assert -Wno-fatal -Wno-lint -Wno-style \
                      --x-assign unique --x-initial unique $(VERILATOR_OPTIONS)
 VERILATOR_COMPILE  = verilator --binary $(VERILATOR_FLAGS) -j $(VERILATOR_JOBS) \
-                     -MAKEFLAGS OPT_FAST=$(VERILATOR_OPT) -MAKEFLAGS OPT_SLOW=$(VERILATOR_OPT)
+                     -MAKEFLAGS OPT_FAST=$(VERILATOR_OPT) -MAKEFLAGS OPT_SLOW=$(SLOW_OPT)
 VERILATOR_RUN      = +verilator+rand+reset+2
 
 # Models of oq_top on the full-size builds take every column from one
@@ -172,7 +183,10 @@ VERILATOR_RUN      = +verilator+rand+reset+2
 # builds in MODEL_OPT_BUILDS, whose long tests run from their models, are
 # compiled at MODEL_OPT, and those of the other builds, which run short tests
 # only, without optimization, which takes less time to compile. C++ files over
-# LARGE_CPP_KB are compiled without optimization.
+# LARGE_CPP_KB are compiled without optimization. The constructors and the
+# code that runs once at time 0 (Verilator's __Slow files, a third of the
+# default build's C++) are compiled at SLOW_OPT in every model, which took
+# 42 % of the CPU time of -O1 on the largest of them.
 #
 # COLUMN_FLAGS let every station of the column run one shared super-pixel
 # function. Without them, wire substitution, the data-flow pass, function
@@ -204,7 +218,7 @@ column_library = \
   verilator --cc $(VERILATOR_FLAGS) $(COLUMN_FLAGS) --lib-create oq_column_lib --top-module oq_column \
     -GN_STATIONS=$(call column_stations,$(1)) -Mdir $(2) $(call design_files,$(1)) \
   --then make -C $(2) -f Voq_column.mk liboq_column_lib.a -j $(VERILATOR_JOBS) \
-    OPT_FAST=$(COLUMN_OPT) OPT_SLOW=$(COLUMN_OPT)
+    OPT_FAST=$(COLUMN_OPT) OPT_SLOW=$(SLOW_OPT)
 
 # $(call column_model,TEST,DIR,COLUMN_DIR,STATIONS): steps of a full-size
 # model of oq_top
@@ -215,9 +229,9 @@ column_model = \
     $(call test_files,$($(1)_FILES)) --top-module $($(1)_TOP) \
   --then $(PYTHON) scripts/testrun.py model-make --dir $(2) --prefix V$($(1)_TOP) \
     --library ../$(notdir $(3))/liboq_column_lib.a --library-makefile Voq_column.mk \
-    --library-opt=$(COLUMN_OPT) --large-kb $(LARGE_CPP_KB) \
+    --library-opt=$(COLUMN_OPT) --library-slow-opt=$(SLOW_OPT) --large-kb $(LARGE_CPP_KB) \
   --then make -C $(2) -f V$($(1)_TOP).mk -j $(call model_jobs,$(1)) \
-    $(addprefix OPT_,$(addsuffix =$(call model_opt,$(1)),FAST SLOW))
+    OPT_FAST=$(call model_opt,$(1)) OPT_SLOW=$(SLOW_OPT)
 
 # $(call flat_model,TEST,DIR): one verilation and build of any other model
 flat_model = \
@@ -231,21 +245,43 @@ model_steps = $(if $(call full_size,$(1)), \
                 $(call flat_model,$(1),$(2)))
 model_needs = $(if $(call full_size,$(1)),$(call column_dir,$(1))/status)
 
-# The models of the builds in PRIORITY_BUILDS and their runs hold the longest
-# chains of make ci (the default build's long tests and the 512 x 512
-# build's verilation), so their C++ is compiled with JOBS jobs, and every
-# other model, run and CI step runs at the lower priority LOW_NICE
-PRIORITY_BUILDS ?= default m512
+# The models of the full-size builds and their runs hold the longest chains
+# of make ci, so they run at nice 0, and simulator runs, the other models and
+# the other steps of make ci at LOW_NICE. The runs of PRIORITY_BUILDS (the
+# default build's long tests, the 512 x 512 build and the latency buffer test
+# of the window-64 build) go ahead of the short runs of the other full-size
+# builds, which run at MODEL_NICE.
+#
+# The full-size models build in the lanes of MODEL_AFTER (each BUILD:BEFORE
+# waits for the model of BEFORE) with JOBS jobs each, and each holds a memory
+# slot of the tests while it builds. At most two compile at once, each with
+# compilers of 0.3 to 0.55 GB, and never two beside the elaboration of the
+# 512 x 512 build. Two compiles at 8 jobs already fill the machine, so the
+# lanes cost the chains little time.
+PRIORITY_BUILDS ?= default m512 win64
+MODEL_AFTER     ?= win64:default lane1:win64 sp2x4:m512 win1024:sp2x4
+MODEL_NICE      ?= 5
 LOW_NICE        ?= 10
-run_nice         = $(if $(and $(call full_size,$(1)),$(filter $(call test_build,$(1)),$(PRIORITY_BUILDS))),0,$(LOW_NICE))
-model_jobs       = $(if $(filter 0,$(call run_nice,$(1))),$(JOBS),$(VERILATOR_JOBS))
+run_nice         = $(if $(call full_size,$(1)),$(if $(filter $(call test_build,$(1)),$(PRIORITY_BUILDS)),0,$(MODEL_NICE)),$(LOW_NICE))
+model_nice       = $(if $(call full_size,$(1)),0,$(LOW_NICE))
+model_jobs       = $(if $(call full_size,$(1)),$(JOBS),$(VERILATOR_JOBS))
+model_slots      = $(if $(call full_size,$(1)),1,0)
+
+# $(call build_model,BUILD): status file of the full-size model of BUILD, if a
+# selected test runs from it
+build_model = $(foreach test,$(firstword $(foreach other,$(TESTS),$(if $(and $(call full_size,$(other)), \
+                $(filter $(1),$(call test_build,$(other))),$(filter verilator,$(call test_sim,$(other)))),$(other)))), \
+                $(call model_dir,$(test))/status)
+model_after = $(if $(call full_size,$(1)),$(call build_model,$(patsubst $(call test_build,$(1)):%,%, \
+                $(filter $(call test_build,$(1)):%,$(MODEL_AFTER)))))
 
 define verilator_model
 MODELS += $(call model_name,$(1))
 
-$(call model_dir,$(1))/status: $(call model_needs,$(1)) FORCE
-	-@nice -n $(call run_nice,$(1)) $$(PYTHON) scripts/testrun.py model --name $(call model_name,$(1)) --status $$@ \
-	  $(if $(call model_needs,$(1)),--needs $(call model_needs,$(1))) -- \
+$(call model_dir,$(1))/status: $(call model_needs,$(1)) FORCE | $(call model_after,$(1))
+	-@nice -n $(call model_nice,$(1)) $$(PYTHON) scripts/testrun.py model --name $(call model_name,$(1)) --status $$@ \
+	  $(if $(call model_needs,$(1)),--needs $(call model_needs,$(1))) \
+	  --slots $(call model_slots,$(1)) --slot-count $(HEAVY_SLOTS) --slot-dir $(BUILD)/test/.slots -- \
 	  $$(call model_steps,$(1),$(call model_dir,$(1)))
 endef
 
@@ -278,10 +314,12 @@ run_command = $(if $(filter verilator,$(call test_sim,$(1))), \
 test: $(RUN_FILES)
 	@$(PYTHON) scripts/testrun.py report --build $(BUILD)/test --known "$(KNOWN_ISSUES)" $(RUNS)
 
-# A run that waits for a memory slot holds a make job, so the test step of
-# make ci gets one job more for each of them
+# A run that waits for a memory slot holds a make job, and so does a model
+# or column library, which compiles with jobs of its own. The test step of
+# make ci gets one job more for each of them, so that no chain of a model
+# waits for a job behind the simulator runs.
 SLOT_HOLDERS = $(foreach run,$(RUNS),$(if $(filter-out 0,$(call test_slots,$(call run_test,$(subst :,/,$(run))))),$(run)))
-TEST_JOBS   ?= $(shell echo $$(( $(JOBS) + $(words $(sort $(SLOT_HOLDERS))) )))
+TEST_JOBS   ?= $(shell echo $$(( $(JOBS) + $(words $(sort $(SLOT_HOLDERS)) $(MODELS) $(COLUMNS)) )))
 
 # A run that cannot record its result is reported as such, so make goes on
 .SECONDEXPANSION:
