@@ -715,24 +715,39 @@ netlist-reset netlist-smoke: FORCE
 # -----------------------------------------------------------------------------
 
 # The tests run beside the proofs, lint, the mutants and the elaboration
-# check, whose 512 x 512 build takes a memory slot of the tests. The proofs
-# go first, since their longest runs take several minutes each. make coverage
+# check, whose 512 x 512 build takes a memory slot of the tests. make coverage
 # is not a step of CI yet, because it has not completed a run on this machine
 # (see the known-issues list).
 CI_BESIDE_TEST ?= formal lint mutants elab
 CI_AFTER_TEST  ?=
 
+# The steps of CI_BESIDE_TEST start with the tests, dealt in turn onto
+# CI_LANES lanes, each of which runs its steps in the order of the list. With
+# two lanes lint and the elaboration check share one, so that their 512 x 512
+# runs (2 and 8 GB) never meet. The steps run at LOW_NICE, below the models
+# and runs of the full-size builds, whose chains are the longest. Each step
+# writes its own log, printed when all have ended.
+CI_LANES ?= 2
+
+# $(call ci_step,STEP,COMMAND): run one step into its log and status file
+ci_step = step=$$SECONDS; status=0; $(2) > $(BUILD)/ci/$(1).log 2>&1 || status=$$?; \
+          echo "$$status $$((SECONDS - step))" > $(BUILD)/ci/$(1).status
+
 ci:
-	@start=$$SECONDS; failed=""; durations=""; mkdir -p $(BUILD); \
-	( step=$$SECONDS; status=0; $(MAKE) -j$(TEST_JOBS) test > $(BUILD)/ci_test.log 2>&1 || status=$$?; \
-	  echo "$$status $$((SECONDS - step))" > $(BUILD)/ci_test.status ) & \
-	for target in $(CI_BESIDE_TEST); do \
-	  step=$$SECONDS; nice -n $(LOW_NICE) $(MAKE) $$target || failed="$$failed $$target"; \
-	  durations="$$durations $$target=$$((SECONDS - step))"; \
+	@start=$$SECONDS; failed=""; durations=""; rm -rf $(BUILD)/ci; mkdir -p $(BUILD)/ci; \
+	( $(call ci_step,test,$(MAKE) -j$(TEST_JOBS) test) ) & \
+	for lane in $$(seq $(CI_LANES)); do \
+	  ( index=0; \
+	    for target in $(CI_BESIDE_TEST); do \
+	      index=$$((index + 1)); test $$(( (index - 1) % $(CI_LANES) + 1 )) = $$lane || continue; \
+	      $(call ci_step,$$target,nice -n $(LOW_NICE) $(MAKE) $$target); \
+	    done ) & \
 	done; \
-	wait; cat $(BUILD)/ci_test.log; \
-	set -- $$(cat $(BUILD)/ci_test.status); \
-	test "$$1" = 0 || failed="$$failed test"; durations="$$durations test=$$2"; \
+	wait; \
+	for target in $(CI_BESIDE_TEST) test; do \
+	  cat $(BUILD)/ci/$$target.log; set -- $$(cat $(BUILD)/ci/$$target.status); \
+	  test "$$1" = 0 || failed="$$failed $$target"; durations="$$durations $$target=$$2"; \
+	done; \
 	for target in $(CI_AFTER_TEST); do \
 	  step=$$SECONDS; $(MAKE) $$target || failed="$$failed $$target"; \
 	  durations="$$durations $$target=$$((SECONDS - step))"; \
