@@ -129,7 +129,7 @@ test_sim   = $(or $(SIM),$($(1)_SIM),$(if $(and $(call full_size,$(1)), \
 # simulator, and last the unit runs, which take seconds each
 FIRST_TESTS     ?= top_peak top_matrix_config_sample top_trigger_latency_buffer top_smoke_m512 \
                    top_smoke_sp2x4 top_smoke_lane1 top_smoke_win1024 top_trigger_target
-FIRST_SIM_TESTS ?= top_upset top_matrix_config top_mask top_peak_counters top_registers_100k
+FIRST_SIM_TESTS ?= top_counter_resets top_upset top_matrix_config top_registers_100k top_mask top_peak_counters
 model_tests      = $(foreach test,$(TESTS),$(if $(filter verilator,$(call test_sim,$(test))),$(test)))
 TEST_ORDER      := $(foreach test,$(FIRST_TESTS),$(filter $(test),$(TESTS)))
 TEST_ORDER      += $(filter-out $(TEST_ORDER),$(model_tests))
@@ -725,9 +725,13 @@ CI_AFTER_TEST  ?=
 # CI_LANES lanes, each of which runs its steps in the order of the list. With
 # two lanes lint and the elaboration check share one, so that their 512 x 512
 # runs (2 and 8 GB) never meet. The steps run at LOW_NICE, below the models
-# and runs of the full-size builds, whose chains are the longest. Each step
-# writes its own log, printed when all have ended.
-CI_LANES ?= 2
+# and runs of the full-size builds, whose chains are the longest, and with
+# CI_STEP_JOBS jobs each, half as many lint and proof runs at once as with
+# JOBS, to leave memory to the model builds and runs. Lint of the 512 x 512
+# build took 2.1 GB and of the others 0.6 to 0.7 GB. Each step writes its own
+# log, printed when all have ended.
+CI_LANES     ?= 2
+CI_STEP_JOBS ?= 4
 
 # $(call ci_step,STEP,COMMAND): run one step into its log and status file
 ci_step = step=$$SECONDS; status=0; $(2) > $(BUILD)/ci/$(1).log 2>&1 || status=$$?; \
@@ -740,7 +744,7 @@ ci:
 	  ( index=0; \
 	    for target in $(CI_BESIDE_TEST); do \
 	      index=$$((index + 1)); test $$(( (index - 1) % $(CI_LANES) + 1 )) = $$lane || continue; \
-	      $(call ci_step,$$target,nice -n $(LOW_NICE) $(MAKE) $$target); \
+	      $(call ci_step,$$target,nice -n $(LOW_NICE) $(MAKE) -j$(CI_STEP_JOBS) $$target); \
 	    done ) & \
 	done; \
 	wait; \
