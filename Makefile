@@ -733,6 +733,34 @@ CI_AFTER_TEST  ?=
 CI_LANES     ?= 2
 CI_STEP_JOBS ?= 4
 
+# Times of single runs, each taken alone with 2 or 3 jobs on the shared
+# machine at load averages of 25 to 70, so that the CPU times rather than the
+# wall times carry over to make ci. The other full-size models and their
+# runs, the proofs and the elaboration check were not timed this way.
+#
+#   Run                                         CPU (s)   Wall (s)
+#   column library, 256 x 4                          89         75
+#   column library, 512 x 4                         185        448
+#   column library, 256 x 2                          85        221
+#   same, __Slow files at SLOW_OPT                   77        117
+#   default model, -O1 (verilation 88, C++ 640)     727      1,136
+#   top_peak                                        612        875
+#   top_matrix_config_sample                        515        738
+#   top_trigger_target                              374        585
+#   top_bx_reset_peak                               187        346
+#   top_all_stations                                168        317
+#   top_smoke_default                               168        312
+#   352 simulator runs, 2 jobs                    2,409      3,061
+#   longest simulator run, top_counter_resets       125        211
+#   lint-m512                                       111        137
+#   lint-default                                     57         60
+#   lint-m32                                         50         55
+#
+# From these, the default model is ready about 260 s into make test, and
+# top_peak ends near 900 s. All steps of make ci take about 13,000 s of CPU,
+# close to the 14,400 CPU-seconds of 8 cores in half an hour, so CPU time,
+# not the order of the steps, now sets the length of make ci.
+
 # $(call ci_step,STEP,COMMAND): run one step into its log and status file
 ci_step = step=$$SECONDS; status=0; $(2) > $(BUILD)/ci/$(1).log 2>&1 || status=$$?; \
           echo "$$status $$((SECONDS - step))" > $(BUILD)/ci/$(1).status

@@ -30,11 +30,43 @@ Missed targets
   2,085 s on 8 cores with the proofs included. The test step set the time
   (2,084 s). The proofs took 471 s, lint 320 s, the mutants 725 s and the
   elaboration check 187 s beside it, in that order. The models of the
-  builds that run short tests only are built at a lower priority and were
-  ready after 671 to 1,062 s (the 2 x 4 build last), and the longest runs
-  were ``top_peak`` (549 s), ``top_matrix_config_sample`` (540 s) and
-  ``top_trigger_latency_buffer`` (479 s, after the window-64 model at
-  671 s). ``make coverage`` is not yet a step of it.
+  builds that run short tests only were ready after 671 to 1,062 s (the
+  2 x 4 build last), and the longest runs were ``top_peak`` (549 s),
+  ``top_matrix_config_sample`` (540 s) and ``top_trigger_latency_buffer``
+  (479 s, after the window-64 model at 671 s). That run was taken before
+  the schedule changes below, and ``make ci`` has not been run since, so
+  its time after them is not measured.
+
+  On this machine the kernel gives every session a scheduling group of its
+  own (autogroups). Each simulator run had its own session, so each of up to
+  sixteen runs of the tests and the mutants took as large a share of the
+  CPU as the whole of ``make ci``, whose models, proofs, lint and
+  elaboration shared one group, and nice values only counted inside a
+  group. The runs now stay in the session of make. The models of the
+  full-size builds start first, at nice 0, in two lanes that hold memory
+  slots, the code that runs once is compiled without optimization, and the
+  steps beside the tests start at once in two lanes.
+
+  Single runs, each timed alone at 2 or 3 jobs on the shared machine, took
+  these CPU times: 2,409 s for the 352 simulator runs (the longest,
+  ``top_counter_resets``, 211 s of wall time), 727 s for the default model
+  (88 s of verilation and 640 s of C++ at -O1), 89 s, 185 s and 85 s for
+  the three column libraries, 2,024 s for the six runs of the default model
+  (``top_peak`` 612 s, ``top_matrix_config_sample`` 515 s), 218 s for lint
+  of the 512 x 512, default and 32 x 32 builds, and 905 s for the tests of
+  the 47 mutant rows with their clean runs. The models of the 512 x 512,
+  2 x 4, one-lane and two window builds and their runs were not timed in
+  the time available, nor was the elaboration check. The proofs are counted
+  at the run times that the README gives. From these figures the
+  default model should be ready about 260 s into the test step and
+  ``top_peak`` should end near 900 s. All steps together take about
+  13,000 CPU-seconds, of which about 4,000 are estimates for the runs not
+  timed, against the 14,400 that 8 cores give in half an hour. CPU time
+  rather than the schedule therefore sets the length of ``make ci``, and
+  ``make coverage`` fits beside it only if it costs about 1,500
+  CPU-seconds or less, or if CPU time is cut elsewhere. Its runs repeat the
+  stimulus of the unit and 32 x 32 runs of ``make test``, as the clean runs
+  of the mutants do. ``make coverage`` is not yet a step of ``make ci``.
 - ``make synth-top`` fails. With the bx reset registered in the top, the
   layout estimate meets 384 MHz with 1 ps to spare, and no path starts at
   the bx reset input any more, but the synthesis timing misses that clock by
