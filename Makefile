@@ -246,8 +246,8 @@ model_steps = $(if $(call full_size,$(1)), \
 model_needs = $(if $(call full_size,$(1)),$(call column_dir,$(1))/status)
 
 # The models of the full-size builds and their runs hold the longest chains
-# of make ci, so they run at nice 0, and simulator runs, the other models and
-# the other steps of make ci at LOW_NICE. The runs of PRIORITY_BUILDS (the
+# of make ci, so they run at nice 0, and simulator runs and the other models
+# at LOW_NICE. The runs of PRIORITY_BUILDS (the
 # default build's long tests, the 512 x 512 build and the latency buffer test
 # of the window-64 build) go ahead of the short runs of the other full-size
 # builds, which run at MODEL_NICE.
@@ -724,13 +724,16 @@ CI_AFTER_TEST  ?=
 # The steps of CI_BESIDE_TEST start with the tests, dealt in turn onto
 # CI_LANES lanes, each of which runs its steps in the order of the list. With
 # two lanes lint and the elaboration check share one, so that their 512 x 512
-# runs (2 and 8 GB) never meet. The steps run at LOW_NICE, below the models
-# and runs of the full-size builds, whose chains are the longest, and with
+# runs (2 and 8 GB) never meet. The steps run at CI_NICE, below the models
+# and runs of the full-size builds, whose chains are the longest, but above
+# the simulator runs of the tests, because the longest proof (about 530 s)
+# and the mutants after it form a chain of their own. They run with
 # CI_STEP_JOBS jobs each, half as many lint and proof runs at once as with
 # JOBS, to leave memory to the model builds and runs. Lint of the 512 x 512
 # build took 2.1 GB and of the others 0.6 to 0.7 GB. Each step writes its own
 # log, printed when all have ended.
 CI_LANES     ?= 2
+CI_NICE      ?= 5
 CI_STEP_JOBS ?= 4
 
 # Times of single runs, each taken alone with 2 or 3 jobs on the shared
@@ -741,7 +744,7 @@ CI_STEP_JOBS ?= 4
 #   Run                                         CPU (s)   Wall (s)
 #   column library, 256 x 4                          89         75
 #   column library, 512 x 4                         185        448
-#   column library, 256 x 2                          85        221
+#   column library, 256 x 2 (2 x 4 build)            85        221
 #   same, __Slow files at SLOW_OPT                   77        117
 #   default model, -O1 (verilation 88, C++ 640)     727      1,136
 #   top_peak                                        612        875
@@ -772,7 +775,7 @@ ci:
 	  ( index=0; \
 	    for target in $(CI_BESIDE_TEST); do \
 	      index=$$((index + 1)); test $$(( (index - 1) % $(CI_LANES) + 1 )) = $$lane || continue; \
-	      $(call ci_step,$$target,nice -n $(LOW_NICE) $(MAKE) -j$(CI_STEP_JOBS) $$target); \
+	      $(call ci_step,$$target,nice -n $(CI_NICE) $(MAKE) -j$(CI_STEP_JOBS) $$target); \
 	    done ) & \
 	done; \
 	wait; \
