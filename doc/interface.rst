@@ -1483,8 +1483,12 @@ Slot and waiting-group hitmaps are packet data and are not triplicated.
 Two rules keep an upset there from holding a slot or a pixel:
 
 * A slot still filling 19 crossings (``TOT_MAX`` + 4) after the first
-  crossing in which it filled completes at once. It packs and releases only the pixels of its hitmap that are done,
-  and a slot left with no done pixel is freed without a packet. Without an
+  crossing in which it filled completes at once. It packs and releases only
+  the pixels of its hitmap that are done, and a slot left with no done pixel
+  is freed without a packet. When both slots open in one crossing, the slot
+  that takes the waiting group completes after 18 crossings instead. The two
+  then reach the timeout in successive crossings, and the packer, which
+  completes one slot per crossing, takes each at its own timeout. Without an
   upset every pixel of a group is done within 15 crossings, so this rule
   never acts.
 * A pixel that is done and belongs to no filling slot and to no waiting group

@@ -7,21 +7,9 @@ Known issues
 Failing tests
 =============
 
-One test of ``make test`` fails. A failing test stays in the suite and is
+No test of ``make test`` fails. A failing test stays in the suite and is
 listed here, and ``make test`` reports it as a known issue without failing
 on it.
-
-- ``superpixel_both_timeout`` fails. Two slots of a super-pixel that reach
-  the slot timeout in the same crossing do not complete together. The
-  packer takes the older slot first and the other completes one crossing
-  later, after 20 crossings of filling, so ``a_slot_frees`` fails (station 0,
-  slot 1) and the simulator exits with code 1 (seed 1, in the simulator and
-  in Verilator). The interface states that every slot frees within 19
-  crossings of opening. The stimulus needs three upsets: a hitmap emptied
-  in the crossing in which the other slot is granted, so that a waiting and
-  a new group open both slots at once, and a spurious bit in each of them.
-  Either the completion of two timed-out slots or that rule must change.
-
 
 Missed targets
 ==============
@@ -86,7 +74,8 @@ Missed targets
   took 1,095 s and 778 s of CPU to compile, but 67 and 53 minutes of wall
   time on the shared machine.
 - The holes in the files of the matcher, framer, sorter and super-pixel are
-  closed, except one. Over seed 1 of their tests and of ``sorter_win64``,
+  closed, except one branch of ``oq_superpixel`` that has since been removed.
+  Over seed 1 of their tests and of ``sorter_win64``,
   ``sorter_win1024`` and ``sorter_store_full``, the new cases raise the
   files these reach from 1,409 of 1,420 lines and 839 of 863 branches to
   1,414 of 1,417 lines and 853 of 858 branches, with seven exclusions added
@@ -116,13 +105,16 @@ Missed targets
 
   The restart of ``oq_sorter`` with no valid now and the spill of
   ``oq_sorter_pool`` in the cycle after a spill cannot be reached, and are
-  excluded with their reasons. The branch of ``oq_superpixel`` that holds a
-  timed-out slot for a crossing while the older one leaves is reached only
-  by ``superpixel_both_timeout``, a failing test whose coverage is left
-  out. The padding columns of the counter multiplexer (``oq_seu_per_bank``)
-  exist only on builds whose super-pixel column count is not a multiple of
-  16, which the unit tests (64 columns) are not, so by reasoning only the
-  32 x 32 top-level tests (8 columns) reach them. That was not measured.
+  excluded with their reasons. The branch of ``oq_superpixel`` that held a
+  timed-out slot for a crossing while the older one left was reached only by
+  ``superpixel_both_timeout``, which failed then and whose coverage was left
+  out. It was removed after these figures were taken, because two slots no
+  longer reach the timeout in one crossing, and the file has not been
+  measured since. The padding columns of the counter multiplexer
+  (``oq_seu_per_bank``) exist only on builds whose super-pixel column count
+  is not a multiple of 16, which the unit tests (64 columns) are not, so by
+  reasoning only the 32 x 32 top-level tests (8 columns) reach them. That
+  was not measured.
 
 - ``make pnr`` fails on ``oq_top`` (columns as macros), which misses hold at
   the fast corner (``BC``) by 30.7 ps on ``bx_clk`` and by 15.5 ps on
@@ -368,11 +360,6 @@ Weaknesses found by reasoning
   verification-only module, ``oq_assert_start``, whose flop starts from an
   initial value. It is outside synthesis, and the only place that relies on
   an initial value.
-- ``superpixel_both_open`` reaches the branch that makes the waiting group
-  the older slot when both slots open in one crossing, but does not check
-  that choice. With the assignment removed from a copy of the RTL it still
-  passes, because its two groups complete in different crossings. Only
-  ``superpixel_both_timeout``, which fails, completes them together.
 - The testbench's lane merge takes a lane's newest IDLE block when one has
   arrived since the lane's last crossing, and otherwise still compares with
   the lane's older released label. A lane that sends crossings back to back

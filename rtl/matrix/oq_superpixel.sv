@@ -301,10 +301,16 @@ module oq_superpixel
     end
 
     // Crossings spent filling
+    //
+    // The waiting group's slot starts one crossing ahead when both slots open
+    // together, so that the one packer takes the two in successive crossings,
+    // each at its own timeout.
     for (int i = 0; i < N_SLOTS; i++) begin
-      if (opened[i] || (control_nxt.slot[i] != SLOT_FILLING)) begin
+      if ((&opened) && (waiting_slot == 1'(i))) begin
+        control_nxt.timer[i] = timer_t'(1);
+      end else if (opened[i] || (control_nxt.slot[i] != SLOT_FILLING)) begin
         control_nxt.timer[i] = '0;
-      end else if (!slot_timeout[i]) begin
+      end else begin
         control_nxt.timer[i] = control.timer[i] + timer_t'(1);
       end
     end

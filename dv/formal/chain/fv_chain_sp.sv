@@ -202,19 +202,24 @@ module fv_chain_sp
   logic [N_STATIONS-1:0][SP_PIXELS-1:0] in_slot1;
   logic [N_STATIONS-1:0][SP_PIXELS-1:0] in_waiting;
   logic [N_STATIONS-1:0]                state_legal;
+  logic [N_STATIONS-1:0]                counted;
   logic [N_STATIONS-1:0]                in_time;
 
-  // A counting pixel of a filling slot has counted at least as long as the
-  // slot has waited, so the slot never times out before the pixel is done
+  // A counting pixel has counted one crossing at least, and one of a filling
+  // slot at least as long as the slot has waited, so the slot never times out
+  // before the pixel is done
   for (genvar s = 0; s < N_STATIONS; s++) begin : g_busy
     logic [SP_PIXELS-1:0] legal;
     logic [SP_PIXELS-1:0] counting;
+    logic [SP_PIXELS-1:0] started;
     logic [1:0][SP_PIXELS-1:0] young;
 
     for (genvar p = 0; p < SP_PIXELS; p++) begin : g_pixel
-      assign busy[s][p]  = (u_column.g_station[s].u_superpixel.g_pixel[p].u_pixel.state != '0);
-      assign legal[p]    = (u_column.g_station[s].u_superpixel.g_pixel[p].u_pixel.state != '1);
+      assign busy[s][p] = (u_column.g_station[s].u_superpixel.g_pixel[p].u_pixel.state != '0);
+      assign legal[p] = (u_column.g_station[s].u_superpixel.g_pixel[p].u_pixel.state != '1);
       assign counting[p] = (u_column.g_station[s].u_superpixel.g_pixel[p].u_pixel.state == 2'd1);
+      assign started[p]  = !counting[p]
+          || (u_column.g_station[s].u_superpixel.g_pixel[p].u_pixel.tot_r != '0);
       for (genvar i = 0; i < 2; i++) begin : g_slot
         assign young[i][p] = !counting[p] || !u_column.g_station[s].u_superpixel.slot_hitmap_r[i][p]
             || (u_column.g_station[s].u_superpixel.control.timer[i]
@@ -223,6 +228,7 @@ module fv_chain_sp
     end
 
     assign state_legal[s] = &legal;
+    assign counted[s] = &started;
     assign in_time[s] = ((u_column.g_station[s].u_superpixel.control.slot[0] != 2'd1) || (&young[0]))
         && ((u_column.g_station[s].u_superpixel.control.slot[1] != 2'd1) || (&young[1]));
     assign in_slot0[s] = (u_column.g_station[s].u_superpixel.control.slot[0] == 2'd1)
@@ -241,6 +247,7 @@ module fv_chain_sp
 
       for (int s = 0; s < N_STATIONS; s++) begin
         assert (state_legal[s]);
+        assert (counted[s]);
         assert (in_time[s]);
         assert (busy[s] == (in_slot0[s] | in_slot1[s] | in_waiting[s]));
         assert ((in_slot0[s] & in_slot1[s]) == '0);

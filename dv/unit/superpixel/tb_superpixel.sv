@@ -724,16 +724,21 @@ module tb_superpixel;
   // Both slots opened at once
   // ---------------------------------------------------------------------------
 
-  // Slot 0 is emptied by an upset in the cycle that slot 1 is granted, so
-  // both free together while a group waits. A new group in the next crossing
-  // takes the other slot beside the waiting one. With timeout set, spurious
-  // bits then hold both slots to their timeout, which they reach together.
+  // Slot 1 holds the older group and slot 0 a ready packet when an upset
+  // empties slot 1 in the cycle that slot 0 is granted. Both slots free
+  // together while a group waits, and a new group in the next crossing takes
+  // slot 1 beside the waiting group in slot 0, which must become the older.
+  // The two groups fall in the same crossing, so the packer takes the older
+  // first. With timeout set, spurious bits hold both slots to the timeout.
   localparam int BOTH_OPEN_TRIES = 3;
 
   task automatic case_both_slots_open(bit timeout);
-    int  time_waiting;
-    int  time_new;
-    bit  both_opened;
+    int time_first;
+    int time_second;
+    int time_waiting;
+    int time_new;
+    int tot_waiting;
+    bit both_opened;
 
     both_opened = 1'b0;
     for (int delay = 0; delay < BOTH_OPEN_TRIES && !both_opened; delay++) begin
@@ -741,22 +746,36 @@ module tb_superpixel;
       model_checks  = 1'b0;
       grant_percent = 0;
       ticks(2);
-      high_left[0] = 10;
-      ticks(1);
-      high_left[1] = 1;
+
+      // Slot 0 opens and is sent while slot 1 fills
+      time_first   = int'(crossing);
+      high_left[0] = 1;
+      tick();
+      high_left[1] = 14;
+      ticks(3);
+      grant_percent = 100;
+      tick();
+      grant_percent = 0;
+
+      // Slot 0 opens again, now the younger, and a third group waits
+      time_second   = int'(crossing);
+      high_left[4]  = 1;
       ticks(3);
       time_waiting = int'(crossing);
-      high_left[2] = 1;
+      high_left[2] = 8;
       ticks(2);
-      if (!dut.control.waiting || dut.control.slot != {2'd2, 2'd1}) begin
-        fail("both slots open: no waiting group beside a filling and a ready slot");
+      if (!dut.control.waiting || dut.control.slot != {2'd1, 2'd2} || !dut.control.older) begin
+        fail("both slots open: no waiting group beside a ready slot and an older filling slot");
       end
 
-      // Slot 0 empties as slot 1 is granted, with the new group's hit
+      // Slot 1 empties as slot 0 is granted, with the new group's hit. The
+      // waiting group's pixel falls with it.
       time_new = int'(crossing);
       high_left[3] = 1;
+      high_left[2] = 1;
+      tot_waiting = time_new - time_waiting + 1;
       ticks(delay);
-      flip_slot_hitmap(0, -1);
+      flip_slot_hitmap(1, -1);
       grant_percent = 100;
       tick();
       grant_percent = 0;
@@ -767,6 +786,13 @@ module tb_superpixel;
       fail("both slots open: the waiting and the new group never opened together");
       return;
     end
+    if (dut.control.older !== 1'b0 || dut.slot_hitmap_r[0] != HITMAP_W'(4)) begin
+      fail($sformatf(
+           "both slots open: older slot %b, slot 0 hitmap %h, expected the waiting group",
+           dut.control.older,
+           dut.slot_hitmap_r[0]
+           ));
+    end
 
     if (timeout) begin
       flip_slot_hitmap(0, 9);
@@ -774,9 +800,11 @@ module tb_superpixel;
     end
     grant_percent = 100;
     drain_unchecked("both slots open");
-    expect_count(received.size(), 3, "both slots open: packets");
-    expect_packet(1, time_waiting, HITMAP_W'(4), {1}, "both slots open: waiting group");
-    expect_packet(2, time_new, HITMAP_W'(8), {1}, "both slots open: new group");
+    expect_count(received.size(), 4, "both slots open: packets");
+    expect_packet(0, time_first, HITMAP_W'(1), {1}, "both slots open: first group");
+    expect_packet(1, time_second, HITMAP_W'(16), {1}, "both slots open: second group");
+    expect_packet(2, time_waiting, HITMAP_W'(4), {tot_waiting}, "both slots open: waiting group");
+    expect_packet(3, time_new, HITMAP_W'(8), {1}, "both slots open: new group");
     expect_count(lost_total, 1, "both slots open: losses");
   endtask
 

@@ -5,7 +5,7 @@ superpixel_SEEDS := 1 2 3
 superpixel_DUT   := oq_superpixel
 
 # Both slots opened in one crossing after an upset, alone and then with both
-# timing out together
+# held to the timeout
 define superpixel_case
 TESTS += superpixel_$(1)
 superpixel_$(1)_FILES := $$(superpixel_FILES)
