@@ -369,26 +369,57 @@ module oq_fastcmd
   // Record and count increments
   // ---------------------------------------------------------------------------
 
-  oq_xing_t record_r;
-  logic     cal_mismatch;
+  // The record steers the time base of the periphery, so it is voted like the
+  // state. Its time-base number is added at the output from the voted number.
+  typedef struct packed {
+    logic               valid;
+    oq_time_t           crossing;
+    oq_label_t          label;
+    logic [EVENT_W-1:0] event_number;
+    logic               restart;
+    logic               trigger;
+    logic               bcr;
+    logic               ecr;
+  } record_t;
+
+  record_t record_nxt;
+  record_t record_q;
+  logic    record_mismatch;
+  logic    cal_mismatch;
+
+  always_comb begin
+    record_nxt.valid        = sequence_q.started;
+    record_nxt.crossing     = window_crossing;
+    record_nxt.label        = label;
+    record_nxt.event_number = event_number;
+    record_nxt.restart      = sequence_q.restart;
+    record_nxt.trigger      = act_trigger;
+    record_nxt.bcr          = act_bcr;
+    record_nxt.ecr          = act_ecr;
+  end
+
+  oq_tmr_reg #(
+      .WIDTH       ($bits(record_t)),
+      .RESET_VALUE ('0),
+      .SELF_CORRECT(1'b1)
+  ) u_record (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_load    (1'b1),
+      .i_d       (record_nxt),
+      .o_q       (record_q),
+      .o_mismatch(record_mismatch)
+  );
+
+  assign o_xing_valid = record_q.valid;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      o_xing_valid    <= 1'b0;
-      record_r        <= '0;
       o_corrected_inc <= 1'b0;
       o_dropped_inc   <= 1'b0;
     end else begin
-      o_xing_valid          <= sequence_q.started;
-      record_r.crossing     <= window_crossing;
-      record_r.label        <= label;
-      record_r.event_number <= event_number;
-      record_r.restart      <= sequence_q.restart;
-      record_r.trigger      <= act_trigger;
-      record_r.bcr          <= act_bcr;
-      record_r.ecr          <= act_ecr;
-      o_corrected_inc       <= count_corrected;
-      o_dropped_inc         <= count_dropped;
+      o_corrected_inc <= count_corrected;
+      o_dropped_inc   <= count_dropped;
     end
   end
 
@@ -406,9 +437,9 @@ module oq_fastcmd
       .o_mismatch(cal_mismatch)
   );
 
-  assign o_trigger_inc = o_xing_valid && record_r.trigger;
-  assign o_bcr_inc     = o_xing_valid && record_r.bcr;
-  assign o_ecr_inc     = o_xing_valid && record_r.ecr;
+  assign o_trigger_inc = record_q.valid && record_q.trigger;
+  assign o_bcr_inc     = record_q.valid && record_q.bcr;
+  assign o_ecr_inc     = record_q.valid && record_q.ecr;
   assign o_crossing    = crossing_q;
   assign o_locked      = align_q.locked;
 
@@ -439,9 +470,14 @@ module oq_fastcmd
   );
 
   always_comb begin
-    o_xing         = record_r;
-    o_xing.restart = record_r.restart || restart_pending_q;
-    o_xing.base    = base_q.base;
+    o_xing.crossing     = record_q.crossing;
+    o_xing.label        = record_q.label;
+    o_xing.base         = base_q.base;
+    o_xing.event_number = record_q.event_number;
+    o_xing.restart      = record_q.restart || restart_pending_q;
+    o_xing.trigger      = record_q.trigger;
+    o_xing.bcr          = record_q.bcr;
+    o_xing.ecr          = record_q.ecr;
   end
 
   // ---------------------------------------------------------------------------
@@ -453,7 +489,7 @@ module oq_fastcmd
       o_upset <= 1'b0;
     end else begin
       o_upset <= crossing_mismatch || align_mismatch || sequence_mismatch || base_mismatch
-               || per_rst_mismatch || restart_mismatch || cal_mismatch;
+               || per_rst_mismatch || restart_mismatch || cal_mismatch || record_mismatch;
     end
   end
 

@@ -143,6 +143,7 @@ module tb_fastcmd;
   int               cal_upsets_high;
   int               cal_upsets_low;
   int               sync_upsets;
+  int               record_upsets;
 
   // Symbol counts summed from the increment strobes, as the counter bank does
   logic      [31:0] corrected_count;
@@ -395,12 +396,20 @@ module tb_fastcmd;
 
   localparam int BASE_STATE_W = $bits(oq_base_t) + 1;
 
+  // Record register of the decoder: valid, crossing, label, event number,
+  // then the restart, trigger, BCR and ECR flags
+  localparam int RECORD_W = 1 + $bits(oq_time_t) + $bits(oq_label_t) + EVENT_W + 4;
+  localparam int RECORD_VALID_BIT = RECORD_W - 1;
+  localparam int RECORD_RESTART_BIT = 3;
+  localparam int RECORD_BCR_BIT = 1;
+
   logic [            13:0] upset_crossing;
   logic [            19:0] upset_align;
   logic [            31:0] upset_sequence;
   logic [BASE_STATE_W-1:0] upset_base;
   logic                    upset_restart;
   logic                    upset_cal;
+  logic [    RECORD_W-1:0] upset_record;
 
   always @(posedge clk) begin
     if (upset_window > 0) begin
@@ -466,6 +475,9 @@ module tb_fastcmd;
     release u_dut.u_base.copy1_r;
     release u_dut.u_restart.copy2_r;
     release u_dut.u_cal.copy0_r;
+    release u_dut.u_record.copy0_r;
+    release u_dut.u_record.copy1_r;
+    release u_dut.u_record.copy2_r;
     release u_dut.u_per_rst_sync.sync1;
   endtask
 
@@ -822,6 +834,84 @@ module tb_fastcmd;
   endtask
 
   // ---------------------------------------------------------------------------
+  // Directed: upsets of the record register
+  // ---------------------------------------------------------------------------
+
+  // One bit of one copy of the record is flipped for one edge at a negedge.
+  // The records must match the model and o_upset must pulse once.
+  task automatic flip_record(int copy, int bit_index);
+    upset_window = UPSET_WINDOW;
+    upset_seen   = 1'b0;
+    upset_pulses = 0;
+    upsets_injected++;
+    record_upsets++;
+    case (copy)
+      0: begin
+        upset_record = u_dut.u_record.copy0_r ^ (RECORD_W'(1) << bit_index);
+        force u_dut.u_record.copy0_r = upset_record;
+      end
+      1: begin
+        upset_record = u_dut.u_record.copy1_r ^ (RECORD_W'(1) << bit_index);
+        force u_dut.u_record.copy1_r = upset_record;
+      end
+      default: begin
+        upset_record = u_dut.u_record.copy2_r ^ (RECORD_W'(1) << bit_index);
+        force u_dut.u_record.copy2_r = upset_record;
+      end
+    endcase
+    #1;
+    release_upsets();
+  endtask
+
+  // The restart flag is set in each copy in a running time base, and the
+  // valid flag of one copy is cleared in the crossing of a BCR
+  task automatic record_upsets_directed();
+    int bcrs_seen;
+
+    lock_count   = 8'd1;
+    unlock_count = 8'd2;
+    bcr_value    = 14'd2000;
+    stream_clear(5);
+    push_symbol(CMD_SYNC);
+    push_idles(60);
+    push_symbol(CMD_BCR);
+    push_idles(10);
+    push_symbol(CMD_TRIGGER);
+    push_idles(10);
+    push_symbol(CMD_BCR);
+    push_idles(20);
+
+    apply_reset(2);
+    bcrs_seen = 0;
+    fork
+      drive_stream(4);
+      begin
+        repeat (RECORD_DELAY + 4) @(negedge clk);
+        for (int copy = 0; copy < 3; copy++) begin
+          if (xing_valid !== 1'b1 || xing.restart !== 1'b0) begin
+            fail("record upsets: time base not running when the restart flag is flipped");
+          end
+          flip_record(copy, RECORD_RESTART_BIT);
+          repeat (UPSET_WINDOW + 4) @(negedge clk);
+        end
+
+        // A BCR record, its valid flag cleared in copy 2, then the BCR flag of
+        // the next BCR record cleared in copy 0
+        while (!(xing_valid === 1'b1 && xing.bcr === 1'b1)) @(negedge clk);
+        flip_record(2, RECORD_VALID_BIT);
+        bcrs_seen++;
+        repeat (UPSET_WINDOW + 4) @(negedge clk);
+        while (!(xing_valid === 1'b1 && xing.bcr === 1'b1)) @(negedge clk);
+        flip_record(0, RECORD_BCR_BIT);
+        bcrs_seen++;
+      end
+    join
+    if (bcrs_seen != 2) begin
+      fail($sformatf("record upsets: %0d BCR records upset, expected 2", bcrs_seen));
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Directed: periphery reset alone
   // ---------------------------------------------------------------------------
 
@@ -923,6 +1013,10 @@ module tb_fastcmd;
       end
       if (run % 2 == 0) begin
         inject_upsets(6);
+
+        // Drawn from the run number, so that the other draws stay as they were
+        repeat (100 + 10 * run) @(negedge clk);
+        flip_record(run % 3, (13 * run + 5) % RECORD_W);
       end
     join_none
     drive_stream(4);
@@ -968,10 +1062,22 @@ module tb_fastcmd;
     for (int run = 0; run < RANDOM_RUNS; run++) begin
       random_stream(run);
     end
+    record_upsets_directed();
 
     @(negedge clk);
     rst_n = 1'b0;
     repeat (2) @(negedge clk);
+
+    $display("periphery resets alone %0d, with a nonzero number %0d, synchronizer upsets %0d",
+             per_resets_alone, base_kept_nonzero, sync_upsets);
+    $display("record upsets %0d", record_upsets);
+    $display("locks %0d unlocks %0d moves %0d corrected %0d dropped %0d/%0d", seen_lock,
+             seen_unlock, seen_move, seen_corrected, seen_dropped_locked, seen_dropped_unlocked);
+    $display("triggers %0d BCR %0d ECR %0d CAL %0d", seen_trigger, seen_bcr, seen_ecr, seen_cal);
+    $display("upsets injected %0d, flagged %0d, CAL flipped high %0d and low %0d", upsets_injected,
+             upsets_flagged, cal_upsets_high, cal_upsets_low);
+    $display("time-base steps %0d, records with the restart flag held %0d", seen_base_step,
+             seen_restart_held);
 
     if (seen_lock == 0 || seen_unlock == 0 || seen_move == 0 || seen_corrected == 0 ||
         seen_dropped_locked == 0 || seen_dropped_unlocked == 0 || seen_trigger == 0 ||
@@ -982,16 +1088,9 @@ module tb_fastcmd;
     if (sync_upsets == 0 || per_resets_alone < 3 || base_kept_nonzero == 0) begin
       fail("a periphery-reset scenario was not reached");
     end
-    $display("periphery resets alone %0d, with a nonzero number %0d, synchronizer upsets %0d",
-             per_resets_alone, base_kept_nonzero, sync_upsets);
-    $display("locks %0d unlocks %0d moves %0d corrected %0d dropped %0d/%0d", seen_lock,
-             seen_unlock, seen_move, seen_corrected, seen_dropped_locked, seen_dropped_unlocked);
-    $display("triggers %0d BCR %0d ECR %0d CAL %0d", seen_trigger, seen_bcr, seen_ecr, seen_cal);
-    $display("upsets injected %0d, flagged %0d, CAL flipped high %0d and low %0d", upsets_injected,
-             upsets_flagged, cal_upsets_high, cal_upsets_low);
-    $display("time-base steps %0d, records with the restart flag held %0d", seen_base_step,
-             seen_restart_held);
-
+    if (record_upsets < 5) begin
+      fail($sformatf("%0d record upsets, expected 5 or more", record_upsets));
+    end
     if (errors == 0) begin
       $display("TEST PASSED");
     end else begin
