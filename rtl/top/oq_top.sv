@@ -96,8 +96,7 @@ module oq_top
 
   /* verilator lint_off PINCONNECTEMPTY */
   // Records offered while the FIFO is closed are dropped on purpose
-  oq_cdc_fifo #(
-    .WIDTH(XING_W),
+  oq_xing_fifo #(
     .DEPTH(XING_FIFO_DEPTH)
   ) u_xing_fifo (
     .i_wr_clk     (i_bx_clk),
