@@ -517,8 +517,9 @@ project and applies the upset as a jump of the sorter's time or a restart
 flag at its input. It sends one crossing record every ten periphery cycles
 and one packet per record from 100 crossings before it, 3,000 records in
 all. The upsets themselves were not injected. Case 32 was confirmed with a scratch
-testbench of the loss queue alone. None of the faults is fixed yet, and
-each is listed among the known issues.
+testbench of the loss queue alone. Case 30 has since been fixed and
+tested as its row gives. The other faults are not fixed yet, and each is
+listed among the known issues.
 
 .. list-table::
    :header-rows: 1
@@ -584,13 +585,18 @@ each is listed among the known issues.
        share the epoch of older crossings with higher labels, and
        ``FAST_BCRS`` misses the command.
      - moderate
-     - None yet. The proposed change votes the record's valid flag and its
-       restart, trigger, BCR and ECR flags in the decoder, and carries them
-       through the crossing FIFO in three copies that are voted and counted
-       at its read side. An upset case of ``fastcmd`` that flips the
-       record's restart bit, and a case of ``top_upset`` that flips it in
-       the FIFO, would catch it.
-     - no test yet
+     - The whole record, its valid flag included, is a self-correcting
+       triplicated register of the decoder, counted in ``BX_UPSETS``. The
+       crossing FIFO (``oq_xing_fifo``) carries each record with an extended
+       Hamming code over all of its fields, which takes seven bits where
+       three copies of the four flags would take eight. An entry with one
+       flipped bit is corrected at the read side, and every entry with a
+       code error is counted once in ``PER_UPSETS`` as it is read.
+     - ``fastcmd`` (the restart flag set in each copy in a running time
+       base, the valid and BCR flags cleared in one copy of a BCR record,
+       and a random bit of one copy in every run with upsets), ``xing_fifo``
+       (one or two flipped bits of waiting entries, under traffic and with
+       the FIFO full), ``top_upset``
    * - 31
      - The clear of the bx counters reaches the bank through single flops,
        ``bx_clear_r`` in ``oq_seu_access`` and the new ``total_clear_r`` in

@@ -1428,8 +1428,9 @@ end of column, periphery side: read pointer and     ``PER_UPSETS``
 reset handshake
 scrubber position, register file, I2C target,       ``BX_UPSETS``
 fast-command decoder (with its CAL output,
-time-base number, periphery-reset synchronizer
-and restart flag), matrix
+crossing record and its valid flag, time-base
+number, periphery-reset synchronizer and
+restart flag), matrix
 configuration window (with its readback stages,
 write word and station value), bx reset
 register, bx sides of the crossing FIFO, of the
@@ -1438,11 +1439,19 @@ sorter state, and SECDED corrections of its         ``PER_UPSETS``
 pointers (at most three per cycle)
 periphery sides of the crossing FIFO, of the        ``PER_UPSETS``
 register bridge and of the counter access path
+crossing FIFO entries (SECDED, at their read)       ``PER_UPSETS``
 merge nodes                                         ``PER_UPSETS``
 trigger matcher (input, trigger queue and reader)   ``PER_UPSETS``
 framer (label history, packer, lanes and            ``PER_UPSETS``
 gearboxes)
 =================================================== ===========================
+
+The entries of the crossing FIFO are not triplicated. Each carries an
+extended Hamming code over the whole record, so an entry with one flipped bit
+is corrected as it is read. An entry with two flipped bits is passed on
+unchanged. Either is counted once in ``PER_UPSETS``, in the cycle after its
+read. The FIFO's periphery side is one unit, so an entry and a pointer upset
+counted in the same cycle add one.
 
 In one cycle each of these adds one: every super-pixel station whose pixel
 states, control or rewritten configuration disagree, the token ring, the bx

@@ -385,12 +385,6 @@ Weaknesses found by reasoning
   in trigger mode the events of that time leave without them and without
   the truncated flag. A scratch testbench of the sorter confirmed the late
   packets (design review, case 29). Not yet fixed or tested.
-- The crossing record leaves the fast-command decoder, and crosses the
-  crossing FIFO, in single copies, although the restart flag is voted up to
-  it. One upset can write a restart record in a running time base, which
-  drains the sorter, makes packets in flight late and drops the pending
-  triggers, or can lose the record of a BCR, so that the epoch does not
-  step at it (design review, case 30). Not yet fixed or tested.
 - The clear of the bx counters reaches the counter bank through single flops
   in the access path and, for the totals, in the bank. One upset clears
   every bx counter or only the four totals, without an upset count (design
