@@ -170,8 +170,9 @@ design as below.
      - serious
      - The copies carry keep attributes, and the synthesis script keeps them.
        Unit synthesis runs were checked for the three copies.
-     - ``make synth-unit``. An upset forced into a single copy of the netlist
-       is not run yet.
+     - ``make synth-unit``, ``make synth`` and ``make pnr-synth-oq_top``
+       (each fails when a register has lost a copy), ``make netlist-upset``
+       (an upset in one copy of three registers of the 32 x 64 netlist)
    * - 4
      - A bx reset restarts the time without a new epoch, so a receiver merges
        a new crossing 5 ahead of an old crossing 299 on another lane.
@@ -309,8 +310,9 @@ fixed in the RTL, and the table names the test that covers it.
      - Proofs from the discriminators of a column: unbounded to the column
        bus, bounded to the merge output. The same properties run as
        concurrent assertions in simulation.
-     - ``make formal-chain_sp_column``, ``formal-chain_sp``,
-       ``formal-chain``, ``formal-chain_drop_reach``, ``chain``
+     - ``make formal-chain_sp_column``, ``formal-chain``, ``chain``, and
+       outside CI ``formal-chain_sp`` and ``formal-chain_drop_reach``
+       (``make formal-all``), whose last runs stopped before their depth
    * - 15
      - Under Verilator, assertions read the random ``$past`` history and the
        random first value of the periphery's internal reset at the first
