@@ -248,20 +248,33 @@ module oq_seu_access
   // ---------------------------------------------------------------------------
 
   logic               bx_read_r;
-  logic               bx_clear_r;
+  logic               bx_clear;
+  logic               bx_clear_mismatch;
   logic               bx_chip_r;
   logic [INDEX_W-1:0] bx_index_r;
   logic [ KIND_W-1:0] bx_kind_r;
 
   always_ff @(posedge i_bx_clk) begin
     if (!i_bx_rst_n) begin
-      bx_read_r  <= 1'b0;
-      bx_clear_r <= 1'b0;
+      bx_read_r <= 1'b0;
     end else begin
-      bx_read_r  <= i_cnt_req && bx_read;
-      bx_clear_r <= i_cnt_req && clear_bx;
+      bx_read_r <= i_cnt_req && bx_read;
     end
   end
+
+  // A clear empties every bx counter, so it is voted like the control
+  oq_tmr_reg #(
+      .WIDTH       (1),
+      .RESET_VALUE (1'b0),
+      .SELF_CORRECT(1'b1)
+  ) u_bx_clear (
+      .i_clk     (i_bx_clk),
+      .i_rst_n   (i_bx_rst_n),
+      .i_load    (1'b1),
+      .i_d       (i_cnt_req && clear_bx),
+      .o_q       (bx_clear),
+      .o_mismatch(bx_clear_mismatch)
+  );
 
   always_ff @(posedge i_bx_clk) begin
     if (i_cnt_req) begin
@@ -272,7 +285,7 @@ module oq_seu_access
   end
 
   assign o_bx_read       = bx_read_r;
-  assign o_bx_clear      = bx_clear_r;
+  assign o_bx_clear      = bx_clear;
   assign o_bx_read_chip  = bx_chip_r;
   assign o_bx_read_index = bx_index_r;
   assign o_bx_read_kind  = bx_kind_r;
@@ -313,7 +326,8 @@ module oq_seu_access
   assign o_cnt_rdata = (local_ack && (control.local_answer == ANSWER_HIGH)) ? latch_r
                      : answer_value[HALF_W-1:0];
 
-  assign o_bx_mismatch = request_wr_mismatch || response_rd_mismatch || control_mismatch;
+  assign o_bx_mismatch = request_wr_mismatch || response_rd_mismatch || control_mismatch
+                       || bx_clear_mismatch;
 
 `ifndef SYNTHESIS
   // ---------------------------------------------------------------------------

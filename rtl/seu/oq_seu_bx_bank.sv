@@ -42,7 +42,7 @@ module oq_seu_bx_bank
 
   localparam int GROUPS = (N_COLUMNS + MUX_WAYS - 1) / MUX_WAYS;
   localparam int COLUMN_UPSET_W = UPSET_W + 1;
-  localparam int CHIP_UPSET_W = $clog2(UPSET_SOURCES + 1);
+  localparam int CHIP_UPSET_W = $clog2(UPSET_SOURCES + 2);
   localparam int WAY_W = $clog2(MUX_WAYS);
 
   // ---------------------------------------------------------------------------
@@ -56,6 +56,7 @@ module oq_seu_bx_bank
   logic [   N_COLUMNS-1:0][COLUMN_UPSET_W-1:0] column_upsets_r;
   logic [CHIP_UPSET_W-1:0]                     chip_upsets_r;
   logic [ BX_COUNTERS-1:1]                     fast_r;
+  logic                                        total_clear_mismatch;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -75,7 +76,7 @@ module oq_seu_bx_bank
         column_upsets_r[c] <= COLUMN_UPSET_W'(i_column_upset_inc[c])
                             + COLUMN_UPSET_W'(i_eoc_upset[c]);
       end
-      chip_upsets_r          <= CHIP_UPSET_W'($countones(i_upset));
+      chip_upsets_r          <= CHIP_UPSET_W'($countones({i_upset, total_clear_mismatch}));
       fast_r[FAST_CORRECTED] <= i_fast_corrected;
       fast_r[FAST_DROPPED]   <= i_fast_dropped;
       fast_r[FAST_TRIGGERS]  <= i_fast_trigger;
@@ -185,16 +186,21 @@ module oq_seu_bx_bank
   logic      [   TOTAL_LOST_W-1:0] total_lost_hits;
   logic      [TOTAL_PACKETS_W-1:0] total_overflow_packets;
   logic      [   TOTAL_HITS_W-1:0] total_overflow_hits;
-  logic                            total_clear_r;
+  logic                            total_clear;
   oq_count_t                       total_count            [TOTAL_COUNTERS];
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      total_clear_r <= 1'b0;
-    end else begin
-      total_clear_r <= i_clear;
-    end
-  end
+  oq_tmr_reg #(
+      .WIDTH       (1),
+      .RESET_VALUE (1'b0),
+      .SELF_CORRECT(1'b1)
+  ) u_total_clear (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_load    (1'b1),
+      .i_d       (i_clear),
+      .o_q       (total_clear),
+      .o_mismatch(total_clear_mismatch)
+  );
 
   oq_seu_sum #(
       .N    (N_COLUMNS),
@@ -241,7 +247,7 @@ module oq_seu_bx_bank
   ) u_total_hits (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
-      .i_clear(total_clear_r),
+      .i_clear(total_clear),
       .i_inc  (total_hits),
       .o_count(total_count[int'(COL_HITS)])
   );
@@ -251,7 +257,7 @@ module oq_seu_bx_bank
   ) u_total_lost_hits (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
-      .i_clear(total_clear_r),
+      .i_clear(total_clear),
       .i_inc  (total_lost_hits),
       .o_count(total_count[int'(COL_LOST_HITS)])
   );
@@ -261,7 +267,7 @@ module oq_seu_bx_bank
   ) u_total_overflow_packets (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
-      .i_clear(total_clear_r),
+      .i_clear(total_clear),
       .i_inc  (total_overflow_packets),
       .o_count(total_count[int'(COL_OVERFLOW_PACKETS)])
   );
@@ -271,7 +277,7 @@ module oq_seu_bx_bank
   ) u_total_overflow_hits (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
-      .i_clear(total_clear_r),
+      .i_clear(total_clear),
       .i_inc  (total_overflow_hits),
       .o_count(total_count[int'(COL_OVERFLOW_HITS)])
   );

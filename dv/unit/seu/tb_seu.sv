@@ -591,6 +591,37 @@ module tb_seu;
     bx_traffic = 1;
   endtask
 
+  // One copy of the bx clear and of the totals' clear upset: no counter is
+  // cleared, and BX_UPSETS counts each once
+  task automatic clear_upsets();
+    string names[2];
+    int    found[$];
+    string fragments[$];
+    bit    done;
+    names      = '{".u_bx_clear.", ".u_total_clear."};
+    bx_traffic = 0;
+    if (model[TOTAL_BASE+K_HITS] == 0 || model[BX_BASE+0] == 0)
+      fail("clear upsets: HITS total or BX_UPSETS is zero, so a clear would not show");
+    foreach (names[k]) begin
+      fragments = '{"tb_seu.u_dut.", names[k]};
+      oq_upset_pkg::find(fragments, found);
+      if (found.size() != 1) begin
+        fail($sformatf("%0d triplicated registers found for %s, expected 1", found.size(), names[k]));
+        continue;
+      end
+      repeat (20) @(negedge bx_clk);
+      oq_upset_pkg::flip(found[0], $urandom_range(2), 0, done);
+      if (!done) fail($sformatf("%s copy not flipped", names[k]));
+      scrub_upsets = 1;
+      repeat (5) @(negedge bx_clk);
+      read_counter(16'h1000);
+    end
+    per_quiet(1);
+    read_everything();
+    per_quiet(0);
+    bx_traffic = 1;
+  endtask
+
   // ---------------------------------------------------------------------------
   // Totals of the column counters
   // ---------------------------------------------------------------------------
@@ -692,6 +723,7 @@ module tb_seu;
     saturation();
     resets();
     scrubber_upsets();
+    clear_upsets();
     random_accesses(RANDOM_OPS / 3);
     per_quiet(1);
     read_everything();
