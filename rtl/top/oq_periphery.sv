@@ -37,6 +37,7 @@ module oq_periphery
   output logic                                o_merge_upset,
   output logic                                o_trigger_upset,
   output logic                                o_framer_upset,
+  output logic                                o_upset,
   output logic                                o_trigger_accepted_inc,
   output logic [$clog2(TRIG_PENDING + 1)-1:0] o_trigger_refused_inc,
   output logic                                o_unmatched_inc,
@@ -53,51 +54,112 @@ module oq_periphery
   // so that no record meets the reset defaults of mode or lane count. The
   // bridge also drops its valid flag for a bx reset alone, which must not
   // flush the periphery, so only the periphery reset closes it again.
-  logic run_rst_n_r;
+  logic run_rst_n;
+  logic run_mismatch;
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      run_rst_n_r <= 1'b0;
-    end else if (i_cfg_valid) begin
-      run_rst_n_r <= 1'b1;
-    end
-  end
+  oq_tmr_reg #(
+    .WIDTH       (1),
+    .RESET_VALUE (1'b0),
+    .SELF_CORRECT(1'b1)
+  ) u_run_reset (
+    .i_clk     (i_clk),
+    .i_rst_n   (i_rst_n),
+    .i_load    (i_cfg_valid),
+    .i_d       (1'b1),
+    .o_q       (run_rst_n),
+    .o_mismatch(run_mismatch)
+  );
 
   // ---------------------------------------------------------------------------
   // Time base
   // ---------------------------------------------------------------------------
 
+  typedef struct packed {
+    logic xing_valid;
+    logic restart;
+  } flags_t;
+
+  typedef struct packed {
+    oq_time_t now;
+    logic     now_valid;
+  } now_t;
+
   logic     xing_take;
-  oq_time_t now_r;
-  logic     now_valid_r;
-  logic     restart_r;
-  logic     xing_valid_r;
-  oq_xing_t xing_r;
+  flags_t   flags_nxt;
+  flags_t   flags_q;
+  now_t     now_q;
+  oq_xing_t xing_q;
+  oq_time_t now;
+  logic     now_valid;
+  logic     restart;
+  logic     xing_valid;
+  logic     flags_mismatch;
+  logic     now_mismatch;
+  logic     xing_mismatch;
 
   // Records are drained and discarded during the internal reset
   assign o_xing_ready = 1'b1;
-  assign xing_take    = i_xing_valid && run_rst_n_r;
+  assign xing_take    = i_xing_valid && run_rst_n;
 
   // The sorter closes the old window from the now it sees with the restart
   // flag, so now moves to a record's crossing one cycle after the record and
   // still holds the last crossing of the old time base beside the flag.
+  assign flags_nxt.xing_valid = xing_take;
+  assign flags_nxt.restart    = xing_take && now_valid && i_xing.restart;
+
+  oq_tmr_reg #(
+    .WIDTH       ($bits(flags_t)),
+    .RESET_VALUE ('0),
+    .SELF_CORRECT(1'b1)
+  ) u_flags (
+    .i_clk     (i_clk),
+    .i_rst_n   (run_rst_n),
+    .i_load    (1'b1),
+    .i_d       (flags_nxt),
+    .o_q       (flags_q),
+    .o_mismatch(flags_mismatch)
+  );
+
+  oq_tmr_reg #(
+    .WIDTH       (XING_W),
+    .RESET_VALUE ('0),
+    .SELF_CORRECT(1'b1)
+  ) u_xing (
+    .i_clk     (i_clk),
+    .i_rst_n   (run_rst_n),
+    .i_load    (xing_take),
+    .i_d       (i_xing),
+    .o_q       (xing_q),
+    .o_mismatch(xing_mismatch)
+  );
+
+  oq_tmr_reg #(
+    .WIDTH       ($bits(now_t)),
+    .RESET_VALUE ('0),
+    .SELF_CORRECT(1'b1)
+  ) u_now (
+    .i_clk     (i_clk),
+    .i_rst_n   (run_rst_n),
+    .i_load    (xing_valid),
+    .i_d       ({xing_q.crossing, 1'b1}),
+    .o_q       (now_q),
+    .o_mismatch(now_mismatch)
+  );
+
+  assign xing_valid = flags_q.xing_valid;
+  assign restart    = flags_q.restart;
+  assign now        = now_q.now;
+  assign now_valid  = now_q.now_valid;
+
+  // ---------------------------------------------------------------------------
+  // Upsets
+  // ---------------------------------------------------------------------------
+
   always_ff @(posedge i_clk) begin
-    if (!run_rst_n_r) begin
-      now_r        <= '0;
-      now_valid_r  <= 1'b0;
-      restart_r    <= 1'b0;
-      xing_valid_r <= 1'b0;
-      xing_r       <= '0;
+    if (!i_rst_n) begin
+      o_upset <= 1'b0;
     end else begin
-      restart_r    <= xing_take && now_valid_r && i_xing.restart;
-      xing_valid_r <= xing_take;
-      if (xing_take) begin
-        xing_r <= i_xing;
-      end
-      if (xing_valid_r) begin
-        now_r       <= xing_r.crossing;
-        now_valid_r <= 1'b1;
-      end
+      o_upset <= run_mismatch || flags_mismatch || xing_mismatch || now_mismatch;
     end
   end
 
@@ -112,16 +174,16 @@ module oq_periphery
   logic       column_ready[N_SP_COLS];
 
   for (genvar column = 0; column < N_SP_COLS; column++) begin : g_column
-    assign column_valid[column] = i_eoc_valid[column] && run_rst_n_r;
-    assign o_eoc_ready[column]  = column_ready[column] && run_rst_n_r;
+    assign column_valid[column] = i_eoc_valid[column] && run_rst_n;
+    assign o_eoc_ready[column]  = column_ready[column] && run_rst_n;
   end
 
   oq_merge #(
     .N_INPUTS(N_SP_COLS)
   ) u_merge (
     .i_clk      (i_clk),
-    .i_rst_n    (run_rst_n_r),
-    .i_now      (now_r),
+    .i_rst_n    (run_rst_n),
+    .i_now      (now),
     .i_age_limit(i_cfg.age_limit),
     .i_valid    (column_valid),
     .i_record   (i_eoc_record),
@@ -150,12 +212,12 @@ module oq_periphery
     .STORE_DEPTH(STORE_DEPTH)
   ) u_sorter (
     .i_clk             (i_clk),
-    .i_rst_n           (run_rst_n_r),
+    .i_rst_n           (run_rst_n),
     .i_ram_rst_n       (i_rst_n),
-    .i_now             (now_r),
-    .i_now_valid       (now_valid_r),
-    .i_restart         (restart_r),
-    .i_base            (xing_r.base),
+    .i_now             (now),
+    .i_now_valid       (now_valid),
+    .i_restart         (restart),
+    .i_base            (xing_q.base),
     .i_trigger_mode    (i_cfg.trigger_mode),
     .i_valid           (merge_valid),
     .i_record          (merge_record),
@@ -189,13 +251,13 @@ module oq_periphery
 
   oq_trigger u_trigger (
     .i_clk             (i_clk),
-    .i_rst_n           (run_rst_n_r),
+    .i_rst_n           (run_rst_n),
     .i_ram_rst_n       (i_rst_n),
     .i_trigger_mode    (i_cfg.trigger_mode),
     .i_latency         (i_cfg.trigger_latency),
     .i_window          (i_cfg.trigger_window),
-    .i_xing_valid      (xing_valid_r),
-    .i_xing            (xing_r),
+    .i_xing_valid      (xing_valid),
+    .i_xing            (xing_q),
     .i_valid           (sorted_valid),
     .i_data            (sorted_data),
     .o_ready           (sorted_ready),
@@ -225,7 +287,7 @@ module oq_periphery
   // Lane states wait for the status registers
   oq_framer u_framer (
     .i_clk             (i_clk),
-    .i_rst_n           (run_rst_n_r),
+    .i_rst_n           (run_rst_n),
     .i_lanes           (i_cfg.lanes),
     .i_trigger_mode    (i_cfg.trigger_mode),
     .i_valid           (out_valid),
@@ -234,8 +296,8 @@ module oq_periphery
     .i_released        (out_released),
     .i_released_valid  (out_released_valid),
     .i_released_restart(out_released_restart),
-    .i_xing_valid      (xing_valid_r),
-    .i_xing            (xing_r),
+    .i_xing_valid      (xing_valid),
+    .i_xing            (xing_q),
     .o_loss_inc        (o_frame_loss_inc),
     .o_loss_packets    (o_frame_loss_packets),
     .o_loss_hits       (o_frame_loss_hits),
@@ -258,17 +320,17 @@ module oq_periphery
   );
 
   a_closed_in_reset :
-  assert property (@(posedge i_clk) !run_rst_n_r |-> o_eoc_ready == '0)
+  assert property (@(posedge i_clk) !run_rst_n |-> o_eoc_ready == '0)
   else $error("oq_periphery: end-of-column ready while in internal reset");
 
   a_now_steps :
-  assert property (@(posedge i_clk) disable iff (!run_rst_n_r || !$sampled(past_valid))
-    xing_valid_r && now_valid_r && !xing_r.restart |-> xing_r.crossing == oq_time_t'(now_r + 1'b1))
+  assert property (@(posedge i_clk) disable iff (!run_rst_n || !$sampled(past_valid))
+    xing_valid && now_valid && !xing_q.restart |-> xing_q.crossing == oq_time_t'(now + 1'b1))
   else $error("oq_periphery: crossing records out of sequence");
 
   a_restart_old_now :
-  assert property (@(posedge i_clk) disable iff (!run_rst_n_r || !$sampled(past_valid))
-    restart_r |-> xing_valid_r && now_valid_r && xing_r.restart)
+  assert property (@(posedge i_clk) disable iff (!run_rst_n || !$sampled(past_valid))
+    restart |-> xing_valid && now_valid && xing_q.restart)
   else $error("oq_periphery: restart flag apart from its record");
 `endif
 

@@ -276,6 +276,7 @@ module oq_top
   logic                     merge_upset;
   logic                     trigger_upset;
   logic                     framer_upset;
+  logic                     periphery_upset;
   logic                     trigger_accepted_inc;
   logic [REFUSED_INC_W-1:0] trigger_refused_inc;
   logic                     unmatched_inc;
@@ -307,6 +308,7 @@ module oq_top
     .o_merge_upset         (merge_upset),
     .o_trigger_upset       (trigger_upset),
     .o_framer_upset        (framer_upset),
+    .o_upset               (periphery_upset),
     .o_trigger_accepted_inc(trigger_accepted_inc),
     .o_trigger_refused_inc (trigger_refused_inc),
     .o_unmatched_inc       (unmatched_inc),
@@ -327,7 +329,7 @@ module oq_top
     .LOST_W           (LOST_W),
     .UPSET_W          (UPSET_W),
     .BX_UPSET_SOURCES (5),
-    .PER_UPSET_SOURCES(5)
+    .PER_UPSET_SOURCES(6)
   ) u_seu (
     .i_bx_clk              (i_bx_clk),
     .i_bx_rst_n            (bx_rst_n),
@@ -363,7 +365,7 @@ module oq_top
     .i_frame_loss_hits     (frame_loss_hits),
     .i_sorter_upset_inc    (sorter_upset_inc),
     .i_eoc_rd_upset        (eoc_rd_upset),
-    .i_per_upset           ({bridge_per_upset, framer_upset, trigger_upset, merge_upset, xing_rd_upset}),
+    .i_per_upset           ({periphery_upset, bridge_per_upset, framer_upset, trigger_upset, merge_upset, xing_rd_upset}),
     .i_trigger_accepted_inc(trigger_accepted_inc),
     .i_trigger_refused_inc (trigger_refused_inc),
     .i_unmatched_inc       (unmatched_inc),
