@@ -399,15 +399,16 @@ mutants:
 # COVER_SKIP leaves out tests for run time alone. top_registers_100k and
 # top_matrix_config are the two longest runs of the 32 x 32 build (1,400 to
 # 1,500 s each in Verilator), and slowctrl also runs the I2C rates and the
-# configuration read-back that they reach. top_upset and top_counter_resets
-# need a second model of oq_top without a hierarchical block, for their
-# upset probes.
+# configuration read-back that they reach. top_upset, top_trigger_upset and
+# top_counter_resets need a second model of oq_top without a hierarchical
+# block, for their upset probes.
 COVER_BUILD     ?= $(BUILD)/coverage
 COVER_LINES     ?= 90
 COVER_BRANCHES  ?= 90
 COVER_EXCLUDED  ?= dv/cover/exclusions.tsv
 COVER_SHIPPED   ?= rtl/*/*.sv
-COVER_SKIP      ?= top_registers_100k top_matrix_config top_upset top_counter_resets
+COVER_SKIP      ?= top_registers_100k top_matrix_config top_upset top_trigger_upset \
+                   top_counter_resets
 COVER_TESTS     ?= $(filter-out $(COVER_SKIP),$(foreach test,$(TESTS), \
                      $(if $(call full_size,$(test)),,$(test))))
 COVER_RUNS       = $(foreach test,$(COVER_TESTS),$(addprefix $(test):,$($(test)_SEEDS)))

@@ -782,9 +782,9 @@ task automatic mtx_read_upsets(output longint columns[int], output longint bx, o
 endtask
 
 // One upset of each kind under traffic, each in its own column where the
-// column counts it. The scoreboard sees every hit arrive unchanged, the
-// upset copy agrees again within a scrub walk, and each upset is counted
-// exactly once, where the specification puts it.
+// column counts it. The scoreboard sees every hit arrive unchanged, no lane
+// loses lock, the upset copy agrees again within a scrub walk, and each
+// upset is counted exactly once, where the specification puts it.
 task automatic test_upset();
   string              names[$];
   string              first_parts[$];
@@ -804,6 +804,7 @@ task automatic test_upset();
   longint             columns[int];
   longint             bx;
   longint             periphery;
+  int                 lock_losses;
   oq_upset_pkg::oq_copy_t copies[3];
 
   // Kind, path fragments that find it, and its counter
@@ -811,16 +812,20 @@ task automatic test_upset();
                    "end-of-column write pointer", "end-of-column read pointer", "register file",
                    "fast-command decoder", "fast-command CAL", "configuration write word",
                    "configuration station value", "bx reset", "bridge, bx side", "bridge, periphery side",
-                   "merge node", "trigger matcher", "framer"};
+                   "merge node", "trigger matcher", "framer", "periphery internal reset",
+                   "periphery record flags", "periphery crossing record", "periphery time"};
   first_parts  = '{".u_pixel.u_config.", ".u_pixel.u_state.", ".u_superpixel.u_control.",
                    ".u_token_ring.u_token.", ".u_eoc.", ".u_eoc.", ".u_regfile.", ".u_fastcmd.",
                    ".u_fastcmd.", ".u_cfg_master.", ".u_cfg_master.", ".u_bx_reset.", ".u_bridge.",
-                   ".u_bridge.", ".u_periphery.u_merge.", ".u_periphery.u_trigger.", ".u_periphery.u_framer."};
+                   ".u_bridge.", ".u_periphery.u_merge.", ".u_periphery.u_trigger.", ".u_periphery.u_framer.",
+                   ".u_periphery.u_run_reset.", ".u_periphery.u_flags.", ".u_periphery.u_xing.",
+                   ".u_periphery.u_now."};
   second_parts = '{"", "", "", "", ".u_write.u_ptr.", ".u_read.u_ptr.", "", "", ".u_cal.", ".u_write_data.",
-                   ".u_station_data.", "", ".u_bx_", ".u_per_", "", "", ""};
+                   ".u_station_data.", "", ".u_bx_", ".u_per_", "", "", "", "", "", "", ""};
   counters     = '{MTX_TO_COLUMN, MTX_TO_COLUMN, MTX_TO_COLUMN, MTX_TO_COLUMN, MTX_TO_COLUMN,
                    MTX_TO_PERIPHERY, MTX_TO_BX, MTX_TO_BX, MTX_TO_BX, MTX_TO_BX, MTX_TO_BX, MTX_TO_BX,
-                   MTX_TO_BX, MTX_TO_PERIPHERY, MTX_TO_PERIPHERY, MTX_TO_PERIPHERY, MTX_TO_PERIPHERY};
+                   MTX_TO_BX, MTX_TO_PERIPHERY, MTX_TO_PERIPHERY, MTX_TO_PERIPHERY, MTX_TO_PERIPHERY,
+                   MTX_TO_PERIPHERY, MTX_TO_PERIPHERY, MTX_TO_PERIPHERY, MTX_TO_PERIPHERY};
 
   test_start();
   start_random_tracks(0.1);
@@ -829,6 +834,8 @@ task automatic test_upset();
   for (int c = 0; c < TEST_SP_COLUMNS; c++) expected_columns[c] = 0;
   expected_bx        = 0;
   expected_periphery = 0;
+  lock_losses        = 0;
+  foreach (rx[l]) lock_losses -= rx[l].lock_losses;
 
   foreach (names[k]) begin
     fragments = '{first_parts[k], second_parts[k]};
@@ -871,6 +878,10 @@ task automatic test_upset();
                           TEST_STATIONS + 4));
   end
 
+  // No lane retrains, as it would after a reset of the framer
+  foreach (rx[l]) lock_losses += rx[l].lock_losses;
+  if (lock_losses != 0) test_fail($sformatf("upset: lane receivers lost lock %0d times", lock_losses));
+
   mtx_read_upsets(columns, bx, periphery);
   for (int c = 0; c < TEST_SP_COLUMNS; c++) begin
     if (columns[c] != expected_columns[c])
@@ -882,6 +893,76 @@ task automatic test_upset();
     test_fail($sformatf("upset: PER_UPSETS reads %0d, expected %0d", periphery, expected_periphery));
   stop_tracks();
   test_finish("upset");
+endtask
+
+// One copy of each time-base register of the periphery upset in trigger
+// mode: a high bit of the time and of the record's crossing, the record's
+// trigger flag and its valid flag. The events are those of a run without
+// upsets, and PER_UPSETS counts each flip once.
+task automatic trig_upset();
+  string                  names[$];
+  string                  parts[$];
+  int                     bits[$];
+  string                  fragments[$];
+  int                     found[$];
+  int                     copy;
+  int                     bit_index;
+  bit                     done;
+  longint                 unexplained;
+  longint                 upsets_start;
+  longint                 upsets_end;
+  oq_upset_pkg::oq_copy_t copies[3];
+
+  // Bit 12 of the time sits above now_valid, and bit 12 of the crossing
+  // below its top bit
+  names = '{"time", "crossing", "trigger flag", "record valid flag"};
+  parts = '{".u_periphery.u_now.", ".u_periphery.u_xing.", ".u_periphery.u_xing.", ".u_periphery.u_flags."};
+  bits  = '{13, oq_pkg::XING_W - 2, 2, 1};
+
+  trig_start(3000);
+  trig_set_mode(1);
+  wait_bx(TRIG_SETTLE);
+  test_read_counter(MTX_ADDR_PER_UPSETS, upsets_start);
+  start_random_tracks(0.1);
+  trig_period = 25;
+  wait_bx(600);
+
+  foreach (names[k]) begin
+    fragments = '{parts[k]};
+    oq_upset_pkg::find(fragments, found);
+    if (found.size() != 1) begin
+      harness_fail($sformatf("trigger_upset: %0d registers found for %s, expected 1", found.size(), names[k]));
+      continue;
+    end
+    copy = $urandom_range(2);
+    @(negedge per_clk);
+
+    // The time and the crossing are moved ahead, which is what makes the
+    // sorter's window jump, by the highest of bits 12 to 9 that reads 0
+    bit_index = bits[k];
+    if (k < 2) begin
+      oq_upset_pkg::read(found[0], copies);
+      while (bit_index > bits[k] - 3 && copies[copy][bit_index]) bit_index--;
+      if (copies[copy][bit_index]) harness_fail($sformatf("trigger_upset: bits 12 to 9 of the %s read 1", names[k]));
+    end
+    oq_upset_pkg::flip(found[0], copy, bit_index, done);
+    if (!done) harness_fail($sformatf("trigger_upset: %s not flipped", names[k]));
+    $display("trigger_upset: %s, copy %0d bit %0d of %s at crossing %0d", names[k], copy, bit_index,
+             oq_upset_pkg::paths[found[0]], model.next_crossing);
+    wait_bx(4);
+    oq_upset_pkg::read(found[0], copies);
+    if (!oq_upset_pkg::agree(copies))
+      harness_fail($sformatf("trigger_upset: copies of %s still disagree", oq_upset_pkg::paths[found[0]]));
+    wait_bx(400);
+  end
+
+  trig_finish("trigger_upset", unexplained);
+  if (unexplained != 0) harness_fail($sformatf("trigger_upset: %0d hits or events missing", unexplained));
+  if (trig_board.events_received < 60)
+    harness_fail($sformatf("trigger_upset: only %0d events", trig_board.events_received));
+  test_read_counter(MTX_ADDR_PER_UPSETS, upsets_end);
+  if (upsets_end - upsets_start != names.size())
+    harness_fail($sformatf("trigger_upset: PER_UPSETS rose by %0d, expected %0d", upsets_end - upsets_start, names.size()));
 endtask
 
 // =============================================================================

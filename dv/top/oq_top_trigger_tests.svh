@@ -502,12 +502,16 @@ class trigger_tests;
     trig_bcr_ecr();
   endtask
 
+  static task automatic upset();
+    trig_upset();
+  endtask
+
 endclass
 
 function automatic bit trig_test_known(string name);
   return name inside {"trigger_target", "trigger_empty", "trigger_latency_buffer",
                       "trigger_per_reset", "trigger_mode_change", "trigger_release_lag",
-                      "trigger_bcr_ecr"};
+                      "trigger_bcr_ecr", "trigger_upset"};
 endfunction
 
 task automatic run_trigger_test(string name);
@@ -519,6 +523,7 @@ task automatic run_trigger_test(string name);
     "trigger_mode_change":    trigger_tests::mode_change();
     "trigger_release_lag":    trigger_tests::release_lag();
     "trigger_bcr_ecr":        trigger_tests::bcr_ecr();
+    "trigger_upset":          trigger_tests::upset();
     default:                  harness_fail($sformatf("unknown test %s", name));
   endcase
 endtask

@@ -12,7 +12,8 @@ TRIGGER_TOP_TESTS := \
   trigger_per_reset:m32:900 \
   trigger_mode_change:m32:900 \
   trigger_release_lag:m32:900 \
-  trigger_bcr_ecr:m32:900
+  trigger_bcr_ecr:m32:900 \
+  trigger_upset:m32:900
 
 define top_trigger_test
 TESTS += top_$(1)
@@ -26,3 +27,8 @@ top_$(1)_TIMEOUT := $(3)
 endef
 
 $(foreach entry,$(TRIGGER_TOP_TESTS),$(eval $(call top_trigger_test,$(word 1,$(subst :, ,$(entry))),$(word 2,$(subst :, ,$(entry))),$(word 3,$(subst :, ,$(entry))))))
+
+# The upset case reaches register copies through the probes of the upset
+# tests
+top_trigger_upset_FILES          += dv/common/oq_upset_probe.sv
+top_trigger_upset_VERILATOR_HIER  :=
