@@ -517,8 +517,11 @@ project and applies the upset as a jump of the sorter's time or a restart
 flag at its input. It sends one crossing record every ten periphery cycles
 and one packet per record from 100 crossings before it, 3,000 records in
 all. The upsets themselves were not injected. Case 32 was confirmed with a scratch
-testbench of the loss queue alone. None of the faults is fixed yet, and
-each is listed among the known issues.
+testbench of the loss queue alone. Cases 28, 29 and 31 have since been
+fixed as the table gives, and the other cases are listed among the known
+issues. The tests of the three fixes fail when a scratch copy of their
+testbenches flips all three copies of the register rather than one (seed
+1 of ``seu``, ``top_upset`` and ``top_trigger_upset``).
 
 .. list-table::
    :header-rows: 1
@@ -540,11 +543,13 @@ each is listed among the known issues.
        register image is sent again, and the old time base that it was
        draining is lost.
      - serious
-     - None yet. The proposed change keeps the internal reset in a voted
-       register and counts a disagreement in ``PER_UPSETS``. A case of
-       ``top_upset`` that flips one copy of it at peak load and requires
-       unchanged lanes and one count would catch it.
-     - no test yet
+     - The internal reset is held in a voted register that reloads its
+       voted value in every cycle. A disagreement sets the periphery's own
+       upset output in the next cycle, which ``PER_UPSETS`` counts as one
+       unit with the time base of case 29.
+     - ``top_upset`` (one copy flipped under traffic, every hit delivered,
+       no lane receiver losing lock and one count in ``PER_UPSETS``, seeds
+       1 and 2)
    * - 29
      - The time base of the periphery (``now_r``, ``now_valid_r``,
        ``restart_r``, ``xing_valid_r`` and ``xing_r`` in ``oq_periphery``)
@@ -561,13 +566,18 @@ each is listed among the known issues.
        gives the last record again, and a TRIGGER in it gives a second event
        with the same event number.
      - serious
-     - None yet. The proposed change votes these registers, at least their
-       valid flags, the crossing, the time-base number and the restart,
-       trigger, BCR and ECR flags, and counts a disagreement in
-       ``PER_UPSETS``. A case of ``top_upset`` in trigger mode that flips
-       one copy of a high bit of the time and requires the events of a run
-       without the upset would catch it.
-     - no test yet
+     - The time with its valid flag, the whole crossing record and its
+       valid and restart flags are held in three voted registers that
+       reload their voted value in every cycle. The merge, the sorter, the
+       matcher and the framer take the voted values, and a disagreement is
+       counted as in case 28.
+     - ``top_trigger_upset`` (trigger mode, one copy each of the time, the
+       record's crossing, its trigger flag and its valid flag flipped under
+       traffic, the time and the crossing moved ahead by 512 to 4,096
+       crossings, every event and every hit in its window delivered, and
+       ``PER_UPSETS`` up by four, seed 1), ``top_upset``
+       (one copy of each of the three registers flipped at a random bit,
+       seeds 1 and 2)
    * - 30
      - The fast-command decoder votes its restart flag up to the crossing
        record, but the record register (``record_r`` in ``oq_fastcmd``), its
@@ -601,11 +611,13 @@ each is listed among the known issues.
        The losses counted until then drop out of the balance that
        ``top_peak`` checks, and no upset is counted.
      - moderate
-     - None yet. The proposed change votes both flags, or takes the clear
-       from the voted access control, and counts a disagreement in
-       ``BX_UPSETS``. A case of the ``seu`` unit test that flips each flag
-       for one cycle and requires every counter unchanged would catch it.
-     - no test yet
+     - Both flags are held in voted registers that reload in every cycle.
+       A disagreement of the bx clear joins the upset output of the access
+       path, and one of the totals' clear is a source of its own in the
+       bank, both counted in ``BX_UPSETS``.
+     - ``seu`` (one copy of each flag set for one cycle with every counter
+       holding a count, each counted once in ``BX_UPSETS`` and every
+       counter read back unchanged, seeds 1 to 3)
    * - 32
      - This case concerns the loss queue of the trigger matcher
        (``oq_trigger_defer``), which holds the count of a record freed

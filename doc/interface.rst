@@ -1396,7 +1396,8 @@ Port                        Dir    Width                        Increment or mea
 
 ``LOST_W`` and ``UPSET_W`` are parameters of the bank, set at the top from the
 column's widths. The bank's own upsets (scrub position, the voted access
-control and the bx sides of its access FIFOs) go to ``BX_UPSETS``, and those
+control, the clear flags of the bx counters and of the totals, and the bx
+sides of its access FIFOs) go to ``BX_UPSETS``, and those
 of its periphery access service and the periphery sides of its access FIFOs
 to ``PER_UPSETS``.
 
@@ -1434,10 +1435,14 @@ configuration window (with its readback stages,
 write word and station value), bx reset
 register, bx sides of the crossing FIFO, of the
 register bridge and of the counter access path
+(with the clear flags of the bx counters and of
+the totals)
 sorter state, and SECDED corrections of its         ``PER_UPSETS``
 pointers (at most three per cycle)
 periphery sides of the crossing FIFO, of the        ``PER_UPSETS``
 register bridge and of the counter access path
+periphery internal reset and time base (time,       ``PER_UPSETS``
+crossing record, its valid and restart flags)
 merge nodes                                         ``PER_UPSETS``
 trigger matcher (input, trigger queue and reader)   ``PER_UPSETS``
 framer (label history, packer, lanes and            ``PER_UPSETS``
@@ -1447,14 +1452,16 @@ gearboxes)
 In one cycle each of these adds one: every super-pixel station whose pixel
 states, control or rewritten configuration disagree, the token ring, the bx
 side of an end of column, the periphery side of an end of column, and each
-other unit in the table. The merge, the trigger matcher and the framer are
-one unit each, whatever number of their registers disagree, and the two sides
-of the register bridge are two. The sorter adds its own count. A peak-load
+other unit in the table. The merge, the trigger matcher, the framer and the
+periphery's internal reset with its time base are one unit each, whatever
+number of their registers disagree, and the two sides of the register bridge
+are two. The clear flag of the totals adds one beside the counter access
+path. The sorter adds its own count. A peak-load
 run with no injected upset leaves every upset counter at 0.
 
 These units report upsets on a one-bit output (``o_upset`` of the merge, the
-trigger matcher and the framer, ``o_bx_upset`` and ``o_per_upset`` of the
-bridge). It is high in the cycle after each cycle in which copies of any of
+trigger matcher, the framer and the periphery, ``o_bx_upset`` and
+``o_per_upset`` of the bridge). It is high in the cycle after each cycle in which copies of any of
 the unit's registers disagree, so an upset forced into one copy of one of
 their registers gives exactly one count and no change at any other output.
 

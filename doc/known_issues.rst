@@ -161,7 +161,8 @@ Coverage limits
 - ``make coverage`` measures the unit tests and the 32 x 32 top-level tests.
   The full-size builds are not run for it, and neither are
   ``top_registers_100k`` and ``top_matrix_config`` (run time) or
-  ``top_upset`` and ``top_counter_resets`` (a second model of ``oq_top``),
+  ``top_upset``, ``top_trigger_upset`` and ``top_counter_resets`` (a second
+  model of ``oq_top``),
   so code that only these reach counts as a hole.
 - The netlist upset test (``make netlist-upset``) forces one bit of each of
   three bx-domain registers of column 2, the token position, an
@@ -353,29 +354,12 @@ Weaknesses found by reasoning
   fault was not investigated, so that test matches the received crossings
   against those sent in any order and checks the balance of hits and
   counted losses alone.
-- The internal reset of the periphery is a single flop. One upset that
-  clears it resets the merge, the sorter, the matcher and the framer, loses
-  every record they hold without a count and makes the lanes retrain. During
-  a bx reset it holds the periphery in reset until the register image is sent
-  again. Found by review (design review, case 28) and not yet fixed or
-  tested.
-- The time base of the periphery (its time, the restart flag and the
-  crossing record with its valid flag) is held in single flops. One upset of
-  a high bit of the time moves the sorter's window up to 4,096 crossings
-  ahead, so that the packets of the next 3,600 crossings or so are late, and
-  in trigger mode the events of that time leave without them and without
-  the truncated flag. A scratch testbench of the sorter confirmed the late
-  packets (design review, case 29). Not yet fixed or tested.
 - The crossing record leaves the fast-command decoder, and crosses the
   crossing FIFO, in single copies, although the restart flag is voted up to
   it. One upset can write a restart record in a running time base, which
   drains the sorter, makes packets in flight late and drops the pending
   triggers, or can lose the record of a BCR, so that the epoch does not
   step at it (design review, case 30). Not yet fixed or tested.
-- The clear of the bx counters reaches the counter bank through single flops
-  in the access path and, for the totals, in the bank. One upset clears
-  every bx counter or only the four totals, without an upset count (design
-  review, case 31). Not yet fixed or tested.
 - The trigger matcher's loss queue counts a held record of crossing c one
   cycle before the window of a trigger taken at crossing c + 500 reaches its
   crossing map, so with a latency of 500 a record at the start of that window
