@@ -544,12 +544,14 @@ testbenches flips all three copies of the register rather than one (seed
        draining is lost.
      - serious
      - The internal reset is held in a voted register that reloads its
-       voted value in every cycle. A disagreement sets the periphery's own
-       upset output in the next cycle, which ``PER_UPSETS`` counts as one
-       unit with the time base of case 29.
-     - ``top_upset`` (one copy flipped under traffic, every hit delivered,
-       no lane receiver losing lock and one count in ``PER_UPSETS``, seeds
-       1 and 2)
+       voted value in every cycle. A second voted register of the same
+       value gates the inputs, so that the buffer tree of the reset stays
+       off the paths from the ports. A disagreement in either sets the
+       periphery's own upset output in the next cycle, which ``PER_UPSETS``
+       counts as one unit with the time base of case 29.
+     - ``top_upset`` (one copy of each register flipped under traffic,
+       every hit delivered, no lane receiver losing lock and one count each
+       in ``PER_UPSETS``, seeds 1 and 2)
    * - 29
      - The time base of the periphery (``now_r``, ``now_valid_r``,
        ``restart_r``, ``xing_valid_r`` and ``xing_r`` in ``oq_periphery``)

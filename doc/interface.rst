@@ -1441,8 +1441,9 @@ sorter state, and SECDED corrections of its         ``PER_UPSETS``
 pointers (at most three per cycle)
 periphery sides of the crossing FIFO, of the        ``PER_UPSETS``
 register bridge and of the counter access path
-periphery internal reset and time base (time,       ``PER_UPSETS``
-crossing record, its valid and restart flags)
+periphery internal reset with its input gate, and   ``PER_UPSETS``
+time base (time, crossing record, its valid and
+restart flags)
 merge nodes                                         ``PER_UPSETS``
 trigger matcher (input, trigger queue and reader)   ``PER_UPSETS``
 framer (label history, packer, lanes and            ``PER_UPSETS``

@@ -813,19 +813,21 @@ task automatic test_upset();
                    "fast-command decoder", "fast-command CAL", "configuration write word",
                    "configuration station value", "bx reset", "bridge, bx side", "bridge, periphery side",
                    "merge node", "trigger matcher", "framer", "periphery internal reset",
-                   "periphery record flags", "periphery crossing record", "periphery time"};
+                   "periphery port gate", "periphery record flags", "periphery crossing record",
+                   "periphery time"};
   first_parts  = '{".u_pixel.u_config.", ".u_pixel.u_state.", ".u_superpixel.u_control.",
                    ".u_token_ring.u_token.", ".u_eoc.", ".u_eoc.", ".u_regfile.", ".u_fastcmd.",
                    ".u_fastcmd.", ".u_cfg_master.", ".u_cfg_master.", ".u_bx_reset.", ".u_bridge.",
                    ".u_bridge.", ".u_periphery.u_merge.", ".u_periphery.u_trigger.", ".u_periphery.u_framer.",
-                   ".u_periphery.u_run_reset.", ".u_periphery.u_flags.", ".u_periphery.u_xing.",
-                   ".u_periphery.u_now."};
+                   ".u_periphery.u_run_reset.", ".u_periphery.u_ports_open.", ".u_periphery.u_flags.",
+                   ".u_periphery.u_xing.", ".u_periphery.u_now."};
   second_parts = '{"", "", "", "", ".u_write.u_ptr.", ".u_read.u_ptr.", "", "", ".u_cal.", ".u_write_data.",
-                   ".u_station_data.", "", ".u_bx_", ".u_per_", "", "", "", "", "", "", ""};
+                   ".u_station_data.", "", ".u_bx_", ".u_per_", "", "", "", "", "", "", "", ""};
   counters     = '{MTX_TO_COLUMN, MTX_TO_COLUMN, MTX_TO_COLUMN, MTX_TO_COLUMN, MTX_TO_COLUMN,
                    MTX_TO_PERIPHERY, MTX_TO_BX, MTX_TO_BX, MTX_TO_BX, MTX_TO_BX, MTX_TO_BX, MTX_TO_BX,
                    MTX_TO_BX, MTX_TO_PERIPHERY, MTX_TO_PERIPHERY, MTX_TO_PERIPHERY, MTX_TO_PERIPHERY,
-                   MTX_TO_PERIPHERY, MTX_TO_PERIPHERY, MTX_TO_PERIPHERY, MTX_TO_PERIPHERY};
+                   MTX_TO_PERIPHERY, MTX_TO_PERIPHERY, MTX_TO_PERIPHERY, MTX_TO_PERIPHERY,
+                   MTX_TO_PERIPHERY};
 
   test_start();
   start_random_tracks(0.1);

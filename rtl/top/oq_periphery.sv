@@ -56,6 +56,8 @@ module oq_periphery
   // flush the periphery, so only the periphery reset closes it again.
   logic run_rst_n;
   logic run_mismatch;
+  logic ports_open;
+  logic ports_mismatch;
 
   oq_tmr_reg #(
     .WIDTH       (1),
@@ -68,6 +70,21 @@ module oq_periphery
     .i_d       (1'b1),
     .o_q       (run_rst_n),
     .o_mismatch(run_mismatch)
+  );
+
+  // The input gates take a second register of the same value, so that the
+  // buffer tree of the voted reset stays off the paths to the ports
+  oq_tmr_reg #(
+    .WIDTH       (1),
+    .RESET_VALUE (1'b0),
+    .SELF_CORRECT(1'b1)
+  ) u_ports_open (
+    .i_clk     (i_clk),
+    .i_rst_n   (i_rst_n),
+    .i_load    (i_cfg_valid),
+    .i_d       (1'b1),
+    .o_q       (ports_open),
+    .o_mismatch(ports_mismatch)
   );
 
   // ---------------------------------------------------------------------------
@@ -99,7 +116,7 @@ module oq_periphery
 
   // Records are drained and discarded during the internal reset
   assign o_xing_ready = 1'b1;
-  assign xing_take    = i_xing_valid && run_rst_n;
+  assign xing_take    = i_xing_valid && ports_open;
 
   // The sorter closes the old window from the now it sees with the restart
   // flag, so now moves to a record's crossing one cycle after the record and
@@ -159,7 +176,7 @@ module oq_periphery
     if (!i_rst_n) begin
       o_upset <= 1'b0;
     end else begin
-      o_upset <= run_mismatch || flags_mismatch || xing_mismatch || now_mismatch;
+      o_upset <= run_mismatch || ports_mismatch || flags_mismatch || xing_mismatch || now_mismatch;
     end
   end
 
@@ -174,8 +191,8 @@ module oq_periphery
   logic       column_ready[N_SP_COLS];
 
   for (genvar column = 0; column < N_SP_COLS; column++) begin : g_column
-    assign column_valid[column] = i_eoc_valid[column] && run_rst_n;
-    assign o_eoc_ready[column]  = column_ready[column] && run_rst_n;
+    assign column_valid[column] = i_eoc_valid[column] && ports_open;
+    assign o_eoc_ready[column]  = column_ready[column] && ports_open;
   end
 
   oq_merge #(
@@ -318,6 +335,11 @@ module oq_periphery
     .i_clk       (i_clk),
     .o_past_valid(past_valid)
   );
+
+  a_ports_follow_reset :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(past_valid))
+    ports_open == run_rst_n)
+  else $error("oq_periphery: port gate apart from the internal reset");
 
   a_closed_in_reset :
   assert property (@(posedge i_clk) !run_rst_n |-> o_eoc_ready == '0)
