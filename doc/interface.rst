@@ -1130,11 +1130,20 @@ and never before crossing 0. A packet of an earlier crossing is late, and so
 is every packet whose time-base number is not that of the newest crossing
 record taken, whether it belongs to an older time base or to one whose first
 crossing record has not yet reached the periphery. A gap record keeps its own
-number. A packet
-of the new time base waits at the sorter input only while the drain has not
-yet passed the old crossing whose place in the sorter it takes. The places are
-assigned in the order of the drain, so such a wait is limited to packets of
-the first 16 crossings of the new time base.
+number.
+
+A packet of the new time base waits at the sorter input only while the drain
+has not yet taken the old crossing whose place in the sorter it takes. The
+first crossing of the new time base takes the place of the old crossing that
+the drain takes next when the first crossing record arrives, and each later
+crossing the place after that of the one before it. The drain takes one old
+crossing per cycle while fewer than four crossings with packets are queued
+for sending, the one being sent included, and it sends one packet per cycle.
+Where the old crossings carry fewer packets than a crossing has periphery
+cycles (9.6), the drain gains on the new time base and only packets of its
+first crossings wait. Where they carry about as many or more, packets of
+later crossings wait as well, until the drain has sent the old crossings
+ahead of their places.
 
 A bx reset that occurs while the periphery still sends the crossings of an
 earlier time base steps the epoch once more, and the periphery sends the

@@ -166,6 +166,13 @@ module tb_sorter;
   int       drain_stalls;
   int       drain_accepted;
   int       drain_held_start;
+  bit       place_known;
+  oq_time_t place_first;
+  oq_time_t place_base;
+  oq_time_t input_head;
+  int       place_cycle;
+  int       drain_taken_stalls;
+  int       drain_last_stall;
 
   bit       in_group;
   oq_time_t group_crossing;
@@ -511,6 +518,27 @@ module tb_sorter;
         drain_cycles++;
         drain_stalls += int'(in_valid && !in_ready);
         drain_accepted += int'(in_valid && in_ready);
+
+        // The first crossing record places the new base on the old crossing
+        // that the drain takes next
+        if (!place_known && dut.state_r.drain && !dut.state_r.now_seen && dut.state_nxt.now_seen) begin
+          place_known = 1'b1;
+          place_first = dut.state_r.release_next;
+          place_base  = dut.state_nxt.base_first;
+          place_cycle = cycle;
+        end
+
+        // The record at the input stage may wait only while the old crossing
+        // in its place has not been taken
+        if (in_valid && !in_ready && place_known) begin
+          drain_last_stall = cycle - place_cycle;
+          if (after(dut.state_r.release_next, oq_time_t'(place_first + (input_head - place_base)))) begin
+            drain_taken_stalls++;
+          end
+        end
+      end
+      if (in_valid && in_ready) begin
+        input_head = in_record.crossing;
       end
       if (mode == "full_rate" && generating && cycle > (WINDOW + 20) * CROSSING_CYCLES) begin
         full_rate_cycles++;
@@ -734,6 +762,13 @@ module tb_sorter;
     drain_stalls = 0;
     drain_accepted = 0;
     drain_held_start = 0;
+    place_known = 1'b0;
+    place_first = '0;
+    place_base = '0;
+    input_head = '0;
+    place_cycle = 0;
+    drain_taken_stalls = 0;
+    drain_last_stall = -1;
     corrections_total = 0;
     generating = 1'b0;
     draining = 1'b0;
@@ -979,12 +1014,11 @@ module tb_sorter;
         if (drain_cycles > WINDOW + drain_held_start + 40) begin
           fail($sformatf("drain of %0d packets took %0d cycles", drain_held_start, drain_cycles));
         end
-        // Packets of the first crossings of the new base wait only until the
-        // drain has passed the 16 slots of its lead
-        if (drain_accepted == 0
-            || drain_stalls > 2 * 16 * (drain_held_start / WINDOW + 1) + 20) begin
-          fail($sformatf("input stalled %0d of %0d drain cycles, %0d accepted", drain_stalls,
-                         drain_cycles, drain_accepted));
+        // A packet of the new base waits only until the drain takes the old
+        // crossing in its place
+        if (drain_accepted == 0 || !place_known || drain_taken_stalls != 0) begin
+          fail($sformatf("input stalled %0d of %0d drain cycles, %0d of them after the place was taken, %0d accepted",
+                         drain_stalls, drain_cycles, drain_taken_stalls, drain_accepted));
         end
         if (mode == "drain_full" && drain_held_start < 3 * WINDOW) begin
           fail($sformatf("only %0d packets held at the restart", drain_held_start));
@@ -1006,8 +1040,8 @@ module tb_sorter;
                mode, other_base_late);
     end
     if (mode inside {"restart", "drain_sparse", "drain_full"}) begin
-      $display("tb_sorter %s: drain of %0d packets in %0d cycles, %0d accepted and %0d stalls meanwhile",
-               mode, drain_held_start, drain_cycles, drain_accepted, drain_stalls);
+      $display("tb_sorter %s: drain of %0d packets in %0d cycles, %0d accepted and %0d stalls meanwhile, the last %0d cycles after the first crossing record",
+               mode, drain_held_start, drain_cycles, drain_accepted, drain_stalls, drain_last_stall);
     end
     if (mode == "full_rate") begin
       $display("tb_sorter full_rate: %0d in and %0d out in %0d cycles, %0d forwards during reads",
