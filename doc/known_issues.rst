@@ -205,6 +205,25 @@ Weaknesses found by reasoning
   periphery has read out what it held at the reset, so this happens whenever
   the sorter input stays stalled for a few crossings after a bx reset, and
   also while the periphery is in reset.
+- After a bx reset, packets of the new time base wait at the sorter input
+  beyond its first crossings whenever the old crossings carry about as many
+  packets as a crossing has periphery cycles. The drain takes an old crossing
+  only while fewer than four crossings with packets are queued for sending,
+  so the places of the new time base free no faster than the old packets
+  leave. In ``sorter_drain_full``, whose old crossings carry about 8 packets
+  in crossings of 10 cycles, the input stalled 88 to 226 cycles over seeds 1
+  to 23, the last stall up to 453 cycles after the first crossing record. A
+  backlog of 32 taken crossings ahead of that queue was tried. The stalls
+  then ended within 16 cycles of the first crossing record on the same seeds,
+  and the sorter unit tests in both simulators, ``formal-sorter`` and the
+  sorter mutant rows passed. The sorter then takes the new time base while
+  the lanes are held, however, and ``top_bx_then_per_reset`` and
+  ``top_per_reset_labels`` failed their premise that the ends of column are
+  still closed at the periphery reset (seeds 1 to 3).
+  ``top_bx_reset_late_twice`` failed on seeds 2 and 3 with a crossing of the
+  first time base merged on the lanes after the last crossing of the third,
+  although the sorter had sent it before the third time base began. Its
+  cause was not found, so the backlog is not in the design.
 - A gap record whose losses span a bx reset is labelled with a crossing of
   the older time base. When a periphery reset flushes packets of an older time
   base into a gap that holds losses of a newer one, crossings of the two time
