@@ -7,7 +7,7 @@ Known issues
 Failing tests
 =============
 
-One test of ``make test`` fails. A failing test stays in the suite and is
+Two tests of ``make test`` fail. A failing test stays in the suite and is
 listed here, and ``make test`` reports it as a known issue without failing
 on it.
 
@@ -21,6 +21,15 @@ on it.
   in the crossing in which the other slot is granted, so that a waiting and
   a new group open both slots at once, and a spurious bit in each of them.
   Either the completion of two timed-out slots or that rule must change.
+- ``top_trigger_mode_change:6`` fails in the simulator. The lane receiver of
+  the testbench sees lane 1 send crossing label 8307 of epoch 0 after IDLE
+  blocks that named label 8820 of epoch 0 as released-through (220,770 ns,
+  around bx cycle 8,830 of the run, while MODE is changed), and the lane
+  merge then fails on the same pair. Seeds 1 to 5, 7 and 8 pass. The
+  interface lets the released-through crossing step back after MODE returns
+  to 0, but the receiver excuses only the first crossing of a lane whose last
+  item was an event. Whether the matcher's released-through or that excuse
+  is at fault has not been traced.
 
 
 Missed targets

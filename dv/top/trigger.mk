@@ -26,3 +26,6 @@ top_$(1)_TIMEOUT := $(3)
 endef
 
 $(foreach entry,$(TRIGGER_TOP_TESTS),$(eval $(call top_trigger_test,$(word 1,$(subst :, ,$(entry))),$(word 2,$(subst :, ,$(entry))),$(word 3,$(subst :, ,$(entry))))))
+
+# Seed 6 of the mode changes fails, see the known issues
+top_trigger_mode_change_SEEDS += 6
