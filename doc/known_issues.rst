@@ -24,8 +24,8 @@ on it.
 - ``top_trigger_mode_change:6`` fails in the simulator. The lane receiver of
   the testbench sees lane 1 send crossing label 8307 of epoch 0 after IDLE
   blocks that named label 8820 of epoch 0 as released-through (220,770 ns,
-  around bx cycle 8,830 of the run, while MODE is changed), and the lane
-  merge then fails on the same pair. Seeds 1 to 5, 7 and 8 pass. The
+  around bx cycle 8,830 of the run, soon after MODE returns to 0), and the
+  lane merge then fails on the same pair. Seeds 1 to 5, 7 and 8 pass. The
   interface lets the released-through crossing step back after MODE returns
   to 0, but the receiver excuses only the first crossing of a lane whose last
   item was an event. Whether the matcher's released-through or that excuse
