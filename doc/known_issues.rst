@@ -231,8 +231,10 @@ Weaknesses found by reasoning
   still closed at the periphery reset (seeds 1 to 3).
   ``top_bx_reset_late_twice`` failed on seeds 2 and 3 with a crossing of the
   first time base merged on the lanes after the last crossing of the third,
-  although the sorter had sent it before the third time base began. Its
-  cause was not found, so the backlog is not in the design.
+  although the sorter had sent it, with its end, a few cycles before the
+  restart releases of the second and third time bases. The crossing was held
+  after the sorter, and why was not found, so the backlog is not in the
+  design.
 - A gap record whose losses span a bx reset is labelled with a crossing of
   the older time base. When a periphery reset flushes packets of an older time
   base into a gap that holds losses of a newer one, crossings of the two time
