@@ -7,7 +7,7 @@ Known issues
 Failing tests
 =============
 
-Two tests of ``make test`` fail. A failing test stays in the suite and is
+Three tests of ``make test`` fail. A failing test stays in the suite and is
 listed here, and ``make test`` reports it as a known issue without failing
 on it.
 
@@ -30,6 +30,13 @@ on it.
   to 0, but the receiver excuses only the first crossing of a lane whose last
   item was an event. Whether the matcher's released-through or that excuse
   is at fault has not been traced.
+- ``top_counter_resets:7`` fails in the simulator. In the first access after
+  the bx reset that follows the tracks' stop, the counters of column 0 read
+  ``HITS`` 2 and ``LATE_PACKETS`` 1, where the test expects every counter at
+  0 (1,196,850 ns). Seeds 1 to 6 and 8 pass. The test stops new hits at the
+  bx reset, so a group of the old time base still in flight can be counted
+  after the clear and then reach the sorter late. Whether the counters or
+  the test's expectation is at fault has not been traced.
 
 
 Missed targets

@@ -13,7 +13,7 @@ MATRIX_TESTS := \
   counter_traffic:m32:1:400000 \
   peak_counters:m32:1+2+3:400000 \
   upset:m32:1+2:300000 \
-  counter_resets:m32:1:300000
+  counter_resets:m32:1+7:300000
 
 define top_matrix_test
 TESTS += top_$(1)
