@@ -229,19 +229,19 @@ Weaknesses found by reasoning
   leave. In ``sorter_drain_full``, whose old crossings carry about 8 packets
   in crossings of 10 cycles, the input stalled 88 to 226 cycles over seeds 1
   to 23, the last stall up to 453 cycles after the first crossing record. A
-  backlog of 32 taken crossings ahead of that queue was tried. The stalls
+  backlog of 32 taken crossings in front of that queue was tried. The stalls
   then ended within 16 cycles of the first crossing record on the same seeds,
   and the sorter unit tests in both simulators, ``formal-sorter`` and the
   sorter mutant rows passed. The sorter then takes the new time base while
-  the lanes are held, however, and ``top_bx_then_per_reset`` and
+  the lanes hold back its output, however, and ``top_bx_then_per_reset`` and
   ``top_per_reset_labels`` failed their premise that the ends of column are
   still closed at the periphery reset (seeds 1 to 3).
   ``top_bx_reset_late_twice`` failed on seeds 2 and 3 with a crossing of the
   first time base merged on the lanes after the last crossing of the third,
   although the sorter had sent it, with its end, a few cycles before the
   restart releases of the second and third time bases. The crossing was held
-  after the sorter, and why was not found, so the backlog is not in the
-  design.
+  somewhere after the sorter, for a reason not found, so the backlog is not
+  in the design.
 - A gap record whose losses span a bx reset is labelled with a crossing of
   the older time base. When a periphery reset flushes packets of an older time
   base into a gap that holds losses of a newer one, crossings of the two time
