@@ -29,7 +29,11 @@ on it.
   interface lets the released-through crossing step back after MODE returns
   to 0, but the receiver excuses only the first crossing of a lane whose last
   item was an event. Whether the matcher's released-through or that excuse
-  is at fault has not been traced.
+  is at fault has not been traced. In Verilator the same seed stops far
+  earlier, at 13 ns, on ``a_total_sum`` of ``oq_seu_bx_bank`` (total 0
+  differs from its column sum), and seeds 1 to 3 pass there. That assertion
+  is disabled only while its reset is asserted, so the random start of
+  seed 6 may reach it before the first reset. This was not traced either.
 - ``top_counter_resets:7`` fails in the simulator. In the first access after
   the bx reset that follows the tracks' stop, the counters of column 0 read
   ``HITS`` 2 and ``LATE_PACKETS`` 1, where the test expects every counter at
