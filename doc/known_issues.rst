@@ -7,9 +7,31 @@ Known issues
 Failing tests
 =============
 
-No test of ``make test`` fails. A failing test stays in the suite and is
+Two tests of ``make test`` fail. A failing test stays in the suite and is
 listed here, and ``make test`` reports it as a known issue without failing
 on it.
+
+- ``top_trigger_mode_change:6`` fails in the simulator. The lane receiver of
+  the testbench sees lane 1 send crossing label 8307 of epoch 0 after IDLE
+  blocks that named label 8820 of epoch 0 as released-through (220,770 ns,
+  around bx cycle 8,830 of the run, soon after MODE returns to 0), and the
+  lane merge then fails on the same pair. Seeds 1 to 5, 7 and 8 pass. The
+  interface lets the released-through crossing step back after MODE returns
+  to 0, but the receiver excuses only the first crossing of a lane whose last
+  item was an event. Whether the matcher's released-through or that excuse
+  is at fault has not been traced. In Verilator the same seed stops far
+  earlier, at 13 ns, on ``a_total_sum`` of ``oq_seu_bx_bank`` (total 0
+  differs from its column sum), and seeds 1 to 3 pass there. That assertion
+  is disabled only while its reset is asserted, so the random start of
+  seed 6 may reach it before the first reset. This was not traced either.
+- ``top_counter_resets:7`` fails in the simulator. In the first access after
+  the bx reset that follows the tracks' stop, the counters of column 0 read
+  ``HITS`` 2 and ``LATE_PACKETS`` 1, where the test expects every counter at
+  0 (1,196,850 ns). Seeds 1 to 6 and 8 pass. The test stops new hits at the
+  bx reset, so a group of the old time base still in flight can be counted
+  after the clear and then reach the sorter late. Whether the counters or
+  the test's expectation is at fault has not been traced.
+
 
 Missed targets
 ==============
@@ -230,6 +252,27 @@ Weaknesses found by reasoning
   periphery has read out what it held at the reset, so this happens whenever
   the sorter input stays stalled for a few crossings after a bx reset, and
   also while the periphery is in reset.
+- After a bx reset, packets of the new time base wait at the sorter input
+  beyond its first crossings whenever the old crossings carry about as many
+  packets as a crossing has periphery cycles. The drain takes an old crossing
+  only while fewer than four crossings with packets are queued for sending,
+  so the places of the new time base free no faster than the old packets
+  leave. In ``sorter_drain_full``, whose old crossings carry about 8 packets
+  in crossings of 10 cycles, the input stalled 88 to 226 cycles over seeds 1
+  to 23, the last stall up to 453 cycles after the first crossing record. A
+  backlog of 32 taken crossings in front of that queue was tried. The stalls
+  then ended within 16 cycles of the first crossing record on the same seeds,
+  and the sorter unit tests in both simulators, ``formal-sorter`` and the
+  sorter mutant rows passed. The sorter then takes the new time base while
+  the lanes hold back its output, however, and ``top_bx_then_per_reset`` and
+  ``top_per_reset_labels`` failed their premise that the ends of column are
+  still closed at the periphery reset (seeds 1 to 3).
+  ``top_bx_reset_late_twice`` failed on seeds 2 and 3 with a crossing of the
+  first time base merged on the lanes after the last crossing of the third,
+  although the sorter had sent it, with its end, a few cycles before the
+  restart releases of the second and third time bases. The crossing was held
+  somewhere after the sorter, for a reason not found, so the backlog is not
+  in the design.
 - A gap record whose losses span a bx reset is labelled with a crossing of
   the older time base. When a periphery reset flushes packets of an older time
   base into a gap that holds losses of a newer one, crossings of the two time

@@ -32,3 +32,6 @@ $(foreach entry,$(TRIGGER_TOP_TESTS),$(eval $(call top_trigger_test,$(word 1,$(s
 # tests
 top_trigger_upset_FILES          += dv/common/oq_upset_probe.sv
 top_trigger_upset_VERILATOR_HIER  :=
+
+# Seed 6 of the mode changes fails, see the known issues
+top_trigger_mode_change_SEEDS += 6
