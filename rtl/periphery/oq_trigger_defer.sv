@@ -239,7 +239,11 @@ module oq_trigger_defer
             || (!age[TIME_W-1] && (age >= oq_time_t'(TRIG_LATENCY_MAX)));
   end
 
-  assign o_pop           = head_valid && head_due && i_pop_ready;
+  // The window of a trigger taken in the previous cycle is still on its way
+  // into the map, while its crossing record has already made a record at the
+  // window's first crossing due (at the largest latency), so the count waits
+  // a cycle for it
+  assign o_pop           = head_valid && head_due && !set_r && i_pop_ready;
   assign o_pop_column    = head.column;
   assign o_pop_truncated = head.lost
                         || ((head.base == i_base) && map_r[head.crossing[MAP_W-1:3]][head.crossing[2:0]]);

@@ -49,6 +49,7 @@ module tb_trigger;
   bit    exact_losses;
   bit    exact_window_losses;
   bit    expect_window_losses;
+  bit    expect_start_losses;
   bit    quiet_after_reset;
   int    reset_cycles;
   int    latency_at[$];
@@ -302,6 +303,7 @@ module tb_trigger;
     exact_losses      = 1;
     exact_window_losses = 1;
     expect_window_losses = 0;
+    expect_start_losses = 0;
     quiet_after_reset = 1;
     reset_cycles      = 0;
     big_at            = -1;
@@ -466,6 +468,23 @@ module tb_trigger;
         latency_at      = '{900, 1700, 2300};
         latency_to      = '{480, 200, 450};
         expect_window_losses = 1;
+      end
+      // Records freed at a latency of 300 are held young, then the latency is
+      // raised to the largest value, so that each later trigger's window
+      // starts at a held record that becomes due as the trigger is taken
+      "latency_max_raise": begin
+        latency         = 300;
+        window          = 3;
+        trigger_percent = 0;
+        release_delay   = 64;
+        packets_mean    = 2;
+        latency_at      = '{1200};
+        latency_to      = '{TRIG_LATENCY_MAX};
+        for (int n = 400; n < 1150; n += 60) trigger_at.push_back(n);
+        for (int n = 1201; n < 1400; n += 7) trigger_at.push_back(n);
+        for (int n = 1600; n < 2800; n += 50) trigger_at.push_back(n);
+        expect_window_losses = 1;
+        expect_start_losses  = 1;
       end
       "mode_change": begin
         mode_trigger    = 0;
@@ -1019,6 +1038,7 @@ module tb_trigger;
     int latency_max;
     int unsent_in_window;
     int unsent_outside;
+    int unsent_at_start;
 
     if (!$value$plusargs("scenario=%s", scenario)) scenario = "random";
     model = new("trigger model");
@@ -1184,6 +1204,12 @@ module tb_trigger;
         fail($sformatf("%0d unmatched counted, %0d packets outside every accepted window not sent",
                        counted_unmatched, unsent_outside));
       if (expect_window_losses && unsent_in_window == 0) fail("no packet of an accepted window was lost");
+      if (expect_start_losses) begin
+        unsent_at_start = model.unsent_at_latency_max_start(last_final);
+        if (unsent_at_start == 0) fail("no packet lost at the first crossing of a window of the largest latency");
+        $display("tb_trigger: %0d packets lost only at the first crossing of a window of latency %0d",
+                 unsent_at_start, TRIG_LATENCY_MAX);
+      end
       $display("tb_trigger: %0d packets not sent, %0d of them in accepted windows; %0d counted unmatched, %0d as truncation losses",
                unsent_in_window + unsent_outside, unsent_in_window, counted_unmatched,
                model.count_truncated_packets);

@@ -499,6 +499,30 @@ package trigger_model_pkg;
       end
     endfunction
 
+    // Packets that no event sent at the first crossing of a window of the
+    // largest latency, and in no other accepted window
+    function int unsent_at_latency_max_start(int last_final_n);
+      int count;
+      bit at_start;
+      bit elsewhere;
+      count = 0;
+      foreach (records[n]) begin
+        if (n > last_final_n) continue;
+        at_start  = 0;
+        elsewhere = 0;
+        foreach (all_events[i]) begin
+          if (n < all_events[i].first_n || n >= all_events[i].first_n + all_events[i].width) continue;
+          if (n == all_events[i].first_n && all_events[i].trigger_n - n == TRIG_LATENCY_MAX) at_start = 1;
+          else elsewhere = 1;
+        end
+        if (!at_start || elsewhere) continue;
+        for (int i = 0; i < records[n].size(); i++) begin
+          if (!record_seen.exists(record_id(records[n][i]))) count++;
+        end
+      end
+      return count;
+    endfunction
+
     // Packets of final crossings in no accepted window, per column
     function void unmatched_expected(int last_final_n, ref int by_column[int], ref int total);
       bit covered;
