@@ -517,8 +517,9 @@ project and applies the upset as a jump of the sorter's time or a restart
 flag at its input. It sends one crossing record every ten periphery cycles
 and one packet per record from 100 crossings before it, 3,000 records in
 all. The upsets themselves were not injected. Case 32 was confirmed with a scratch
-testbench of the loss queue alone. None of the faults is fixed yet, and
-each is listed among the known issues.
+testbench of the loss queue alone. Case 32 has since been fixed and its
+test added. The other faults are not fixed yet, and each is listed among the
+known issues.
 
 .. list-table::
    :header-rows: 1
@@ -620,9 +621,12 @@ each is listed among the known issues.
        crossing 2,500 with a latency of 500, and as truncated with a latency
        of 499, whose trigger at crossing 2,499 holds it as well.
      - minor
-     - None yet. The proposed change counts a held record from the crossing
-       record of c + 501, or holds the count while a window is on its way
-       into the map. A case of ``trigger_latency_change`` that raises the
-       latency to 500 and checks both counts against the model would catch
-       it.
-     - no test yet
+     - The queue holds every count in the cycle after a trigger is
+       accepted, while that trigger's window is written into the map. A
+       count therefore sees the window of every crossing record that the
+       matcher has taken, at any latency and at any spacing of the crossing
+       records, and a count waits at most one cycle per trigger.
+     - ``trigger_latency_max_raise`` (seeds 1 and 2) raises the latency from
+       300 to 500 after records were freed, and checks both counts against
+       the model. On the queue without the change it fails with 18 and 20
+       truncation losses counted as unmatched.

@@ -408,9 +408,3 @@ Weaknesses found by reasoning
   in the access path and, for the totals, in the bank. One upset clears
   every bx counter or only the four totals, without an upset count (design
   review, case 31). Not yet fixed or tested.
-- The trigger matcher's loss queue counts a held record of crossing c one
-  cycle before the window of a trigger taken at crossing c + 500 reaches its
-  crossing map, so with a latency of 500 a record at the start of that window
-  is counted as unmatched rather than as a truncation loss. Found by review
-  and confirmed with a scratch testbench of the queue alone (design review,
-  case 32). Not yet fixed or tested.
