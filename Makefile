@@ -384,7 +384,7 @@ FORMAL_CI      :=
 include $(wildcard dv/formal/*/formal.mk)
 
 # The longest runs start first, so that they do not close make formal
-FORMAL_FIRST ?= chain_reach trigger sorter sorter_reach
+FORMAL_FIRST ?= chain_reach trigger_burst sorter sorter_reach
 
 formal: $(addprefix formal-,$(foreach run,$(FORMAL_FIRST),$(filter $(run),$(FORMAL_CI))) \
           $(filter-out $(FORMAL_FIRST),$(FORMAL_CI)))

@@ -11,7 +11,10 @@ module fv_trigger
 #(
     parameter int       DEPTH      = 4,
     parameter int       PENDING    = 2,
-    parameter oq_time_t FIRST_TIME = 14'h3FF8
+    parameter oq_time_t FIRST_TIME = 14'h3FF8,
+    parameter int       BURST      = 5,
+    parameter int       STALL      = 5,
+    parameter int       LEAVE_STEP = 22
 ) (
     input logic       i_clk,
     input logic       i_rst_n,
@@ -34,8 +37,10 @@ module fv_trigger
   // Environment state
   // ---------------------------------------------------------------------------
 
-  // Formal harness only: the first-cycle flag relies on its initial value
+  // Formal harness only: the first-cycle flag and the step count rely on
+  // their initial values
   logic                   first_r = 1'b1;
+  logic     [        4:0] step_r = '0;
   logic                   now_valid_r;
   oq_time_t               now_r;
   logic                   released_valid_r;
@@ -75,6 +80,25 @@ module fv_trigger
   assign watch_trigger = watch_trigger_r;
 `endif
 
+  // The burst run takes triggers and records only in its first BURST steps,
+  // and backpressure only in its first STALL steps, and then drains, so that
+  // every event of the burst leaves within the depth. The released crossing
+  // trails the newest crossing record by 1 to 4 crossings throughout, which
+  // bounds the drain.
+  logic                   burst;
+  logic                   stall_open;
+  logic     [        3:0] lag;
+
+`ifdef FV_BURST
+  assign burst      = step_r < 5'(BURST);
+  assign stall_open = step_r < 5'(STALL);
+  assign lag        = {2'b00, i_lag[1:0]};
+`else
+  assign burst      = 1'b1;
+  assign stall_open = 1'b1;
+  assign lag        = i_lag;
+`endif
+
   // ---------------------------------------------------------------------------
   // Inputs of the matcher
   // ---------------------------------------------------------------------------
@@ -100,7 +124,7 @@ module fv_trigger
   // and steps by at most one crossing per cycle
   assign released_valid = now_valid_r;
   assign released       = released_valid_r ? released_r + oq_time_t'(i_release_step)
-                                           : now_r - 1'b1 - oq_time_t'(i_lag);
+                                           : now_r - 1'b1 - oq_time_t'(lag);
 
   always_comb begin
     data                 = '0;
@@ -123,10 +147,14 @@ module fv_trigger
   logic                   truncated_inc;
   logic                   upset;
 
+  // The loss queue only holds back loss counts, which feed nothing back into
+  // the stream, so it is left out as in every build with a sort window of at
+  // least the largest latency
   oq_trigger #(
       .DEPTH       (DEPTH),
       .PENDING     (PENDING),
-      .READ_LATENCY(2)
+      .READ_LATENCY(2),
+      .LOSS_DEPTH  (0)
   ) dut (
       .i_clk             (i_clk),
       .i_rst_n           (i_rst_n),
@@ -187,6 +215,13 @@ module fv_trigger
     difference = later - earlier;
     return difference[TIME_W-1];
   endfunction
+
+  // Step count, saturating
+  always_ff @(posedge i_clk) begin
+    if (step_r != '1) begin
+      step_r <= step_r + 1'b1;
+    end
+  end
 
   // Latency 1 to 3, window 1 to 3 and the watched record and trigger are
   // chosen in the first cycle and held
@@ -261,6 +296,37 @@ module fv_trigger
     if (held_r) begin
       assume (i_valid && (data.record.crossing == held_crossing_r) && (gap == held_gap_r));
     end
+
+    // Drain after the burst
+`ifdef FV_BURST
+    assume (i_release_step);
+`endif
+    if (!burst) begin
+      assume (!i_trigger);
+      if (!held_r) begin
+        assume (!i_valid);
+      end
+    end
+    if (!stall_open) begin
+      assume (i_ready);
+    end
   end
+
+  // ---------------------------------------------------------------------------
+  // Drain bound
+  // ---------------------------------------------------------------------------
+
+  // Every trigger accepted in the burst has sent its whole event by
+  // LEAVE_STEP, so the proof follows each of them to its end
+`ifdef FV_BURST
+`ifndef FV_REACH
+  always_comb begin
+    if (i_rst_n && (step_r >= 5'(LEAVE_STEP))) begin
+      drained :
+      assert (u_check.event_count_r == u_check.accepted_count_r && !u_check.in_event_r);
+    end
+  end
+`endif
+`endif
 
 endmodule

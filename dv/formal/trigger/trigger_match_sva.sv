@@ -231,7 +231,7 @@ module trigger_match_sva
 
 `ifdef FV_REACH
   // Reach check: the watched record leaves in the watched event within the
-  // depth, and with FV_OVERLAP after it has left in an earlier event
+  // depth, and with FV_REACH_SECOND after it has left in an earlier event
   logic copied_before_r;
 
   always_ff @(posedge i_clk) begin
@@ -244,7 +244,7 @@ module trigger_match_sva
 
   always_comb begin
     if (i_rst_n) begin
-`ifdef FV_OVERLAP
+`ifdef FV_REACH_SECOND
       reach_second_event :
       assert (!(out_end && watched_event && record_seen_r && record_in_window && (copies_r == 2'd1)
                 && copied_before_r));

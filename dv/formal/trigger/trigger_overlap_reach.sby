@@ -8,7 +8,7 @@ depth 20
 abc bmc3
 
 [script]
-read_slang -I . -D SYNTHESIS -D FORMAL -D FV_OVERLAP -D FV_REACH -D OQ_N_COLS=32 -D OQ_N_ROWS=32 oq_pkg.sv fv_tmr_reg.sv oq_ram_sp.sv oq_trigger_buffer.sv oq_trigger_queue.sv oq_trigger_reader.sv oq_trigger.sv trigger_match_sva.sv fv_trigger.sv --top fv_trigger
+read_slang -I . -D SYNTHESIS -D FORMAL -D FV_OVERLAP -D FV_REACH -D FV_REACH_SECOND -D OQ_N_COLS=32 -D OQ_N_ROWS=32 oq_pkg.sv fv_tmr_reg.sv oq_ram_sp.sv oq_trigger_buffer.sv oq_trigger_queue.sv oq_trigger_reader.sv oq_trigger.sv trigger_match_sva.sv fv_trigger.sv --top fv_trigger
 prep -top fv_trigger
 
 [files]
