@@ -176,11 +176,18 @@ Features not built yet
   upsets. A bounded time to the bus (48 crossings) and "every written packet
   leaves" are checked in simulation only (``chain``).
 - Exact trigger matching is proved on a buffer of 4 entries and 2 pending
-  triggers, without mode changes or bx resets, at 14 cycles in CI
-  (``formal-trigger``) and at 16 cycles outside it (``formal-trigger_deep``).
-  A record copied into two overlapping events is first reached at step 18,
-  so only the 20-cycle run outside CI (``formal-trigger_overlap``, 1,323 s
-  beside other work) covers it.
+  triggers, without mode changes or bx resets, and only as bounded proofs.
+  In CI (``formal-trigger_burst``) triggers, records and backpressure come
+  in the first 5 steps, and every event of them is followed to its end
+  within 23 cycles, a record copied into two overlapping events included.
+  Output backpressure while an event leaves, a released crossing that falls
+  further behind and longer input streams are proved only outside CI, at 14
+  and 16 cycles (``formal-trigger``, ``formal-trigger_deep``), where the
+  events of later triggers are not followed to their end. A proof by PDR
+  (``abc pdr`` on the harnesses of ``formal-trigger`` and
+  ``formal-trigger_overlap``) proved two of the nine assertions and was
+  stopped after 28 minutes at a load average of about 70, without a result
+  for the others. No induction with strengthened invariants was tried.
 - A Verilator model of ``oq_top`` on the 32 x 32 build that has a
   hierarchical block cannot be built again in its folder: Verilator 5.052
   calls itself through the folder's makefile until it stops with "re-entered
