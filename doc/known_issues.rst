@@ -292,9 +292,10 @@ Weaknesses found by reasoning
   crossings (after dropped crossings) can leave a bit of an older window set,
   and a record counted more than 1,016 crossings after its own would be
   classified by a later window. Neither was seen in the tests. Only the
-  ``win64`` build has the queue, and of its tests only the unit tests of the
-  matcher, which give their matcher the queue, were run after it was added
-  (not ``top_trigger_latency_buffer``).
+  ``win64`` build has the queue. Its lint and elaboration are clean with the
+  queue, and ``top_trigger_latency_buffer`` passed on it (seed 1, in
+  Verilator), but that test counted no truncation loss, so the queue's
+  classification is tested in the unit tests of the matcher only.
 - The sorter's loss counts and its discard gap record saturate at 16 bits,
   because the lane GAP token and the counter port are 16 bits wide. The merge
   treats a record more than 8,192 crossings past the age limit as young,
