@@ -170,8 +170,9 @@ design as below.
      - serious
      - The copies carry keep attributes, and the synthesis script keeps them.
        Unit synthesis runs were checked for the three copies.
-     - ``make synth-unit``. An upset forced into a single copy of the netlist
-       is not run yet.
+     - ``make synth-unit``, ``make synth`` and ``make pnr-synth-oq_top``
+       (each fails when a register has lost a copy), ``make netlist-upset``
+       (an upset in one copy of three registers of the 32 x 64 netlist)
    * - 4
      - A bx reset restarts the time without a new epoch, so a receiver merges
        a new crossing 5 ahead of an old crossing 299 on another lane.
@@ -309,8 +310,9 @@ fixed in the RTL, and the table names the test that covers it.
      - Proofs from the discriminators of a column: unbounded to the column
        bus, bounded to the merge output. The same properties run as
        concurrent assertions in simulation.
-     - ``make formal-chain_sp_column``, ``formal-chain_sp``,
-       ``formal-chain``, ``formal-chain_drop_reach``, ``chain``
+     - ``make formal-chain_sp_column``, ``formal-chain``, ``chain``, and
+       outside CI ``formal-chain_sp`` and ``formal-chain_drop_reach``
+       (``make formal-all``), whose last runs stopped before their depth
    * - 15
      - Under Verilator, assertions read the random ``$past`` history and the
        random first value of the periphery's internal reset at the first
@@ -517,9 +519,9 @@ project and applies the upset as a jump of the sorter's time or a restart
 flag at its input. It sends one crossing record every ten periphery cycles
 and one packet per record from 100 crossings before it, 3,000 records in
 all. The upsets themselves were not injected. Case 32 was confirmed with a scratch
-testbench of the loss queue alone. Case 32 has since been fixed and its
-test added. The other faults are not fixed yet, and each is listed among the
-known issues.
+testbench of the loss queue alone. Cases 30 and 32 have since been fixed and
+tested as their rows give. The other faults are not fixed yet, and each is
+listed among the known issues.
 
 .. list-table::
    :header-rows: 1
@@ -585,13 +587,18 @@ known issues.
        share the epoch of older crossings with higher labels, and
        ``FAST_BCRS`` misses the command.
      - moderate
-     - None yet. The proposed change votes the record's valid flag and its
-       restart, trigger, BCR and ECR flags in the decoder, and carries them
-       through the crossing FIFO in three copies that are voted and counted
-       at its read side. An upset case of ``fastcmd`` that flips the
-       record's restart bit, and a case of ``top_upset`` that flips it in
-       the FIFO, would catch it.
-     - no test yet
+     - The whole record, its valid flag included, is a self-correcting
+       triplicated register of the decoder, counted in ``BX_UPSETS``. The
+       crossing FIFO (``oq_xing_fifo``) carries each record with an extended
+       Hamming code over all of its fields, which takes seven bits where
+       three copies of the four flags would take eight. An entry with one
+       flipped bit is corrected at the read side, and every entry with a
+       code error is counted once in ``PER_UPSETS`` as it is read.
+     - ``fastcmd`` (the restart flag set in each copy in a running time
+       base, the valid and BCR flags cleared in one copy of a BCR record,
+       and a random bit of one copy in every run with upsets), ``xing_fifo``
+       (one or two flipped bits of waiting entries, under traffic and with
+       the FIFO full), ``top_upset``
    * - 31
      - The clear of the bx counters reaches the bank through single flops,
        ``bx_clear_r`` in ``oq_seu_access`` and the new ``total_clear_r`` in
