@@ -144,6 +144,12 @@ Missed targets
   fail. The netlist was made by ``make synth-top`` with the defines of the
   layout build, the command of ``make pnr-synth-oq_top``, and it is laid out
   all the same.
+- The matcher with a loss queue of 2,048 entries, as in the window-64 build,
+  meets 384 MHz in the layout estimate of ``make synth-unit`` with only
+  0.4 ps to spare (+258 ps in its own timing), on a path from the event
+  reader's state to the truncation count. Before the change for review
+  case 32 the same path had 40 ps to spare. The window-64 build is not laid
+  out.
 
 Features not built yet
 ======================
