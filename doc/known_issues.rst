@@ -148,8 +148,9 @@ Missed targets
   meets 384 MHz in the layout estimate of ``make synth-unit`` with only
   0.4 ps to spare (+258 ps in its own timing), on a path from the event
   reader's state to the truncation count. Before the change for review
-  case 32 the same path had 40 ps to spare. The window-64 build is not laid
-  out.
+  case 32 the same path had 40 ps to spare. The 32 x 64 layout build has a
+  sort window of 64, so it holds the queue too, and it was not synthesized
+  or laid out again after that change.
 
 Features not built yet
 ======================
