@@ -166,6 +166,13 @@ Missed targets
   fail. The netlist was made by ``make synth-top`` with the defines of the
   layout build, the command of ``make pnr-synth-oq_top``, and it is laid out
   all the same.
+- The matcher with a loss queue of 2,048 entries, as in the window-64 build,
+  meets 384 MHz in the layout estimate of ``make synth-unit`` with only
+  0.4 ps to spare (+258 ps in its own timing), on a path from the event
+  reader's state to the truncation count. Before the change for review
+  case 32 the same path had 40 ps to spare. The 32 x 64 layout build has a
+  sort window of 64, so it holds the queue too, and it was not synthesized
+  or laid out again after that change.
 
 Features not built yet
 ======================
@@ -190,11 +197,18 @@ Features not built yet
   upsets. A bounded time to the bus (48 crossings) and "every written packet
   leaves" are checked in simulation only (``chain``).
 - Exact trigger matching is proved on a buffer of 4 entries and 2 pending
-  triggers, without mode changes or bx resets, at 14 cycles in CI
-  (``formal-trigger``) and at 16 cycles outside it (``formal-trigger_deep``).
-  A record copied into two overlapping events is first reached at step 18,
-  so only the 20-cycle run outside CI (``formal-trigger_overlap``, 1,323 s
-  beside other work) covers it.
+  triggers, without mode changes or bx resets, and only as bounded proofs.
+  In CI (``formal-trigger_burst``) triggers, records and backpressure come
+  in the first 5 steps, and every event of them is followed to its end
+  within 23 cycles, a record copied into two overlapping events included.
+  Output backpressure while an event leaves, a released crossing that falls
+  further behind and longer input streams are proved only outside CI, at 14
+  and 16 cycles (``formal-trigger``, ``formal-trigger_deep``), where the
+  events of later triggers are not followed to their end. A proof by PDR
+  (``abc pdr`` on the harnesses of ``formal-trigger`` and
+  ``formal-trigger_overlap``) proved two of the nine assertions and was
+  stopped after 28 minutes at a load average of about 70, without a result
+  for the others. No induction with strengthened invariants was tried.
 - A Verilator model of ``oq_top`` on the 32 x 32 build that has a
   hierarchical block cannot be built again in its folder: Verilator 5.052
   calls itself through the folder's makefile until it stops with "re-entered
@@ -321,9 +335,10 @@ Weaknesses found by reasoning
   crossings (after dropped crossings) can leave a bit of an older window set,
   and a record counted more than 1,016 crossings after its own would be
   classified by a later window. Neither was seen in the tests. Only the
-  ``win64`` build has the queue, and of its tests only the unit tests of the
-  matcher, which give their matcher the queue, were run after it was added
-  (not ``top_trigger_latency_buffer``).
+  ``win64`` build has the queue. Its lint and elaboration are clean with the
+  queue, and ``top_trigger_latency_buffer`` passed on it (seed 1, in
+  Verilator), but that test counted no truncation loss, so the queue's
+  classification is tested in the unit tests of the matcher only.
 - The sorter's loss counts and its discard gap record saturate at 16 bits,
   because the lane GAP token and the counter port are 16 bits wide. The merge
   treats a record more than 8,192 crossings past the age limit as young,
@@ -416,9 +431,3 @@ Weaknesses found by reasoning
   fault was not investigated, so that test matches the received crossings
   against those sent in any order and checks the balance of hits and
   counted losses alone.
-- The trigger matcher's loss queue counts a held record of crossing c one
-  cycle before the window of a trigger taken at crossing c + 500 reaches its
-  crossing map, so with a latency of 500 a record at the start of that window
-  is counted as unmatched rather than as a truncation loss. Found by review
-  and confirmed with a scratch testbench of the queue alone (design review,
-  case 32). Not yet fixed or tested.
