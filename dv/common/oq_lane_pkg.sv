@@ -88,6 +88,15 @@ package oq_lane_pkg;
     int          gap_packets;
     int          gap_hits;
     longint      index;
+    // position in the sending order, set by the testbench that sent it
+    int          sent = -1;
+    // position of the released-through crossing last named on the lane
+    int          released_sent = -1;
+    // epoch counted in steps by the lane merge, the merge's generation, and
+    // the restart marks the lane had sent before the crossing
+    int          epoch_steps;
+    int          generation;
+    int          restarts;
     // released label of the last idle block, when one came after the
     // previous crossing of the lane
     bit          after_idle;
@@ -141,6 +150,10 @@ package oq_lane_pkg;
     bit released_fresh;
     bit last_was_event;
 
+    // Restart marks, counted once per run of restart idle blocks
+    int restarts;
+    bit at_restart;
+
     // Crossing being parsed
     bit            open;
     bit            after_end;
@@ -170,6 +183,8 @@ package oq_lane_pkg;
       released_valid = 0;
       released_epoch = 0;
       released_label = 0;
+      restarts       = 0;
+      at_restart     = 1'b0;
       unlock();
     endfunction
 
@@ -310,7 +325,13 @@ package oq_lane_pkg;
           format_error("idle block inside a crossing");
           open = 1'b0;
         end
-        if (nibble[0][2] != 1'b0) format_error("idle flag bit 2 set");
+        if (nibble[0][2] != 1'b0) begin
+          if (nibble[0][3] != 1'b0) format_error("restart idle block with the released valid bit");
+          if (!at_restart) restarts++;
+          at_restart = 1'b1;
+        end else begin
+          at_restart = 1'b0;
+        end
         for (int i = 5; i < 14; i++) begin
           if (nibble[i] != 0) format_error("idle nibbles 5 to 13 not zero");
         end
@@ -509,6 +530,8 @@ package oq_lane_pkg;
                  released_epoch, released_label);
         end
       end
+      current.restarts = restarts;
+      at_restart       = 1'b0;
       crossings++;
       done.push_back(current);
     endfunction
@@ -523,24 +546,46 @@ package oq_lane_pkg;
   // Lane merge
   // ---------------------------------------------------------------------------
 
+  // Newest keys of one lane, with the epoch counted on from the lane's
+  // previous key of any kind. Index 0 of the item keys holds crossings and
+  // index 1 events.
   class oq_merge_lane;
-    // index 0 holds crossings and index 1 events
     oq_rx_crossing pending[2][$];
     int taken;
-    bit last_valid[2];
-    int last_epoch[2];
-    int last_label[2];
+    bit key_known;
+    int key_steps;
+    bit item_known[2];
+    int item_steps[2];
+    int item_label[2];
+    bit idle_known;
+    int idle_steps;
+    int idle_label;
+    bit last_event;
+    int generation;
+    int restarts;
   endclass
 
   // Crossings and events are merged as two sequences, each in (epoch, label)
   // order. Late and gap crossings pass at once.
+  //
+  // The epoch is followed on each lane from one key to the next, since a lane
+  // carries its crossings and idle keys in ascending order and two of its
+  // keys in a row are fewer than four epoch steps apart. A lane that starts,
+  // locks again, or turns from events back to crossings is counted on from
+  // the newest key of the merge, one step behind it to two ahead.
+  //
+  // A restart mark on a lane ends its generation. Items of an older
+  // generation come first, a lane still in one holds back the items of a
+  // newer one, and every lane is counted afresh in the new one.
   class oq_lane_merge;
     int n_lanes;
     oq_merge_lane state[];
     oq_rx_crossing merged[$];
     bit merged_valid[2];
-    int merged_epoch[2];
+    int merged_steps[2];
     int merged_label[2];
+    int merged_generation[2];
+    int generation;
     longint order_errors;
     longint passed_through;
     bit     strict;
@@ -550,7 +595,9 @@ package oq_lane_pkg;
       strict       = 1'b1;
       state = new[n_lanes];
       foreach (state[i]) state[i] = new();
-      merged_valid = '{1'b0, 1'b0};
+      merged_valid      = '{1'b0, 1'b0};
+      merged_generation = '{0, 0};
+      generation        = 0;
     endfunction
 
     function void add(oq_lane_rx rx[]);
@@ -568,12 +615,108 @@ package oq_lane_pkg;
       merge(rx, 1, 1'b1);
     endfunction
 
+    // True when key a comes strictly before key b, both counted in steps
+    function bit steps_before(int steps_a, int label_a, int steps_b, int label_b);
+      int label_step;
+      if (steps_a != steps_b) return steps_a < steps_b;
+      label_step = (label_b - label_a) & (RX_LABEL_MOD - 1);
+      return (label_step != 0) && (label_step < RX_LABEL_MOD / 2);
+    endfunction
+
+    function bit item_before(oq_rx_crossing a, oq_rx_crossing b);
+      if (a.generation != b.generation) return a.generation < b.generation;
+      return steps_before(a.epoch_steps, a.label, b.epoch_steps, b.label);
+    endfunction
+
+    // True when the lane's newest key of the kind, or its fresh idle key, is
+    // at or past the candidate
+    function bit lane_past(int index, oq_lane_rx rx, int kind, oq_rx_crossing candidate);
+      oq_merge_lane lane;
+      lane = state[index];
+      if (lane.generation != candidate.generation) return lane.generation > candidate.generation;
+      if (lane.item_known[kind] &&
+          !steps_before(lane.item_steps[kind], lane.item_label[kind], candidate.epoch_steps,
+                        candidate.label)) begin
+        return 1'b1;
+      end
+      return rx.released_fresh && lane.idle_known &&
+             !steps_before(lane.idle_steps, lane.idle_label, candidate.epoch_steps,
+                           candidate.label);
+    endfunction
+
+    function int newest_steps(output bit found);
+      int newest;
+      found  = 1'b0;
+      newest = 0;
+      for (int k = 0; k < 2; k++) begin
+        if (merged_valid[k] && merged_generation[k] == generation &&
+            (!found || merged_steps[k] > newest)) begin
+          newest = merged_steps[k];
+          found  = 1'b1;
+        end
+      end
+      foreach (state[i]) begin
+        if (state[i].generation != generation) continue;
+        if (state[i].key_known && (!found || state[i].key_steps > newest)) begin
+          newest = state[i].key_steps;
+          found  = 1'b1;
+        end
+      end
+      return newest;
+    endfunction
+
+    function int start_steps(int epoch);
+      bit found;
+      int newest;
+      int step;
+      newest = newest_steps(found);
+      if (!found) return epoch;
+      step = (epoch - newest) & (RX_EPOCH_MOD - 1);
+      return newest + ((step == RX_EPOCH_MOD - 1) ? -1 : step);
+    endfunction
+
+    // Counts on the lane's epoch to a new key
+    function int follow(oq_merge_lane lane, int epoch);
+      if (!lane.key_known) begin
+        lane.key_steps = start_steps(epoch);
+      end else begin
+        lane.key_steps += (epoch - lane.key_steps) & (RX_EPOCH_MOD - 1);
+      end
+      lane.key_known = 1'b1;
+      return lane.key_steps;
+    endfunction
+
+    // The lane's next keys are counted on afresh after its restart mark
+    function void restart_lane(int index, int lane_generation);
+      state[index].key_known  = 1'b0;
+      state[index].item_known = '{1'b0, 1'b0};
+      state[index].idle_known = 1'b0;
+      state[index].generation = lane_generation;
+      if (lane_generation > generation) generation = lane_generation;
+    endfunction
+
+    function void pass_restarts(int index, int restarts);
+      if (restarts <= state[index].restarts) return;
+      restart_lane(index, state[index].generation + restarts - state[index].restarts);
+      state[index].restarts = restarts;
+    endfunction
+
+    function void order_error(string message);
+      order_errors++;
+      if (strict) $error("%s", message);
+    endfunction
+
     function void collect(int index, oq_lane_rx rx);
       oq_merge_lane lane;
       oq_rx_crossing crossing;
       int kind;
+      int steps;
       lane = state[index];
-      if (!rx.locked) lane.last_valid = '{1'b0, 1'b0};
+      if (!rx.locked) begin
+        lane.key_known  = 1'b0;
+        lane.item_known = '{1'b0, 1'b0};
+        lane.idle_known = 1'b0;
+      end
       while (lane.taken < rx.done.size()) begin
         crossing = rx.done[lane.taken];
         lane.taken++;
@@ -583,69 +726,80 @@ package oq_lane_pkg;
           continue;
         end
         kind = int'(crossing.is_event);
+        pass_restarts(index, crossing.restarts);
+
+        // The released-through crossing steps back when events give way to
+        // crossings, so both start again there
+        if (!crossing.is_event && lane.last_event) begin
+          lane.key_known     = 1'b0;
+          lane.item_known[0] = 1'b0;
+          lane.idle_known    = 1'b0;
+        end
+        lane.last_event = crossing.is_event;
+
+        // Idle key sent before this item
         if (crossing.after_idle) begin
-          lane.last_valid[kind] = 1'b1;
-          lane.last_epoch[kind] = crossing.prior_epoch;
-          lane.last_label[kind] = crossing.prior_label;
+          lane.idle_steps = follow(lane, crossing.prior_epoch);
+          lane.idle_label = crossing.prior_label;
+          lane.idle_known = 1'b1;
         end
-        if (lane.last_valid[kind] &&
-            !key_before(lane.last_epoch[kind], lane.last_label[kind], crossing.epoch,
-                        crossing.label)) begin
-          order_errors++;
-          if (strict) $error("lane %0d: %s epoch %0d label %0d after epoch %0d label %0d", index,
-                 crossing.is_event ? "event" : "crossing", crossing.epoch, crossing.label,
-                 lane.last_epoch[kind], lane.last_label[kind]);
+
+        steps = follow(lane, crossing.epoch);
+        crossing.epoch_steps = steps;
+        crossing.generation  = lane.generation;
+        if (lane.item_known[kind] &&
+            !steps_before(lane.item_steps[kind], lane.item_label[kind], steps, crossing.label)) begin
+          order_error($sformatf("lane %0d: %s epoch %0d label %0d after label %0d", index,
+                                crossing.is_event ? "event" : "crossing", crossing.epoch,
+                                crossing.label, lane.item_label[kind]));
         end
-        lane.last_valid[kind] = 1'b1;
-        lane.last_epoch[kind] = crossing.epoch;
-        lane.last_label[kind] = crossing.label;
+        if (crossing.after_idle &&
+            !steps_before(lane.idle_steps, lane.idle_label, steps, crossing.label)) begin
+          order_error($sformatf("lane %0d: %s epoch %0d label %0d not after released label %0d",
+                                index, crossing.is_event ? "event" : "crossing", crossing.epoch,
+                                crossing.label, lane.idle_label));
+        end
+        lane.item_known[kind] = 1'b1;
+        lane.item_steps[kind] = steps;
+        lane.item_label[kind] = crossing.label;
         lane.pending[kind].push_back(crossing);
+      end
+
+      pass_restarts(index, rx.restarts);
+
+      // Idle key sent since the lane's last item
+      if (rx.locked && rx.released_fresh && rx.released_valid != 0) begin
+        lane.idle_steps = follow(lane, rx.released_epoch);
+        lane.idle_label = rx.released_label;
+        lane.idle_known = 1'b1;
       end
     endfunction
 
     // A lane holds back a candidate unless it has an item of the same kind
-    // waiting, or its last item of that kind or its released label is at or
-    // past it. Keys wrap after four epoch steps, so the old last crossing of a
-    // quiet lane can seem newer than the candidate. An idle block received
-    // since that crossing therefore decides alone.
+    // waiting, or its newest item of that kind or its fresh idle key is at or
+    // past the candidate
     function bit lane_clear(int index, oq_lane_rx rx, int kind, oq_rx_crossing candidate);
-      oq_merge_lane lane;
-      lane = state[index];
       if (!rx.locked) return 1'b1;
-      if (lane.pending[kind].size() != 0) return 1'b1;
-      if (rx.released_fresh) begin
-        return rx.released_valid != 0 &&
-               !key_before(rx.released_epoch, rx.released_label, candidate.epoch, candidate.label);
-      end
-      if (lane.last_valid[kind] &&
-          !key_before(lane.last_epoch[kind], lane.last_label[kind], candidate.epoch,
-                      candidate.label)) begin
-        return 1'b1;
-      end
-      if (rx.released_valid != 0 &&
-          !key_before(rx.released_epoch, rx.released_label, candidate.epoch, candidate.label)) begin
-        return 1'b1;
-      end
-      return 1'b0;
+      if (state[index].pending[kind].size() != 0) return 1'b1;
+      return lane_past(index, rx, kind, candidate);
     endfunction
 
     function void merge(oq_lane_rx rx[], int kind, bit force_out);
       int best;
       oq_rx_crossing candidate;
+      oq_rx_crossing head;
       bit clear;
       forever begin
         best = -1;
         for (int i = 0; i < n_lanes; i++) begin
           if (state[i].pending[kind].size() == 0) continue;
-          if (best < 0 || key_before(state[i].pending[kind][0].epoch,
-                                     state[i].pending[kind][0].label,
-                                     state[best].pending[kind][0].epoch,
-                                     state[best].pending[kind][0].label)) begin
-            best = i;
+          head = state[i].pending[kind][0];
+          if (best < 0 || item_before(head, candidate)) begin
+            best      = i;
+            candidate = head;
           end
         end
         if (best < 0) return;
-        candidate = state[best].pending[kind][0];
         clear = 1'b1;
         if (!force_out) begin
           for (int i = 0; i < n_lanes && i < rx.size(); i++) begin
@@ -654,16 +808,16 @@ package oq_lane_pkg;
         end
         if (!clear) return;
         void'(state[best].pending[kind].pop_front());
-        if (merged_valid[kind] &&
-            !key_before(merged_epoch[kind], merged_label[kind], candidate.epoch,
-                        candidate.label)) begin
-          order_errors++;
-          if (strict) $error("merge: %s epoch %0d label %0d after epoch %0d label %0d",
-                 kind ? "event" : "crossing", candidate.epoch, candidate.label,
-                 merged_epoch[kind], merged_label[kind]);
+        if (merged_valid[kind] && merged_generation[kind] == candidate.generation &&
+            !steps_before(merged_steps[kind], merged_label[kind], candidate.epoch_steps,
+                          candidate.label)) begin
+          order_error($sformatf("merge: %s epoch %0d label %0d after label %0d",
+                                kind ? "event" : "crossing", candidate.epoch, candidate.label,
+                                merged_label[kind]));
         end
         merged_valid[kind] = 1'b1;
-        merged_epoch[kind] = candidate.epoch;
+        merged_steps[kind] = candidate.epoch_steps;
+        merged_generation[kind] = candidate.generation;
         merged_label[kind] = candidate.label;
         merged.push_back(candidate);
       end

@@ -172,7 +172,10 @@ module oq_framer
   );
 
   // Stage 1 holds each boundary, and the label of the crossing itself is the
-  // boundary's label plus the crossing's distance from it, added in stage 2
+  // boundary's label plus the crossing's distance from it, added in stage 2.
+  // A release that cannot be labelled goes on to open a restart in the
+  // packer, except the one of a bx reset, which names the new time base
+  // before its first boundary and hides no epoch step.
   logic       s1_record_r;
   oq_out_t    s1_data_r;
   logic       s1_inside_r;
@@ -186,6 +189,7 @@ module oq_framer
   oq_label_t  s1_release_label_r;
   oq_time_t   s1_release_crossing_r;
   oq_epoch_t  s1_release_epoch_r;
+  logic       s1_release_known_r;
   logic       s1_valid;
   logic       s1_move;
   logic       s2_free;
@@ -209,6 +213,7 @@ module oq_framer
       s1_release_label_r    <= '0;
       s1_release_crossing_r <= '0;
       s1_release_epoch_r    <= '0;
+      s1_release_known_r    <= 1'b0;
     end else if (s1_free) begin
       s1_record_r           <= s0_move && s0_record_r;
       s1_data_r             <= s0_data_r;
@@ -218,11 +223,12 @@ module oq_framer
       s1_crossing_r         <= lookup_crossing;
       s1_epoch_r            <= lookup_epoch;
       s1_known_r            <= label_known;
-      s1_release_r          <= s0_move && s0_release_r && release_known;
+      s1_release_r          <= s0_move && s0_release_r && (release_known || !s0_restart_r);
       s1_release_time_r     <= s0_release_time_r;
       s1_release_label_r    <= release_label;
       s1_release_crossing_r <= release_crossing;
       s1_release_epoch_r    <= release_epoch;
+      s1_release_known_r    <= release_known;
     end
   end
 
@@ -305,11 +311,22 @@ module oq_framer
   logic                  s2_release_r;
   oq_label_t             s2_release_label_r;
   oq_epoch_t             s2_release_epoch_r;
-  logic                  s2_valid;
-  logic                  packer_ready;
+  logic                  s2_release_known_r;
+  logic                  s2_drop_r;
+  logic                  item_take;
+  logic                  drop_take;
+  logic                  release_take;
+  logic                  order_drop;
 
-  assign s2_valid = s2_record_r || s2_release_r;
-  assign s2_free  = !s2_valid || packer_ready;
+  // A dropped crossing or event of the lane order stays in the stage as a
+  // marker for the packer's restart. The packer can take the release of the
+  // stage ahead of its item, to open a restart, or the item alone, while a
+  // restart holds the release.
+  assign order_drop = drop && unit_start
+                   && !(s1_data_r.kind == OUT_RECORD
+                        && (s1_data_r.sorted.late || s1_data_r.sorted.record.kind == REC_GAP));
+  assign s2_free    = (!s2_record_r || item_take) && (!s2_drop_r || drop_take)
+                   && (!s2_release_r || release_take);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -321,6 +338,8 @@ module oq_framer
       s2_release_r       <= 1'b0;
       s2_release_label_r <= '0;
       s2_release_epoch_r <= '0;
+      s2_release_known_r <= 1'b0;
+      s2_drop_r          <= 1'b0;
     end else if (s2_free) begin
       s2_record_r        <= s1_valid && keep;
       s2_nibbles_r       <= nibbles;
@@ -330,6 +349,12 @@ module oq_framer
       s2_release_r       <= s1_valid && s1_release_r;
       s2_release_label_r <= released_at;
       s2_release_epoch_r <= s1_release_epoch_r;
+      s2_release_known_r <= s1_release_known_r;
+      s2_drop_r          <= s1_valid && order_drop;
+    end else begin
+      if (item_take) s2_record_r <= 1'b0;
+      if (drop_take) s2_drop_r <= 1'b0;
+      if (release_take) s2_release_r <= 1'b0;
     end
   end
 
@@ -349,6 +374,8 @@ module oq_framer
   logic               lane_full[N_LANES];
   logic               lane_write[N_LANES];
   logic               lane_pending[N_LANES];
+  logic               lane_idle[N_LANES];
+  logic               lane_start[N_LANES];
   logic               write_control;
   logic               write_last;
   logic [PAYLOAD_W-1:0] write_payload;
@@ -356,6 +383,7 @@ module oq_framer
   logic               released_valid;
   oq_label_t          released_label;
   oq_epoch_t          released_epoch;
+  logic               restart_mark;
   logic               packer_mismatch;
 
   // Zero lanes counts as one, and more than the build has as all of them.
@@ -390,15 +418,20 @@ module oq_framer
     .i_item_length   (s2_length_r),
     .i_item_start    (s2_start_r),
     .i_item_end      (s2_end_r),
+    .i_drop_valid    (s2_drop_r),
     .i_release_valid (s2_release_r),
-    .i_release_known (1'b1),
+    .i_release_known (s2_release_known_r),
     .i_release_label (s2_release_label_r),
     .i_release_epoch (s2_release_epoch_r),
-    .o_ready         (packer_ready),
+    .o_item_take     (item_take),
+    .o_drop_take     (drop_take),
+    .o_release_take  (release_take),
     .i_lane_state    (lane_state),
     .i_lane_active   (lane_active),
     .i_lane_count    (lane_count),
     .i_lane_full     (lane_full),
+    .i_lane_idle     (lane_idle),
+    .i_lane_start    (lane_start),
     .i_lanes_change  (lanes_change),
     .o_write         (lane_write),
     .o_write_control (write_control),
@@ -409,6 +442,7 @@ module oq_framer
     .o_released_valid(released_valid),
     .o_released_label(released_label),
     .o_released_epoch(released_epoch),
+    .o_restart       (restart_mark),
     .o_mismatch      (packer_mismatch)
   );
 
@@ -424,7 +458,7 @@ module oq_framer
   always_comb begin
     idle_payload        = '0;
     idle_payload[7:0]   = BLOCK_IDLE;
-    idle_payload[11:8]  = {released_valid, 1'b0, released_epoch};
+    idle_payload[11:8]  = {released_valid, restart_mark, released_epoch};
     idle_payload[15:12] = idle_label[15:12];
     idle_payload[19:16] = idle_label[11:8];
     idle_payload[23:20] = idle_label[7:4];
@@ -449,6 +483,8 @@ module oq_framer
       .i_write_payload(write_payload),
       .i_pending      (lane_pending[i]),
       .i_idle_payload (idle_payload),
+      .o_idle         (lane_idle[i]),
+      .o_start        (lane_start[i]),
       .o_count        (lane_count[i]),
       .o_full         (lane_full[i]),
       .o_state        (lane_state[i]),

@@ -18,6 +18,8 @@ module oq_framer_lane
   input  logic [PAYLOAD_W-1:0] i_write_payload,
   input  logic                 i_pending,
   input  logic [PAYLOAD_W-1:0] i_idle_payload,
+  output logic                 o_idle,
+  output logic                 o_start,
   output logic [COUNT_W-1:0]   o_count,
   output logic                 o_full,
   output oq_lane_state_e       o_state,
@@ -153,6 +155,8 @@ module oq_framer_lane
   // full, because an idle block must never fall inside a crossing
   assign from_queue = (used != '0) && (control.sending || control.ends != '0 || o_full);
   assign pop        = refill && from_queue;
+  assign o_idle     = refill && !from_queue && !control.sending;
+  assign o_start    = pop && head[PAYLOAD_W];
 
   // A crossing already on the line that finds the queue empty is held open
   // with fill blocks, which receivers skip

@@ -18,15 +18,20 @@ module oq_framer_packer
   input  logic [ITEM_LEN_W-1:0] i_item_length,
   input  logic                  i_item_start,
   input  logic                  i_item_end,
+  input  logic                  i_drop_valid,
   input  logic                  i_release_valid,
   input  logic                  i_release_known,
   input  oq_label_t             i_release_label,
   input  oq_epoch_t             i_release_epoch,
-  output logic                  o_ready,
+  output logic                  o_item_take,
+  output logic                  o_drop_take,
+  output logic                  o_release_take,
   input  oq_lane_state_e        i_lane_state[N_LANES],
   input  logic                  i_lane_active[N_LANES],
   input  logic [COUNT_W-1:0]    i_lane_count[N_LANES],
   input  logic                  i_lane_full[N_LANES],
+  input  logic                  i_lane_idle[N_LANES],
+  input  logic                  i_lane_start[N_LANES],
   input  logic                  i_lanes_change,
   output logic                  o_write[N_LANES],
   output logic                  o_write_control,
@@ -37,6 +42,7 @@ module oq_framer_packer
   output logic                  o_released_valid,
   output oq_label_t             o_released_label,
   output oq_epoch_t             o_released_epoch,
+  output logic                  o_restart,
   output logic                  o_mismatch
 );
 
@@ -64,8 +70,23 @@ module oq_framer_packer
   // Triplicated fill, slot tags and open crossing
   // ---------------------------------------------------------------------------
 
-  packer_t packer;
-  packer_t packer_nxt;
+  // Restart state: the last release could be labelled, a restart holds the
+  // input, its marks go out, and which lanes have sent a block since the last
+  // restart and a mark in this one
+  typedef struct packed {
+    logic               known;
+    logic               restarting;
+    logic               mark;
+    logic [N_LANES-1:0] fresh;
+    logic [N_LANES-1:0] marked;
+  } restart_t;
+
+  packer_t  packer;
+  packer_t  packer_nxt;
+  restart_t restart;
+  restart_t restart_nxt;
+  logic     packer_mismatch;
+  logic     restart_mismatch;
 
   oq_tmr_reg #(
     .WIDTH       ($bits(packer_t)),
@@ -77,8 +98,23 @@ module oq_framer_packer
     .i_load    (1'b1),
     .i_d       (packer_nxt),
     .o_q       (packer),
-    .o_mismatch(o_mismatch)
+    .o_mismatch(packer_mismatch)
   );
+
+  oq_tmr_reg #(
+    .WIDTH       ($bits(restart_t)),
+    .RESET_VALUE ('0),
+    .SELF_CORRECT(1'b1)
+  ) u_restart (
+    .i_clk     (i_clk),
+    .i_rst_n   (i_rst_n),
+    .i_load    (1'b1),
+    .i_d       (restart_nxt),
+    .o_q       (restart),
+    .o_mismatch(restart_mismatch)
+  );
+
+  assign o_mismatch = packer_mismatch || restart_mismatch;
 
   // ---------------------------------------------------------------------------
   // Lane choice
@@ -199,15 +235,16 @@ module oq_framer_packer
   logic                    room;
   logic                    lane_ready;
   logic                    accept;
+  logic                    release_first;
   logic [LANE_INDEX_W-1:0] item_lane;
   logic [FILL_W:0]         fill_sum;
   logic [FILL_W-1:0]       fill_end;
   logic [FILL_W-1:0]       place_r;
 
   assign room       = (packer.fill <= FILL_W'(ACC_NIBBLES - ITEM_NIBBLES));
-  assign lane_ready = !i_item_start || (best_active && !i_lanes_change);
+  assign lane_ready = !i_item_start || (best_active && !i_lanes_change && !restart.restarting
+                                        && !release_first);
   assign accept     = i_item_valid && room && lane_ready;
-  assign o_ready    = !i_item_valid || (room && lane_ready);
   assign item_lane  = i_item_start ? best_lane_r : packer.lane;
   assign fill_sum   = (FILL_W + 1)'(packer.fill) + (FILL_W + 1)'(i_item_length);
   assign fill_end   = FILL_W'(i_item_end ? ((fill_sum + (FILL_W + 1)'(SLOT_NIB - 1))
@@ -300,8 +337,18 @@ module oq_framer_packer
   logic                take_release;
   logic [SLOT_W-1:0]   blocks_new;
   logic [SLOT_W-1:0]   blocks_left;
+  logic                release_open;
+  logic                drop_take;
+  logic                drop_begin;
+  logic                mark_now;
+  logic                restart_begin;
+  logic                restart_done;
+  logic                fresh_all;
+  logic                marked_all;
 
-  assign take_release = i_release_valid && o_ready;
+  assign take_release = i_release_valid && release_open
+                     && (!i_item_valid || accept || release_first)
+                     && (!i_drop_valid || drop_take);
   assign blocks_new   = SLOT_W'(packer.fill >> $clog2(SLOT_NIB)) - SLOT_W'(emit);
   assign blocks_left  = blocks_ahead_r - SLOT_W'(emit);
 
@@ -324,13 +371,16 @@ module oq_framer_packer
         waiting_epoch_r <= i_release_epoch;
       end
 
-      // a newer release replaces one still waiting
+      // A newer release replaces one still waiting. One that cannot be
+      // labelled leaves the idle blocks as they were.
       if (release_r) begin
         if (blocks_new == '0) begin
-          waiting_r        <= 1'b0;
-          o_released_valid <= waiting_known_r;
-          o_released_label <= waiting_label_r;
-          o_released_epoch <= waiting_epoch_r;
+          waiting_r <= 1'b0;
+          if (waiting_known_r) begin
+            o_released_valid <= 1'b1;
+            o_released_label <= waiting_label_r;
+            o_released_epoch <= waiting_epoch_r;
+          end
         end else begin
           waiting_r      <= 1'b1;
           blocks_ahead_r <= blocks_new;
@@ -338,14 +388,91 @@ module oq_framer_packer
       end else if (waiting_r) begin
         blocks_ahead_r <= blocks_left;
         if (blocks_left == '0) begin
-          waiting_r        <= 1'b0;
-          o_released_valid <= waiting_known_r;
-          o_released_label <= waiting_label_r;
-          o_released_epoch <= waiting_epoch_r;
+          waiting_r <= 1'b0;
+          if (waiting_known_r) begin
+            o_released_valid <= 1'b1;
+            o_released_label <= waiting_label_r;
+            o_released_epoch <= waiting_epoch_r;
+          end
         end
+      end
+
+      // the restart mark names no crossing
+      if (mark_now) begin
+        o_released_valid <= 1'b0;
       end
     end
   end
+
+  // ---------------------------------------------------------------------------
+  // Restart after a dropped run
+  // ---------------------------------------------------------------------------
+
+  // When the history can no longer label a crossing, an event or the
+  // released-through crossing after one that went out labelled, the epoch
+  // steps of the dropped run never reach the lanes, so receivers lose the
+  // epoch count. Every lane is then marked with restart idle blocks once the
+  // blocks before the run are queued, and no crossing, event or labelled
+  // release is taken until every active lane has sent one. A release that
+  // opens the restart is taken ahead of a crossing start in its stage, since
+  // the sorter releases a crossing in the cycle after its end.
+  always_comb begin
+    fresh_all  = 1'b1;
+    marked_all = 1'b1;
+    for (int i = 0; i < N_LANES; i++) begin
+      if (i_lane_active[i] && !restart.fresh[i]) fresh_all = 1'b0;
+      if (i_lane_active[i] && !restart.marked[i]) marked_all = 1'b0;
+    end
+  end
+
+  assign release_first = i_release_valid && !i_release_known && restart.known && i_item_valid
+                      && i_item_start;
+  assign drop_take     = i_drop_valid && (restart.restarting || !restart.known || fresh_all);
+  assign drop_begin    = drop_take && restart.known && !restart.restarting;
+  assign release_open  = (restart.restarting || drop_begin) ? !i_release_known
+                       : (i_release_known || !restart.known || fresh_all);
+  assign restart_begin = drop_begin || (take_release && !i_release_known && restart.known);
+  assign mark_now      = restart.restarting && !restart.mark && !release_r && !waiting_r
+                      && !packer.open && (packer.fill == '0);
+  assign restart_done  = restart.mark && marked_all;
+  assign o_restart     = restart.mark;
+
+  always_comb begin
+    restart_nxt = restart;
+    if (take_release) begin
+      restart_nxt.known = i_release_known;
+    end else if (drop_take) begin
+      restart_nxt.known = 1'b0;
+    end else if (accept && i_item_start) begin
+      restart_nxt.known = 1'b1;
+    end
+    if (restart_begin) begin
+      restart_nxt.restarting = 1'b1;
+    end else if (restart_done) begin
+      restart_nxt.restarting = 1'b0;
+    end
+    if (mark_now) begin
+      restart_nxt.mark = 1'b1;
+    end else if (restart_done) begin
+      restart_nxt.mark = 1'b0;
+    end
+
+    // A lane is fresh once it has sent a block other than a restart mark,
+    // so that every restart shows on every lane
+    for (int i = 0; i < N_LANES; i++) begin
+      if (restart_done) begin
+        restart_nxt.fresh[i]  = 1'b0;
+        restart_nxt.marked[i] = 1'b0;
+      end else begin
+        if (i_lane_start[i] || (i_lane_idle[i] && !restart.mark)) restart_nxt.fresh[i] = 1'b1;
+        if (i_lane_idle[i] && restart.mark) restart_nxt.marked[i] = 1'b1;
+      end
+    end
+  end
+
+  assign o_item_take    = accept;
+  assign o_drop_take    = drop_take;
+  assign o_release_take = take_release;
 
 `ifndef SYNTHESIS
   // ---------------------------------------------------------------------------
@@ -388,6 +515,26 @@ module oq_framer_packer
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(past_valid))
     $onehot0(lane_best) && (|lane_active == |lane_best))
   else $error("oq_framer_packer: lane choice %b", lane_best);
+
+  a_no_start_in_restart :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(past_valid))
+    restart.restarting && accept |-> !i_item_start)
+  else $error("oq_framer_packer: crossing started during a restart");
+
+  a_no_label_in_restart :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(past_valid))
+    restart.restarting && take_release |-> !i_release_known)
+  else $error("oq_framer_packer: labelled release taken during a restart");
+
+  a_closed_at_mark :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(past_valid))
+    restart.mark |-> !packer.open)
+  else $error("oq_framer_packer: crossing open during a restart mark");
+
+  a_drop_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(past_valid))
+    i_drop_valid |-> !i_item_valid)
+  else $error("oq_framer_packer: dropped unit and item in one stage");
 
   a_item_length :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(past_valid))

@@ -65,7 +65,6 @@ module tb_framer;
   int    lanes_steps_to[$];
   bit    lanes_rising;
   bit    retrain;
-  bit    unordered;
 
   // ---------------------------------------------------------------------------
   // Clock, reset and DUT
@@ -157,6 +156,7 @@ module tb_framer;
   bit  xing_ecr[MAX_XINGS];
   bit  xing_restart[MAX_XINGS];
   int  xing_base[MAX_XINGS];
+  int  xing_steps[MAX_XINGS];
   int  now_index;
 
   function automatic void build_timeline();
@@ -195,6 +195,9 @@ module tb_framer;
         end
       end
       if (xing_bcr[n]) xing_label[n] = BCR_VALUE;
+      xing_steps[n] = (n == 0) ? 0
+                    : xing_steps[n-1] + (xing_restart[n] ? restart_step
+                                         : (xing_bcr[n] || xing_ecr[n]) ? 1 : 0);
     end
   endfunction
 
@@ -503,6 +506,7 @@ module tb_framer;
     item.event_number = int'(head.event_number);
     item.refused      = int'(head.refused);
     item.truncated    = head.truncated;
+    item.sent         = trigger_index;
 
     out      = '0;
     out.kind = OUT_EVENT_START;
@@ -618,6 +622,7 @@ module tb_framer;
     rx    = new[N_LANES];
     for (int i = 0; i < N_LANES; i++) rx[i] = new(i, HITMAP_W);
     merge = new(N_LANES);
+    clear_lane_order();
     while (now_index <= first_after_reset) @(negedge clk);
 
     // New epoch numbering
@@ -698,6 +703,7 @@ module tb_framer;
         released         <= oq_time_t'((TIME_MOD - WINDOW) % TIME_MOD);
         released_valid   <= 1'b1;
         released_restart <= 1'b1;
+        note_release(n - 1, xing_epoch[n], (LABEL_MOD - WINDOW) % LABEL_MOD);
         @(negedge clk);
         released_restart <= 1'b0;
 
@@ -724,6 +730,7 @@ module tb_framer;
           send_event(n);
           released       <= oq_time_t'(xing_time[n]);
           released_valid <= 1'b1;
+          note_release(n, xing_epoch[n], xing_label[n]);
         end
         @(negedge clk);
         continue;
@@ -736,6 +743,7 @@ module tb_framer;
       crossing       = new();
       crossing.epoch = xing_epoch[n];
       crossing.label = xing_label[n];
+      crossing.sent  = n;
       count          = (n == big_at) ? big_packets
                      : (light_after >= 0 && n >= light_after) ? $urandom_range(0, 2)
                      : $urandom_range(0, 2 * mean_packets);
@@ -752,6 +760,7 @@ module tb_framer;
       end
       released       <= oq_time_t'(xing_time[n]);
       released_valid <= 1'b1;
+      note_release(n, xing_epoch[n], xing_label[n]);
       @(negedge clk);
     end
   endtask
@@ -793,6 +802,141 @@ module tb_framer;
     return 1'b1;
   endfunction
 
+  // ---------------------------------------------------------------------------
+  // Order on each lane
+  // ---------------------------------------------------------------------------
+
+  // Every released-through crossing driven, in sending order, and for each
+  // lane the one its idle blocks name now. A key repeats once the epoch
+  // wraps, so an idle key is matched to the newest release with that key,
+  // which must not be older than the lane's previous idle key.
+  typedef struct {
+    int sent;
+    int epoch;
+    int label;
+  } release_t;
+
+  release_t release_order[$];
+  int       lane_release_at[N_LANES];
+  int       lane_release_sent[N_LANES];
+  bit       lane_release_valid[N_LANES];
+  int       lane_release_epoch[N_LANES];
+  int       lane_release_label[N_LANES];
+  int       lane_done[N_LANES];
+  int       lane_last_sent[N_LANES];
+  int       lane_order_errors;
+  int       lane_key_sent[N_LANES];
+  int       lane_key_restarts[N_LANES];
+  int       lane_key_steps_max[N_LANES];
+
+  // Two keys in a row on one lane, crossings or idle keys, must be fewer than
+  // four epoch steps apart unless a restart mark lies between them
+  function automatic void check_key_steps(int lane, int sent, int restarts, string what);
+    int steps;
+    if (sent < 0) return;
+    if (restarts != lane_key_restarts[lane]) begin
+      lane_key_restarts[lane] = restarts;
+      lane_key_sent[lane]     = -1;
+    end
+    if (lane_key_sent[lane] >= 0) begin
+      steps = xing_steps[sent] - xing_steps[lane_key_sent[lane]];
+      if (steps > lane_key_steps_max[lane]) lane_key_steps_max[lane] = steps;
+      if (steps >= 4) begin
+        lane_order_error($sformatf("lane %0d: %s sent %0d is %0d epoch steps after the key sent %0d",
+                                   lane, what, sent, steps, lane_key_sent[lane]));
+      end
+    end
+    lane_key_sent[lane] = sent;
+  endfunction
+
+  function automatic void note_release(int sent, int epoch, int label);
+    release_t entry;
+    entry.sent  = sent;
+    entry.epoch = epoch;
+    entry.label = label;
+    release_order.push_back(entry);
+  endfunction
+
+  function automatic void clear_lane_order();
+    release_order.delete();
+    for (int i = 0; i < N_LANES; i++) begin
+      lane_release_at[i]    = 0;
+      lane_release_sent[i]  = -1;
+      lane_release_valid[i] = 1'b0;
+      lane_done[i]          = 0;
+      lane_last_sent[i]     = -1;
+      lane_key_sent[i]      = -1;
+      lane_key_restarts[i]  = 0;
+      lane_key_steps_max[i] = 0;
+    end
+  endfunction
+
+  function automatic int sent_of(oq_rx_crossing got);
+    foreach (expected[i]) begin
+      if (same_crossing(got, expected[i])) return expected[i].sent;
+    end
+    return -1;
+  endfunction
+
+  function automatic void lane_order_error(string message);
+    if (lane_order_errors < 10) fail(message);
+    else errors++;
+    lane_order_errors++;
+  endfunction
+
+  // Crossings closed on the lane are stamped with the released-through
+  // crossing named before them, and a new idle key is found among the
+  // releases driven since the lane's previous one
+  function automatic void follow_lane(int lane);
+    int at;
+    while (lane_done[lane] < rx[lane].done.size()) begin
+      rx[lane].done[lane_done[lane]].released_sent = lane_release_sent[lane];
+      if (!rx[lane].done[lane_done[lane]].late && !rx[lane].done[lane_done[lane]].gap) begin
+        check_key_steps(lane, sent_of(rx[lane].done[lane_done[lane]]),
+                        rx[lane].done[lane_done[lane]].restarts, "crossing");
+      end
+      lane_done[lane]++;
+    end
+    if (rx[lane].released_valid == 0) return;
+    if (lane_release_valid[lane] && rx[lane].released_epoch == lane_release_epoch[lane] &&
+        rx[lane].released_label == lane_release_label[lane]) begin
+      return;
+    end
+    lane_release_valid[lane] = 1'b1;
+    lane_release_epoch[lane] = rx[lane].released_epoch;
+    lane_release_label[lane] = rx[lane].released_label;
+    at = release_order.size() - 1;
+    while (at >= lane_release_at[lane] && (release_order[at].epoch != rx[lane].released_epoch ||
+                                           release_order[at].label != rx[lane].released_label)) begin
+      at--;
+    end
+    if (at < lane_release_at[lane]) begin
+      if (first_after_reset < 0 || now_index <= first_after_reset) begin
+        lane_order_error($sformatf("lane %0d: idle block names epoch %0d label %0d, not released since crossing %0d",
+                                   lane, rx[lane].released_epoch, rx[lane].released_label,
+                                   lane_release_sent[lane]));
+      end
+      return;
+    end
+    lane_release_at[lane]   = at;
+    lane_release_sent[lane] = release_order[at].sent;
+    check_key_steps(lane, lane_release_sent[lane], rx[lane].restarts, "idle key");
+  endfunction
+
+  // A lane carries its crossings and events in sending order, each after the
+  // released-through crossing its idle blocks named before it
+  function automatic void check_lane_order(oq_rx_crossing got, oq_rx_crossing want);
+    if (want.sent <= lane_last_sent[got.lane]) begin
+      lane_order_error($sformatf("lane %0d: crossing sent %0d after crossing sent %0d: %s", got.lane,
+                                 want.sent, lane_last_sent[got.lane], got.sprint()));
+    end
+    if (want.sent <= got.released_sent) begin
+      lane_order_error($sformatf("lane %0d: crossing sent %0d after an idle block named crossing %0d: %s",
+                                 got.lane, want.sent, got.released_sent, got.sprint()));
+    end
+    lane_last_sent[got.lane] = want.sent;
+  endfunction
+
   function automatic void check_merged();
     oq_rx_crossing got;
     bit found;
@@ -815,17 +959,6 @@ module tb_framer;
       end else begin
         // crossings that the framer could no longer label are skipped and
         // counted as lost, and the rest must arrive in order and intact
-        if (unordered) begin
-          int match;
-          match = -1;
-          foreach (expected[i]) begin
-            if (match < 0 && same_crossing(got, expected[i])) match = i;
-          end
-          if (match < 0) fail($sformatf("crossing %0d not among those sent: %s", checked_normal, got.sprint()));
-          else expected.delete(match);
-          checked_normal++;
-          continue;
-        end
         if (allow_loss) begin
           int match;
           match = -1;
@@ -852,6 +985,8 @@ module tb_framer;
                          expected[next].sprint()));
           foreach (got.packets[i]) $display("  got  %s", got.packets[i].sprint());
           foreach (expected[next].packets[i]) $display("  want %s", expected[next].packets[i].sprint());
+        end else begin
+          check_lane_order(got, expected[next]);
         end
         expected.delete(next);
         checked_normal++;
@@ -861,7 +996,10 @@ module tb_framer;
 
   always @(negedge clk) begin
     if (rx.size() == N_LANES) begin
-      for (int i = 0; i < N_LANES; i++) rx[i].push_word(lane_data[i]);
+      for (int i = 0; i < N_LANES; i++) begin
+        rx[i].push_word(lane_data[i]);
+        follow_lane(i);
+      end
       merge.add(rx);
       check_merged();
     end
@@ -1123,13 +1261,13 @@ module tb_framer;
         retrain         = 1'b1;
       end
       // ECRs of the new time base fill the label history while a large
-      // crossing of the old base still drains, so the old base's last
-      // boundary is dropped and its remaining crossings are dropped and
-      // counted. The lane of the large crossing sends no IDLE block over
-      // many epoch steps, which the lane merge cannot order, so received
-      // crossings are matched in any order.
+      // crossing of the old base holds the stream, so the old base's last
+      // boundary is dropped and the crossings behind it are dropped and
+      // counted. The run and the backlog after it span more epoch steps than
+      // a receiver can order, so only the crossings before the run and those
+      // after the catch-up are merged in order.
       "restart_drop": begin
-        crossings    = 400;
+        crossings    = 700;
         mean_packets = 2;
         big_at       = 197;
         big_packets  = 300;
@@ -1137,7 +1275,6 @@ module tb_framer;
         bcr_at       = '{100};
         for (int n = 206; n <= 320; n += 6) ecr_at.push_back(n);
         allow_loss   = 1'b1;
-        unordered    = 1'b1;
       end
       default: begin
         $fatal(1, "unknown scenario %s", scenario);
@@ -1179,6 +1316,8 @@ module tb_framer;
     empty_events          = 0;
     big_events            = 0;
     for (int i = 0; i < N_LANES; i++) trainings[i] = 0;
+    lane_order_errors     = 0;
+    clear_lane_order();
     set_scenario();
     build_timeline();
     $display("scenario %s: %0d crossings, %0d lanes", scenario, crossings, lanes_start);
@@ -1196,12 +1335,8 @@ module tb_framer;
     repeat (8) @(negedge clk);
     rst_n = 1'b1;
     merge = new(N_LANES);
-    merge.strict = !allow_loss;
     rx    = new[N_LANES];
-    for (int i = 0; i < N_LANES; i++) begin
-      rx[i] = new(i, HITMAP_W);
-      rx[i].strict = !allow_loss;
-    end
+    for (int i = 0; i < N_LANES; i++) rx[i] = new(i, HITMAP_W);
 
     upsets_running = upsets_on;
     fork
@@ -1228,16 +1363,6 @@ module tb_framer;
     merge.flush(rx);
     check_merged();
 
-    // Crossings never received are the ones lost, in any order
-    if (unordered) begin
-      while (expected.size() != 0) begin
-        expected_lost_packets += expected[0].packets.size();
-        expected_lost_hits    += expected[0].hits();
-        skipped_crossings++;
-        void'(expected.pop_front());
-      end
-    end
-
     // ---- final checks
     if (allow_loss && expected.size() != 0) begin
       fail($sformatf("%0d crossings lost after the load fell", expected.size()));
@@ -1247,28 +1372,25 @@ module tb_framer;
     if (received_hits + (allow_loss ? expected_lost_hits : 0) != sent_hits) begin
       fail($sformatf("received %0d hits, sent %0d", received_hits, sent_hits));
     end
-    // Across a run of dropped crossings the 2-bit epoch can alias, so the lane
-    // order is checked only where nothing is dropped. Labels are checked
-    // against the crossings sent either way.
-    if (merge.order_errors != 0 && !allow_loss) fail("merge order errors");
+    if (merge.order_errors != 0) fail("merge order errors");
     if (seen_lost_packets != expected_lost_packets || seen_lost_hits != expected_lost_hits) begin
       fail($sformatf("framer counted %0d packets and %0d hits lost, expected %0d and %0d",
                      seen_lost_packets, seen_lost_hits, expected_lost_packets, expected_lost_hits));
     end
+    $display("lane order: %0d errors", lane_order_errors);
     $display("losses: %0d crossings skipped, %0d old late or gap records, %0d packets, %0d hits",
              skipped_crossings, dropped_specials, seen_lost_packets, seen_lost_hits);
     blocks_total   = 0;
     busy_total     = 0;
     enabled_blocks = 0;
     for (int i = 0; i < N_LANES; i++) begin
-      if (rx[i].format_errors != 0 || rx[i].header_errors != 0 ||
-          (rx[i].behind_released != 0 && !allow_loss)) begin
+      if (rx[i].format_errors != 0 || rx[i].header_errors != 0 || rx[i].behind_released != 0) begin
         fail($sformatf("lane %0d: %0d format errors, %0d header errors, %0d behind released", i,
                        rx[i].format_errors, rx[i].header_errors, rx[i].behind_released));
       end
-      $display("lane %0d: state %s, %0d blocks, %0d non-idle, %0d crossings, lock losses %0d", i,
+      $display("lane %0d: state %s, %0d blocks, %0d non-idle, %0d crossings, lock losses %0d, %0d restarts, at most %0d epoch steps between keys", i,
                lane_state[i].name(), rx[i].blocks, rx[i].data_and_control_blocks,
-               rx[i].crossings, rx[i].lock_losses);
+               rx[i].crossings, rx[i].lock_losses, rx[i].restarts, lane_key_steps_max[i]);
       blocks_total += rx[i].blocks;
       busy_total   += rx[i].data_and_control_blocks;
     end
@@ -1349,6 +1471,9 @@ module tb_framer;
       end
       "restart_drop": begin
         if (skipped_crossings == 0) fail("no crossing of the old time base was dropped");
+        for (int i = 0; i < N_LANES; i++) begin
+          if (rx[i].restarts == 0) fail($sformatf("lane %0d sent no restart mark after the dropped run", i));
+        end
       end
       default: ;
     endcase
