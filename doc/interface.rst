@@ -498,7 +498,7 @@ significant nibble first.
 =========== ====== ============================================================
 Type        Value  Nibbles
 =========== ====== ============================================================
-IDLE        0x1E   0: {released valid, 0, epoch[1:0]}, 1 to 4: released label,
+IDLE        0x1E   0: {released valid, restart, epoch[1:0]}, 1 to 4: released label,
                    5 to 13: zero
 CROSSING    0x78   0: {gap, late, epoch[1:0]}, 1 to 4: crossing label,
                    5 to 13: first nine nibbles of the crossing's tokens
@@ -553,10 +553,57 @@ ascending (epoch, label) order whatever the choice.
 A lane with nothing to send transmits IDLE blocks. The label and epoch of an
 IDLE block name the released-through crossing: every crossing up to it that
 the lane will carry has already been sent on that lane. The released valid bit
-is 0 until the first crossing has been released after a reset. A receiver
-merges the lanes on (epoch, label). It can hand on the oldest crossing held
-once every other active lane has sent a crossing or an IDLE block at or after
-it.
+is 0 until the first crossing has been released after a reset or a restart
+(see `Restart marks`_). A receiver merges the lanes on (epoch, label). It can
+hand on the oldest crossing held once every other active lane has sent a
+crossing or an IDLE block at or after it.
+
+The epoch is 2 bits wide, so a receiver counts it on along each lane. The
+key (epoch and label) of a crossing or event in the lane order, or of an IDLE
+block whose released valid bit is set, is never before the key that the same
+lane sent last, except where the released-through crossing steps back after a
+change of mode (see `Events on the lanes`_). It is also fewer than four epoch
+steps after that key, except across a restart mark (see `Restart marks`_). A
+receiver therefore counts the epoch on by the step of 0 to 3 that the new
+epoch gives. A lane that starts, locks again or turns from events back to
+crossings is counted on from the newest key of the other lanes, as lying
+between one epoch step behind it and two ahead.
+
+The bound of four epoch steps follows from the sort window while the lanes
+carry the load. A lane that holds a large crossing stops the sorter stream
+behind it, and the crossings that waited are then sent back to back, faster
+than they were released. The framer does not bound the epoch steps between two
+keys on one lane in that case, other than by a restart after a dropped run. In
+``framer_restart_drop``, where a crossing of 300 packets holds the stream for
+many sort windows of the testbench (16 crossings) while ECRs step the epoch
+every 6 crossings, keys in a row on one lane stayed at most 2 epoch steps
+apart outside the restart (``make test TESTS=framer_restart_drop``, seeds 1 to
+5).
+
+Restart marks
+-------------
+
+When the framer drops a crossing or an event of the lane order, or cannot
+label the released-through crossing, after a crossing, event or
+released-through crossing that it could label, it has dropped a run (see
+`Labels of older crossings`_), and the epoch steps within the run never reach
+the lanes. The framer then marks a restart on every lane. Late and gap
+crossings that are dropped start no restart. Once every block of the crossings
+and events before the run is in its lane queue, the lanes send their IDLE
+blocks with the restart bit set and the released valid bit clear. No further
+crossing or event is placed, and no labelled released-through crossing is
+taken, until every active lane has sent at least one such block. The restart
+bit then clears, and the released valid bit stays clear until the first
+released-through crossing after the run has been labelled.
+
+A receiver takes the first IDLE block with the restart bit on a lane, after
+any other block, as the mark of that lane. Every crossing and event that a
+lane sends before its mark comes before every one that any lane sends after
+its own mark. A receiver hands on what it holds from before the marks once
+every active lane has sent its mark, and then starts its merge again as after
+a periphery reset, counting every lane on afresh. Between two restarts every
+active lane sends a crossing, an event or an IDLE block without the restart
+bit, so that each restart gives exactly one mark on every active lane.
 
 Fill blocks
 -----------
@@ -671,10 +718,14 @@ record adds 1 to ``PER_LOST_PACKETS`` and its hits to ``PER_LOST_HITS``, and a
 dropped gap record adds its own packet and hit counts. An event whose trigger
 crossing cannot be labelled is dropped whole, and each of its records is
 counted in the same way. A released-through crossing that cannot be labelled
-leaves the IDLE blocks as they were. A record of an old time base that reaches
-the framer after the released-through crossing has entered a later time base
-is dropped and counted in this way, and so is every sorted, late or gap
-crossing before the first crossing record after a periphery reset.
+leaves the IDLE blocks as they were. A dropped crossing or event of the lane
+order, or a released-through crossing that cannot be labelled, can open a
+restart (see `Restart marks`_), except the released-through crossing that a bx
+reset names before the first boundary of its time base. A record of an old
+time base that reaches the framer after the released-through crossing has
+entered a later time base is dropped and counted in this way, and so is every
+sorted, late or gap crossing before the first crossing record after a
+periphery reset.
 
 When the lanes cannot carry the load, the sorter stream stalls and the
 released-through crossing falls behind now. The history covers that lag as
@@ -682,7 +733,8 @@ long as the lag spans at most 16 boundaries and less than 4,096 crossings. With
 the largest number of epoch steps that the sort window of 512 crossings
 allows, that is at least 2,048 crossings. A longer lag makes the framer drop
 and count the records of the oldest crossings, and no record leaves with a
-wrong label or epoch.
+wrong label or epoch. The lanes then carry a restart mark between the
+crossings before the run and those after it.
 
 Lane states
 -----------

@@ -252,9 +252,12 @@ Weaknesses found by reasoning
 - A gap record whose first loss is newer than the periphery's latest
   crossing record would be dropped and counted by the framer. It was not seen
   in the tests.
-- After a run of dropped crossings the 2-bit epoch can alias, so receivers
-  cannot order across it. The testbench's lane merge orders labels within
-  half the label range only.
+- After a stall of the sorter stream that drops no crossing, the framer does
+  not bound the epoch steps between two keys in a row on one lane, as the
+  interface states, and a receiver's count on that lane slips if they are
+  four or more steps apart. This was found by reasoning. Every framer unit
+  test checks the bound against the crossings sent, and the largest step
+  seen is 2, in ``framer_restart_drop``.
 - The trigger matcher keeps its own count of restart records rather than the
   records' time-base number, so after four or more bx resets while the sorter
   still drains (beyond the specified horizon) it can take an old entry for a
@@ -353,15 +356,11 @@ Weaknesses found by reasoning
   that choice. With the assignment removed from a copy of the RTL it still
   passes, because its two groups complete in different crossings. Only
   ``superpixel_both_timeout``, which fails, completes them together.
-- The testbench's lane merge takes a lane's newest IDLE block when one has
-  arrived since the lane's last crossing, and otherwise still compares with
-  the lane's older released label. A lane that sends crossings back to back
-  with no IDLE block for four epoch steps could clear a candidate wrongly. It
-  needs a lane saturated for about a sort window. ``framer_restart_drop``
-  produces it: a crossing of 300 packets holds its lane for over 100
-  crossings while ECRs step the epoch every 6 crossings, and the merge then
-  hands on crossings out of order (seeds 1, 3, 4 and 5 of the first five in
-  the simulator). Whether the framer or only the testbench's merge is at
-  fault was not investigated, so that test matches the received crossings
-  against those sent in any order and checks the balance of hits and
-  counted losses alone.
+- The testbench's lane merge starts a lane that starts, locks again or turns
+  from events back to crossings from the newest key of the merge, taking it
+  to lie between one epoch step behind and two ahead, as the interface
+  states. No test checks that the framer keeps to that range. The framer
+  testbench matches the key of an IDLE block to the newest release with that
+  key, so a key that repeated within the few releases still in the framer
+  would be matched to the wrong one. That needs four epoch steps within those
+  releases.
