@@ -258,6 +258,14 @@ Weaknesses found by reasoning
   four or more steps apart. This was found by reasoning. Every framer unit
   test checks the bound against the crossings sent, and the largest step
   seen is 2, in ``framer_restart_drop``.
+- The framer opens a restart with a release that it cannot label ahead of a
+  crossing start in the same stage, and holds the start. No test reaches
+  that case. It needs a crossing that was labelled at its start and whose
+  own release can no longer be labelled, followed at once by a crossing that
+  can. ``framer_restart_drop`` and ``framer_restart_drop_close`` open their
+  restarts with a release that rides with a record inside the large crossing,
+  and ``framer_overload_loss_lane1`` with such releases and with dropped
+  crossings.
 - The trigger matcher keeps its own count of restart records rather than the
   records' time-base number, so after four or more bx resets while the sorter
   still drains (beyond the specified horizon) it can take an old entry for a

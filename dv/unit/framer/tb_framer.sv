@@ -49,6 +49,9 @@ module tb_framer;
   int    big_event_percent;
   int    light_after;
   bit    horizon_test;
+  // the released-through crossing changes with the next crossing's first
+  // record, as the sorter drives it when crossings follow back to back
+  bit    release_with_next;
   int    events_from;
   int    events_to;
   int    restart_at;
@@ -761,7 +764,7 @@ module tb_framer;
       released       <= oq_time_t'(xing_time[n]);
       released_valid <= 1'b1;
       note_release(n, xing_epoch[n], xing_label[n]);
-      @(negedge clk);
+      if (!release_with_next) @(negedge clk);
     end
   endtask
 
@@ -1084,6 +1087,7 @@ module tb_framer;
     big_event_percent = 0;
     light_after       = -1;
     horizon_test      = 1'b0;
+    release_with_next = 1'b0;
     events_from       = -1;
     events_to         = -1;
     bcr_at.delete();
@@ -1266,7 +1270,7 @@ module tb_framer;
       // counted. The run and the backlog after it span more epoch steps than
       // a receiver can order, so only the crossings before the run and those
       // after the catch-up are merged in order.
-      "restart_drop": begin
+      "restart_drop", "restart_drop_close": begin
         crossings    = 700;
         mean_packets = 2;
         big_at       = 197;
@@ -1275,6 +1279,7 @@ module tb_framer;
         bcr_at       = '{100};
         for (int n = 206; n <= 320; n += 6) ecr_at.push_back(n);
         allow_loss   = 1'b1;
+        release_with_next = (scenario == "restart_drop_close");
       end
       default: begin
         $fatal(1, "unknown scenario %s", scenario);
@@ -1469,7 +1474,7 @@ module tb_framer;
         $display("lane 1: disabled %0d times in training, resumed training %0d times, active %0d times",
                  retrain_pulses, resumed_training, resumed_active);
       end
-      "restart_drop": begin
+      "restart_drop", "restart_drop_close": begin
         if (skipped_crossings == 0) fail("no crossing of the old time base was dropped");
         for (int i = 0; i < N_LANES; i++) begin
           if (rx[i].restarts == 0) fail($sformatf("lane %0d sent no restart mark after the dropped run", i));
