@@ -90,8 +90,6 @@ package oq_lane_pkg;
     longint      index;
     // position in the sending order, set by the testbench that sent it
     int          sent = -1;
-    // position of the released-through crossing last named on the lane
-    int          released_sent = -1;
     // epoch counted in steps by the lane merge, the merge's generation, and
     // the restart marks the lane had sent before the crossing
     int          epoch_steps;

@@ -562,6 +562,9 @@ module tb_top;
       if (not_due > 0) begin
         $display("scoreboard: %0d hits after crossing %0d not yet due, left unchecked", not_due, due);
       end
+      for (int l = 0; l < N_LANES; l++) begin
+        if (rx[l].restarts != 0) $display("lane %0d: %0d restart marks", l, rx[l].restarts);
+      end
       final_checked = 1;
       final_not_due = not_due;
       return scoreboard.errors + harness_errors;

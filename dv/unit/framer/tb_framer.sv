@@ -887,18 +887,30 @@ module tb_framer;
     lane_order_errors++;
   endfunction
 
-  // Crossings closed on the lane are stamped with the released-through
-  // crossing named before them, and a new idle key is found among the
-  // releases driven since the lane's previous one
+  // A lane carries its crossings and events in sending order as they close,
+  // each after the released-through crossing its idle blocks named before
+  // it. A new idle key is then found among the releases driven since the
+  // lane's previous one.
   function automatic void follow_lane(int lane);
+    oq_rx_crossing got;
     int at;
+    int sent;
     while (lane_done[lane] < rx[lane].done.size()) begin
-      rx[lane].done[lane_done[lane]].released_sent = lane_release_sent[lane];
-      if (!rx[lane].done[lane_done[lane]].late && !rx[lane].done[lane_done[lane]].gap) begin
-        check_key_steps(lane, sent_of(rx[lane].done[lane_done[lane]]),
-                        rx[lane].done[lane_done[lane]].restarts, "crossing");
-      end
+      got = rx[lane].done[lane_done[lane]];
       lane_done[lane]++;
+      if (got.late || got.gap) continue;
+      sent = sent_of(got);
+      check_key_steps(lane, sent, got.restarts, "crossing");
+      if (sent < 0) continue;
+      if (sent <= lane_last_sent[lane]) begin
+        lane_order_error($sformatf("lane %0d: crossing sent %0d after crossing sent %0d: %s", lane,
+                                   sent, lane_last_sent[lane], got.sprint()));
+      end
+      if (sent <= lane_release_sent[lane]) begin
+        lane_order_error($sformatf("lane %0d: crossing sent %0d after an idle block named crossing %0d: %s",
+                                   lane, sent, lane_release_sent[lane], got.sprint()));
+      end
+      lane_last_sent[lane] = sent;
     end
     if (rx[lane].released_valid == 0) return;
     if (lane_release_valid[lane] && rx[lane].released_epoch == lane_release_epoch[lane] &&
@@ -924,20 +936,6 @@ module tb_framer;
     lane_release_at[lane]   = at;
     lane_release_sent[lane] = release_order[at].sent;
     check_key_steps(lane, lane_release_sent[lane], rx[lane].restarts, "idle key");
-  endfunction
-
-  // A lane carries its crossings and events in sending order, each after the
-  // released-through crossing its idle blocks named before it
-  function automatic void check_lane_order(oq_rx_crossing got, oq_rx_crossing want);
-    if (want.sent <= lane_last_sent[got.lane]) begin
-      lane_order_error($sformatf("lane %0d: crossing sent %0d after crossing sent %0d: %s", got.lane,
-                                 want.sent, lane_last_sent[got.lane], got.sprint()));
-    end
-    if (want.sent <= got.released_sent) begin
-      lane_order_error($sformatf("lane %0d: crossing sent %0d after an idle block named crossing %0d: %s",
-                                 got.lane, want.sent, got.released_sent, got.sprint()));
-    end
-    lane_last_sent[got.lane] = want.sent;
   endfunction
 
   function automatic void check_merged();
@@ -988,8 +986,6 @@ module tb_framer;
                          expected[next].sprint()));
           foreach (got.packets[i]) $display("  got  %s", got.packets[i].sprint());
           foreach (expected[next].packets[i]) $display("  want %s", expected[next].packets[i].sprint());
-        end else begin
-          check_lane_order(got, expected[next]);
         end
         expected.delete(next);
         checked_normal++;
