@@ -578,7 +578,7 @@ keys on one lane in that case, other than by a restart after a dropped run. In
 many sort windows of the testbench (16 crossings) while ECRs step the epoch
 every 6 crossings, keys in a row on one lane stayed at most 2 epoch steps
 apart outside the restart (``make test TESTS=framer_restart_drop``, seeds 1 to
-5).
+10).
 
 Restart marks
 -------------

@@ -256,8 +256,9 @@ Weaknesses found by reasoning
   not bound the epoch steps between two keys in a row on one lane, as the
   interface states, and a receiver's count on that lane slips if they are
   four or more steps apart. This was found by reasoning. Every framer unit
-  test checks the bound against the crossings sent, and the largest step
-  seen is 2, in ``framer_restart_drop``.
+  test checks the bound against the crossings sent. The largest step seen
+  is 3, on one lane of ``framer_restart_drop_close`` (seeds 1 to 10), and 2
+  in ``framer_restart_drop`` (seeds 1 to 10).
 - The framer opens a restart with a release that it cannot label ahead of a
   crossing start in the same stage, and holds the start. No test reaches
   that case. It needs a crossing that was labelled at its start and whose
