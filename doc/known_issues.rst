@@ -259,14 +259,17 @@ Weaknesses found by reasoning
   test checks the bound against the crossings sent. The largest step seen
   is 3, on one lane of ``framer_restart_drop_close`` (seeds 1 to 10), and 2
   in ``framer_restart_drop`` (seeds 1 to 10).
-- The framer opens a restart with a release that it cannot label ahead of a
-  crossing start in the same stage, and holds the start. No test reaches
-  that case. It needs a crossing that was labelled at its start and whose
-  own release can no longer be labelled, followed at once by a crossing that
-  can. ``framer_restart_drop`` and ``framer_restart_drop_close`` open their
-  restarts with a release that rides with a record inside the large crossing,
-  and ``framer_overload_loss_lane1`` with such releases and with dropped
-  crossings.
+- Two paths of the framer's restart are not reached by a test. One opens a
+  restart with a release that cannot be labelled ahead of a crossing start
+  in the same stage, and needs a crossing that was labelled at its start,
+  whose own release can no longer be labelled, followed at once by a
+  crossing that can. The other holds a restart back until every active lane
+  has sent a block since the previous restart. Neither occurred in
+  ``framer_restart_drop``, ``framer_restart_drop_close`` or
+  ``framer_overload_loss_lane1``, the unit tests that open restarts, as
+  counted in a copy of the RTL. Their restarts open with a release that
+  rides with a record of an open crossing, with a release alone, or with a
+  dropped crossing.
 - The trigger matcher keeps its own count of restart records rather than the
   records' time-base number, so after four or more bx resets while the sorter
   still drains (beyond the specified horizon) it can take an old entry for a
