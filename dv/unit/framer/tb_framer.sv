@@ -1263,9 +1263,8 @@ module tb_framer;
       // ECRs of the new time base fill the label history while a large
       // crossing of the old base holds the stream, so the old base's last
       // boundary is dropped and the crossings behind it are dropped and
-      // counted. The run and the backlog after it span more epoch steps than
-      // a receiver can order, so only the crossings before the run and those
-      // after the catch-up are merged in order.
+      // counted. The framer marks a restart on every lane after the run, and
+      // every crossing kept is merged in order.
       "restart_drop", "restart_drop_close": begin
         crossings    = 700;
         mean_packets = 2;
@@ -1274,7 +1273,7 @@ module tb_framer;
         restart_at   = 200;
         bcr_at       = '{100};
         for (int n = 206; n <= 320; n += 6) ecr_at.push_back(n);
-        allow_loss   = 1'b1;
+        allow_loss        = 1'b1;
         release_with_next = (scenario == "restart_drop_close");
       end
       default: begin
