@@ -21,6 +21,14 @@ on it.
   in the crossing in which the other slot is granted, so that a waiting and
   a new group open both slots at once, and a spurious bit in each of them.
   Either the completion of two timed-out slots or that rule must change.
+- Under Verilator (``make test SIM=verilator``) ``top_bx_reset_peak_m32``
+  fails on seeds 5, 6 and 8 of its eight, at the first periphery clock edge
+  (13 ns). Seed 5 stops on ``a_flushed_only_at_restart`` of the request FIFO
+  of the upset access path (flush count 3 beyond the depth), and seeds 6 and
+  8 on ``a_total_sum`` of ``oq_seu_bx_bank`` (total 0 against its column
+  sum). Both read state that Verilator starts at random. The same seeds fail
+  alike on the tree before the framer's restart marks, and the cause was not
+  investigated. The simulator passes all eight seeds.
 
 
 Missed targets
