@@ -7,7 +7,8 @@ Known issues
 Failing tests
 =============
 
-Two tests of ``make test`` fail. A failing test stays in the suite and is
+Two tests of ``make test`` fail, and a third fails in Verilator on seeds
+that ``make test`` does not run. A failing test stays in the suite and is
 listed here, and ``make test`` reports it as a known issue without failing
 on it.
 
@@ -31,6 +32,14 @@ on it.
   bx reset, so a group of the old time base still in flight can be counted
   after the clear and then reach the sorter late. Whether the counters or
   the test's expectation is at fault has not been traced.
+- Under Verilator (``make test SIM=verilator``) ``top_bx_reset_peak_m32``
+  fails on seeds 5, 6 and 8 of its eight, at the first periphery clock edge
+  (13 ns). Seed 5 stops on ``a_flushed_only_at_restart`` of the request FIFO
+  of the upset access path (flush count 3 beyond the depth), and seeds 6 and
+  8 on ``a_total_sum`` of ``oq_seu_bx_bank`` (total 0 against its column
+  sum). Both read state that Verilator starts at random. The same seeds fail
+  alike on the tree before the framer's restart marks, and the cause was not
+  investigated. The simulator passes all eight seeds.
 
 
 Missed targets
@@ -322,9 +331,24 @@ Weaknesses found by reasoning
 - A gap record whose first loss is newer than the periphery's latest
   crossing record would be dropped and counted by the framer. It was not seen
   in the tests.
-- After a run of dropped crossings the 2-bit epoch can alias, so receivers
-  cannot order across it. The testbench's lane merge orders labels within
-  half the label range only.
+- After a stall of the sorter stream that drops no crossing, the framer does
+  not bound the epoch steps between two keys in a row on one lane, as the
+  interface states, and a receiver's count on that lane slips if they are
+  four or more steps apart. This was found by reasoning. Every framer unit
+  test checks the bound against the crossings sent. The largest step seen
+  is 3, on one lane of ``framer_restart_drop_close`` (seeds 1 to 10), and 2
+  in ``framer_restart_drop`` (seeds 1 to 10).
+- Two paths of the framer's restart are not reached by a test. One opens a
+  restart with a release that cannot be labelled ahead of a crossing start
+  in the same stage, and needs a crossing that was labelled at its start,
+  whose own release can no longer be labelled, followed at once by a
+  crossing that can. The other holds a restart back until every active lane
+  has sent a block since the previous restart. Neither occurred in
+  ``framer_restart_drop``, ``framer_restart_drop_close`` or
+  ``framer_overload_loss_lane1``, the unit tests that open restarts, as
+  counted in a copy of the RTL. Their restarts open with a release that
+  rides with a record of an open crossing, with a release alone, or with a
+  dropped crossing.
 - The trigger matcher keeps its own count of restart records rather than the
   records' time-base number, so after four or more bx resets while the sorter
   still drains (beyond the specified horizon) it can take an old entry for a
@@ -419,15 +443,11 @@ Weaknesses found by reasoning
   verification-only module, ``oq_assert_start``, whose flop starts from an
   initial value. It is outside synthesis, and the only place that relies on
   an initial value.
-- The testbench's lane merge takes a lane's newest IDLE block when one has
-  arrived since the lane's last crossing, and otherwise still compares with
-  the lane's older released label. A lane that sends crossings back to back
-  with no IDLE block for four epoch steps could clear a candidate wrongly. It
-  needs a lane saturated for about a sort window. ``framer_restart_drop``
-  produces it: a crossing of 300 packets holds its lane for over 100
-  crossings while ECRs step the epoch every 6 crossings, and the merge then
-  hands on crossings out of order (seeds 1, 3, 4 and 5 of the first five in
-  the simulator). Whether the framer or only the testbench's merge is at
-  fault was not investigated, so that test matches the received crossings
-  against those sent in any order and checks the balance of hits and
-  counted losses alone.
+- The testbench's lane merge starts a lane that starts, locks again or turns
+  from events back to crossings from the newest key of the merge, taking it
+  to lie between one epoch step behind and two ahead, as the interface
+  states. No test checks that the framer keeps to that range. The framer
+  testbench matches the key of an IDLE block to the newest release with that
+  key, so a key that repeated within the few releases still in the framer
+  would be matched to the wrong one. That needs four epoch steps within those
+  releases.
