@@ -105,9 +105,12 @@ lint-%: FORCE
 TESTS :=
 include $(wildcard dv/unit/*/test.mk dv/top/*.mk)
 
-# make coverage builds every model with coverage and its cover groups
+# make coverage builds every model with coverage and its cover groups. Its
+# models of oq_top have no hierarchical block, because Verilator 5.052 links
+# none into the 32 x 32 model and keeps a whole oq_column in it instead.
 ifneq ($(COVER),)
 VERILATOR_OPTIONS += --coverage-line --coverage-user
+VERILATOR_HIER    :=
 $(foreach test,$(TESTS),$(eval $(test)_FILES += dv/cover/cover.f))
 endif
 
@@ -428,47 +431,74 @@ mutants:
 
 # Line, branch and cover-group coverage of the shipped RTL, from the unit
 # tests and the 32 x 32 top-level tests, each run in Verilator from a model
-# built with coverage and with the cover groups of dv/cover bound in. The
-# simulator runs these tests in make test and keeps no Verilator model, so
-# these models are compiled once per testbench and build for this step alone.
-# The full-size builds take the same RTL files at larger parameters and are
-# not rebuilt for coverage.
+# built with coverage and with the cover groups of dv/cover bound in. make
+# test runs these testbenches in the simulator, and its own Verilator models
+# are those of the full-size builds, so no run of make test can serve here and
+# each testbench's coverage model is compiled once for this step. The
+# full-size builds take the same RTL files at larger parameters, and their
+# code is reached at 32 x 32 and in the unit tests, so no full-size model is
+# built with coverage.
 #
 # COVER_SKIP leaves out tests for run time alone. top_registers_100k and
 # top_matrix_config are the two longest runs of the 32 x 32 build (1,400 to
 # 1,500 s each in Verilator), and slowctrl also runs the I2C rates and the
 # configuration read-back that they reach. top_upset and top_counter_resets
-# need a second model of oq_top without a hierarchical block, for their
-# upset probes.
+# need a second model of oq_top, with upset probes bound into every
+# triplicated register.
+#
+# The unit tests run every seed. The 32 x 32 top-level tests take 15 to 200 s
+# of CPU per seed in Verilator, so they run their first COVER_TOP_SEEDS seeds,
+# and the tests of COVER_ALL_SEEDS every seed.
 COVER_BUILD     ?= $(BUILD)/coverage
 COVER_LINES     ?= 90
 COVER_BRANCHES  ?= 90
 COVER_EXCLUDED  ?= dv/cover/exclusions.tsv
 COVER_SHIPPED   ?= rtl/*/*.sv
 COVER_SKIP      ?= top_registers_100k top_matrix_config top_upset top_counter_resets
+COVER_TOP_SEEDS ?= 1
+COVER_ALL_SEEDS ?=
 COVER_TESTS     ?= $(filter-out $(COVER_SKIP),$(foreach test,$(TESTS), \
                      $(if $(call full_size,$(test)),,$(test))))
-COVER_RUNS       = $(foreach test,$(COVER_TESTS),$(addprefix $(test):,$($(test)_SEEDS)))
+COVER_TOP        = $(foreach test,$(COVER_TESTS),$(if $(filter oq_top,$($(test)_DUT)),$(test)))
+COVER_UNITS      = $(filter-out $(COVER_TOP),$(COVER_TESTS))
+cover_seeds      = $(if $(filter $(1),$(filter-out $(COVER_ALL_SEEDS),$(COVER_TOP))), \
+                     $(wordlist 1,$(COVER_TOP_SEEDS),$($(1)_SEEDS)),$($(1)_SEEDS))
+cover_runs       = $(foreach test,$(1),$(addprefix $(test):,$(call cover_seeds,$(test))))
+cover_files      = $(foreach run,$(call cover_runs,$(1)),$(COVER_BUILD)/test/$(subst :,/,$(run))/result)
+COVER_RUNS       = $(call cover_runs,$(COVER_TOP) $(COVER_UNITS))
 
-# Coverage makes the constructors of a model large, and they run once, so
-# they are compiled without optimization
+# The run-time library and the constructors of a model run little, so they
+# are compiled without optimization
+COVER_OPT ?= -O1
 ifneq ($(COVER),)
 VERILATOR_COMPILE = verilator --binary $(VERILATOR_FLAGS) -j $(VERILATOR_JOBS) \
-                    -MAKEFLAGS OPT_FAST=$(VERILATOR_OPT) -MAKEFLAGS OPT_SLOW=-O0
+                    -MAKEFLAGS OPT_FAST=$(COVER_OPT) -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GLOBAL=-O0
 endif
 
-# The tests' own verdicts stay with make test, and a run that failed leaves
-# its coverage out and fails this step unless it is a listed known issue
+# The 32 x 32 model of oq_top is the longest build and its runs the longest
+# runs, so they go in a make of their own beside that of the unit tests,
+# which would otherwise build every unit model before the first top-level
+# run. A run that failed leaves its coverage out and fails this step unless
+# it is a listed known issue. CPU time counts every process of the step.
 coverage:
 	@start=$$SECONDS; rm -rf $(COVER_BUILD); mkdir -p $(COVER_BUILD); \
-	$(MAKE) test SIM=verilator COVER=1 BUILD=$(COVER_BUILD) TESTS="$(COVER_TESTS)" \
-	  > $(COVER_BUILD).log 2>&1 || echo "make test in coverage failed, see $(COVER_BUILD).log"; \
-	tail -3 $(COVER_BUILD).log; \
+	for part in top units; do \
+	  case $$part in top) files="$(call cover_files,$(COVER_TOP))";; *) files="$(call cover_files,$(COVER_UNITS))";; esac; \
+	  test -z "$$files" || $(MAKE) SIM=verilator COVER=1 BUILD=$(COVER_BUILD) $$files > $(COVER_BUILD)/$$part.log 2>&1 \
+	    || echo "make coverage: a model or run of the $$part part failed, see $(COVER_BUILD)/$$part.log" & \
+	done; wait; \
+	cat $(COVER_BUILD)/*.log | grep '^model ' || true; \
+	$(PYTHON) scripts/testrun.py report --build $(COVER_BUILD)/test --known "$(KNOWN_ISSUES)" $(COVER_RUNS) \
+	  > $(COVER_BUILD)/verdicts.log || status=1; \
+	tail -n 3 $(COVER_BUILD)/verdicts.log; \
 	$(PYTHON) scripts/coverage.py --build $(COVER_BUILD)/test --out $(COVER_BUILD)/report \
 	  --exclusions $(COVER_EXCLUDED) --groups dv/cover --known "$(KNOWN_ISSUES)" \
 	  $(foreach pattern,$(COVER_SHIPPED),--shipped '$(pattern)') --lines $(COVER_LINES) --branches $(COVER_BRANCHES) \
-	  $(COVER_RUNS) || status=1; \
-	echo "make coverage took $$((SECONDS - start)) s with $(JOBS) jobs"; \
+	  $(COVER_RUNS) | tee $(COVER_BUILD)/report.log || status=1; \
+	times > $(COVER_BUILD)/times.txt; \
+	cpu=$$(tail -n 1 $(COVER_BUILD)/times.txt | awk '{ total = 0; for (field = 1; field <= 2; field++) { \
+	  split($$field, part, "m"); total += part[1] * 60 + part[2] } printf "%.0f", total }'); \
+	echo "make coverage took $$((SECONDS - start)) s with $(JOBS) jobs, $$cpu s of CPU"; \
 	exit $${status:-0}
 
 # -----------------------------------------------------------------------------
