@@ -783,11 +783,12 @@ netlist-upset: $(NETLIST_TOP_COPY) FORCE
 # CI
 # -----------------------------------------------------------------------------
 
-# The tests run beside the proofs, lint, the mutants and the elaboration
-# check, whose 512 x 512 build takes a memory slot of the tests. make coverage
-# is not a step of CI yet, because it has not completed a run on this machine
-# (see the known-issues list).
-CI_BESIDE_TEST ?= formal lint mutants elab
+# The tests run beside the proofs, lint, the mutants, the elaboration check,
+# whose 512 x 512 build takes a memory slot of the tests, and coverage. The
+# proofs go first, since their longest runs take several minutes each.
+# Coverage goes last, when the test step is down to its longest runs and
+# leaves cores free.
+CI_BESIDE_TEST ?= formal lint mutants elab coverage
 CI_AFTER_TEST  ?=
 
 # The steps of CI_BESIDE_TEST start with the tests, dealt in turn onto

@@ -22,6 +22,15 @@ on it.
   a new group open both slots at once, and a spurious bit in each of them.
   Either the completion of two timed-out slots or that rule must change.
 
+- Three seeds of ``top_bx_reset_peak_m32`` fail in Verilator. Run from the
+  coverage model with every seed, seeds 5, 6 and 8 stop at 13 ns, within
+  the first clock edges, on assertions that read the random start state:
+  ``a_flushed_only_at_restart`` of the counter bank's request FIFO
+  (``oq_cdc_fifo``, seed 5) and ``a_total_sum`` of ``oq_seu_bx_bank``
+  (seeds 6 and 8). Neither is held off at the first edges by
+  ``oq_assert_start``.
+  The seeds pass in the simulator, and ``make coverage`` runs only the
+  first seed of the test, so no step fails on them.
 
 Missed targets
 ==============
@@ -186,6 +195,12 @@ Features not built yet
   calls itself through the folder's makefile until it stops with "re-entered
   17 levels deep", and the runs become build errors. CI builds into an empty
   folder. Removing the model's folder under ``build/model`` first avoids it.
+- The 32 x 32 Verilator model of ``oq_top`` does not use its hierarchical
+  block. Verilator 5.052 builds the library of ``oq_column`` with eight
+  stations, but keeps a whole copy of the column in the model and links no
+  library: the coverage model's binary holds no symbol of the block, and
+  the column is 67.6 MB of the model's 91 MB of C++. ``make coverage``
+  therefore builds that model without a block.
 
 Coverage limits
 ===============
@@ -201,6 +216,10 @@ Coverage limits
   only. Registers of the periphery domain take upsets in the RTL tests
   (``top_upset``) but not in the netlist. The random start of the netlist
   tests reaches every flop, while the RAM macro models start unknown.
+- The unit tests run every seed in ``make coverage``, and the 32 x 32
+  top-level tests their first seed only (``COVER_TOP_SEEDS``). Their other
+  seeds, run once by hand from the same model, added nine points of the RTL
+  that the first seeds missed.
 - Verilator places line points on procedural statements and branch points
   on ``if``, ``case`` and the conditional operator. A continuous assignment
   without a conditional operator has no point, so it is not measured.
