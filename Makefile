@@ -106,12 +106,16 @@ TESTS :=
 include $(wildcard dv/unit/*/test.mk dv/top/*.mk)
 
 # make coverage builds every model with coverage and its cover groups. Its
-# models of oq_top have no hierarchical block, because Verilator 5.052 links
-# none into the 32 x 32 model and keeps a whole oq_column in it instead.
+# 32 x 32 model of oq_top takes every column from a library built without
+# coverage, as the full-size models do, so the column's code is measured in
+# its unit tests alone. A hierarchical block cannot serve, because Verilator
+# 5.052 links none into the 32 x 32 model and keeps a whole oq_column in it
+# instead. The cover groups bound into the column stay out of that model.
+COVER_FLAGS := --coverage-line --coverage-user
 ifneq ($(COVER),)
-VERILATOR_OPTIONS += --coverage-line --coverage-user
+VERILATOR_OPTIONS += $(COVER_FLAGS)
 VERILATOR_HIER    :=
-$(foreach test,$(TESTS),$(eval $(test)_FILES += dv/cover/cover.f))
+$(foreach test,$(TESTS),$(eval $(test)_FILES += $(if $(filter oq_top,$($(test)_DUT)),dv/cover/cover_top.f,dv/cover/cover.f)))
 endif
 
 SIM              ?=
@@ -122,6 +126,7 @@ run_seed   = $(word 2,$(subst /, ,$(1)))
 test_files = $(foreach file,$(1),$(if $(filter %.f,$(file)),-f $(file),$(file)))
 test_build = $(or $($(1)_BUILD),default)
 full_size  = $(and $(filter oq_top,$($(1)_DUT)),$(filter-out m32,$(call test_build,$(1))))
+column_top = $(or $(call full_size,$(1)),$(and $(COVER),$(filter oq_top,$($(1)_DUT))))
 test_sim   = $(or $(SIM),$($(1)_SIM),$(if $(and $(call full_size,$(1)), \
                $(filter $(call test_build,$(1)),$(VERILATOR_BUILDS))),verilator),simulator)
 
@@ -210,15 +215,15 @@ column_key       = $(call build_define,$(1),OQ_N_ROWS)x$(call build_define,$(1),
 
 verilator_hier = $(if $(filter undefined,$(origin $(1)_VERILATOR_HIER)),$(VERILATOR_HIER),$($(1)_VERILATOR_HIER))
 
-model_flat  = $(if $(and $(filter oq_top,$($(1)_DUT)),$(if $(call verilator_hier,$(1)),,flat)),-flat)
+model_flat  = $(if $(and $(filter oq_top,$($(1)_DUT)),$(if $(or $(call column_top,$(1)),$(call verilator_hier,$(1))),,flat)),-flat)
 model_name  = $($(1)_TOP)-$(call test_build,$(1))-$(subst $(eval) ,.,$(basename $(notdir $($(1)_FILES))))$(call model_flat,$(1))
 model_dir   = $(BUILD)/model/$(call model_name,$(1))
-model_opt   = $(if $(filter $(call test_build,$(1)),$(MODEL_OPT_BUILDS)),$(MODEL_OPT),-O0)
+model_opt   = $(if $(COVER),$(COVER_TOP_OPT),$(if $(filter $(call test_build,$(1)),$(MODEL_OPT_BUILDS)),$(MODEL_OPT),-O0))
 column_dir  = $(BUILD)/model/column-$(call column_key,$(call test_build,$(1)))
 
 # $(call column_library,BUILD,DIR): steps of the column library
 column_library = \
-  verilator --cc $(VERILATOR_FLAGS) $(COLUMN_FLAGS) --lib-create oq_column_lib --top-module oq_column \
+  verilator --cc $(filter-out $(COVER_FLAGS),$(VERILATOR_FLAGS)) $(COLUMN_FLAGS) --lib-create oq_column_lib --top-module oq_column \
     -GN_STATIONS=$(call column_stations,$(1)) -Mdir $(2) $(call design_files,$(1)) \
   --then make -C $(2) -f Voq_column.mk liboq_column_lib.a -j $(VERILATOR_JOBS) \
     OPT_FAST=$(COLUMN_OPT) OPT_SLOW=$(SLOW_OPT)
@@ -243,10 +248,10 @@ flat_model = \
     -Mdir $(2) -o sim -f rtl/builds/$(call test_build,$(1)).f \
     $(call test_files,$($(1)_FILES)) --top-module $($(1)_TOP)
 
-model_steps = $(if $(call full_size,$(1)), \
+model_steps = $(if $(call column_top,$(1)), \
                 $(call column_model,$(1),$(2),$(call column_dir,$(1)),$(call column_stations,$(call test_build,$(1)))), \
                 $(call flat_model,$(1),$(2)))
-model_needs = $(if $(call full_size,$(1)),$(call column_dir,$(1))/status)
+model_needs = $(if $(call column_top,$(1)),$(call column_dir,$(1))/status)
 
 # The models of the full-size builds and their runs hold the longest chains
 # of make ci, so they run at nice 0, and simulator runs and the other models
@@ -300,7 +305,7 @@ MODELS  :=
 COLUMNS :=
 $(foreach test,$(TESTS),$(if $(filter verilator,$(call test_sim,$(test))), \
   $(if $(filter $(call model_name,$(test)),$(MODELS)),,$(eval $(call verilator_model,$(test)))) \
-  $(if $(call full_size,$(test)),$(if $(filter $(call column_dir,$(test)),$(COLUMNS)),,$(eval $(call column_rule,$(test)))))))
+  $(if $(call column_top,$(test)),$(if $(filter $(call column_dir,$(test)),$(COLUMNS)),,$(eval $(call column_rule,$(test)))))))
 
 # -----------------------------------------------------------------------------
 # Runs
@@ -435,9 +440,8 @@ mutants:
 # test runs these testbenches in the simulator, and its own Verilator models
 # are those of the full-size builds, so no run of make test can serve here and
 # each testbench's coverage model is compiled once for this step. The
-# full-size builds take the same RTL files at larger parameters, and their
-# code is reached at 32 x 32 and in the unit tests, so no full-size model is
-# built with coverage.
+# full-size builds take the same RTL files at larger parameters and are not
+# built with coverage, so code that only they reach counts as a hole.
 #
 # COVER_SKIP leaves out tests for run time alone. top_registers_100k and
 # top_matrix_config are the two longest runs of the 32 x 32 build (1,400 to
@@ -468,17 +472,21 @@ cover_files      = $(foreach run,$(call cover_runs,$(1)),$(COVER_BUILD)/test/$(s
 COVER_RUNS       = $(call cover_runs,$(COVER_TOP) $(COVER_UNITS))
 
 # The run-time library and the constructors of a model run little, so they
-# are compiled without optimization
-COVER_OPT ?= -O1
+# are compiled without optimization. So are the unit models whole, whose
+# runs took 0.3 to 0.6 s of CPU each at -O1, while their compiles took 30 to
+# 450 s. Without optimization the model of cdc_fifo took 55 s of CPU instead
+# of 74 s. The top-level runs take minutes, so that model is compiled at
+# COVER_TOP_OPT.
+COVER_OPT     ?= -O0
+COVER_TOP_OPT ?= -O1
 ifneq ($(COVER),)
 VERILATOR_COMPILE = verilator --binary $(VERILATOR_FLAGS) -j $(VERILATOR_JOBS) \
                     -MAKEFLAGS OPT_FAST=$(COVER_OPT) -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GLOBAL=-O0
 endif
 
-# The 32 x 32 model of oq_top is the longest build and its runs the longest
-# runs, so they go in a make of their own beside that of the unit tests,
-# which would otherwise build every unit model before the first top-level
-# run. A run that failed leaves its coverage out and fails this step unless
+# The runs of the 32 x 32 model of oq_top are the longest, so that model and
+# its runs go in a make of their own beside that of the unit tests, which
+# would otherwise build every unit model before the first top-level run. A run that failed leaves its coverage out and fails this step unless
 # it is a listed known issue. CPU time counts every process of the step.
 coverage:
 	@start=$$SECONDS; rm -rf $(COVER_BUILD); mkdir -p $(COVER_BUILD); \
@@ -498,7 +506,7 @@ coverage:
 	times > $(COVER_BUILD)/times.txt; \
 	cpu=$$(tail -n 1 $(COVER_BUILD)/times.txt | awk '{ total = 0; for (field = 1; field <= 2; field++) { \
 	  split($$field, part, "m"); total += part[1] * 60 + part[2] } printf "%.0f", total }'); \
-	echo "make coverage took $$((SECONDS - start)) s with $(JOBS) jobs, $$cpu s of CPU"; \
+	echo "make coverage took $$((SECONDS - start)) s and $$cpu s of CPU"; \
 	exit $${status:-0}
 
 # -----------------------------------------------------------------------------
@@ -783,18 +791,18 @@ netlist-upset: $(NETLIST_TOP_COPY) FORCE
 # CI
 # -----------------------------------------------------------------------------
 
-# The tests run beside the proofs, lint, the mutants, the elaboration check,
-# whose 512 x 512 build takes a memory slot of the tests, and coverage. The
-# proofs go first, since their longest runs take several minutes each.
-# Coverage goes last, when the test step is down to its longest runs and
-# leaves cores free.
-CI_BESIDE_TEST ?= formal lint mutants elab coverage
+# The tests run beside the proofs, lint, coverage, the mutants and the
+# elaboration check, whose 512 x 512 build takes a memory slot of the tests.
+# The proofs and coverage go first, since the longest proofs take several
+# minutes each and the 32 x 32 runs of coverage form the longest chain of the
+# steps.
+CI_BESIDE_TEST ?= formal lint coverage mutants elab
 CI_AFTER_TEST  ?=
 
 # The steps of CI_BESIDE_TEST start with the tests, dealt in turn onto
 # CI_LANES lanes, each of which runs its steps in the order of the list. With
-# two lanes lint and the elaboration check share one, so that their 512 x 512
-# runs (2 and 8 GB) never meet. The steps run at CI_NICE, below the models
+# three lanes lint and the elaboration check share one, so that their
+# 512 x 512 runs (2 and 8 GB) never meet. The steps run at CI_NICE, below the models
 # and runs of the full-size builds, whose chains are the longest, but above
 # the simulator runs of the tests, because the longest proof (about 530 s)
 # and the mutants after it form a chain of their own. They run with
@@ -802,7 +810,7 @@ CI_AFTER_TEST  ?=
 # JOBS, to leave memory to the model builds and runs. Lint of the 512 x 512
 # build took 2.1 GB and of the others 0.6 to 0.7 GB. Each step writes its own
 # log, printed when all have ended.
-CI_LANES     ?= 2
+CI_LANES     ?= 3
 CI_NICE      ?= 5
 CI_STEP_JOBS ?= 4
 

@@ -198,9 +198,10 @@ Features not built yet
 - The 32 x 32 Verilator model of ``oq_top`` does not use its hierarchical
   block. Verilator 5.052 builds the library of ``oq_column`` with eight
   stations, but keeps a whole copy of the column in the model and links no
-  library: the coverage model's binary holds no symbol of the block, and
-  the column is 67.6 MB of the model's 91 MB of C++. ``make coverage``
-  therefore builds that model without a block.
+  library. A coverage model built that way held no symbol of the block, and
+  the column made 67.6 MB of its 91 MB of C++. ``make coverage`` therefore
+  takes the columns of that model from a column library, as the full-size
+  models do.
 
 Coverage limits
 ===============
@@ -217,9 +218,14 @@ Coverage limits
   (``top_upset``) but not in the netlist. The random start of the netlist
   tests reaches every flop, while the RAM macro models start unknown.
 - The unit tests run every seed in ``make coverage``, and the 32 x 32
-  top-level tests their first seed only (``COVER_TOP_SEEDS``). Their other
-  seeds, run once by hand from the same model, added nine points of the RTL
-  that the first seeds missed.
+  top-level tests their first seed only (``COVER_TOP_SEEDS``), so code that
+  only their other seeds reach counts as a hole.
+- The 32 x 32 top-level model of ``make coverage`` takes its columns from a
+  library built without coverage. ``oq_column``, ``oq_superpixel``,
+  ``oq_pixel`` and ``oq_token_ring`` therefore count the hits of their unit
+  tests alone (``column``, ``column8``, ``chain`` and the super-pixel
+  tests), and so do the cover groups bound into them (``cg_superpixel_full``,
+  ``cg_column_requests``).
 - Verilator places line points on procedural statements and branch points
   on ``if``, ``case`` and the conditional operator. A continuous assignment
   without a conditional operator has no point, so it is not measured.
