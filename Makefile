@@ -218,7 +218,7 @@ verilator_hier = $(if $(filter undefined,$(origin $(1)_VERILATOR_HIER)),$(VERILA
 model_flat  = $(if $(and $(filter oq_top,$($(1)_DUT)),$(if $(or $(call column_top,$(1)),$(call verilator_hier,$(1))),,flat)),-flat)
 model_name  = $($(1)_TOP)-$(call test_build,$(1))-$(subst $(eval) ,.,$(basename $(notdir $($(1)_FILES))))$(call model_flat,$(1))
 model_dir   = $(BUILD)/model/$(call model_name,$(1))
-model_opt   = $(if $(COVER),$(COVER_TOP_OPT),$(if $(filter $(call test_build,$(1)),$(MODEL_OPT_BUILDS)),$(MODEL_OPT),-O0))
+model_opt   = $(if $(COVER),$(COVER_OPT),$(if $(filter $(call test_build,$(1)),$(MODEL_OPT_BUILDS)),$(MODEL_OPT),-O0))
 column_dir  = $(BUILD)/model/column-$(call column_key,$(call test_build,$(1)))
 
 # $(call column_library,BUILD,DIR): steps of the column library
@@ -450,9 +450,10 @@ mutants:
 # need a second model of oq_top, with upset probes bound into every
 # triplicated register.
 #
-# The unit tests run every seed. The 32 x 32 top-level tests take 15 to 200 s
-# of CPU per seed in Verilator, so they run their first COVER_TOP_SEEDS seeds,
-# and the tests of COVER_ALL_SEEDS every seed.
+# The unit tests run every seed. The 32 x 32 top-level tests took 7 to 101 s
+# of CPU per seed in Verilator, against a second or less for a unit run, so
+# they run their first COVER_TOP_SEEDS seeds, and the tests of
+# COVER_ALL_SEEDS every seed.
 COVER_BUILD     ?= $(BUILD)/coverage
 COVER_LINES     ?= 90
 COVER_BRANCHES  ?= 90
@@ -472,13 +473,11 @@ cover_files      = $(foreach run,$(call cover_runs,$(1)),$(COVER_BUILD)/test/$(s
 COVER_RUNS       = $(call cover_runs,$(COVER_TOP) $(COVER_UNITS))
 
 # The run-time library and the constructors of a model run little, so they
-# are compiled without optimization. So are the unit models whole, whose
-# runs took 0.3 to 0.6 s of CPU each at -O1, while their compiles took 30 to
-# 450 s. Without optimization the model of cdc_fifo took 55 s of CPU instead
-# of 74 s. The top-level runs take minutes, so that model is compiled at
-# COVER_TOP_OPT.
-COVER_OPT     ?= -O0
-COVER_TOP_OPT ?= -O1
+# are compiled without optimization. The rest is compiled at COVER_OPT.
+# Without optimization the model of cdc_fifo took 55 s of CPU instead of
+# 74 s, but the runs of seu and slowctrl, 30 to 62 s of CPU each at -O1,
+# would slow down, and the balance was not measured.
+COVER_OPT ?= -O1
 ifneq ($(COVER),)
 VERILATOR_COMPILE = verilator --binary $(VERILATOR_FLAGS) -j $(VERILATOR_JOBS) \
                     -MAKEFLAGS OPT_FAST=$(COVER_OPT) -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GLOBAL=-O0
