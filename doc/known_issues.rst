@@ -22,8 +22,9 @@ on it.
   a new group open both slots at once, and a spurious bit in each of them.
   Either the completion of two timed-out slots or that rule must change.
 
-- Three seeds of ``top_bx_reset_peak_m32`` fail in Verilator. Run from the
-  coverage model with every seed, seeds 5, 6 and 8 stop at 13 ns, within
+- Three seeds of ``top_bx_reset_peak_m32`` fail in Verilator. Run with
+  every seed from a 32 x 32 coverage model that held the whole column, not
+  since rerun from the present one, seeds 5, 6 and 8 stop at 13 ns, within
   the first clock edges, on assertions that read the random start state:
   ``a_flushed_only_at_restart`` of the counter bank's request FIFO
   (``oq_cdc_fifo``, seed 5) and ``a_total_sum`` of ``oq_seu_bx_bank``
@@ -72,66 +73,19 @@ Missed targets
   ``top_peak`` should end near 900 s. All steps together take about
   13,000 CPU-seconds, of which about 4,000 are estimates for the runs not
   timed, against the 14,400 that 8 cores give in half an hour. CPU time
-  rather than the schedule therefore sets the length of ``make ci``, and
-  ``make coverage`` fits beside it only if it costs about 1,500
-  CPU-seconds or less, or if CPU time is cut elsewhere. Its runs repeat the
-  stimulus of the unit and 32 x 32 runs of ``make test``, as the clean runs
-  of the mutants do. ``make coverage`` is not yet a step of ``make ci``.
-- ``make coverage`` has not completed a full run, so it has no figure, fails,
-  and is not a step of ``make ci``. On the shared machine, at load averages of 20 to 86, the unit models
-  took 30 to 453 s of CPU each (2,133 s for 22 of the 28) but up to an hour
-  of wall time, and the run was stopped before the 32 x 32 model of
-  ``oq_top`` was built. Every seed of the unit tests of those 22 models (257
-  runs, started by hand from the models rather than by ``make coverage``,
-  all passed) gave 99.85 % of lines (2,024 of 2,027) and 98.79 % of
-  branches (1,147 of 1,161) over the files they reach. The top-level tests
-  were not run, so ``oq_top`` and ``oq_periphery`` have no figure yet.
-- The unit tests that ``make coverage`` had not reached were run since with
-  seed 1 each, by ``make test SIM=verilator COVER=1`` and
-  ``scripts/coverage.py``, but not by a full ``make coverage``.
-  ``slowctrl`` and ``slowctrl_sp2x4`` each cover every line and branch of
-  ``oq_slowctrl``, ``oq_i2c_target``, ``oq_regfile`` and ``oq_cfg_master``,
-  and each hits every bin of ``cg_cfg`` and ``cg_i2c``. Their two models
-  took 1,095 s and 778 s of CPU to compile, but 67 and 53 minutes of wall
-  time on the shared machine.
-- The holes in the files of the matcher, framer, sorter and super-pixel are
-  closed, except one. Over seed 1 of their tests and of ``sorter_win64``,
-  ``sorter_win1024`` and ``sorter_store_full``, the new cases raise the
-  files these reach from 1,409 of 1,420 lines and 839 of 863 branches to
-  1,414 of 1,417 lines and 853 of 858 branches, with seven exclusions added
-  meanwhile. The rest lie in ``oq_tmr_reg``, whose load branch
-  ``slowctrl_sp2x4`` reaches. The cases and what they reach are:
+  rather than the schedule therefore sets the length of ``make ci``.
 
-  ============================ ========================================================
-  Test                         Code reached
-  ============================ ========================================================
-  ``trigger_clamp_low``,       latency and window of 0, and above 500 and 8, clamped
-  ``trigger_clamp_high``       (``oq_trigger``)
-  ``trigger_refused_restart``  refused count saturated when a restart drops triggers
-                               on top of it (``oq_trigger_queue``)
-  ``trigger_sparse``           head read in the cycle its entry is written
-                               (``oq_trigger_queue``, excluded, see `Coverage limits`_)
-  ``trigger_forget``           loss and free markers forgotten after 4,096 crossings
-                               (``oq_trigger``, ``oq_trigger_reader``)
-  ``framer_lanes_clamp``       LANES of 0 and 7 clamped (``oq_framer``), three lanes
-                               (bin ``cg_lanes.lanes.three``)
-  ``framer_lane_retrain``      lane enabled again while draining from training, into
-                               training and into active (``oq_framer_lane``)
-  ``framer_restart_drop``      old time base dropped from the label queue
-                               (``oq_label_queue``, ``drop_base``)
-  ``sorter_upset_saturate``    upset backlog saturated at 63 (``oq_sorter``)
-  ``superpixel_both_open``     both slots opened in one crossing (``oq_superpixel``)
-  ============================ ========================================================
-
-  The restart of ``oq_sorter`` with no valid now and the spill of
-  ``oq_sorter_pool`` in the cycle after a spill cannot be reached, and are
-  excluded with their reasons. The branch of ``oq_superpixel`` that holds a
-  timed-out slot for a crossing while the older one leaves is reached only
-  by ``superpixel_both_timeout``, a failing test whose coverage is left
-  out. The padding columns of the counter multiplexer (``oq_seu_per_bank``)
-  exist only on builds whose super-pixel column count is not a multiple of
-  16, which the unit tests (64 columns) are not, so by reasoning only the
-  32 x 32 top-level tests (8 columns) reach them. That was not measured.
+  ``make coverage`` is now a step of ``make ci`` and adds about 6,300
+  CPU-seconds, make and its scripts included, measured on its two parts run
+  by hand on the shared machine. Of these, 4,120 s went to the 29 unit models (the two of ``slowctrl`` 1,725 s), 561 s
+  for the 306 unit runs, 436 s for the 32 x 32 model of ``oq_top`` and its
+  column library, 1,064 s for the 34 top-level runs, and 7 s for the merge
+  and report. With the 13,000 CPU-seconds above, ``make ci`` needs about
+  19,300, which 8 cores cannot give in less than about 40 minutes. Its aim
+  of half an hour is therefore missed by more than before, though it stays
+  far below CI's limit of 120 minutes. ``make ci`` has not been run with it. Its runs
+  repeat the stimulus of the unit and 32 x 32 runs of ``make test``, as the
+  clean runs of the mutants do.
 
 - ``make pnr`` fails on ``oq_top`` (columns as macros), which misses hold at
   the fast corner (``BC``) by 30.7 ps on ``bx_clk`` and by 15.5 ps on
