@@ -56,7 +56,8 @@ Missed targets
   group. The runs now stay in the session of make. The models of the
   full-size builds start first, at nice 0, in two lanes that hold memory
   slots, the code that runs once is compiled without optimization, and the
-  steps beside the tests start at once in two lanes.
+  steps beside the tests start at once in three lanes, coverage in one of
+  its own.
 
   Single runs, each timed alone at 2 or 3 jobs on the shared machine, took
   these CPU times: 2,409 s for the 352 simulator runs (the longest,
