@@ -184,6 +184,11 @@ Coverage limits
 - Verilator places line points on procedural statements and branch points
   on ``if``, ``case`` and the conditional operator. A continuous assignment
   without a conditional operator has no point, so it is not measured.
+  A point also exists only in the models that elaborate its code, so code
+  that no model of ``make coverage`` elaborates, such as a generate branch
+  of another build, is not counted as a hole. Merged without the runs of
+  ``slowctrl``, for example, the same runs gave 1,950 branch points
+  instead of 2,108.
 - Verilator 5.052 counts no hit for an ``if`` branch of a function that ends
   in ``return``, though the branch runs (seen on a small module as well). The
   one such branch in the RTL, the head forwarded by the trigger queue in the
