@@ -32,15 +32,16 @@ on it.
   bx reset, so a group of the old time base still in flight can be counted
   after the clear and then reach the sorter late. Whether the counters or
   the test's expectation is at fault has not been traced.
-- Under Verilator (``make test SIM=verilator``) ``top_bx_reset_peak_m32``
-  fails on seeds 5, 6 and 8 of its eight, at the first periphery clock edge
-  (13 ns). Seed 5 stops on ``a_flushed_only_at_restart`` of the request FIFO
-  of the upset access path (flush count 3 beyond the depth), and seeds 6 and
-  8 on ``a_total_sum`` of ``oq_seu_bx_bank`` (total 0 against its column
-  sum). Both read state that Verilator starts at random. The same seeds fail
-  alike on the tree before the framer's restart marks, and the cause was not
-  investigated. The simulator passes all eight seeds.
-
+- Three seeds of ``top_bx_reset_peak_m32`` fail in Verilator. Run with
+  every seed from a 32 x 32 coverage model that held the whole column, not
+  since rerun from the present one, seeds 5, 6 and 8 stop at 13 ns, within
+  the first clock edges, on assertions that read the random start state:
+  ``a_flushed_only_at_restart`` of the counter bank's request FIFO
+  (``oq_cdc_fifo``, seed 5) and ``a_total_sum`` of ``oq_seu_bx_bank``
+  (seeds 6 and 8). Neither is held off at the first edges by
+  ``oq_assert_start``.
+  The seeds pass in the simulator, and ``make coverage`` runs only the
+  first seed of the test, so no step fails on them.
 
 Missed targets
 ==============
@@ -65,7 +66,8 @@ Missed targets
   group. The runs now stay in the session of make. The models of the
   full-size builds start first, at nice 0, in two lanes that hold memory
   slots, the code that runs once is compiled without optimization, and the
-  steps beside the tests start at once in two lanes.
+  steps beside the tests start at once in three lanes, coverage in one of
+  its own.
 
   Single runs, each timed alone at 2 or 3 jobs on the shared machine, took
   these CPU times: 2,409 s for the 352 simulator runs (the longest,
@@ -82,70 +84,19 @@ Missed targets
   ``top_peak`` should end near 900 s. All steps together take about
   13,000 CPU-seconds, of which about 4,000 are estimates for the runs not
   timed, against the 14,400 that 8 cores give in half an hour. CPU time
-  rather than the schedule therefore sets the length of ``make ci``, and
-  ``make coverage`` fits beside it only if it costs about 1,500
-  CPU-seconds or less, or if CPU time is cut elsewhere. Its runs repeat the
-  stimulus of the unit and 32 x 32 runs of ``make test``, as the clean runs
-  of the mutants do. ``make coverage`` is not yet a step of ``make ci``.
-- ``make coverage`` has not completed a full run, so it has no figure, fails,
-  and is not a step of ``make ci``. On the shared machine, at load averages of 20 to 86, the unit models
-  took 30 to 453 s of CPU each (2,133 s for 22 of the 28) but up to an hour
-  of wall time, and the run was stopped before the 32 x 32 model of
-  ``oq_top`` was built. Every seed of the unit tests of those 22 models (257
-  runs, started by hand from the models rather than by ``make coverage``,
-  all passed) gave 99.85 % of lines (2,024 of 2,027) and 98.79 % of
-  branches (1,147 of 1,161) over the files they reach. The top-level tests
-  were not run, so ``oq_top`` and ``oq_periphery`` have no figure yet.
-- The unit tests that ``make coverage`` had not reached were run since with
-  seed 1 each, by ``make test SIM=verilator COVER=1`` and
-  ``scripts/coverage.py``, but not by a full ``make coverage``.
-  ``slowctrl`` and ``slowctrl_sp2x4`` each cover every line and branch of
-  ``oq_slowctrl``, ``oq_i2c_target``, ``oq_regfile`` and ``oq_cfg_master``,
-  and each hits every bin of ``cg_cfg`` and ``cg_i2c``. Their two models
-  took 1,095 s and 778 s of CPU to compile, but 67 and 53 minutes of wall
-  time on the shared machine.
-- The holes in the files of the matcher, framer, sorter and super-pixel are
-  closed, except one branch of ``oq_superpixel`` that has since been removed.
-  Over seed 1 of their tests and of ``sorter_win64``,
-  ``sorter_win1024`` and ``sorter_store_full``, the new cases raise the
-  files these reach from 1,409 of 1,420 lines and 839 of 863 branches to
-  1,414 of 1,417 lines and 853 of 858 branches, with seven exclusions added
-  meanwhile. The rest lie in ``oq_tmr_reg``, whose load branch
-  ``slowctrl_sp2x4`` reaches. The cases and what they reach are:
+  rather than the schedule therefore sets the length of ``make ci``.
 
-  ============================ ========================================================
-  Test                         Code reached
-  ============================ ========================================================
-  ``trigger_clamp_low``,       latency and window of 0, and above 500 and 8, clamped
-  ``trigger_clamp_high``       (``oq_trigger``)
-  ``trigger_refused_restart``  refused count saturated when a restart drops triggers
-                               on top of it (``oq_trigger_queue``)
-  ``trigger_sparse``           head read in the cycle its entry is written
-                               (``oq_trigger_queue``, excluded, see `Coverage limits`_)
-  ``trigger_forget``           loss and free markers forgotten after 4,096 crossings
-                               (``oq_trigger``, ``oq_trigger_reader``)
-  ``framer_lanes_clamp``       LANES of 0 and 7 clamped (``oq_framer``), three lanes
-                               (bin ``cg_lanes.lanes.three``)
-  ``framer_lane_retrain``      lane enabled again while draining from training, into
-                               training and into active (``oq_framer_lane``)
-  ``framer_restart_drop``      old time base dropped from the label queue
-                               (``oq_label_queue``, ``drop_base``)
-  ``sorter_upset_saturate``    upset backlog saturated at 63 (``oq_sorter``)
-  ``superpixel_both_open``     both slots opened in one crossing (``oq_superpixel``)
-  ============================ ========================================================
-
-  The restart of ``oq_sorter`` with no valid now and the spill of
-  ``oq_sorter_pool`` in the cycle after a spill cannot be reached, and are
-  excluded with their reasons. The branch of ``oq_superpixel`` that held a
-  timed-out slot for a crossing while the older one left was reached only by
-  ``superpixel_both_timeout``, which failed then and whose coverage was left
-  out. It was removed after these figures were taken, because two slots no
-  longer reach the timeout in one crossing, and the file has not been
-  measured since. The padding columns of the counter multiplexer
-  (``oq_seu_per_bank``) exist only on builds whose super-pixel column count
-  is not a multiple of 16, which the unit tests (64 columns) are not, so by
-  reasoning only the 32 x 32 top-level tests (8 columns) reach them. That
-  was not measured.
+  ``make coverage`` is now a step of ``make ci`` and adds about 6,300
+  CPU-seconds, make and its scripts included, measured on its two parts run
+  by hand on the shared machine. Of these, 4,120 s went to the 29 unit models (the two of ``slowctrl`` 1,725 s), 561 s
+  for the 306 unit runs, 436 s for the 32 x 32 model of ``oq_top`` and its
+  column library, 1,064 s for the 34 top-level runs, and 7 s for the merge
+  and report. With the 13,000 CPU-seconds above, ``make ci`` needs about
+  19,300, which 8 cores cannot give in less than about 40 minutes. Its aim
+  of half an hour is therefore missed by more than before, though it stays
+  far below CI's limit of 120 minutes. ``make ci`` has not been run with it. Its runs
+  repeat the stimulus of the unit and 32 x 32 runs of ``make test``, as the
+  clean runs of the mutants do.
 
 - ``make pnr`` fails on ``oq_top`` (columns as macros), which misses hold at
   the fast corner (``BC``) by 30.7 ps on ``bx_clk`` and by 15.5 ps on
@@ -223,6 +174,13 @@ Features not built yet
   calls itself through the folder's makefile until it stops with "re-entered
   17 levels deep", and the runs become build errors. CI builds into an empty
   folder. Removing the model's folder under ``build/model`` first avoids it.
+- The 32 x 32 Verilator model of ``oq_top`` does not use its hierarchical
+  block. Verilator 5.052 builds the library of ``oq_column`` with eight
+  stations, but keeps a whole copy of the column in the model and links no
+  library. A coverage model built that way held no symbol of the block, and
+  the column made 67.6 MB of its 91 MB of C++. ``make coverage`` therefore
+  takes the columns of that model from a column library, as the full-size
+  models do.
 
 Coverage limits
 ===============
@@ -239,9 +197,23 @@ Coverage limits
   only. Registers of the periphery domain take upsets in the RTL tests
   (``top_upset``) but not in the netlist. The random start of the netlist
   tests reaches every flop, while the RAM macro models start unknown.
+- The unit tests run every seed in ``make coverage``, and the 32 x 32
+  top-level tests their first seed only (``COVER_TOP_SEEDS``), so code that
+  only their other seeds reach counts as a hole.
+- The 32 x 32 top-level model of ``make coverage`` takes its columns from a
+  library built without coverage. ``oq_column``, ``oq_superpixel``,
+  ``oq_pixel`` and ``oq_token_ring`` therefore count the hits of their unit
+  tests alone (``column``, ``column8``, ``chain`` and the super-pixel
+  tests), and so do the cover groups bound into them (``cg_superpixel_full``,
+  ``cg_column_requests``).
 - Verilator places line points on procedural statements and branch points
   on ``if``, ``case`` and the conditional operator. A continuous assignment
   without a conditional operator has no point, so it is not measured.
+  A point also exists only in the models that elaborate its code, so code
+  that no model of ``make coverage`` elaborates, such as a generate branch
+  of another build, is not counted as a hole. Merged without the runs of
+  ``slowctrl``, for example, the same runs gave 1,950 branch points
+  instead of 2,108.
 - Verilator 5.052 counts no hit for an ``if`` branch of a function that ends
   in ``return``, though the branch runs (seen on a small module as well). The
   one such branch in the RTL, the head forwarded by the trigger queue in the
