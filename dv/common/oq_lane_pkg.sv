@@ -147,6 +147,8 @@ package oq_lane_pkg;
     int released_valid;
     bit released_fresh;
     bit last_was_event;
+    // set as MODE returns to 0, until idle blocks bound crossings again
+    bit crossing_restart;
 
     // Restart marks, counted once per run of restart idle blocks
     int restarts;
@@ -509,9 +511,11 @@ package oq_lane_pkg;
       // Epochs wrap after four steps, so only an idle block seen since the
       // previous crossing is compared
       // The released label can step back when events give way to crossings
-      if (!current.late && !current.gap && last_was_event && !current.is_event) begin
+      if (!current.late && !current.gap && !current.is_event &&
+          (last_was_event || crossing_restart)) begin
         released_fresh = 1'b0;
       end
+      if (!current.late && !current.gap && !current.is_event) crossing_restart = 1'b0;
       current.after_idle  = released_fresh;
       current.prior_epoch = released_epoch;
       current.prior_label = released_label;
@@ -561,6 +565,11 @@ package oq_lane_pkg;
     bit last_event;
     int generation;
     int restarts;
+    // Idle blocks of trigger mode bound events only, so they hold back no
+    // crossing until the lane sends a crossing or an idle block after the
+    // first crossing of any lane
+    bit     idle_for_events;
+    longint idle_mark;
   endclass
 
   // Crossings and events are merged as two sequences, each in (epoch, label)
@@ -598,9 +607,36 @@ package oq_lane_pkg;
       generation        = 0;
     endfunction
 
-    function void add(oq_lane_rx rx[]);
+    // Called as a write of MODE 0 starts, while trigger mode still holds
+    function void mode_return(oq_lane_rx rx[]);
       for (int i = 0; i < n_lanes && i < rx.size(); i++) begin
-        collect(i, rx[i]);
+        state[i].idle_for_events = 1'b1;
+        state[i].idle_mark       = -1;
+        rx[i].crossing_restart   = 1'b1;
+      end
+    endfunction
+
+    function void add(oq_lane_rx rx[]);
+      bit crossing_taken;
+      crossing_taken = 1'b0;
+      for (int i = 0; i < n_lanes && i < rx.size(); i++) begin
+        if (collect(i, rx[i])) crossing_taken = 1'b1;
+      end
+
+      // The released label has stepped back on every lane ahead of the
+      // first crossing after the change, so any idle block received later
+      // bounds crossings again, counted on afresh
+      for (int i = 0; i < n_lanes && i < rx.size(); i++) begin
+        if (!state[i].idle_for_events) continue;
+        if (state[i].idle_mark < 0) begin
+          if (crossing_taken) state[i].idle_mark = rx[i].idle_blocks;
+        end else if (rx[i].idle_blocks > state[i].idle_mark) begin
+          state[i].idle_for_events = 1'b0;
+          state[i].key_known       = 1'b0;
+          state[i].item_known[0]   = 1'b0;
+          state[i].idle_known      = 1'b0;
+          rx[i].crossing_restart   = 1'b0;
+        end
       end
       merge(rx, 0, 1'b0);
       merge(rx, 1, 1'b0);
@@ -704,11 +740,14 @@ package oq_lane_pkg;
       if (strict) $error("%s", message);
     endfunction
 
-    function void collect(int index, oq_lane_rx rx);
+    // Returns 1 when a crossing other than a late or gap one was taken
+    function bit collect(int index, oq_lane_rx rx);
       oq_merge_lane lane;
       oq_rx_crossing crossing;
       int kind;
       int steps;
+      bit crossing_taken;
+      crossing_taken = 1'b0;
       lane = state[index];
       if (!rx.locked) begin
         lane.key_known  = 1'b0;
@@ -728,10 +767,14 @@ package oq_lane_pkg;
 
         // The released-through crossing steps back when events give way to
         // crossings, so both start again there
-        if (!crossing.is_event && lane.last_event) begin
+        if (!crossing.is_event && (lane.last_event || lane.idle_for_events)) begin
           lane.key_known     = 1'b0;
           lane.item_known[0] = 1'b0;
           lane.idle_known    = 1'b0;
+        end
+        if (!crossing.is_event) begin
+          crossing_taken       = 1'b1;
+          lane.idle_for_events = 1'b0;
         end
         lane.last_event = crossing.is_event;
 
@@ -771,6 +814,7 @@ package oq_lane_pkg;
         lane.idle_label = rx.released_label;
         lane.idle_known = 1'b1;
       end
+      return crossing_taken;
     endfunction
 
     // A lane holds back a candidate unless it has an item of the same kind
@@ -779,6 +823,7 @@ package oq_lane_pkg;
     function bit lane_clear(int index, oq_lane_rx rx, int kind, oq_rx_crossing candidate);
       if (!rx.locked) return 1'b1;
       if (state[index].pending[kind].size() != 0) return 1'b1;
+      if (kind == 0 && state[index].idle_for_events) return 1'b0;
       return lane_past(index, rx, kind, candidate);
     endfunction
 

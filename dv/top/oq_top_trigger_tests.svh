@@ -115,6 +115,8 @@ class trigger_tasks;
     start    = model.next_crossing;
     old_mode = trig_board.trigger_mode;
     trig_board.set_unsure(1000000);
+    // merge of crossings restarts as the write starts
+    if (old_mode && !trigger_mode) merge.mode_return(rx);
     trig_write(TRIG_ADDR_MODE, 16'(trigger_mode));
     trig_board.trigger_mode = trigger_mode;
     trig_board.settle_change(start, model.next_crossing - TRIG_WRITE_TAIL, old_mode, TRIG_SETTLE);

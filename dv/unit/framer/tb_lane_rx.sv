@@ -129,8 +129,12 @@ module tb_lane_rx;
   int event_sizes[$];
   int event_index;
   int offset_index;
+  int crossing_index;
+  int return_word;
 
-  localparam int EVENTS = 60;
+  localparam int EVENTS    = 60;
+  localparam int RETURNED  = 40;
+  localparam int TRIGGER_X = 500;
 
   initial begin
     rx = new[LANES];
@@ -195,10 +199,33 @@ module tb_lane_rx;
     end
     for (int i = 0; i < LANES; i++) repeat (4) tx[i].idle();
 
+    // Return to triggerless mode. The idle blocks named a crossing far ahead
+    // in trigger mode, and lane 1 starts the first crossing after the change
+    // with no idle block naming the stepped-back label in between.
+    for (int i = 0; i < LANES; i++) begin
+      tx[i].tx_label = (label + TRIGGER_X) % 16384;
+      repeat (8) tx[i].idle();
+    end
+    return_word = tx[0].stream.size() / 16;
+    for (int c = 0; c < RETURNED; c++) begin
+      lane = (c == 0) ? 1 : (tx[0].stream.size() <= tx[1].stream.size()) ? 0 : 1;
+      packets = 1 + $urandom_range(0, 6);
+      for (int p = 0; p < packets; p++) expected_hits += tx[lane].packet(p, c % 64);
+      tx[lane].crossing(epoch, label, 1'b0, 1'b0);
+      for (int i = 0; i < LANES; i++) begin
+        tx[i].tx_label = label;
+        while (tx[i].stream.size() < tx[lane].stream.size()) tx[i].idle();
+      end
+      label = (label + 1) % 16384;
+      expected_packets.push_back(packets);
+    end
+    for (int i = 0; i < LANES; i++) repeat (4) tx[i].idle();
+
     // feed 16-bit words on both lanes and merge as it goes
     for (int w = 0; w < WATCHDOG; w++) begin
       bit any;
       any = 1'b0;
+      if (w == return_word) merge.mode_return(rx);
       for (int i = 0; i < LANES; i++) begin
         logic [15:0] word;
         if (tx[i].stream.size() >= 16) begin
@@ -214,13 +241,14 @@ module tb_lane_rx;
 
     received_hits = 0;
     foreach (merge.merged[i]) received_hits += merge.merged[i].hits();
-    if (merge.merged.size() != CROSSINGS + EVENTS) begin
+    if (merge.merged.size() != CROSSINGS + EVENTS + RETURNED) begin
       $error("merged %0d crossings and events, expected %0d", merge.merged.size(),
-             CROSSINGS + EVENTS);
+             CROSSINGS + EVENTS + RETURNED);
       errors++;
     end else begin
-      event_index  = 0;
-      offset_index = 0;
+      event_index    = 0;
+      offset_index   = 0;
+      crossing_index = 0;
       foreach (merge.merged[i]) begin
         if (merge.merged[i].is_event) begin
           if (merge.merged[i].event_number != event_index ||
@@ -237,14 +265,15 @@ module tb_lane_rx;
             end
           end
           event_index++;
-        end else if (i >= CROSSINGS) begin
-          $error("crossing after the events");
+        end else if ((crossing_index >= CROSSINGS) != (event_index == EVENTS)) begin
+          $error("crossing %0d among the events", crossing_index);
           errors++;
-        end else if (merge.merged[i].packets.size() != expected_packets[i]) begin
-          $error("crossing %0d: %0d packets, expected %0d", i, merge.merged[i].packets.size(),
-                 expected_packets[i]);
+        end else if (merge.merged[i].packets.size() != expected_packets[crossing_index]) begin
+          $error("crossing %0d: %0d packets, expected %0d", crossing_index,
+                 merge.merged[i].packets.size(), expected_packets[crossing_index]);
           errors++;
         end
+        if (!merge.merged[i].is_event) crossing_index++;
       end
     end
     if (received_hits != expected_hits) begin
@@ -259,6 +288,10 @@ module tb_lane_rx;
       end
     end
     if (merge.order_errors != 0) errors++;
+    if (rx[0].behind_released + rx[1].behind_released != 0) begin
+      $error("%0d crossings behind the released label", rx[0].behind_released + rx[1].behind_released);
+      errors++;
+    end
     if (rx[0].fill_blocks + rx[1].fill_blocks == 0) begin
       $error("no fill block seen");
       errors++;
