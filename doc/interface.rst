@@ -643,9 +643,23 @@ Gap crossings, and late crossings sent before a change of mode, travel
 between events as crossings of their own and stand outside the lane order.
 The framer takes the kind of each item from the matcher, so a change of MODE
 takes effect on the lanes at a crossing or event boundary. A receiver merges
-crossings and events as two sequences. After MODE returns to 0 the
-released-through crossing can step back, and a receiver restarts the merge of
-crossings from the first crossing that follows the last event.
+crossings and events as two sequences.
+
+When MODE returns to 0 the released-through crossing steps back from the
+matcher's to the sorter's. The IDLE blocks sent before that bound events only,
+and a lane can start its first crossing after the change without an IDLE block
+in between. Every event is sent ahead of the first crossing after the change,
+and the stepped-back label is on the IDLE blocks of every lane by the time
+the last block of that crossing is in its lane queue. A receiver knows when it writes MODE, and restarts
+the merge of crossings at the start of a write that clears bit 0 as follows.
+
+* The first crossing of each lane after the write is not compared with the
+  IDLE blocks received before it.
+* The IDLE blocks of a lane hold back no crossing until that lane has sent a
+  crossing, or an IDLE block received after the first crossing of any lane
+  that followed the write.
+
+Late and gap crossings count for neither rule.
 
 Late crossings
 --------------
