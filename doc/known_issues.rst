@@ -1,5 +1,4 @@
-============
-Known issues
+=====Known issues
 ============
 
 .. sectnum::
@@ -7,24 +6,11 @@ Known issues
 Failing tests
 =============
 
-Two tests of ``make test`` fail, and a third fails in Verilator on seeds
-that ``make test`` does not run. A failing test stays in the suite and is
+Two tests of ``make test`` fail, and two more fail in Verilator on seeds
+that ``make test`` does not run there. A failing test stays in the suite and is
 listed here, and ``make test`` reports it as a known issue without failing
 on it.
 
-- ``top_trigger_mode_change:6`` fails in the simulator. The lane receiver of
-  the testbench sees lane 1 send crossing label 8307 of epoch 0 after IDLE
-  blocks that named label 8820 of epoch 0 as released-through (220,770 ns,
-  around bx cycle 8,830 of the run, soon after MODE returns to 0), and the
-  lane merge then fails on the same pair. Seeds 1 to 5, 7 and 8 pass. The
-  interface lets the released-through crossing step back after MODE returns
-  to 0, but the receiver excuses only the first crossing of a lane whose last
-  item was an event. Whether the matcher's released-through or that excuse
-  is at fault has not been traced. In Verilator the same seed stops far
-  earlier, at 13 ns, on ``a_total_sum`` of ``oq_seu_bx_bank`` (total 0
-  differs from its column sum), and seeds 1 to 3 pass there. That assertion
-  is disabled only while its reset is asserted, so the random start of
-  seed 6 may reach it before the first reset. This was not traced either.
 - ``top_counter_resets:7`` fails in the simulator. In the first access after
   the bx reset that follows the tracks' stop, the counters of column 0 read
   ``HITS`` 2 and ``LATE_PACKETS`` 1, where the test expects every counter at
@@ -32,6 +18,14 @@ on it.
   bx reset, so a group of the old time base still in flight can be counted
   after the clear and then reach the sorter late. Whether the counters or
   the test's expectation is at fault has not been traced.
+- ``top_trigger_mode_change:7`` fails in the simulator at 12.5 ns, before
+  the bx reset has passed its synchronizer, on ``a_flushed_only_at_restart``
+  of the crossing FIFO (``oq_cdc_fifo``, flush count 2 beyond its depth).
+  The rest of the run passes its checks. The property has no reset
+  condition, and at the first edge of the write clock the FIFO and the
+  output of the bx reset synchronizer still hold their random start values.
+  It is the same kind of failure as those in Verilator below, and was not
+  traced further.
 - Three seeds of ``top_bx_reset_peak_m32`` fail in Verilator. Run with
   every seed from a 32 x 32 coverage model that held the whole column, not
   since rerun from the present one, seeds 5, 6 and 8 stop at 13 ns, within
@@ -42,6 +36,12 @@ on it.
   ``oq_assert_start``.
   The seeds pass in the simulator, and ``make coverage`` runs only the
   first seed of the test, so no step fails on them.
+- In Verilator, seed 6 of ``top_trigger_mode_change`` stops at 13 ns on
+  ``a_total_sum`` of ``oq_seu_bx_bank`` (total 0 differs from its column
+  sum), and seeds 1 to 3 pass there. That assertion is disabled only while
+  its reset is asserted, so the random start of seed 6 may reach it before
+  the first reset. This was not traced. The simulator passes the same seed.
+
 
 Missed targets
 ==============

@@ -33,5 +33,6 @@ $(foreach entry,$(TRIGGER_TOP_TESTS),$(eval $(call top_trigger_test,$(word 1,$(s
 top_trigger_upset_FILES          += dv/common/oq_upset_probe.sv
 top_trigger_upset_VERILATOR_HIER  :=
 
-# Seed 6 of the mode changes fails, see the known issues
-top_trigger_mode_change_SEEDS += 6
+# Seed 6 returns to triggerless mode with the first crossing on a lane that
+# carried no event. Seed 7 fails before the first reset, see the known issues.
+top_trigger_mode_change_SEEDS += 6 7
