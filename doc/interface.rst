@@ -566,8 +566,9 @@ change of mode (see `Events on the lanes`_). It is also fewer than four epoch
 steps after that key, except across a restart mark (see `Restart marks`_). A
 receiver therefore counts the epoch on by the step of 0 to 3 that the new
 epoch gives. A lane that starts, locks again or turns from events back to
-crossings is counted on from the newest key of the other lanes, as lying
-between one epoch step behind it and two ahead.
+crossings, or restarts its merge of crossings after MODE returns to 0, is
+counted on from the newest key of the other lanes, as lying between one epoch
+step behind it and two ahead.
 
 The bound of four epoch steps follows from the sort window while the lanes
 carry the load. A lane that holds a large crossing stops the sorter stream
