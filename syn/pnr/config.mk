@@ -63,6 +63,20 @@ export CORE_MARGIN       = 2
 export PLACE_DENSITY    ?= 0.60
 
 # -----------------------------------------------------------------------------
+# Clock tree and timing repair
+# -----------------------------------------------------------------------------
+
+# Small sink clusters keep the flops of one leaf buffer close together, which
+# cuts the local skew between a launch and a capture flop
+export CTS_CLUSTER_SIZE     = 10
+export CTS_CLUSTER_DIAMETER = 25
+
+# Hold is repaired on the estimates of placement and global routes. The
+# margin (ps) absorbs what the detailed routes add, because the flow has no
+# hold repair after detailed routing.
+export HOLD_SLACK_MARGIN = 20
+
+# -----------------------------------------------------------------------------
 # Hooks
 # -----------------------------------------------------------------------------
 

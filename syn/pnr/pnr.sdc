@@ -14,6 +14,7 @@ set per_in_max     [expr {0.30 * $per_period}]
 set per_in_min     50
 set per_out_max    [expr {0.30 * $per_period}]
 set per_out_min    -50
+set hold_skew      30
 
 # -----------------------------------------------------------------------------
 # Clocks
@@ -34,13 +35,20 @@ if {[llength [get_ports -quiet i_per_clk]] > 0} {
   set per_clock_port [get_ports i_clk]
 }
 
+# Hold takes a smaller uncertainty than setup (timing exception). A hold
+# check launches and captures on the same clock edge, so jitter moves both
+# ends alike and only skew remains. The layout times the propagated clock
+# tree, and hold_skew covers the skew that its extracted routes do not show,
+# since the flow applies no derating.
 if {[llength $bx_clock_port] > 0} {
   create_clock -name bx_clk -period $bx_period $bx_clock_port
-  set_clock_uncertainty 100 [get_clocks bx_clk]
+  set_clock_uncertainty -setup 100 [get_clocks bx_clk]
+  set_clock_uncertainty -hold $hold_skew [get_clocks bx_clk]
 }
 if {[llength $per_clock_port] > 0} {
   create_clock -name per_clk -period $per_period $per_clock_port
-  set_clock_uncertainty 50 [get_clocks per_clk]
+  set_clock_uncertainty -setup 50 [get_clocks per_clk]
+  set_clock_uncertainty -hold $hold_skew [get_clocks per_clk]
 }
 
 # -----------------------------------------------------------------------------
