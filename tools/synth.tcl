@@ -12,6 +12,7 @@ set lists       {}
 set defines     {}
 set params      {}
 set boxes       {}
+set keeps       {}
 
 foreach word $argv {
   if {![regexp {^([a-z_]+)=(.*)$} $word -> key value]} {
@@ -28,6 +29,7 @@ foreach word $argv {
     define      { lappend defines $value }
     param       { lappend params $value }
     blackbox    { lappend boxes $value }
+    keep        { lappend keeps $value }
     default     { error "synth.tcl: unknown key '$key'" }
   }
 }
@@ -114,6 +116,12 @@ if {$memory_bits ne ""} {
 set_design_rules -same_polarity
 
 read_rtl {*}$read_options {*}$sources
+
+# Kept modules keep the ports of the text, so that each can be proved
+# against its own RTL
+if {[llength $keeps] > 0} {
+  set_keep_hierarchy -in_place {*}$keeps
+}
 link_design $top
 read_sdc -read_dir [file dirname $sdc] $sdc
 
