@@ -555,13 +555,17 @@ PNR_CORES   ?= 3
 
 # Synthesis of each unit takes the unit constraints of its clock and the
 # file list that defines it. oq_top is synthesized as by make synth-top, with
-# the columns as black boxes.
+# the columns as black boxes. The units of PNR_TOP_KEPT keep their modules
+# and ports in its netlist, so that the equivalence check can take them one
+# at a time.
 PNR_BX_UNITS ?= oq_column oq_fastcmd oq_slowctrl
-pnr_synth_sdc   = $(if $(filter $(1),oq_top),syn/top.sdc,$(if $(filter $(1),oq_column),syn/column.sdc, \
-                    $(if $(filter $(1),$(PNR_BX_UNITS)),syn/bx.sdc,syn/periphery.sdc)))
+PNR_TOP_KEPT ?= oq_fastcmd oq_slowctrl oq_bridge oq_eoc oq_seu oq_merge oq_sorter oq_trigger oq_framer
+pnr_synth_sdc   = $(strip $(if $(filter $(1),oq_top),syn/top.sdc,$(if $(filter $(1),oq_column),syn/column.sdc, \
+                    $(if $(filter $(1),$(PNR_BX_UNITS)),syn/bx.sdc,syn/periphery.sdc))))
 pnr_synth_lists = $(if $(filter $(1),oq_top),$(DESIGN_LISTS), \
                     rtl/pkg/pkg.f rtl/common/common.f $(filter-out rtl/common/common.f,$(call unit_list,$(1))))
-pnr_synth_words = $(if $(filter $(1),oq_top),blackbox=oq_column memory_bits=$(SYNTH_MEMORY_BITS)) $(synth_words)
+pnr_synth_words = $(if $(filter $(1),oq_top),blackbox=oq_column memory_bits=$(SYNTH_MEMORY_BITS) \
+                    $(addprefix keep=,$(PNR_TOP_KEPT))) $(synth_words)
 
 pnr_synth_dir = $(PNR_DIR)/synth/$(1)
 pnr_work_dir  = $(PNR_DIR)/$(1)
