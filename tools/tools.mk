@@ -82,18 +82,26 @@ PNR_VERSION := laypnr -version
 # Equivalence
 # -----------------------------------------------------------------------------
 
-# $(call eq_reference,TOP,FILE,LISTS,BOXES): the RTL of TOP written as the
-# reference of the check, with the RAM macros and the modules BOXES as boxes
+# $(call eq_reference,TOP,FILE,LISTS,BOXES,PARAMETERS): the RTL of TOP written
+# as the reference of the check, with the RAM macros and the modules BOXES as
+# boxes. PARAMETERS are NAME=VALUE words for the top. Boxes are named by their
+# parameters, and FILE.boxes gives the values of each in a comment.
 eq_reference = gatesyn ref --top $(1) $(addprefix --lib ,$(ASAP7_SLOW_LIB) $(ASAP7_MACRO_LIB)) \
-               $(addprefix --blackbox ,$(4)) -o $(2) --findings $(2).findings $(addprefix -f ,$(3))
+               $(addprefix --blackbox ,$(4)) $(addprefix -G ,$(5)) $(if $(4),--boxes-by-parameters) \
+               -o $(2) --findings $(2).findings $(addprefix -f ,$(3))
+
+# Comment lines of a boxes file: "// BOX: MODULE #(.NAME(VALUE), ..)"
+EQ_BOX_COMMENT := ^// ([^:]+): ([^ ]+) \#\((.*)\)$$
 
 comma := ,
 
-# $(call eq_job,JOB,TOP,CLOCKS,BUDGET_S,GOLDEN_X): a job on in/ref.v,
-# in/net.v and the synthesis stages in in/stages, to be run from the folder
-# of JOB. With two clocks the pulse and crossing rule is off, so the
-# crossings are left to the constraints and the tests. GOLDEN_X is free, or
-# dont_care where the reference's findings name an x.
+# $(call eq_job,JOB,TOP,CLOCKS,BUDGET_S,GOLDEN_X,GOLDEN_KIND,HINTS): a job on
+# in/ref.v and in/net.v, to be run from the folder of JOB. With two clocks the
+# pulse and crossing rule is off, so the crossings are left to the
+# constraints and the tests. GOLDEN_X is free, or dont_care where the
+# reference's findings name an x. GOLDEN_KIND is rtl for a reference of
+# gatesyn ref and gates for a gate netlist. HINTS is a folder of synthesis
+# stages below the job's folder, or empty.
 define eq_job
 	printf '%s\n' \
 	  "input_paths:" \
@@ -104,10 +112,10 @@ define eq_job
 	  "liberty_files: [$(subst $(eval) ,$(comma) ,$(patsubst %,'%',$(ASAP7_SLOW_LIB) $(ASAP7_MACRO_LIB)))]" \
 	  "mode: replace" \
 	  "golden_x: $(5)" \
-	  "coarse_cells: true" \
+	  "coarse_cells: $(if $(filter gates,$(6)),false,true)" \
 	  "clock: [$(subst $(eval) ,$(comma) ,$(patsubst %,'%',$(3)))]" \
 	  $(if $(word 2,$(3)),"control_rule: off") \
-	  "hints: ['in/stages']" \
+	  $(if $(7),"hints: ['$(7)']") \
 	  "budget_wall_s: $(4)" \
 	  "report_json: 'report.json'" > $(1)
 endef
