@@ -44,7 +44,7 @@ endif
 
 design_files = -f rtl/builds/$(1).f $(addprefix -f ,$(DESIGN_LISTS))
 
-.PHONY: ci lint test elab formal formal-all mutants coverage synth-unit synth synth-top synth-column synth-summary pnr pnr-report equivalence netlist-test netlist-reset netlist-smoke print-tools versions clean FORCE
+.PHONY: ci lint test elab formal formal-all mutants coverage synth-unit synth synth-top synth-column synth-summary pnr pnr-report equivalence equivalence-reference equivalence-part netlist-test netlist-reset netlist-smoke print-tools versions clean FORCE
 
 # -----------------------------------------------------------------------------
 # Lint
@@ -634,10 +634,66 @@ equivalence-%: FORCE
 	@x_findings="$$($(call eq_x_findings,$(call eq_dir,$*)/in/ref.v.findings))"; \
 	test -z "$$x_findings" || echo "$$x_findings" | sed 's/^/reference holds an x: /'; \
 	golden_x=$$(test -z "$$x_findings" && echo free || echo dont_care); \
-	$(call eq_job,$(call eq_dir,$*)/job.yaml,$*,$(call eq_clocks,$*),$(EQ_BUDGET_S),$$golden_x)
+	$(call eq_job,$(call eq_dir,$*)/job.yaml,$*,$(call eq_clocks,$*),$(EQ_BUDGET_S),$$golden_x,rtl,in/stages)
 	@status=0; ($(call eq_run,$(call eq_dir,$*),job.yaml)) > $(call eq_dir,$*)/eq.log 2>&1 || status=$$?; \
 	grep -i "verdict" $(call eq_dir,$*)/eq.log | tail -1; \
 	echo "equivalence $*: exit code $$status"; exit $$status
+
+# oq_top is too large for one check, so it is checked in parts that together
+# cover its routed netlist. The synthesis of oq_top keeps each unit of
+# PNR_TOP_KEPT as a module with the ports of its RTL. Each kept unit is
+# checked against its RTL with the parameters of its place, with the kept
+# units inside it as boxes. The glue (oq_top with the kept units and the
+# columns as boxes) is checked against the RTL of oq_top with the same
+# boxes, and the routed netlist against the synthesized one. References are
+# written from the top down, since each takes its parameters from the boxes
+# of its parent's. The checks run EQ_JOBS at a time, each within EQ_BUDGET_S.
+EQ_JOBS      ?= 2
+eq_top_parts  = $(call eq_dir,oq_top)/parts
+eq_units      = $(PYTHON) scripts/eq_units.py $(1) --out $(eq_top_parts)
+
+equivalence-oq_top: FORCE
+	@test -f $(call pnr_results,oq_top)/6_final.v || { echo "no routed netlist of oq_top"; exit 1; }
+	@rm -rf $(call eq_dir,oq_top) && mkdir -p $(eq_top_parts)
+	$(call eq_units,split) --netlist $(call pnr_synth_dir,oq_top)/netlist_layout.v --top oq_top \
+	  --kept $(PNR_TOP_KEPT) --boxes oq_column
+	@for part in $$(cat $(eq_top_parts)/parts.txt); do \
+	  parameters="$$($(call eq_units,parameters) --part $$part --box-comment '$(EQ_BOX_COMMENT)')" || exit 1; \
+	  $(MAKE) --no-print-directory equivalence-reference EQ_PART=$$part EQ_PART_PARAMETERS="$$parameters" || exit 1; \
+	  $(call eq_units,rename) --part $$part --box-comment '$(EQ_BOX_COMMENT)' || exit 1; \
+	done
+	$(call eq_units,layout) --netlist $(call pnr_synth_dir,oq_top)/netlist_layout.v \
+	  --routed $(call pnr_results,oq_top)/6_final.v --boxes oq_column --box-comment '$(EQ_BOX_COMMENT)'
+	cp -r $(call pnr_synth_dir,oq_top)/stages $(eq_top_parts)/glue/in/stages
+	@echo layout >> $(eq_top_parts)/parts.txt
+	@$(MAKE) --no-print-directory -k -j$(EQ_JOBS) $$(sed 's/^/equivalence-part-/' $(eq_top_parts)/parts.txt) || true
+	@failed=""; for part in $$(cat $(eq_top_parts)/parts.txt); do \
+	  status=$$(cat $(eq_top_parts)/$$part/status 2>/dev/null || echo "none"); \
+	  echo "equivalence oq_top $$part: exit code $$status, $$(cat $(eq_top_parts)/$$part/time 2>/dev/null)"; \
+	  test "$$status" = 0 || failed="$$failed $$part"; \
+	done; \
+	test -z "$$failed" || { echo "equivalence oq_top failed:$$failed"; exit 1; }; \
+	echo "equivalence oq_top: every part proved"
+
+equivalence-reference:
+	$(call eq_reference,$(shell cat $(eq_top_parts)/$(EQ_PART)/top),$(eq_top_parts)/$(EQ_PART)/in/ref.v, \
+	  $(PNR_DEFINES) $(DESIGN_LISTS),$(shell cat $(eq_top_parts)/$(EQ_PART)/boxes),$(EQ_PART_PARAMETERS)) \
+	  > $(eq_top_parts)/$(EQ_PART)/ref.log 2>&1 || { tail -20 $(eq_top_parts)/$(EQ_PART)/ref.log; exit 1; }
+
+equivalence-part-%: FORCE
+	@$(MAKE) --no-print-directory equivalence-part EQ_PART=$*
+
+equivalence-part: EQ_PART_DIR = $(eq_top_parts)/$(EQ_PART)
+equivalence-part:
+	@rm -f $(EQ_PART_DIR)/status
+	@x_findings="$$(test ! -f $(EQ_PART_DIR)/in/ref.v.findings || $(call eq_x_findings,$(EQ_PART_DIR)/in/ref.v.findings))"; \
+	test -z "$$x_findings" || echo "$$x_findings" | sed 's/^/$(EQ_PART): reference holds an x: /'; \
+	golden_x=$$(test -z "$$x_findings" && echo free || echo dont_care); \
+	$(call eq_job,$(EQ_PART_DIR)/job.yaml,$(shell cat $(EQ_PART_DIR)/top),$(shell cat $(EQ_PART_DIR)/clocks), \
+	  $(EQ_BUDGET_S),$$golden_x,$(if $(filter layout,$(EQ_PART)),gates,rtl),$(if $(filter glue,$(EQ_PART)),in/stages))
+	@start=$$SECONDS; status=0; ($(call eq_run,$(EQ_PART_DIR),job.yaml)) > $(EQ_PART_DIR)/eq.log 2>&1 || status=$$?; \
+	echo "$$((SECONDS - start)) s" > $(EQ_PART_DIR)/time; echo $$status > $(EQ_PART_DIR)/status; \
+	echo "equivalence oq_top $(EQ_PART): exit code $$status in $$((SECONDS - start)) s"; exit $$status
 
 # -----------------------------------------------------------------------------
 # Netlist tests
