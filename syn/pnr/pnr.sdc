@@ -70,10 +70,15 @@ if {[llength $bx_clock_port] > 0 && [llength $per_clock_port] > 0} {
 
   # The periphery samples the bridge's register image without a synchronizer
   # two synchronizer stages after the request, so the image must settle
-  # within two periphery periods
+  # within two periphery periods. The image is found at any depth, because
+  # the bridge is a module of its own in the netlist of oq_top, and a pattern
+  # that names nothing stops the run rather than leaving the limit out.
   set image_max [expr {2 * $per_period}]
-  set_max_delay -ignore_clock_latency $image_max \
-      -from [get_clocks bx_clk] -to [get_cells -quiet {u_bridge*u_per_shadow*copy*}]
+  set image_cells [get_cells -quiet -hierarchical {*u_per_shadow*copy*}]
+  if {[llength $image_cells] == 0} {
+    error "pnr.sdc: no register of the bridge's image found"
+  }
+  set_max_delay -ignore_clock_latency $image_max -from [get_clocks bx_clk] -to $image_cells
 }
 
 # -----------------------------------------------------------------------------
