@@ -647,13 +647,14 @@ equivalence-%: FORCE
 # columns as boxes) is checked against the RTL of oq_top with the same
 # boxes, and the routed netlist against the synthesized one. References are
 # written from the top down, since each takes its parameters from the boxes
-# of its parent's. The checks run EQ_JOBS at a time, each within EQ_BUDGET_S.
+# of its parent's. The checks run EQ_JOBS at a time, each within EQ_BUDGET_S,
+# and take no hints, because the synthesis stages cover the whole of oq_top.
 EQ_JOBS      ?= 2
 eq_top_parts  = $(call eq_dir,oq_top)/parts
 eq_units      = $(PYTHON) scripts/eq_units.py $(1) --out $(eq_top_parts)
 
 equivalence-oq_top: FORCE
-	@test -f $(call pnr_results,oq_top)/6_final.v || { echo "no routed netlist of oq_top"; exit 1; }
+	@test -f $(call pnr_synth_dir,oq_top)/netlist_layout.v || { echo "no synthesized netlist of oq_top"; exit 1; }
 	@rm -rf $(call eq_dir,oq_top) && mkdir -p $(eq_top_parts)
 	$(call eq_units,split) --netlist $(call pnr_synth_dir,oq_top)/netlist_layout.v --top oq_top \
 	  --kept $(PNR_TOP_KEPT) --boxes oq_column
@@ -662,11 +663,13 @@ equivalence-oq_top: FORCE
 	  $(MAKE) --no-print-directory equivalence-reference EQ_PART=$$part EQ_PART_PARAMETERS="$$parameters" || exit 1; \
 	  $(call eq_units,rename) --part $$part --box-comment '$(EQ_BOX_COMMENT)' || exit 1; \
 	done
-	$(call eq_units,layout) --netlist $(call pnr_synth_dir,oq_top)/netlist_layout.v \
-	  --routed $(call pnr_results,oq_top)/6_final.v --boxes oq_column --box-comment '$(EQ_BOX_COMMENT)'
-	cp -r $(call pnr_synth_dir,oq_top)/stages $(eq_top_parts)/glue/in/stages
+	@if test -f $(call pnr_results,oq_top)/6_final.v; then \
+	  $(call eq_units,layout) --netlist $(call pnr_synth_dir,oq_top)/netlist_layout.v \
+	    --routed $(call pnr_results,oq_top)/6_final.v --boxes oq_column --box-comment '$(EQ_BOX_COMMENT)'; \
+	else echo "no routed netlist of oq_top, so its part is not run"; fi
 	@echo layout >> $(eq_top_parts)/parts.txt
-	@$(MAKE) --no-print-directory -k -j$(EQ_JOBS) $$(sed 's/^/equivalence-part-/' $(eq_top_parts)/parts.txt) || true
+	@$(MAKE) --no-print-directory -k -j$(EQ_JOBS) \
+	  $$(cd $(eq_top_parts) && for part in $$(cat parts.txt); do test ! -f $$part/in/net.v || echo equivalence-part-$$part; done) || true
 	@failed=""; for part in $$(cat $(eq_top_parts)/parts.txt); do \
 	  status=$$(cat $(eq_top_parts)/$$part/status 2>/dev/null || echo "none"); \
 	  echo "equivalence oq_top $$part: exit code $$status, $$(cat $(eq_top_parts)/$$part/time 2>/dev/null)"; \
@@ -690,7 +693,7 @@ equivalence-part:
 	test -z "$$x_findings" || echo "$$x_findings" | sed 's/^/$(EQ_PART): reference holds an x: /'; \
 	golden_x=$$(test -z "$$x_findings" && echo free || echo dont_care); \
 	$(call eq_job,$(EQ_PART_DIR)/job.yaml,$(shell cat $(EQ_PART_DIR)/top),$(shell cat $(EQ_PART_DIR)/clocks), \
-	  $(EQ_BUDGET_S),$$golden_x,$(if $(filter layout,$(EQ_PART)),gates,rtl),$(if $(filter glue,$(EQ_PART)),in/stages))
+	  $(EQ_BUDGET_S),$$golden_x,$(if $(filter layout,$(EQ_PART)),gates,rtl))
 	@start=$$SECONDS; status=0; ($(call eq_run,$(EQ_PART_DIR),job.yaml)) > $(EQ_PART_DIR)/eq.log 2>&1 || status=$$?; \
 	echo "$$((SECONDS - start)) s" > $(EQ_PART_DIR)/time; echo $$status > $(EQ_PART_DIR)/status; \
 	echo "equivalence oq_top $(EQ_PART): exit code $$status in $$((SECONDS - start)) s"; exit $$status

@@ -10,8 +10,8 @@ import sys
 from pathlib import Path
 
 MODULE = re.compile(r"^module\s+(\S+?)\s*\(", re.MULTILINE)
-INSTANCE = re.compile(r"^(\s*)(\\\S+|[A-Za-z_][\w$]*)(\s+)(?:#\(.*?\)\s*)?(\\\S+\s|[A-Za-z_][\w$\[\]\.]*)\s*\(",
-                      re.MULTILINE)
+INSTANCE = re.compile(r"^(\s*)(\\\S+|[A-Za-z_][\w$]*)(\s+)(?:#\((?:[^()\n]|\([^()\n]*\))*\)\s*)?"
+                      r"(\\\S+\s|[A-Za-z_][\w$\[\]\.]*)\s*\(", re.MULTILINE)
 VARIANT = re.compile(r"^(.*?)(?:__[0-9a-f]+)?(?:\$v?\d+)?$")
 PARAMETER = re.compile(r"\.(\w+)\(([^()]*)\)")
 LITERAL = re.compile(r"^(\d+)'(s?)([hdbo])([0-9a-fA-F_]+)$")
@@ -56,14 +56,30 @@ def children(body, names):
     return {match.group(2) for match in INSTANCE.finditer(body) if match.group(2) in names}
 
 
-def rename_instances(body, names):
-    # Parameters of a box instance are dropped, because the box name holds them
+def instance_modules(body, names):
+    # Instance name -> module, for instances of the modules in names
+    found = {}
+    for match in INSTANCE.finditer(body):
+        if match.group(2) in names:
+            found[match.group(4).strip().lstrip("\\")] = match.group(2)
+    return found
+
+
+def rename_places(body, boxes_by_instance):
+    # Each instance of a box takes the box that its place has in the reference
     def replace(match):
         indent, module, space, instance = match.group(1, 2, 3, 4)
-        if module not in names:
+        box = boxes_by_instance.get(instance.strip().lstrip("\\"))
+        if box is None:
             return match.group(0)
-        return f"{indent}{names[module]}{space}{instance.rstrip()} ("
+        return f"{indent}{box}{space}{instance.rstrip()} ("
     return INSTANCE.sub(replace, body)
+
+
+def reference_places(folder, pattern):
+    # Instance name -> box name in a part's reference
+    boxes, _ = read_boxes(folder / "in" / "ref.v.boxes", pattern)
+    return instance_modules((folder / "in" / "ref.v").read_text(), boxes), boxes
 
 
 def rename_module(body, old, new):
@@ -132,6 +148,7 @@ def split(args):
         raise SplitError(f"{args.netlist}: kept modules not found: {' '.join(sorted(missing))}")
 
     parents = {}
+    places = {}
     order = []
     pending = [(args.top, "glue")]
     while pending:
@@ -153,39 +170,48 @@ def split(args):
 
         text = rename_module(modules[module], module, base_name(module))
         text += "".join(modules[member] for member in members[1:])
-        text = rename_instances(text, {child: base_name(child) for child in kept})
         folder = args.out / part
+        for member in members:
+            for instance, child in instance_modules(modules[member], kept).items():
+                places.setdefault(child, []).append(instance)
         (folder / "in").mkdir(parents=True, exist_ok=True)
         (folder / "in" / "net.v").write_text(text)
         (folder / "top").write_text(base_name(module) + "\n")
         (folder / "boxes").write_text(" ".join(sorted(boxes)) + "\n")
         (folder / "parent").write_text(parents.get(module, "") + "\n")
         (folder / "clocks").write_text(" ".join(clocks(modules[module])) + "\n")
+        (folder / "places").write_text(" ".join(places.get(module, [])) + "\n")
 
     (args.out / "parts.txt").write_text("\n".join(order) + "\n")
     print(f"eq_units: {len(order)} parts, {len(kept)} of them kept modules")
 
 
 def parameters(args):
-    # NAME=VALUE words of a part's module, from the boxes of its parent
+    # NAME=VALUE words of a part's module, from the boxes of its places in
+    # the reference of its parent
     folder = args.out / args.part
     parent = read_words(folder / "parent")
     if not parent:
         return
-    path = args.out / parent[0] / "in" / "ref.v.boxes"
-    boxes, _ = read_boxes(path, args.box_comment)
-    _, values = boxes[box_for(read_words(folder / "top")[0], boxes, path)]
+    by_instance, boxes = reference_places(args.out / parent[0], args.box_comment)
+    found = set()
+    for place in read_words(folder / "places"):
+        if place not in by_instance:
+            raise SplitError(f"{parent[0]}: the reference has no box at {place}")
+        found.add(by_instance[place])
+    if len(found) != 1:
+        raise SplitError(f"{args.part}: its places have {len(found)} sets of parameters in the reference")
+    _, values = boxes[found.pop()]
     print(" ".join(f"{name}={value}" for name, value in values.items()))
 
 
 def rename(args):
-    # Kept children take the names of the boxes in the part's reference
+    # Kept children and columns take the boxes of their places in the
+    # part's reference
     folder = args.out / args.part
-    path = folder / "in" / "ref.v.boxes"
-    boxes, _ = read_boxes(path, args.box_comment)
-    names = {child: box_for(child, boxes, path) for child in read_words(folder / "boxes")}
+    by_instance, _ = reference_places(folder, args.box_comment)
     net = folder / "in" / "net.v"
-    net.write_text(rename_instances(net.read_text(), names))
+    net.write_text(rename_places(net.read_text(), by_instance))
 
 
 def layout(args):
