@@ -95,11 +95,14 @@ Time bases
 ----------
 
 Every bx reset starts a new time base. The time base has a 2-bit number, which
-is cleared by the periphery reset and steps by one (modulo 4) at every bx reset,
-however short. It is kept in the bx domain apart from the bx reset. The number
-travels with the data as listed below, so that every unit of the periphery
-sees every bx reset, including one whose time base sent no crossing record to
-the periphery.
+steps by one (modulo 4) at every bx reset, however short. It is kept in the bx
+domain apart from the bx reset and is cleared only by an overlap of both
+resets, as at power-up (see `End of column`_). A periphery reset alone leaves
+it unchanged, as it leaves the records kept by the ends of column, so that a
+kept record of an older time base cannot carry the number of the running
+one. The number travels with the data
+as listed below, so that every unit of the periphery sees every bx reset,
+including one whose time base sent no crossing record to the periphery.
 
 =================== ====================================================
 Record              Time-base number carried
@@ -210,9 +213,13 @@ gap record of its column. The bx reset clears ``OVERFLOW_PACKETS`` and
 reset counts more packets than these counters. A packet that is dropped or
 flushed while the bx reset is asserted, such as the packet of the crossing
 before the reset when the start queue is full, is counted in the gap record
-only. When both resets are asserted together, as they must be for at
-least four bx cycles at power-up, the buffer, the start queue and the pending
-gap are cleared without a count.
+only. When both resets are asserted together for at least five bx cycles,
+as they must be at power-up, the buffer, the start queue and the pending gap
+are cleared without a count, and the time-base number is cleared. A shorter
+overlap of the two resets can clear the contents of the ends of column
+without the number, but never the number without them, because each unit
+takes the periphery reset through its own synchronizer and the number needs
+the longer overlap.
 
 Fast commands
 =============
@@ -787,18 +794,26 @@ truncated in the cases below and in no other:
   TRIGGER_LATENCY, or a return to trigger mode while a change to triggerless
   mode was under way.
 
-A record that the matcher frees unsent while it lies in the window of an
-accepted trigger whose event has not been sent is a truncation loss. It is
-counted once in ``TRUNCATED_PACKETS`` and not as unmatched. This happens when
-the full buffer frees it (see `Latency buffer`_), and after a raised
-TRIGGER_LATENCY, when the record precedes the window of the oldest pending
-trigger and lies in the window of a later one. A record is classified by the
-triggers pending when it is freed. A record freed before the trigger whose
-window holds it was taken is therefore counted as unmatched, and that
-trigger's event is marked truncated. With a sort window longer than the
-longest latency every record reaches the matcher final, after every trigger
-whose window holds it, so this can only follow a raised latency in a build
-with a shorter sort window.
+A record that the matcher discards or frees unsent is a truncation loss when
+it lies in the window of an accepted trigger, whether that trigger was taken
+before or after the record was freed. It is counted once in
+``TRUNCATED_PACKETS`` and not as unmatched. Every other record that the
+matcher discards or frees unsent is counted once as unmatched. Truncation
+losses occur when the full buffer frees a record (see `Latency buffer`_), and
+after a raised TRIGGER_LATENCY, when a record precedes the window of the
+oldest pending trigger and lies in the window of a later one, or when it was
+freed before the trigger whose window holds it was taken. In the last case
+that trigger's event is marked truncated as well.
+
+A record of crossing c is counted once the matcher has taken the crossing
+record of c + 500, because no later trigger can select it. With a sort window
+of at least 500 crossings every record reaches the matcher that old and is
+counted when it is freed. In builds with a shorter sort window the matcher
+holds the column, crossing and classification of each younger record that it
+frees in a loss queue of ``TRIG_DEPTH`` entries until then. A record freed
+while the loss queue is full is counted at once, as a truncation loss only if
+the window of a pending trigger holds it. In triggerless mode the loss queue
+counts what it holds without waiting.
 
 Gap and late records
 --------------------
@@ -815,17 +830,17 @@ Latency buffer
 
 The latency buffer holds ``TRIG_DEPTH`` records in single-port RAM, in two
 banks by address parity. Its depth grows as the sort window shrinks, because
-the sorter then holds less of the latency. The depths of the builds are given
-below.
+the sorter then holds less of the latency. The depths of the builds and of
+their loss queues (see `Events`_) are given below.
 
-=============== =========== ==============
-Build           Sort window ``TRIG_DEPTH``
-=============== =========== ==============
-default         512         2,048
-``win64``       64          8,192
-``win1024``     1,024       2,048
-other builds    512         2,048
-=============== =========== ==============
+=============== =========== ============== ==========
+Build           Sort window ``TRIG_DEPTH`` Loss queue
+=============== =========== ============== ==========
+default         512         2,048          none
+``win64``       64          8,192          8,192
+``win1024``     1,024       2,048          none
+other builds    512         2,048          none
+=============== =========== ============== ==========
 
 A record that reaches the matcher in a pending window, or before it is final,
 is written into the buffer. An entry is freed once the last event that covers
@@ -878,8 +893,8 @@ returns to triggerless.
 Resets
 ------
 
-A periphery reset alone clears the matcher with its buffer, its pending
-triggers and any event being sent, and none of them is counted. Triggers are
+A periphery reset alone clears the matcher with its buffer, its loss queue,
+its pending triggers and any event being sent, and none of them is counted. Triggers are
 taken again from the first crossing record after the periphery has left its
 internal reset. Every event whose window starts before the crossing of that
 record is marked truncated as given in `Events`_, even when its window also
@@ -893,7 +908,10 @@ added to the refused field of the next accepted trigger. An event whose start
 has left is finished with the records of its window, which are all held.
 Records of the old time base that still arrive while the sorter drains are
 discarded and counted as unmatched, and so are the entries of the old time
-base left in the buffer that no event has sent. Events of the new time base complete only after the
+base left in the buffer that no event has sent. Records of the old time base
+in the loss queue are counted without waiting, as truncation losses when the
+window of a pending trigger held them as they were freed and as unmatched
+otherwise. Events of the new time base complete only after the
 sorter has restarted its released-through crossing. In triggerless mode the
 matcher passes the restart unchanged.
 
@@ -1043,6 +1061,10 @@ the cut block. A packet that reaches an end of column in the first bx cycle
 after its buffer reopens joins the pending gap, so that the gap record is
 written first.
 
+The time-base number is not changed by a periphery reset alone. The first
+crossing record after the reset carries the number of the running time base,
+and the label history then holds boundaries of that number only.
+
 No crossing before that first crossing record is sent as a sorted, late or
 gap crossing, because a BCR or an ECR can have acted at it while the periphery
 was in reset. The framer drops the records of such crossings and counts them
@@ -1055,6 +1077,12 @@ again in ``PER_LOST_HITS``. In trigger-matched mode such packets can still
 travel inside an event, which is labelled by its trigger crossing. The
 released valid bit of the IDLE blocks stays 0 until the released-through
 crossing has reached the first crossing record.
+
+A record that an end of column kept from a time base before the running one,
+in its start queue, in its pending gap or among its flushed packets, carries
+a number of which the periphery holds no boundary after its reset. The
+framer drops it and counts it in the same way whatever its crossing, in both
+modes, so no such record reaches a lane.
 
 Bx reset alone
 --------------
@@ -1075,6 +1103,18 @@ after the periphery has read it out, so with the sorter input stalled the
 packets of the new time base join the pending gap once the start queue is
 full. The gap records count them, and the held packets reach the lanes or are
 dropped and counted by the framer as given in `Labels of older crossings`_.
+
+A periphery reset alone that follows a bx reset before the ends of column
+have reopened leaves the time-base number at that of the new time base. The
+packets kept in the start queues from the old time base (the packet of the
+crossing before the bx reset), the buffer contents flushed into the gaps and
+every gap record whose first loss belongs to the old time base carry the old
+number. The framer drops them and counts them in ``PER_LOST_PACKETS`` and
+``PER_LOST_HITS``, a gap record with its own packet and hit counts, and none
+of them reaches a lane with a label. The kept packets of the new time base are
+sent with their labels when their crossings are at or after the first
+crossing record after the periphery reset, and are dropped and counted
+otherwise.
 
 The crossings still held are drained in at most ``SORT_WINDOW`` + P + 40
 periphery cycles after the first crossing record of the new time base reaches
@@ -1368,7 +1408,10 @@ three copies with the voted value in every cycle, so a single upset lasts one
 cycle and is counted once. The pixel configuration keeps its copies until the
 scrubber or a configuration write rewrites them, and a disagreement there is
 counted once, at the rewrite. Copies voted after synchronizers are masked and
-never counted, because copies captured one cycle apart are normal.
+never counted, because copies captured one cycle apart are normal. The
+exception is the periphery reset taken into the bx domain through three
+synchronizers, whose disagreement is counted once when the voted reset keeps
+its value across it.
 
 The registers and the counter that each one's upsets go to are listed below.
 
@@ -1379,12 +1422,14 @@ pixel configuration (mask, test-pulse enable)       ``UPSETS`` of the column
 pixel state, super-pixel control and slot timers    ``UPSETS`` of the column
 token ring position                                 ``UPSETS`` of the column
 end of column, bx side: write pointer, reset        ``UPSETS`` of the column
-handshake, flush walk
+handshake, flush walk, periphery-reset
+synchronizers
 end of column, periphery side: read pointer and     ``PER_UPSETS``
 reset handshake
 scrubber position, register file, I2C target,       ``BX_UPSETS``
 fast-command decoder (with its CAL output,
-time-base number and restart flag), matrix
+time-base number, periphery-reset synchronizer
+and restart flag), matrix
 configuration window (with its readback stages,
 write word and station value), bx reset
 register, bx sides of the crossing FIFO, of the

@@ -7,20 +7,21 @@ Known issues
 Failing tests
 =============
 
-No test of ``make test`` fails. A failing test stays in the suite and is
+One test of ``make test`` fails. A failing test stays in the suite and is
 listed here, and ``make test`` reports it as a known issue without failing
 on it.
 
-- ``make netlist-reset`` fails. The synthesized netlist of the 32 x 64 build,
-  started from unknown values, gives every output a known value within 64 bx
-  cycles of the reset release (1,920 periphery cycles checked, none with an
-  unknown output), but the models of all twelve RAM macros (four sorter
-  banks, eight latency-buffer macros) report an unknown enable, write enable
-  or address at the first two periphery edges of the reset (1,302 ps and
-  3,906 ps), 24 errors in all, so the simulator exits with code 1. The
-  registers that drive the macro controls are reset synchronously and hold
-  unknown values until the first reset edge. Holding the enables low during
-  reset is the candidate fix in the RTL.
+- ``superpixel_both_timeout`` fails. Two slots of a super-pixel that reach
+  the slot timeout in the same crossing do not complete together. The
+  packer takes the older slot first and the other completes one crossing
+  later, after 20 crossings of filling, so ``a_slot_frees`` fails (station 0,
+  slot 1) and the simulator exits with code 1 (seed 1, in the simulator and
+  in Verilator). The interface states that every slot frees within 19
+  crossings of opening. The stimulus needs three upsets: a hitmap emptied
+  in the crossing in which the other slot is granted, so that a waiting and
+  a new group open both slots at once, and a spurious bit in each of them.
+  Either the completion of two timed-out slots or that rule must change.
+
 
 Missed targets
 ==============
@@ -30,23 +31,43 @@ Missed targets
   2,085 s on 8 cores with the proofs included. The test step set the time
   (2,084 s). The proofs took 471 s, lint 320 s, the mutants 725 s and the
   elaboration check 187 s beside it, in that order. The models of the
-  builds that run short tests only are built at a lower priority and were
-  ready after 671 to 1,062 s (the 2 x 4 build last), and the longest runs
-  were ``top_peak`` (549 s), ``top_matrix_config_sample`` (540 s) and
-  ``top_trigger_latency_buffer`` (479 s, after the window-64 model at
-  671 s). ``make coverage`` is not yet a step of it.
-- ``make synth-top`` fails. With the bx reset registered in the top, the
-  layout estimate meets 384 MHz with 1 ps to spare, and no path starts at
-  the bx reset input any more, but the synthesis timing misses that clock by
-  144.6 ps (total negative slack 2,566 ps, 40 MHz met with 1,565 ps to
-  spare). Of the 43 failing endpoints, the worst are the head and entry
-  registers of the trigger queue, reached from bit 83 of the matcher's input
-  register (-144.6 ps to the head, about -75 ps to each entry), and three
-  entry bits of the last merge level, reached from an end-of-column read
-  pointer (-4.1 ps). The run was taken before the last change to the trigger
-  matcher, whose unit synthesis moved its worst slack from +62.7 ps to
-  +39.1 ps (``make synth-unit UNIT=oq_trigger``). The earlier miss on the
-  sorter's free pools is gone after the change to their staging update.
+  builds that run short tests only were ready after 671 to 1,062 s (the
+  2 x 4 build last), and the longest runs were ``top_peak`` (549 s),
+  ``top_matrix_config_sample`` (540 s) and ``top_trigger_latency_buffer``
+  (479 s, after the window-64 model at 671 s). That run was taken before
+  the schedule changes below, and ``make ci`` has not been run since, so
+  its time after them is not measured.
+
+  On this machine the kernel gives every session a scheduling group of its
+  own (autogroups). Each simulator run had its own session, so each of up to
+  sixteen runs of the tests and the mutants took as large a share of the
+  CPU as the whole of ``make ci``, whose models, proofs, lint and
+  elaboration shared one group, and nice values only counted inside a
+  group. The runs now stay in the session of make. The models of the
+  full-size builds start first, at nice 0, in two lanes that hold memory
+  slots, the code that runs once is compiled without optimization, and the
+  steps beside the tests start at once in two lanes.
+
+  Single runs, each timed alone at 2 or 3 jobs on the shared machine, took
+  these CPU times: 2,409 s for the 352 simulator runs (the longest,
+  ``top_counter_resets``, 211 s of wall time), 727 s for the default model
+  (88 s of verilation and 640 s of C++ at -O1), 89 s, 185 s and 85 s for
+  the three column libraries, 2,024 s for the six runs of the default model
+  (``top_peak`` 612 s, ``top_matrix_config_sample`` 515 s), 218 s for lint
+  of the 512 x 512, default and 32 x 32 builds, and 905 s for the tests of
+  the 47 mutant rows with their clean runs. The models of the 512 x 512,
+  2 x 4, one-lane and two window builds and their runs were not timed in
+  the time available, nor was the elaboration check. The proofs are counted
+  at the run times that the README gives. From these figures the
+  default model should be ready about 260 s into the test step and
+  ``top_peak`` should end near 900 s. All steps together take about
+  13,000 CPU-seconds, of which about 4,000 are estimates for the runs not
+  timed, against the 14,400 that 8 cores give in half an hour. CPU time
+  rather than the schedule therefore sets the length of ``make ci``, and
+  ``make coverage`` fits beside it only if it costs about 1,500
+  CPU-seconds or less, or if CPU time is cut elsewhere. Its runs repeat the
+  stimulus of the unit and 32 x 32 runs of ``make test``, as the clean runs
+  of the mutants do. ``make coverage`` is not yet a step of ``make ci``.
 - ``make coverage`` has not completed a full run, so it has no figure, fails,
   and is not a step of ``make ci``. On the shared machine, at load averages of 20 to 86, the unit models
   took 30 to 453 s of CPU each (2,133 s for 22 of the 28) but up to an hour
@@ -54,25 +75,54 @@ Missed targets
   ``oq_top`` was built. Every seed of the unit tests of those 22 models (257
   runs, started by hand from the models rather than by ``make coverage``,
   all passed) gave 99.85 % of lines (2,024 of 2,027) and 98.79 % of
-  branches (1,147 of 1,161) over the files they reach. ``slowctrl``,
-  ``slowctrl_sp2x4``, ``superpixel``, ``sorter_win64``, ``sorter_win1024``,
-  ``sorter_store_full`` and the top-level tests were not run, so ``oq_top``,
-  ``oq_periphery`` and the slow-control files (``oq_slowctrl``,
-  ``oq_i2c_target``, ``oq_regfile``, ``oq_cfg_master``) have no figure yet,
-  nor do the cover groups ``cg_cfg`` and ``cg_i2c``. The bin ``cg_lanes.lanes.three`` was
-  not hit by the unit tests, and only ``top_lane_change`` selects three
-  lanes. Every other bin was hit.
-- The holes left by those unit runs were not yet closed by tests: register
-  values out of range, which the matcher and the framer clamp (a latency or
-  window of 0 or above its maximum in ``oq_trigger``, a lane count of 0 or
-  above the build's lanes in ``oq_framer``), a lane enabled again after it
-  was disabled during training (``oq_framer_lane``), the dropped time base
-  of the label queue (``oq_label_queue``, ``drop_base``), a restart with no
-  crossing record in that cycle and the saturation of the upset backlog
-  (``oq_sorter``), the saturation of the refused count and the entry read in
-  the cycle it is accepted (``oq_trigger_queue``), one ``else`` of a spill
-  in ``oq_sorter_pool``, and the padding columns of the counter multiplexer
-  (``oq_seu_per_bank``), which depend on the column count alone.
+  branches (1,147 of 1,161) over the files they reach. The top-level tests
+  were not run, so ``oq_top`` and ``oq_periphery`` have no figure yet.
+- The unit tests that ``make coverage`` had not reached were run since with
+  seed 1 each, by ``make test SIM=verilator COVER=1`` and
+  ``scripts/coverage.py``, but not by a full ``make coverage``.
+  ``slowctrl`` and ``slowctrl_sp2x4`` each cover every line and branch of
+  ``oq_slowctrl``, ``oq_i2c_target``, ``oq_regfile`` and ``oq_cfg_master``,
+  and each hits every bin of ``cg_cfg`` and ``cg_i2c``. Their two models
+  took 1,095 s and 778 s of CPU to compile, but 67 and 53 minutes of wall
+  time on the shared machine.
+- The holes in the files of the matcher, framer, sorter and super-pixel are
+  closed, except one. Over seed 1 of their tests and of ``sorter_win64``,
+  ``sorter_win1024`` and ``sorter_store_full``, the new cases raise the
+  files these reach from 1,409 of 1,420 lines and 839 of 863 branches to
+  1,414 of 1,417 lines and 853 of 858 branches, with seven exclusions added
+  meanwhile. The rest lie in ``oq_tmr_reg``, whose load branch
+  ``slowctrl_sp2x4`` reaches. The cases and what they reach are:
+
+  ============================ ========================================================
+  Test                         Code reached
+  ============================ ========================================================
+  ``trigger_clamp_low``,       latency and window of 0, and above 500 and 8, clamped
+  ``trigger_clamp_high``       (``oq_trigger``)
+  ``trigger_refused_restart``  refused count saturated when a restart drops triggers
+                               on top of it (``oq_trigger_queue``)
+  ``trigger_sparse``           head read in the cycle its entry is written
+                               (``oq_trigger_queue``, excluded, see `Coverage limits`_)
+  ``trigger_forget``           loss and free markers forgotten after 4,096 crossings
+                               (``oq_trigger``, ``oq_trigger_reader``)
+  ``framer_lanes_clamp``       LANES of 0 and 7 clamped (``oq_framer``), three lanes
+                               (bin ``cg_lanes.lanes.three``)
+  ``framer_lane_retrain``      lane enabled again while draining from training, into
+                               training and into active (``oq_framer_lane``)
+  ``framer_restart_drop``      old time base dropped from the label queue
+                               (``oq_label_queue``, ``drop_base``)
+  ``sorter_upset_saturate``    upset backlog saturated at 63 (``oq_sorter``)
+  ``superpixel_both_open``     both slots opened in one crossing (``oq_superpixel``)
+  ============================ ========================================================
+
+  The restart of ``oq_sorter`` with no valid now and the spill of
+  ``oq_sorter_pool`` in the cycle after a spill cannot be reached, and are
+  excluded with their reasons. The branch of ``oq_superpixel`` that holds a
+  timed-out slot for a crossing while the older one leaves is reached only
+  by ``superpixel_both_timeout``, a failing test whose coverage is left
+  out. The padding columns of the counter multiplexer (``oq_seu_per_bank``)
+  exist only on builds whose super-pixel column count is not a multiple of
+  16, which the unit tests (64 columns) are not, so by reasoning only the
+  32 x 32 top-level tests (8 columns) reach them. That was not measured.
 
 - ``make pnr`` fails on ``oq_top`` (columns as macros), which misses hold at
   the fast corner (``BC``) by 30.7 ps on ``bx_clk`` and by 15.5 ps on
@@ -102,18 +152,10 @@ Missed targets
   fail. The netlist was made by ``make synth-top`` with the defines of the
   layout build, the command of ``make pnr-synth-oq_top``, and it is laid out
   all the same.
-- ``make netlist-smoke`` (the top-level smoke test, 200 crossings at 0.10
-  hits per super-pixel column per crossing, on the synthesized netlist of
-  the 32 x 64 build) gave no verdict. Its run had started the test and was
-  stopped by hand after 1,950 s, at 5.5 GB and still growing, to leave the
-  machine's memory to the layout run of ``oq_top``, so the target recorded
-  it as failed (exit code 143).
 
 Features not built yet
 ======================
 
-- The netlist test with single-copy upsets (a FIFO pointer, the token
-  position and a configuration bit forced in one copy).
 - The proof that nothing is lost or duplicated is unbounded from the
   discriminators to the column bus (``make formal-chain_sp_column``, by
   induction) and bounded beyond it. From the column bus to the merge output
@@ -153,35 +195,37 @@ Coverage limits
   ``top_registers_100k`` and ``top_matrix_config`` (run time) or
   ``top_upset`` and ``top_counter_resets`` (a second model of ``oq_top``),
   so code that only these reach counts as a hole.
+- The netlist upset test (``make netlist-upset``) forces one bit of each of
+  three bx-domain registers of column 2, the token position, an
+  end-of-column write pointer and a pixel configuration bit, with seed 1
+  only. Registers of the periphery domain take upsets in the RTL tests
+  (``top_upset``) but not in the netlist. The random start of the netlist
+  tests reaches every flop, while the RAM macro models start unknown.
 - Verilator places line points on procedural statements and branch points
   on ``if``, ``case`` and the conditional operator. A continuous assignment
   without a conditional operator has no point, so it is not measured.
+- Verilator 5.052 counts no hit for an ``if`` branch of a function that ends
+  in ``return``, though the branch runs (seen on a small module as well). The
+  one such branch in the RTL, the head forwarded by the trigger queue in the
+  cycle its entry is written, is therefore in the exclusion list, and
+  ``trigger_sparse`` reaches it at every trigger, as a probe in the
+  simulator showed (19 of 19).
 
 Weaknesses found by reasoning
 =============================
 
-- A bx reset followed by a periphery reset alone before the end of column
-  reopens can send a kept record of the older time base with a label of the
-  current one, without a count. The periphery reset clears the time-base
-  number, while the start queue, the pending gap and the entries flushed
-  from the buffer keep the number of the time base before the bx reset, so
-  the two can alias. Found by review (design review, case 25) and not yet
-  fixed or tested.
-- The three copies of the time-base number take their reset from one
-  synchronizer of the periphery reset, so a single upset in it clears the
-  number without a counted mismatch (design review, case 26).
-- A packet that finds the start queue full is dropped into the pending gap
-  even in the cycle in which the queue frees a slot. The loss is counted
-  (design review, case 27).
 - The router warns, when it reads the fast-corner models of the RAM macros
   and of the column abstract in ``make pnr-oq_top``, that a library of the
   same name was read before, since each macro's library has one name at both
   corners. Whether the fast corner of the ``oq_top`` layout times the column
   pins with the column's fast model was not checked.
-- Synthesis warns that the read of ``g_macros.row_data`` in ``oq_ram_sp``
-  can pass the end of its one-entry array, so the reference of ``oq_top``
-  for the equivalence check holds an x there, and that check runs with
-  ``golden_x: dont_care``, which lets any value of the netlist pass at it.
+- The reference of ``oq_top`` for the equivalence check held an x where a
+  read of ``oq_ram_sp`` could pass the end of its one-entry row array, so
+  that check ran with ``golden_x: dont_care``, which lets any value of the
+  netlist pass at it. A RAM of one row now reads without a row select, and
+  ``make pnr-synth-oq_top`` no longer warns of that read, but the reference
+  was not written again, so whether the check now runs with ``golden_x:
+  free`` is not known.
 
 - The time-base number is 2 bits wide, so four or more bx resets within the
   life of a record in the periphery, or between two crossing records that
@@ -199,12 +243,22 @@ Weaknesses found by reasoning
   bases are compared, so the label is that of one of the losses but not
   always the first. The counts are exact.
 - The end of column keeps its start queue, pending gap and flush walk through
-  a bx reset and clears them only when both resets are asserted together for
-  at least four bx cycles. The chain proofs hold both resets for two cycles,
-  so their harnesses assume that the periphery-reset synchronizers of the end
-  of column start in reset, as after the longer power-up reset. An upset in
-  one of these synchronizers while the bx reset is asserted clears that state
-  without a count, because they are single flops.
+  a bx reset and clears them only when both resets are asserted together. The
+  chain proofs hold both resets for two cycles, so their harnesses assume
+  that the voted outputs of the periphery-reset synchronizers of the end of
+  column start in reset, as after the longer power-up reset. The upsets of
+  these synchronizers are proved by no formal run, and only the unit test
+  ``eoc`` forces them.
+- The fast-command decoder and every end of column take the periphery reset
+  through synchronizers of their own, which can resolve an edge up to one
+  bx cycle apart. The time-base number is therefore cleared only after three
+  cycles of overlap with the bx reset, against one for the kept state of an
+  end of column, so that it is never cleared alone. An overlap of both
+  resets of three or four bx cycles at the ports can leave the number
+  uncleared while the kept state is cleared, which is harmless, because the
+  periphery takes any number at its first crossing record. The margin was
+  found by reasoning, and the simulators resolve no metastable edge, so no
+  test shows it.
 - A packet that reaches the sorter ahead of the first crossing record of its
   time base is sent as late. It is labelled if the framer holds a boundary of
   that time base by then, and otherwise dropped and counted. This was found
@@ -225,15 +279,15 @@ Weaknesses found by reasoning
   records' time-base number, so after four or more bx resets while the sorter
   still drains (beyond the specified horizon) it can take an old entry for a
   current one.
-- After a raised TRIGGER_LATENCY, a record that the matcher freed before the
-  trigger whose window holds it was taken is counted in
-  ``UNMATCHED_PACKETS`` rather than ``TRUNCATED_PACKETS``, because the
-  matcher classifies a record by the triggers pending when it frees it. It
-  needs records that reach the matcher before they are final, so it cannot
-  occur with the default sort window. In ``trigger_latency_change`` (records
-  64 crossings behind, latency raised from 150 to 480) seed 1 gave 89 such
-  packets in the simulator and 71 in Verilator, and that case checks only the
-  sum of the two counts.
+- The matcher's loss queue keeps one bit per crossing for the windows of
+  accepted triggers, modulo 1,024 crossings, and clears the bit of crossing
+  n + 8 as it takes the crossing record of n. Crossing records that skip
+  crossings (after dropped crossings) can leave a bit of an older window set,
+  and a record counted more than 1,016 crossings after its own would be
+  classified by a later window. Neither was seen in the tests. Only the
+  ``win64`` build has the queue, and of its tests only the unit tests of the
+  matcher, which give their matcher the queue, were run after it was added
+  (not ``top_trigger_latency_buffer``).
 - The sorter's loss counts and its discard gap record saturate at 16 bits,
   because the lane GAP token and the counter port are 16 bits wide. The merge
   treats a record more than 8,192 crossings past the age limit as young,
@@ -289,7 +343,14 @@ Weaknesses found by reasoning
   A periphery reset drops the hits that the periphery holds without a count,
   so ``top_per_reset_alone`` and ``top_per_reset_after_bcr`` only check that
   the counted losses do not exceed the missing hits, and that every missing
-  hit beyond them was excused by the reset.
+  hit beyond them was excused by the reset. Every other test in triggerless
+  mode that excuses a missing hit balances at its end against
+  ``TOTAL_LOST_HITS``, ``TOTAL_OVERFLOW_HITS`` and ``PER_LOST_HITS``. The
+  balance is exact when no reset and no counter clear falls after the first
+  hit, and otherwise it starts at the last bx reset or clear and is a bound,
+  in which the missing hits that no reset excuses must not exceed the
+  counted losses. A bound cannot catch a loss counted twice, nor a hit that
+  a reset excused and that was lost without a count for another reason.
 - In trigger mode the hits outside every window are counted in
   ``TOTAL_LOST_HITS`` like any other, and the events cannot show which of
   them were lost. The trigger tests balance ``TOTAL_HITS``,
@@ -297,9 +358,6 @@ Weaknesses found by reasoning
   sent, but match the in-window hits that a busy pixel excuses against the
   counted losses as a bound: they must not exceed them, and the pixel losses
   must not exceed the hits with a busy cause that reached no event.
-- The matrix tests other than ``top_peak_counters`` (configuration, masks,
-  test pulses, counter traffic, resets and upsets) still excuse hits at risk
-  of a busy loss without matching them against the counters.
 - The matcher's unit test of mode changes (``trigger_mode_change``) runs
   without triggers, so events around a mode change are left to the top-level
   test ``top_trigger_mode_change``.
@@ -310,8 +368,49 @@ Weaknesses found by reasoning
   verification-only module, ``oq_assert_start``, whose flop starts from an
   initial value. It is outside synthesis, and the only place that relies on
   an initial value.
+- ``superpixel_both_open`` reaches the branch that makes the waiting group
+  the older slot when both slots open in one crossing, but does not check
+  that choice. With the assignment removed from a copy of the RTL it still
+  passes, because its two groups complete in different crossings. Only
+  ``superpixel_both_timeout``, which fails, completes them together.
 - The testbench's lane merge takes a lane's newest IDLE block when one has
   arrived since the lane's last crossing, and otherwise still compares with
   the lane's older released label. A lane that sends crossings back to back
   with no IDLE block for four epoch steps could clear a candidate wrongly. It
-  needs a lane saturated for about a sort window, and no test produced it.
+  needs a lane saturated for about a sort window. ``framer_restart_drop``
+  produces it: a crossing of 300 packets holds its lane for over 100
+  crossings while ECRs step the epoch every 6 crossings, and the merge then
+  hands on crossings out of order (seeds 1, 3, 4 and 5 of the first five in
+  the simulator). Whether the framer or only the testbench's merge is at
+  fault was not investigated, so that test matches the received crossings
+  against those sent in any order and checks the balance of hits and
+  counted losses alone.
+- The internal reset of the periphery is a single flop. One upset that
+  clears it resets the merge, the sorter, the matcher and the framer, loses
+  every record they hold without a count and makes the lanes retrain. During
+  a bx reset it holds the periphery in reset until the register image is sent
+  again. Found by review (design review, case 28) and not yet fixed or
+  tested.
+- The time base of the periphery (its time, the restart flag and the
+  crossing record with its valid flag) is held in single flops. One upset of
+  a high bit of the time moves the sorter's window up to 4,096 crossings
+  ahead, so that the packets of the next 3,600 crossings or so are late, and
+  in trigger mode the events of that time leave without them and without
+  the truncated flag. A scratch testbench of the sorter confirmed the late
+  packets (design review, case 29). Not yet fixed or tested.
+- The crossing record leaves the fast-command decoder, and crosses the
+  crossing FIFO, in single copies, although the restart flag is voted up to
+  it. One upset can write a restart record in a running time base, which
+  drains the sorter, makes packets in flight late and drops the pending
+  triggers, or can lose the record of a BCR, so that the epoch does not
+  step at it (design review, case 30). Not yet fixed or tested.
+- The clear of the bx counters reaches the counter bank through single flops
+  in the access path and, for the totals, in the bank. One upset clears
+  every bx counter or only the four totals, without an upset count (design
+  review, case 31). Not yet fixed or tested.
+- The trigger matcher's loss queue counts a held record of crossing c one
+  cycle before the window of a trigger taken at crossing c + 500 reaches its
+  crossing map, so with a latency of 500 a record at the start of that window
+  is counted as unmatched rather than as a truncation loss. Found by review
+  and confirmed with a scratch testbench of the queue alone (design review,
+  case 32). Not yet fixed or tested.

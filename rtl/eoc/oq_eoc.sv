@@ -58,21 +58,20 @@ module oq_eoc
 
   // The start queue, the pending gap and the flush walk are kept through a
   // bx reset, so that nothing held there is lost. They are cleared only
-  // while both domains are in reset, as at power-up. The synchronizer output
-  // is combined without a register, so that an upset there acts only inside
-  // a bx reset.
+  // while both domains are in reset, as at power-up. The periphery reset is
+  // voted, because a single synchronizer upset inside a bx reset would clear
+  // them without a count.
   logic per_rst_bx_n;
+  logic per_rst_mismatch;
   logic hold_rst_n;
 
-  oq_sync #(
-    .WIDTH      (1),
-    .STAGES     (2),
-    .RESET_VALUE(1'b0)
+  oq_tmr_reset_sync #(
+    .STAGES(2)
   ) u_per_rst_sync (
-    .i_clk  (i_bx_clk),
-    .i_rst_n(1'b1),
-    .i_d    (i_per_rst_n),
-    .o_q    (per_rst_bx_n)
+    .i_clk     (i_bx_clk),
+    .i_d       (i_per_rst_n),
+    .o_q       (per_rst_bx_n),
+    .o_mismatch(per_rst_mismatch)
   );
 
   assign hold_rst_n = i_bx_rst_n || per_rst_bx_n;
@@ -355,13 +354,19 @@ module oq_eoc
   logic [HITS_W-1:0]  start_hits;
   logic [START_W-1:0] start_tail;
   logic               start_full;
+  logic               start_open;
 
   assign start_entry = start_r[start_head];
   assign start_hits  = hit_count(start_entry.packet.hitmap);
   assign start_tail  = start_head + START_W'(start_count);
   assign start_full  = (start_count == (START_W + 1)'(START_DEPTH));
-  assign start_push  = (starting || !i_bx_rst_n) && bus_valid_r && !start_full;
+  assign start_open  = starting || !i_bx_rst_n;
   assign write_start = starting && fifo_wr_ready && !walking && (start_count != '0);
+
+  // A full queue takes the packet into the slot that its head write frees in
+  // the same cycle. The buffer's ready reaches the push through the head
+  // write alone, as it reaches the buffer through the packet write.
+  assign start_push  = start_open && bus_valid_r && (!start_full || write_start);
 
   always_comb begin
     start_head_nxt  = start_head + START_W'(write_start);
@@ -404,7 +409,7 @@ module oq_eoc
   // Counter increments
   // ---------------------------------------------------------------------------
 
-  assign o_upset = fifo_mismatch || control_mismatch;
+  assign o_upset = fifo_mismatch || control_mismatch || per_rst_mismatch;
 
   // A flushed gap record was counted when its packets were dropped
   logic walk_packet;
@@ -445,6 +450,14 @@ module oq_eoc
   a_start_bound :
   assert property (p_start_bound)
   else $error("oq_eoc: start queue beyond its depth");
+
+  property p_push_into_freed_slot;
+    @(posedge i_bx_clk) disable iff (!$sampled(i_bx_rst_n) || !i_bx_rst_n)
+    bus_valid_r && start_open && write_start |-> take_packet;
+  endproperty
+  a_push_into_freed_slot :
+  assert property (p_push_into_freed_slot)
+  else $error("oq_eoc: packet dropped while the start queue freed a slot");
 
   property p_gap_waits_for_packet;
     @(posedge i_bx_clk) disable iff (!$sampled(i_bx_rst_n) || !i_bx_rst_n)

@@ -287,17 +287,25 @@ module tb_eoc;
   // Resets
   // ---------------------------------------------------------------------------
 
-  // Time-base number as the top steps it, in the first cycle of a bx reset
+  // Time-base number as the top steps it, in the first cycle of a bx reset,
+  // cleared only while both resets are asserted
   bit base_running = 1'b0;
 
   always @(posedge bx_clk) begin
-    if (!per_rst_n) begin
+    if (!per_rst_n && !bx_rst_n) begin
       base         <= '0;
       base_running <= 1'b0;
     end else begin
       base_running <= bx_rst_n;
       if (!bx_rst_n && base_running) base <= base + 1'b1;
     end
+  end
+
+  // Drops while the buffer is open, sampled between edges
+  int drops_while_open = 0;
+
+  always @(negedge bx_clk) begin
+    if (bx_rst_n && u_dut.fifo_wr_open && overflow_packets_inc) drops_while_open++;
   end
 
   // Watchdog
@@ -432,6 +440,21 @@ module tb_eoc;
     end
   endtask
 
+  // The last stage of one copy reads reset for one edge
+  task automatic sync_upset(int variant);
+    case (variant)
+      0: force u_dut.u_per_rst_sync.sync0 = 1'b0;
+      1: force u_dut.u_per_rst_sync.sync2 = 1'b0;
+      2: force u_dut.u_fifo.g_keep_session.u_rd_rst_sync.sync1 = 1'b0;
+      default: force u_dut.u_fifo.g_keep_session.u_rd_rst_sync.sync0 = 1'b0;
+    endcase
+    @(negedge bx_clk);
+    release u_dut.u_per_rst_sync.sync0;
+    release u_dut.u_per_rst_sync.sync2;
+    release u_dut.u_fifo.g_keep_session.u_rd_rst_sync.sync1;
+    release u_dut.u_fifo.g_keep_session.u_rd_rst_sync.sync0;
+  endtask
+
   // ---------------------------------------------------------------------------
   // Main
   // ---------------------------------------------------------------------------
@@ -549,6 +572,29 @@ module tb_eoc;
     end
     drain("start queue");
 
+    // A full start queue takes the packet due in each cycle in which it
+    // writes its head, from the reopening on, so no packet is dropped while
+    // the buffer is open
+    for (int length = 1; length <= 3; length++) begin
+      bus_load   = 100;
+      ready_load = 0;
+      run(EOC_DEPTH + 4);
+      bx_reset(length);
+      run(12);
+      if (u_dut.start_count != 3'(4)) fail("start queue not full under the stall");
+      drops_while_open = 0;
+      ready_load = 100;
+      wait_open();
+      run(40);
+      bus_load = 0;
+      run(10);
+      if (drops_while_open != 0) begin
+        fail($sformatf("%0d packets dropped beside a full start queue writing its head",
+                       drops_while_open));
+      end
+      drain($sformatf("start queue freed under load %0d", length));
+    end
+
     // bx reset while the read side is stalled with the buffer full and a gap
     // pending. The buffer is read out under its old time base once the read
     // side is released, and the packets that arrive meanwhile wait in the
@@ -596,6 +642,36 @@ module tb_eoc;
                        base_delivered[held_base] - held_before, EOC_DEPTH));
       end
       drain($sformatf("bx reset under stall %0d", variant));
+    end
+
+    // One copy of a periphery-reset synchronizer reads reset inside a bx
+    // reset, with the buffer, the start queue and the gap all holding
+    // packets. Nothing kept may be lost, and outside a reset the upset is
+    // counted once.
+    for (int variant = 0; variant < 4; variant++) begin
+      int count_start;
+      bus_load   = 100;
+      ready_load = 0;
+      run(EOC_DEPTH + 8);
+      fork
+        bx_reset(12);
+        begin
+          repeat (6) @(negedge bx_clk);
+          sync_upset(variant);
+        end
+      join
+      ready_load = 100;
+      wait_open();
+      run(20);
+      drain($sformatf("synchronizer upset in a bx reset %0d", variant));
+      count_start = upsets;
+      @(negedge bx_clk);
+      sync_upset(variant);
+      repeat (4) @(posedge bx_clk);
+      if (upsets - count_start != 1) begin
+        fail($sformatf("synchronizer upset reported in %0d cycles, expected one",
+                       upsets - count_start));
+      end
     end
 
     // Counts of one gap beyond 16 bits

@@ -13,6 +13,11 @@ module tb_trigger;
   // ---------------------------------------------------------------------------
 
   localparam int DEPTH           = TRIG_DEPTH;
+
+  // The records arrive younger than the largest latency in some scenarios, as
+  // in a build with a short sort window, so the design holds their loss
+  // counts in a queue as deep as its buffer
+  localparam int LOSS_DEPTH      = DEPTH;
   localparam int CROSSING_CYCLES = 10;
   localparam int RESET_CYCLES    = 8;
 
@@ -53,6 +58,12 @@ module tb_trigger;
   int    big_count;
   int    big_packets;
 
+  // Register values written when they differ from the latency and window in
+  // use, which the matcher clamps to its range
+  int    latency_register = -1;
+  int    window_register  = -1;
+  int    saturated_heads;
+
   // ---------------------------------------------------------------------------
   // Clock, reset and design
   // ---------------------------------------------------------------------------
@@ -87,10 +98,12 @@ module tb_trigger;
   always #1.3 clk = ~clk;
 
   oq_trigger #(
-      .DEPTH(DEPTH)
+      .DEPTH     (DEPTH),
+      .LOSS_DEPTH(LOSS_DEPTH)
   ) dut (
       .i_clk               (clk),
       .i_rst_n             (rst_n),
+      .i_ram_rst_n         (rst_n),
       .i_trigger_mode      (cfg.trigger_mode),
       .i_latency           (cfg.trigger_latency),
       .i_window            (cfg.trigger_window),
@@ -139,10 +152,12 @@ module tb_trigger;
   logic                   twin_upset;
 
   oq_trigger #(
-      .DEPTH(DEPTH)
+      .DEPTH     (DEPTH),
+      .LOSS_DEPTH(LOSS_DEPTH)
   ) twin (
       .i_clk               (clk),
       .i_rst_n             (rst_n),
+      .i_ram_rst_n         (rst_n),
       .i_trigger_mode      (cfg.trigger_mode),
       .i_latency           (cfg.trigger_latency),
       .i_window            (cfg.trigger_window),
@@ -439,7 +454,6 @@ module tb_trigger;
         latency_at    = '{900, 1700, 2400};
         latency_to    = '{150, 480, 300};
         exact_unmatched = 0;
-        exact_window_losses = 0;
       end
       // Records arrive final, as with the default sort window, so every
       // trigger whose window holds a record is taken before the record
@@ -470,6 +484,59 @@ module tb_trigger;
         trigger_percent = $urandom_range(1, 5);
         packets_mean  = $urandom_range(1, 4);
         for (int n = 100; n < crossings; n += $urandom_range(300, 900)) ecr_at.push_back(n);
+      end
+      "clamp_low": begin
+        latency          = 1;
+        window           = 1;
+        latency_register = 0;
+        window_register  = 0;
+        trigger_percent  = 4;
+      end
+      "clamp_high": begin
+        latency          = TRIG_LATENCY_MAX;
+        window           = TRIG_WINDOW_MAX;
+        latency_register = (1 << LATENCY_W) - 1;
+        window_register  = (1 << WINDOW_W) - 1;
+        release_delay    = 64;
+        packets_mean     = 2;
+      end
+      // Triggers held pending for a sort window, so that more than 255 are
+      // refused, then dropped by a restart on top of the saturated count
+      "refused_restart": begin
+        crossings       = 3000;
+        latency         = 1;
+        window          = 2;
+        trigger_percent = 0;
+        for (int k = 0; k < 300; k++) trigger_at.push_back(600 + k);
+        for (int k = 0; k < 10; k++) trigger_at.push_back(2000 + 40 * k);
+        restart_at      = '{905};
+        expect_refusal  = 1;
+        exact_unmatched = 0;
+        exact_losses    = 0;
+      end
+      // Each event ends before the next trigger, so every head is read in
+      // the cycle its trigger is taken
+      "sparse": begin
+        latency         = 1;
+        window          = 4;
+        release_delay   = 64;
+        packets_mean    = 3;
+        trigger_percent = 0;
+        trigger_period  = 150;
+      end
+      // Records of 20 crossings are discarded, then only empty crossings
+      // follow for longer than half the time range. A discard or a freed
+      // entry that the matcher still held would then look newer than the
+      // later windows and mark their events truncated.
+      "forget": begin
+        crossings       = 10500;
+        empty_percent   = 100;
+        gap_percent     = 0;
+        big_at          = 500;
+        big_count       = 20;
+        big_packets     = 3;
+        trigger_percent = 0;
+        trigger_period  = 100;
       end
       default: fail($sformatf("unknown scenario %s", scenario));
     endcase
@@ -912,6 +979,17 @@ module tb_trigger;
   end
 
   // ---------------------------------------------------------------------------
+  // Saturated refused field
+  // ---------------------------------------------------------------------------
+
+  always @(posedge clk) begin
+    if (rst_n && out_valid && out_ready && out_data.kind == OUT_EVENT_START
+        && restart_index > 0 && out_data.head.refused == '1) begin
+      saturated_heads++;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Run
   // ---------------------------------------------------------------------------
 
@@ -964,6 +1042,8 @@ module tb_trigger;
     cfg.trigger_mode           = mode_trigger;
     cfg.trigger_latency        = LATENCY_W'(latency);
     cfg.trigger_window         = WINDOW_W'(window);
+    if (latency_register >= 0) cfg.trigger_latency = LATENCY_W'(latency_register);
+    if (window_register >= 0) cfg.trigger_window = WINDOW_W'(window_register);
     cfg.lanes                  = LANES_W'(N_LANES);
     cfg.age_limit              = AGE_LIMIT_RESET;
     $display("tb_trigger: scenario %s, %0d crossings, mode %0d, latency %0d, window %0d, release %0d, depth %0d, start %0d",
@@ -988,10 +1068,11 @@ module tb_trigger;
       join_none
     end
 
-    // Run the crossings, then enough more for every window to close and
-    // every record to become final
+    // Run the crossings, then enough more for every window to close, every
+    // record to become final and every held loss to be counted
     latency_max = latency;
     foreach (latency_to[i]) if (latency_to[i] > latency_max) latency_max = latency_to[i];
+    if (release_delay < TRIG_LATENCY_MAX) latency_max = TRIG_LATENCY_MAX;
     while (now_n < crossings + latency_max + release_delay + lag_length + 20) begin
       @(posedge clk);
 
@@ -1099,6 +1180,9 @@ module tb_trigger;
       if (exact_window_losses && model.count_truncated_packets != unsent_in_window)
         fail($sformatf("%0d truncation losses counted, %0d packets of accepted windows not sent",
                        model.count_truncated_packets, unsent_in_window));
+      if (exact_window_losses && counted_unmatched != unsent_outside)
+        fail($sformatf("%0d unmatched counted, %0d packets outside every accepted window not sent",
+                       counted_unmatched, unsent_outside));
       if (expect_window_losses && unsent_in_window == 0) fail("no packet of an accepted window was lost");
       $display("tb_trigger: %0d packets not sent, %0d of them in accepted windows; %0d counted unmatched, %0d as truncation losses",
                unsent_in_window + unsent_outside, unsent_in_window, counted_unmatched,
@@ -1111,6 +1195,24 @@ module tb_trigger;
     $display("tb_trigger: matching properties %s, watching accepted trigger %0d and input record %0d%s",
              (mode_trigger && latency_at.size() == 0 && restart_at.size() == 0) ? "on" : "off",
              watch_trigger, watch_record, watch_record_set ? " of its window" : "");
+
+    // Checks of the added scenarios
+    if (latency_register >= 0 && model.events_out == 0) fail("no event with the clamped latency and window");
+    if (scenario == "refused_restart") begin
+      if (saturated_heads == 0) fail("no event start after the restart reported 255 refused triggers");
+      $display("tb_trigger: %0d event starts with a saturated refused field", saturated_heads);
+    end
+    if (scenario == "sparse" && model.max_pending != 1) begin
+      fail($sformatf("up to %0d triggers pending, every trigger should find none", model.max_pending));
+    end
+    if (scenario == "forget") begin
+      counted_unmatched = 0;
+      foreach (model.count_unmatched[c]) counted_unmatched += model.count_unmatched[c];
+      if (counted_unmatched == 0 || model.events_out < 90) begin
+        fail($sformatf("%0d records discarded, %0d events", counted_unmatched, model.events_out));
+      end
+    end
+
     if (upsets_on) u_upsets.report(5);
     errors += model.errors + u_upsets.errors;
     if (errors == 0) $display("TEST PASSED");
