@@ -124,12 +124,15 @@ Missed targets
   16, which the unit tests (64 columns) are not, so by reasoning only the
   32 x 32 top-level tests (8 columns) reach them. That was not measured.
 
-- ``make pnr`` fails on ``oq_top`` (columns as macros), which misses hold at
-  the fast corner (``BC``) by 30.7 ps on ``bx_clk`` and by 15.5 ps on
-  ``per_clk``. Every one of its 566,261 nets is routed, the router reports
-  no DRC violation, and setup is met at both corners. The worst paths,
-  listed in ``6_failing_hold_BC.rpt`` of the run, are cases for the
-  designers:
+- ``make pnr`` has no result on ``oq_top`` (columns as macros). Its layout
+  was not run again with the hold settings of the layout config and SDC (a
+  hold uncertainty of 30 ps, a repair margin of 20 ps and clock-tree
+  clusters of 10 sinks), because it could not have finished in the time
+  available. The column passes with those settings. The last layout of
+  ``oq_top``, made before them and on older RTL, routed every one of its
+  566,261 nets with no DRC violation and met setup at both corners, but
+  missed hold at the fast corner (``BC``) by 30.7 ps on ``bx_clk`` and by
+  15.5 ps on ``per_clk``. Its worst paths were the following:
 
   ================================================================= ======================================= ========= ======= ======
   Start point                                                       End point                               Slack     Clock   Levels
@@ -138,14 +141,15 @@ Missed targets
   ``u_periphery.u_merge.g_level[1].g_node[0].u_node.entry_r[1][2]`` the same register                       -15.5 ps  per     1
   ================================================================= ======================================= ========= ======= ======
 
-  On the first path the capture clock arrives 39 ps after the launch clock,
-  and the bx clock's uncertainty of 100 ps applies to hold as well. The
-  flow's hold repair on the global routes added 99,582 buffers (+3.1 % of
-  cell area) and left 217 endpoints whose hold it could only mend with
-  setup slack. The routed netlist of ``oq_top`` was not run through
-  ``make equivalence-oq_top`` in the time available. A check of its
-  synthesized netlist by hand, with the same job and a budget of 2,400 s,
-  ended without an answer (exit code 2).
+  On the first path the capture clock arrived 39 ps after the launch clock,
+  and the bx clock's setup uncertainty of 100 ps applied to hold as well.
+  The hold repair on the global routes added 99,582 buffers (+3.1 % of cell
+  area) and left 217 endpoints that it could mend only with setup slack.
+  Whether the new settings close both paths is not known until the layout
+  is run again.
+- The routed netlist of ``oq_top`` has not been through
+  ``make equivalence-oq_top``, because there is no routed netlist of the
+  current RTL.
 - The synthesis of ``oq_top`` on the 32 x 64 build meets both clocks in its
   own timing (+141 ps at 384 MHz, +1,604 ps at 40 MHz), but its layout
   estimate misses 384 MHz by 153 ps, so the synthesis checks of that run
