@@ -37,9 +37,19 @@ set_max_delay -ignore_clock_latency $cross_max -from [get_clocks per_clk] -to [g
 # until the acknowledge returns, and the periphery samples it without a
 # synchronizer once the request has passed two synchronizer stages. The image
 # must therefore settle within those two periphery periods.
+#
+# The image is looked up both flat and inside the bridge, because the layout
+# build keeps the bridge as a module. A lookup that finds neither raises an
+# error, which fails the run, rather than leaving the limit out.
 set image_max      [expr {2 * $per_period}]
-set_max_delay -ignore_clock_latency $image_max \
-    -from [get_clocks bx_clk] -to [get_cells {u_bridge.u_per_shadow.copy*}]
+set image_cells    [get_cells -quiet {u_bridge.u_per_shadow.copy*}]
+if {[llength $image_cells] == 0} {
+  set image_cells  [get_cells -quiet {u_bridge/u_per_shadow.copy*}]
+}
+if {[llength $image_cells] == 0} {
+  error "top.sdc: no register of the bridge's image found"
+}
+set_max_delay -ignore_clock_latency $image_max -from [get_clocks bx_clk] -to $image_cells
 
 # -----------------------------------------------------------------------------
 # bx domain ports
