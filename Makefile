@@ -629,20 +629,23 @@ pnr-synth-%: FORCE
 	$(call synth_run,$(call pnr_synth_dir,$*)/run.json,$*,$(call pnr_synth_dir,$*),$(call pnr_synth_sdc,$*), \
 	  $(PNR_DEFINES) $(call pnr_synth_lists,$*),$(call pnr_synth_words,$*)) \
 	  > $(call pnr_synth_dir,$*)/synth.log 2>&1 || { tail -20 $(call pnr_synth_dir,$*)/synth.log; exit 1; }
+	$(call pnr_layout_netlist,$*)
 	$(call synth_check,$(call pnr_synth_dir,$*))
 
+# The router's netlist reader takes no parameters on a macro, so they are
+# dropped from the column instances of oq_top, whose macro is laid out with
+# the same N_STATIONS. The equivalence check of oq_top reads this netlist too.
+pnr_layout_netlist = sed -E 's/^( *oq_column) \#\(\.N_STATIONS\([^)]*\)\)/\1/' $(call pnr_synth_dir,$(1))/netlist.v \
+                       > $(call pnr_synth_dir,$(1))/netlist_layout.v
+
 # A netlist whose synthesis checks failed is laid out all the same, because
-# the layout times it in full. The router's netlist reader takes no
-# parameters on a macro, so they are dropped from the column instances of
-# oq_top, whose macro is laid out with the same N_STATIONS. The first call of
-# the flow copies the netlist and SDC in, and the second is told that both
-# are up to date, because the flow would otherwise redo every stage on each
-# call.
+# the layout times it in full. The first call of the flow copies the netlist
+# and SDC in, and the second is told that both are up to date, because the
+# flow would otherwise redo every stage on each call.
 pnr-%: FORCE
 	@test -f $(call pnr_synth_dir,$*)/netlist.v || $(MAKE) pnr-synth-$* || test -f $(call pnr_synth_dir,$*)/netlist.v
 	@mkdir -p $(call pnr_work_dir,$*)
-	sed -E 's/^( *oq_column) #\(\.N_STATIONS\([^)]*\)\)/\1/' $(call pnr_synth_dir,$*)/netlist.v \
-	  > $(call pnr_synth_dir,$*)/netlist_layout.v
+	$(call pnr_layout_netlist,$*)
 	$(call pnr_flow,$(PNR_CONFIG),$(call pnr_work_dir,$*),$(call pnr_variables,$*) synth) \
 	  > $(call pnr_work_dir,$*)/flow.log 2>&1 || { tail -30 $(call pnr_work_dir,$*)/flow.log; exit 1; }
 	$(call pnr_flow,$(PNR_CONFIG),$(call pnr_work_dir,$*),$(call pnr_variables,$*) \
