@@ -147,15 +147,11 @@ Missed targets
   area) and left 217 endpoints that it could mend only with setup slack.
   Whether the new settings close both paths is not known until the layout
   is run again.
-- The routed netlist of ``oq_top`` has not been through
-  ``make equivalence-oq_top``, because there is no routed netlist of the
-  current RTL.
-- The synthesis of ``oq_top`` on the 32 x 64 build meets both clocks in its
-  own timing (+141 ps at 384 MHz, +1,604 ps at 40 MHz), but its layout
-  estimate misses 384 MHz by 153 ps, so the synthesis checks of that run
-  fail. The netlist was made by ``make synth-top`` with the defines of the
-  layout build, the command of ``make pnr-synth-oq_top``, and it is laid out
-  all the same.
+- ``make equivalence-oq_top`` fails, because its part that compares the
+  routed netlist with the synthesized one has no routed netlist of the
+  current RTL to read. Its other 17 parts, the glue and every place of a
+  kept unit, were proved on the synthesized netlist of
+  ``make pnr-synth-oq_top``.
 
 Features not built yet
 ======================
@@ -223,13 +219,16 @@ Weaknesses found by reasoning
   same name was read before, since each macro's library has one name at both
   corners. Whether the fast corner of the ``oq_top`` layout times the column
   pins with the column's fast model was not checked.
-- The reference of ``oq_top`` for the equivalence check held an x where a
-  read of ``oq_ram_sp`` could pass the end of its one-entry row array, so
-  that check ran with ``golden_x: dont_care``, which lets any value of the
-  netlist pass at it. A RAM of one row now reads without a row select, and
-  ``make pnr-synth-oq_top`` no longer warns of that read, but the reference
-  was not written again, so whether the check now runs with ``golden_x:
-  free`` is not known.
+- In ``make equivalence-oq_top`` the references of ``oq_trigger`` and
+  ``oq_sorter`` hold constants of x (167 and 14 bits wide in the first, 107
+  in the second), so those two parts run with ``golden_x: dont_care``, which
+  lets any value of the netlist pass at them. The others run with
+  ``golden_x: free``. Each x that was read is the default input of a
+  parallel multiplexer that the reference writer builds from an ``if`` and
+  ``else if`` chain on an output register (``out_r`` of
+  ``oq_trigger_reader``, the output of ``oq_sorter``), and a multiplexer
+  behind it holds the register when no arm is chosen, so by reading that x
+  is never seen. The 14-bit constant was not traced.
 
 - The time-base number is 2 bits wide, so four or more bx resets within the
   life of a record in the periphery, or between two crossing records that
