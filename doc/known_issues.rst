@@ -223,12 +223,13 @@ Weaknesses found by reasoning
   ``oq_sorter`` hold constants of x (167 and 14 bits wide in the first, 107
   in the second), so those two parts run with ``golden_x: dont_care``, which
   lets any value of the netlist pass at them. The others run with
-  ``golden_x: free``. Each x that was read is the default input of a
-  parallel multiplexer that the reference writer builds from an ``if`` and
-  ``else if`` chain on an output register (``out_r`` of
-  ``oq_trigger_reader``, the output of ``oq_sorter``), and a multiplexer
-  behind it holds the register when no arm is chosen, so by reading that x
-  is never seen. The 14-bit constant was not traced.
+  ``golden_x: free``. Each x is the default input of a parallel
+  multiplexer that the reference writer builds from an ``if`` and ``else
+  if`` chain on a register (``out_r`` and ``freed_r`` of
+  ``oq_trigger_reader``, the output register of ``oq_sorter``), and a
+  multiplexer behind it holds the register when no arm is chosen, so by
+  reading of the references the x is never seen. No check was run to
+  confirm it.
 
 - The time-base number is 2 bits wide, so four or more bx resets within the
   life of a record in the periphery, or between two crossing records that
