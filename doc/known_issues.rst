@@ -124,29 +124,40 @@ Missed targets
   16, which the unit tests (64 columns) are not, so by reasoning only the
   32 x 32 top-level tests (8 columns) reach them. That was not measured.
 
-- ``make pnr`` has no result on ``oq_top`` (columns as macros). Its layout
-  was not run again with the hold settings of the layout config and SDC (a
-  hold uncertainty of 30 ps, a repair margin of 20 ps and clock-tree
-  clusters of 10 sinks), because it could not have finished in the time
-  available. The column passes with those settings. The last layout of
-  ``oq_top``, made before them and on older RTL, routed every one of its
-  566,261 nets with no DRC violation and met setup at both corners, but
-  missed hold at the fast corner (``BC``) by 30.7 ps on ``bx_clk`` and by
-  15.5 ps on ``per_clk``. Its worst paths were the following:
+- ``make pnr`` has no result on ``oq_top`` (columns as macros). Its run
+  with the hold settings of the layout config and SDC (a hold uncertainty of
+  30 ps, a repair margin of 20 ps and clock-tree clusters of 10 sinks within
+  25 um) was still in detailed routing, with 12,561 violations left in its
+  fourth iteration after 13 minutes, when it had to be stopped. Placement,
+  the clock tree and the global routes took 18 minutes. The column passes
+  with the same settings. The figures of the flow at the fast corner
+  (``BC``) show where hold stands:
 
-  ================================================================= ======================================= ========= ======= ======
-  Start point                                                       End point                               Slack     Clock   Levels
-  ================================================================= ======================================= ========= ======= ======
-  ``u_seu.u_access.u_control.copy0_r[0]``                           ``u_seu.u_access.u_control.copy1_r[0]`` -30.7 ps  bx      3
-  ``u_periphery.u_merge.g_level[1].g_node[0].u_node.entry_r[1][2]`` the same register                       -15.5 ps  per     1
-  ================================================================= ======================================= ========= ======= ======
+  ========================== ================ ================ ===========
+  Stage                      Worst hold slack Hold buffers     Std cells
+  ========================== ================ ================ ===========
+  Clock tree                 -318.2 ps        80,931           485,566
+  Global routes              -36.0 ps         40,794 more      536,474
+  ========================== ================ ================ ===========
 
-  On the first path the capture clock arrived 39 ps after the launch clock,
-  and the bx clock's setup uncertainty of 100 ps applied to hold as well.
-  The hold repair on the global routes added 99,582 buffers (+3.1 % of cell
-  area) and left 217 endpoints that it could mend only with setup slack.
-  Whether the new settings close both paths is not known until the layout
-  is run again.
+  The worst paths run from the ``i_discriminator`` ports to the same pins
+  of the column macros (``g_column[6].u_column/i_discriminator[225]`` after
+  the global routes). The clock reaches the column's ``i_clk`` pin at
+  673 ps, because the tree has 15 buffers on that branch and its leaf buffer
+  drives the pin over a wire of 215 ps with a slew of 676 ps. A port with a
+  minimum input delay of 100 ps therefore needs some 600 ps of hold buffers
+  on each of its 2,048 bits. The hold repair at the clock tree stopped at
+  its buffer limit, and the repair on the global routes reported +20 ps on
+  its own estimates, but the report of that stage gives -36.0 ps. The small
+  clusters are the likely cause of the deep tree. The last layout before
+  these settings, on older RTL, had its worst hold paths elsewhere and
+  missed hold by 30.7 ps on ``u_seu.u_access.u_control.copy0_r[0]`` to ``copy1_r[0]``
+  (``bx_clk``) and by 15.5 ps on a register of the merge (``per_clk``), with
+  every net routed, no DRC violation and setup met at both corners, when
+  hold took the setup uncertainty of 100 ps and 50 ps. The next run should
+  keep the hold uncertainty and the margin, give the clock tree its default
+  clusters, and drive the column clock pins from a buffer placed beside
+  them.
 - ``make equivalence-oq_top`` fails, because its part that compares the
   routed netlist with the synthesized one has no routed netlist of the
   current RTL to read. Its other 17 parts, the glue and every place of a
