@@ -144,7 +144,9 @@ Missed targets
   of the column macros (``g_column[6].u_column/i_discriminator[225]`` after
   the global routes). The clock reaches the column's ``i_clk`` pin at
   673 ps, because the tree has 15 buffers on that branch and its leaf buffer
-  drives the pin over a wire of 215 ps with a slew of 676 ps. A port with a
+  drives the pin over a wire of 215 ps with a slew of 676 ps, beyond the
+  maximum transition of 305 ps that the column's model gives the pin (the
+  net holds 55 fF, of which the pin is 12 fF). A port with a
   minimum input delay of 100 ps therefore needs some 600 ps of hold buffers
   on each of its 2,048 bits. The hold repair at the clock tree stopped at
   its buffer limit, and the repair on the global routes reported +20 ps on
