@@ -127,9 +127,10 @@ Missed targets
 - ``make pnr`` has no result on ``oq_top`` (columns as macros). Its run
   with the hold settings of the layout config and SDC (a hold uncertainty of
   30 ps, a repair margin of 20 ps and clock-tree clusters of 10 sinks within
-  25 um) was still in detailed routing, with 12,561 violations left in its
-  fourth iteration after 13 minutes, when it had to be stopped. Placement,
-  the clock tree and the global routes took 18 minutes. The column passes
+  25 um) was still in detailed routing, with 6,857 violations left in its
+  fifth iteration after 27 minutes, when it was stopped for lack of time.
+  Placement, the clock tree and the global routes took 18 minutes before
+  that. The column passes
   with the same settings. The figures of the flow at the fast corner
   (``BC``) show where hold stands:
 
