@@ -44,7 +44,7 @@ endif
 
 design_files = -f rtl/builds/$(1).f $(addprefix -f ,$(DESIGN_LISTS))
 
-.PHONY: ci lint test elab formal formal-all mutants coverage synth-unit synth synth-top synth-column synth-summary pnr pnr-report equivalence netlist-test netlist-reset netlist-smoke netlist-upset print-tools versions clean FORCE
+.PHONY: ci lint test elab formal formal-all mutants coverage synth-unit synth synth-top synth-column synth-summary pnr pnr-report equivalence equivalence-reference equivalence-part netlist-test netlist-reset netlist-smoke netlist-upset print-tools versions clean FORCE
 
 # -----------------------------------------------------------------------------
 # Lint
@@ -631,13 +631,17 @@ PNR_CORES   ?= 3
 
 # Synthesis of each unit takes the unit constraints of its clock and the
 # file list that defines it. oq_top is synthesized as by make synth-top, with
-# the columns as black boxes.
+# the columns as black boxes. The units of PNR_TOP_KEPT keep their modules
+# and ports in its netlist, so that the equivalence check can take them one
+# at a time.
 PNR_BX_UNITS ?= oq_column oq_fastcmd oq_slowctrl
-pnr_synth_sdc   = $(if $(filter $(1),oq_top),syn/top.sdc,$(if $(filter $(1),oq_column),syn/column.sdc, \
-                    $(if $(filter $(1),$(PNR_BX_UNITS)),syn/bx.sdc,syn/periphery.sdc)))
+PNR_TOP_KEPT ?= oq_fastcmd oq_slowctrl oq_bridge oq_eoc oq_seu oq_merge oq_sorter oq_trigger oq_framer
+pnr_synth_sdc   = $(strip $(if $(filter $(1),oq_top),syn/top.sdc,$(if $(filter $(1),oq_column),syn/column.sdc, \
+                    $(if $(filter $(1),$(PNR_BX_UNITS)),syn/bx.sdc,syn/periphery.sdc))))
 pnr_synth_lists = $(if $(filter $(1),oq_top),$(DESIGN_LISTS), \
                     rtl/pkg/pkg.f rtl/common/common.f $(filter-out rtl/common/common.f,$(call unit_list,$(1))))
-pnr_synth_words = $(if $(filter $(1),oq_top),blackbox=oq_column memory_bits=$(SYNTH_MEMORY_BITS)) $(synth_words)
+pnr_synth_words = $(if $(filter $(1),oq_top),blackbox=oq_column memory_bits=$(SYNTH_MEMORY_BITS) \
+                    $(addprefix keep=,$(PNR_TOP_KEPT))) $(synth_words)
 
 pnr_synth_dir = $(PNR_DIR)/synth/$(1)
 pnr_work_dir  = $(PNR_DIR)/$(1)
@@ -663,20 +667,23 @@ pnr-synth-%: FORCE
 	$(call synth_run,$(call pnr_synth_dir,$*)/run.json,$*,$(call pnr_synth_dir,$*),$(call pnr_synth_sdc,$*), \
 	  $(PNR_DEFINES) $(call pnr_synth_lists,$*),$(call pnr_synth_words,$*)) \
 	  > $(call pnr_synth_dir,$*)/synth.log 2>&1 || { tail -20 $(call pnr_synth_dir,$*)/synth.log; exit 1; }
+	$(call pnr_layout_netlist,$*)
 	$(call synth_check,$(call pnr_synth_dir,$*))
 
+# The router's netlist reader takes no parameters on a macro, so they are
+# dropped from the column instances of oq_top, whose macro is laid out with
+# the same N_STATIONS. The equivalence check of oq_top reads this netlist too.
+pnr_layout_netlist = sed -E 's/^( *oq_column) \#\(\.N_STATIONS\([^)]*\)\)/\1/' $(call pnr_synth_dir,$(1))/netlist.v \
+                       > $(call pnr_synth_dir,$(1))/netlist_layout.v
+
 # A netlist whose synthesis checks failed is laid out all the same, because
-# the layout times it in full. The router's netlist reader takes no
-# parameters on a macro, so they are dropped from the column instances of
-# oq_top, whose macro is laid out with the same N_STATIONS. The first call of
-# the flow copies the netlist and SDC in, and the second is told that both
-# are up to date, because the flow would otherwise redo every stage on each
-# call.
+# the layout times it in full. The first call of the flow copies the netlist
+# and SDC in, and the second is told that both are up to date, because the
+# flow would otherwise redo every stage on each call.
 pnr-%: FORCE
 	@test -f $(call pnr_synth_dir,$*)/netlist.v || $(MAKE) pnr-synth-$* || test -f $(call pnr_synth_dir,$*)/netlist.v
 	@mkdir -p $(call pnr_work_dir,$*)
-	sed -E 's/^( *oq_column) #\(\.N_STATIONS\([^)]*\)\)/\1/' $(call pnr_synth_dir,$*)/netlist.v \
-	  > $(call pnr_synth_dir,$*)/netlist_layout.v
+	$(call pnr_layout_netlist,$*)
 	$(call pnr_flow,$(PNR_CONFIG),$(call pnr_work_dir,$*),$(call pnr_variables,$*) synth) \
 	  > $(call pnr_work_dir,$*)/flow.log 2>&1 || { tail -30 $(call pnr_work_dir,$*)/flow.log; exit 1; }
 	$(call pnr_flow,$(PNR_CONFIG),$(call pnr_work_dir,$*),$(call pnr_variables,$*) \
@@ -706,10 +713,69 @@ equivalence-%: FORCE
 	@x_findings="$$($(call eq_x_findings,$(call eq_dir,$*)/in/ref.v.findings))"; \
 	test -z "$$x_findings" || echo "$$x_findings" | sed 's/^/reference holds an x: /'; \
 	golden_x=$$(test -z "$$x_findings" && echo free || echo dont_care); \
-	$(call eq_job,$(call eq_dir,$*)/job.yaml,$*,$(call eq_clocks,$*),$(EQ_BUDGET_S),$$golden_x)
+	$(call eq_job,$(call eq_dir,$*)/job.yaml,$*,$(call eq_clocks,$*),$(EQ_BUDGET_S),$$golden_x,rtl,in/stages)
 	@status=0; ($(call eq_run,$(call eq_dir,$*),job.yaml)) > $(call eq_dir,$*)/eq.log 2>&1 || status=$$?; \
 	grep -i "verdict" $(call eq_dir,$*)/eq.log | tail -1; \
 	echo "equivalence $*: exit code $$status"; exit $$status
+
+# oq_top is too large for one check, so it is checked in parts that together
+# cover its routed netlist. The synthesis of oq_top keeps each unit of
+# PNR_TOP_KEPT as a module with the ports of its RTL. Each kept unit is
+# checked against its RTL with the parameters of its place, with the kept
+# units inside it as boxes. The glue (oq_top with the kept units and the
+# columns as boxes) is checked against the RTL of oq_top with the same
+# boxes, and the routed netlist against the synthesized one. References are
+# written from the top down, since each takes its parameters from the boxes
+# of its parent's. The checks run EQ_JOBS at a time, each within EQ_BUDGET_S,
+# and take no hints, because the synthesis stages cover the whole of oq_top.
+EQ_JOBS      ?= 2
+eq_top_parts  = $(call eq_dir,oq_top)/parts
+eq_units      = $(PYTHON) scripts/eq_units.py $(1) --out $(eq_top_parts)
+
+equivalence-oq_top: FORCE
+	@test -f $(call pnr_synth_dir,oq_top)/netlist_layout.v || { echo "no synthesized netlist of oq_top"; exit 1; }
+	@rm -rf $(call eq_dir,oq_top) && mkdir -p $(eq_top_parts)
+	$(call eq_units,split) --netlist $(call pnr_synth_dir,oq_top)/netlist_layout.v --top oq_top \
+	  --kept $(PNR_TOP_KEPT) --boxes oq_column
+	@for part in $$(cat $(eq_top_parts)/parts.txt); do \
+	  parameters="$$($(call eq_units,parameters) --part $$part --box-comment '$(EQ_BOX_COMMENT)')" || exit 1; \
+	  $(MAKE) --no-print-directory equivalence-reference EQ_PART=$$part EQ_PART_PARAMETERS="$$parameters" || exit 1; \
+	  $(call eq_units,rename) --part $$part --box-comment '$(EQ_BOX_COMMENT)' || exit 1; \
+	done
+	@if test -f $(call pnr_results,oq_top)/6_final.v; then \
+	  $(call eq_units,layout) --netlist $(call pnr_synth_dir,oq_top)/netlist_layout.v \
+	    --routed $(call pnr_results,oq_top)/6_final.v --boxes oq_column --box-comment '$(EQ_BOX_COMMENT)'; \
+	else echo "no routed netlist of oq_top, so its part is not run"; fi
+	@echo layout >> $(eq_top_parts)/parts.txt
+	@$(MAKE) --no-print-directory -k -j$(EQ_JOBS) \
+	  $$(cd $(eq_top_parts) && for part in $$(cat parts.txt); do test ! -f $$part/in/net.v || echo equivalence-part-$$part; done) || true
+	@failed=""; for part in $$(cat $(eq_top_parts)/parts.txt); do \
+	  status=$$(cat $(eq_top_parts)/$$part/status 2>/dev/null || echo "none"); \
+	  echo "equivalence oq_top $$part: exit code $$status, $$(cat $(eq_top_parts)/$$part/time 2>/dev/null)"; \
+	  test "$$status" = 0 || failed="$$failed $$part"; \
+	done; \
+	test -z "$$failed" || { echo "equivalence oq_top failed:$$failed"; exit 1; }; \
+	echo "equivalence oq_top: every part proved"
+
+equivalence-reference:
+	$(call eq_reference,$(shell cat $(eq_top_parts)/$(EQ_PART)/top),$(eq_top_parts)/$(EQ_PART)/in/ref.v, \
+	  $(PNR_DEFINES) $(DESIGN_LISTS),$(shell cat $(eq_top_parts)/$(EQ_PART)/boxes),$(EQ_PART_PARAMETERS)) \
+	  > $(eq_top_parts)/$(EQ_PART)/ref.log 2>&1 || { tail -20 $(eq_top_parts)/$(EQ_PART)/ref.log; exit 1; }
+
+equivalence-part-%: FORCE
+	@$(MAKE) --no-print-directory equivalence-part EQ_PART=$*
+
+equivalence-part: EQ_PART_DIR = $(eq_top_parts)/$(EQ_PART)
+equivalence-part:
+	@rm -f $(EQ_PART_DIR)/status
+	@x_findings="$$(test ! -f $(EQ_PART_DIR)/in/ref.v.findings || $(call eq_x_findings,$(EQ_PART_DIR)/in/ref.v.findings))"; \
+	test -z "$$x_findings" || echo "$$x_findings" | sed 's/^/$(EQ_PART): reference holds an x: /'; \
+	golden_x=$$(test -z "$$x_findings" && echo free || echo dont_care); \
+	$(call eq_job,$(EQ_PART_DIR)/job.yaml,$(shell cat $(EQ_PART_DIR)/top),$(shell cat $(EQ_PART_DIR)/clocks), \
+	  $(EQ_BUDGET_S),$$golden_x,$(if $(filter layout,$(EQ_PART)),gates,rtl))
+	@start=$$SECONDS; status=0; ($(call eq_run,$(EQ_PART_DIR),job.yaml)) > $(EQ_PART_DIR)/eq.log 2>&1 || status=$$?; \
+	echo "$$((SECONDS - start)) s" > $(EQ_PART_DIR)/time; echo $$status > $(EQ_PART_DIR)/status; \
+	echo "equivalence oq_top $(EQ_PART): exit code $$status in $$((SECONDS - start)) s"; exit $$status
 
 # -----------------------------------------------------------------------------
 # Netlist tests

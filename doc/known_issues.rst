@@ -98,34 +98,48 @@ Missed targets
   repeat the stimulus of the unit and 32 x 32 runs of ``make test``, as the
   clean runs of the mutants do.
 
-- ``make pnr`` fails on ``oq_top`` (columns as macros), which misses hold at
-  the fast corner (``BC``) by 30.7 ps on ``bx_clk`` and by 15.5 ps on
-  ``per_clk``. Every one of its 566,261 nets is routed, the router reports
-  no DRC violation, and setup is met at both corners. The worst paths,
-  listed in ``6_failing_hold_BC.rpt`` of the run, are cases for the
-  designers:
+- ``make pnr`` has no result on ``oq_top`` (columns as macros). Its run
+  with the hold settings of the layout config and SDC (a hold uncertainty of
+  30 ps, a repair margin of 20 ps and clock-tree clusters of 10 sinks within
+  25 um) was still in detailed routing, with 6,857 violations left in its
+  fifth iteration after 27 minutes, when it was stopped for lack of time.
+  Placement, the clock tree and the global routes took 18 minutes before
+  that. The column passes
+  with the same settings. The figures of the flow at the fast corner
+  (``BC``) show where hold stands:
 
-  ================================================================= ======================================= ========= ======= ======
-  Start point                                                       End point                               Slack     Clock   Levels
-  ================================================================= ======================================= ========= ======= ======
-  ``u_seu.u_access.u_control.copy0_r[0]``                           ``u_seu.u_access.u_control.copy1_r[0]`` -30.7 ps  bx      3
-  ``u_periphery.u_merge.g_level[1].g_node[0].u_node.entry_r[1][2]`` the same register                       -15.5 ps  per     1
-  ================================================================= ======================================= ========= ======= ======
+  ========================== ================ ================ ===========
+  Stage                      Worst hold slack Hold buffers     Std cells
+  ========================== ================ ================ ===========
+  Clock tree                 -318.2 ps        80,931           485,566
+  Global routes              -36.0 ps         40,794 more      536,474
+  ========================== ================ ================ ===========
 
-  On the first path the capture clock arrives 39 ps after the launch clock,
-  and the bx clock's uncertainty of 100 ps applies to hold as well. The
-  flow's hold repair on the global routes added 99,582 buffers (+3.1 % of
-  cell area) and left 217 endpoints whose hold it could only mend with
-  setup slack. The routed netlist of ``oq_top`` was not run through
-  ``make equivalence-oq_top`` in the time available. A check of its
-  synthesized netlist by hand, with the same job and a budget of 2,400 s,
-  ended without an answer (exit code 2).
-- The synthesis of ``oq_top`` on the 32 x 64 build meets both clocks in its
-  own timing (+141 ps at 384 MHz, +1,604 ps at 40 MHz), but its layout
-  estimate misses 384 MHz by 153 ps, so the synthesis checks of that run
-  fail. The netlist was made by ``make synth-top`` with the defines of the
-  layout build, the command of ``make pnr-synth-oq_top``, and it is laid out
-  all the same.
+  The worst paths run from the ``i_discriminator`` ports to the same pins
+  of the column macros (``g_column[6].u_column/i_discriminator[225]`` after
+  the global routes). The clock reaches the column's ``i_clk`` pin at
+  673 ps, because the tree has 15 buffers on that branch and its leaf buffer
+  drives the pin over a wire of 215 ps with a slew of 676 ps, beyond the
+  maximum transition of 305 ps that the column's model gives the pin (the
+  net holds 55 fF, of which the pin is 12 fF). A port with a
+  minimum input delay of 100 ps therefore needs some 600 ps of hold buffers
+  on each of its 2,048 bits. The hold repair at the clock tree stopped at
+  its buffer limit, and the repair on the global routes reported +20 ps on
+  its own estimates, but the report of that stage gives -36.0 ps. The small
+  clusters are the likely cause of the deep tree. The last layout before
+  these settings, on older RTL, had its worst hold paths elsewhere and
+  missed hold by 30.7 ps on ``u_seu.u_access.u_control.copy0_r[0]`` to ``copy1_r[0]``
+  (``bx_clk``) and by 15.5 ps on a register of the merge (``per_clk``), with
+  every net routed, no DRC violation and setup met at both corners, when
+  hold took the setup uncertainty of 100 ps and 50 ps. The next run should
+  keep the hold uncertainty and the margin, give the clock tree its default
+  clusters, and drive the column clock pins from a buffer placed beside
+  them.
+- ``make equivalence-oq_top`` fails, because its part that compares the
+  routed netlist with the synthesized one has no routed netlist of the
+  current RTL to read. Its other 17 parts, the glue and every place of a
+  kept unit, were proved on the synthesized netlist of
+  ``make pnr-synth-oq_top``.
 - The matcher with a loss queue of 2,048 entries, as in the window-64 build,
   meets 384 MHz in the layout estimate of ``make synth-unit`` with only
   0.4 ps to spare (+258 ps in its own timing), on a path from the event
@@ -229,13 +243,17 @@ Weaknesses found by reasoning
   same name was read before, since each macro's library has one name at both
   corners. Whether the fast corner of the ``oq_top`` layout times the column
   pins with the column's fast model was not checked.
-- The reference of ``oq_top`` for the equivalence check held an x where a
-  read of ``oq_ram_sp`` could pass the end of its one-entry row array, so
-  that check ran with ``golden_x: dont_care``, which lets any value of the
-  netlist pass at it. A RAM of one row now reads without a row select, and
-  ``make pnr-synth-oq_top`` no longer warns of that read, but the reference
-  was not written again, so whether the check now runs with ``golden_x:
-  free`` is not known.
+- In ``make equivalence-oq_top`` the references of ``oq_trigger`` and
+  ``oq_sorter`` hold constants of x (167 and 14 bits wide in the first, 107
+  in the second), so those two parts run with ``golden_x: dont_care``, which
+  lets any value of the netlist pass at them. The others run with
+  ``golden_x: free``. Each x is the default input of a parallel
+  multiplexer that the reference writer builds from an ``if`` and ``else
+  if`` chain on a register (``out_r`` and ``freed_r`` of
+  ``oq_trigger_reader``, the output register of ``oq_sorter``), and a
+  multiplexer behind it holds the register when no arm is chosen, so by
+  reading of the references the x is never seen. No check was run to
+  confirm it.
 
 - The time-base number is 2 bits wide, so four or more bx resets within the
   life of a record in the periphery, or between two crossing records that
