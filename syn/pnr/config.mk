@@ -66,10 +66,14 @@ export PLACE_DENSITY    ?= 0.60
 # Clock tree and timing repair
 # -----------------------------------------------------------------------------
 
-# Small sink clusters keep the flops of one leaf buffer close together, which
-# cuts the local skew between a launch and a capture flop
+# Small sink clusters keep the flops of one leaf buffer of the column close
+# together, which cuts the local skew between a launch and a capture flop.
+# oq_top keeps the default clusters, because small ones gave the branch to
+# each column clock pin 15 buffers and a slew beyond the pin's limit.
+ifeq ($(PNR_UNIT),oq_column)
 export CTS_CLUSTER_SIZE     = 10
 export CTS_CLUSTER_DIAMETER = 25
+endif
 
 # Hold is repaired on the estimates of placement and global routes. The
 # margin (ps) absorbs what the detailed routes add, because the flow has no
