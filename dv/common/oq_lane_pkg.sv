@@ -704,6 +704,17 @@ package oq_lane_pkg;
       if (strict) $error("%s", message);
     endfunction
 
+    // An idle key is at or after the lane's previous items, so it takes their
+    // place. Labels compare over half their range only, and a lane given no
+    // crossing for half of it would otherwise compare its next one with an
+    // old item.
+    function void take_idle(oq_merge_lane lane, int epoch, int label);
+      lane.idle_steps = follow(lane, epoch);
+      lane.idle_label = label;
+      lane.idle_known = 1'b1;
+      lane.item_known = '{1'b0, 1'b0};
+    endfunction
+
     function void collect(int index, oq_lane_rx rx);
       oq_merge_lane lane;
       oq_rx_crossing crossing;
@@ -736,11 +747,7 @@ package oq_lane_pkg;
         lane.last_event = crossing.is_event;
 
         // Idle key sent before this item
-        if (crossing.after_idle) begin
-          lane.idle_steps = follow(lane, crossing.prior_epoch);
-          lane.idle_label = crossing.prior_label;
-          lane.idle_known = 1'b1;
-        end
+        if (crossing.after_idle) take_idle(lane, crossing.prior_epoch, crossing.prior_label);
 
         steps = follow(lane, crossing.epoch);
         crossing.epoch_steps = steps;
@@ -767,9 +774,7 @@ package oq_lane_pkg;
 
       // Idle key sent since the lane's last item
       if (rx.locked && rx.released_fresh && rx.released_valid != 0) begin
-        lane.idle_steps = follow(lane, rx.released_epoch);
-        lane.idle_label = rx.released_label;
-        lane.idle_known = 1'b1;
+        take_idle(lane, rx.released_epoch, rx.released_label);
       end
     endfunction
 
