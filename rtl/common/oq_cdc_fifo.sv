@@ -70,8 +70,17 @@ module oq_cdc_fifo #(
 
   // verilog_format: off
 `ifndef SYNTHESIS
+  // First-edge guard
+  logic wr_past_valid;
+
+  oq_assert_start u_wr_start (
+    .i_clk       (i_wr_clk),
+    .o_past_valid(wr_past_valid)
+  );
+
   property p_flushed_only_at_restart;
-    @(posedge i_wr_clk) o_wr_open |-> (wr_flushed <= PTR_W'(DEPTH));
+    @(posedge i_wr_clk) disable iff (!$sampled(wr_past_valid))
+    o_wr_open |-> (wr_flushed <= PTR_W'(DEPTH));
   endproperty
   a_flushed_only_at_restart :
   assert property (p_flushed_only_at_restart)

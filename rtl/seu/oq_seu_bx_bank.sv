@@ -395,9 +395,17 @@ module oq_seu_bx_bank
     end
   end
 
+  // First-edge guard
+  logic past_valid;
+
+  oq_assert_start u_assert_start (
+      .i_clk       (i_clk),
+      .o_past_valid(past_valid)
+  );
+
   for (genvar k = 0; k < TOTAL_COUNTERS; k++) begin : g_total_check
     a_total_sum :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(past_valid))
       !column_saturated_r[k] && (total_count[k] != '1) |->
         (COUNT_W + INDEX_W)'(total_count[k]) == column_sum_r[k])
     else $error("oq_seu_bx_bank: total %0d differs from its column sum", k);
