@@ -971,6 +971,29 @@ endtask
 // Resets of one domain and the counters
 // =============================================================================
 
+// Hits of the packet records written into the end of column of column 0
+// while the bx units are out of reset. The lanes do not show when a packet
+// was written, and the packet kept in the start queue across a bx reset is
+// written, and counted in HITS, after the reset has cleared the counters.
+longint mtx_column0_written;
+bit     mtx_column0_watching;
+
+// Bx cycles from the end of a bx reset until the start queues are written
+// and their late packets are on the lanes, with margin
+localparam int MTX_BX_RESET_SETTLE = 400;
+
+task automatic mtx_watch_column0_writes();
+  oq_pkg::oq_record_t record;
+  mtx_column0_written = 0;
+  while (mtx_column0_watching) begin
+    @(negedge bx_clk);
+    record = dut.g_column[0].u_eoc.fifo_wr_data;
+    if (!dut.bx_rst_n) mtx_column0_written = 0;
+    else if (dut.g_column[0].u_eoc.u_fifo.wr_en && record.kind == oq_pkg::REC_PACKET)
+      mtx_column0_written += $countones(record.hitmap);
+  end
+endtask
+
 // Counts in both domains, then each reset alone under traffic with the
 // counters read in the first access after it. A periphery counter read
 // while its access path restarts may return 0, so it is read again later.
@@ -991,6 +1014,11 @@ task automatic test_counter_resets();
   longint overflow[2];
   longint gaps[2];
   longint per_lost[2];
+  longint late_from[int];
+  longint late_before[int];
+  longint late_after[int];
+  longint written_before;
+  longint expected;
 
   test_start();
   start_random_tracks(0.1);
@@ -1026,6 +1054,7 @@ task automatic test_counter_resets();
   reset_at = test_crossing + 20;
   test_per_reset_groups(reset_at);
   wait_bx(reset_at - test_crossing);
+  mtx_late_packets(late_from);
   per_reset(3);
   test_epoch_restart_due = 1;
   test_read_counter(MTX_ADDR_PER_UPSETS, value);
@@ -1049,20 +1078,41 @@ task automatic test_counter_resets();
   test_per_reset_balance("counter_resets", first, last, overflow, gaps, per_lost);
 
   // A new periphery upset, then the bx reset alone with hits in flight.
-  // New hits wait until the first access has read the cleared counters.
+  // New hits wait until the first access has read the counters. The reset
+  // clears the bx counters, and the packet of column 0 that reached its end
+  // of column in the crossing before the reset waits in the start queue and
+  // is counted in HITS when it is written after the reset. LATE_PACKETS is a
+  // periphery counter and counts that packet too when it reaches the sorter
+  // after the new time base. The first access waits until both have settled.
   oq_upset_pkg::find(fragments, found);
   @(negedge bx_clk);
   if (found.size() > 0) oq_upset_pkg::flip(found[0], 0, 1, done);
   wait_bx(20);
+  mtx_column0_watching = 1;
+  fork
+    mtx_watch_column0_writes();
+  join_none
   stop_tracks();
   bx_reset(4);
   mtx_forget_configuration();
   @(posedge bx_units_rst_n);
+  wait_bx(MTX_BX_RESET_SETTLE);
+  written_before = mtx_column0_written;
+  mtx_late_packets(late_before);
   mtx_read_column(0, columns);
-  foreach (columns[k])
-    if (columns[k] != 0)
-      test_fail($sformatf("counter_resets: column 0 counter %0d reads %0d in the first access after the bx reset", k,
-                          columns[k]));
+  mtx_late_packets(late_after);
+  mtx_column0_watching = 0;
+  if (mtx_column0_written != written_before || late_after[0] != late_before[0])
+    test_fail($sformatf("counter_resets: column 0 still wrote %0d hits and sent %0d late packets during the first access",
+                        mtx_column0_written - written_before, late_after[0] - late_before[0]));
+  foreach (columns[k]) begin
+    expected = (k == MTX_HITS) ? written_before : (k == MTX_LATE_PACKETS) ? late_before[0] - late_from[0] : 0;
+    if (columns[k] != expected)
+      test_fail($sformatf("counter_resets: column 0 counter %0d reads %0d in the first access after the bx reset, expected %0d",
+                          k, columns[k], expected));
+  end
+  $display("counter_resets: column 0 wrote %0d hits after the bx reset, %0d late packets since the periphery reset",
+           written_before, late_before[0] - late_from[0]);
   test_read_counter(MTX_ADDR_BX_UPSETS, value);
   if (value != 0) test_fail($sformatf("counter_resets: BX_UPSETS %0d after the bx reset", value));
   fastcmd.send_sync(8);
