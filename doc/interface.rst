@@ -1252,7 +1252,9 @@ K     Name                 Domain    Counts
 ===== ==================== ========= ==========================================
 
 A hit counted in ``HITS`` and then flushed by a periphery reset is counted
-again in ``OVERFLOW_HITS``. A gap record flushed by a periphery reset is not
+again in ``OVERFLOW_HITS``. A packet kept in a start queue across a bx reset
+is written, and its hits counted in ``HITS``, after the reset has cleared the
+bx counters. A gap record flushed by a periphery reset is not
 counted again, because its packets were counted when they were dropped. In
 triggerless mode, for every column, the hits delivered on the lanes plus
 ``LOST_HITS`` and ``OVERFLOW_HITS`` equal the hits on unmasked pixels, as long

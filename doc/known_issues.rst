@@ -7,7 +7,7 @@ Known issues
 Failing tests
 =============
 
-Two tests of ``make test`` fail. A failing test stays in the suite and is
+One test of ``make test`` fails. A failing test stays in the suite and is
 listed here, and ``make test`` reports it as a known issue without failing
 on it.
 
@@ -24,13 +24,6 @@ on it.
   differs from its column sum), and seeds 1 to 3 pass there. That assertion
   is disabled only while its reset is asserted, so the random start of
   seed 6 may reach it before the first reset. This was not traced either.
-- ``top_counter_resets:7`` fails in the simulator. In the first access after
-  the bx reset that follows the tracks' stop, the counters of column 0 read
-  ``HITS`` 2 and ``LATE_PACKETS`` 1, where the test expects every counter at
-  0 (1,196,850 ns). Seeds 1 to 6 and 8 pass. The test stops new hits at the
-  bx reset, so a group of the old time base still in flight can be counted
-  after the clear and then reach the sorter late. Whether the counters or
-  the test's expectation is at fault has not been traced.
 
 
 Missed targets
@@ -399,8 +392,10 @@ Weaknesses found by reasoning
   test ``top_trigger_mode_change``.
 - The periphery's upset popcount takes at most 256 inputs. A build with 256
   super-pixel columns would need a third stage. No shipped build reaches it.
-- The assertion sections that read ``$past`` or sit under the periphery's
-  internal reset are held off at the first clock edge by one
+- The assertion sections that read ``$past``, sit under the periphery's
+  internal reset or compare registers that the first edge finds in their
+  random start (the totals of the counter bank and the flush count of the
+  dual-clock FIFO) are held off at the first clock edge by one
   verification-only module, ``oq_assert_start``, whose flop starts from an
   initial value. It is outside synthesis, and the only place that relies on
   an initial value.
