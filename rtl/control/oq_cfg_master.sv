@@ -255,31 +255,39 @@ module oq_cfg_master
   // ---------------------------------------------------------------------------
 
 `ifndef SYNTHESIS
+  // First-edge guard
+  logic past_valid;
+
+  oq_assert_start u_assert_start (
+      .i_clk       (i_clk),
+      .o_past_valid(past_valid)
+  );
+
   initial begin
     assert (N_SP_COLS % GROUP_COLS == 0)
     else $fatal(1, "oq_cfg_master: %0d columns do not fill banks of %0d", N_SP_COLS, GROUP_COLS);
   end
 
   a_request_when_idle :
-  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n) || !i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n) || !i_rst_n || !$sampled(past_valid))
     (i_wr_en || i_rd_en) |-> (cfg_q.state == CFG_IDLE))
   else $error("oq_cfg_master: window access while one is in progress");
 
   a_one_request :
-  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n) || !i_rst_n) !(i_wr_en && i_rd_en))
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n) || !i_rst_n || !$sampled(past_valid)) !(i_wr_en && i_rd_en))
   else $error("oq_cfg_master: read and write in one cycle");
 
   a_one_column :
-  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n) || !i_rst_n) $onehot0(o_cfg_we))
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n) || !i_rst_n || !$sampled(past_valid)) $onehot0(o_cfg_we))
   else $error("oq_cfg_master: more than one column written");
 
   a_state_legal :
-  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n) || !i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n) || !i_rst_n || !$sampled(past_valid))
     cfg_q.state inside {CFG_IDLE, CFG_FETCH, CFG_WRITE})
   else $error("oq_cfg_master: illegal state");
 
   a_write_lands :
-  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n) || !i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n) || !i_rst_n || !$sampled(past_valid))
     i_wr_en |-> ##4 (cfg_q.state == CFG_WRITE))
   else $error("oq_cfg_master: write not on the bus four cycles after its request");
 `endif

@@ -498,8 +498,16 @@ module oq_fastcmd
   // ---------------------------------------------------------------------------
 
 `ifndef SYNTHESIS
+  // First-edge guard
+  logic past_valid;
+
+  oq_assert_start u_assert_start (
+      .i_clk       (i_clk),
+      .o_past_valid(past_valid)
+  );
+
   property p_one_command;
-    @(posedge i_clk) disable iff (!$sampled(i_rst_n) || !i_rst_n) $onehot0(
+    @(posedge i_clk) disable iff (!$sampled(i_rst_n) || !i_rst_n || !$sampled(past_valid)) $onehot0(
         {o_xing.trigger, o_xing.bcr, o_xing.ecr, o_cal}
     );
   endproperty
@@ -508,7 +516,7 @@ module oq_fastcmd
   else $error("oq_fastcmd: more than one command in a crossing");
 
   property p_record_every_crossing;
-    @(posedge i_clk) disable iff (!$sampled(i_rst_n) || !i_rst_n)
+    @(posedge i_clk) disable iff (!$sampled(i_rst_n) || !i_rst_n || !$sampled(past_valid))
       o_xing_valid |=> o_xing_valid && (o_xing.crossing == $past(
         o_xing.crossing
     ) + oq_time_t'(1));
@@ -518,7 +526,7 @@ module oq_fastcmd
   else $error("oq_fastcmd: crossing records not consecutive");
 
   property p_fixed_latency;
-    @(posedge i_clk) disable iff (!$sampled(i_rst_n) || !i_rst_n)
+    @(posedge i_clk) disable iff (!$sampled(i_rst_n) || !i_rst_n || !$sampled(past_valid))
       o_xing_valid |-> (o_xing.crossing == crossing_q - oq_time_t'(2));
   endproperty
   a_fixed_latency :
@@ -526,7 +534,7 @@ module oq_fastcmd
   else $error("oq_fastcmd: record latency changed");
 
   property p_label_step;
-    @(posedge i_clk) disable iff (!$sampled(i_rst_n) || !i_rst_n)
+    @(posedge i_clk) disable iff (!$sampled(i_rst_n) || !i_rst_n || !$sampled(past_valid))
       o_xing_valid && !o_xing.bcr |=> o_xing.bcr
                                       || (o_xing.label == $past(
         o_xing.label
@@ -537,14 +545,14 @@ module oq_fastcmd
   else $error("oq_fastcmd: label did not step by one");
 
   property p_restart_once;
-    @(posedge i_clk) disable iff (!$sampled(i_rst_n) || !i_rst_n) o_xing_valid && i_xing_ready |=> !o_xing.restart;
+    @(posedge i_clk) disable iff (!$sampled(i_rst_n) || !i_rst_n || !$sampled(past_valid)) o_xing_valid && i_xing_ready |=> !o_xing.restart;
   endproperty
   a_restart_once :
   assert property (p_restart_once)
   else $error("oq_fastcmd: restart flag after the first written record");
 
   property p_commands_only_locked;
-    @(posedge i_clk) disable iff (!$sampled(i_rst_n) || !i_rst_n)
+    @(posedge i_clk) disable iff (!$sampled(i_rst_n) || !i_rst_n || !$sampled(past_valid))
       (act_trigger || act_bcr || act_ecr || act_cal) |-> align_q.locked;
   endproperty
   a_commands_only_locked :
@@ -553,7 +561,7 @@ module oq_fastcmd
 
   // A periphery reset alone neither steps nor clears the number
   property p_base_kept;
-    @(posedge i_clk) disable iff (!$sampled(i_rst_n) || !i_rst_n) $past(i_rst_n) |-> $stable(o_base);
+    @(posedge i_clk) disable iff (!$sampled(i_rst_n) || !i_rst_n || !$sampled(past_valid)) $past(i_rst_n) |-> $stable(o_base);
   endproperty
   a_base_kept :
   assert property (p_base_kept)

@@ -354,8 +354,16 @@ module oq_i2c_target
   // ---------------------------------------------------------------------------
 
 `ifndef SYNTHESIS
+  // First-edge guard
+  logic past_valid;
+
+  oq_assert_start u_assert_start (
+      .i_clk       (i_clk),
+      .o_past_valid(past_valid)
+  );
+
   property p_sda_changes_with_scl_low;
-    @(posedge i_clk) disable iff (!$sampled(i_rst_n) || !i_rst_n)
+    @(posedge i_clk) disable iff (!$sampled(i_rst_n) || !i_rst_n || !$sampled(past_valid))
       (target_nxt.sda_low != target_q.sda_low) |-> scl_fall || (!target_q.scl && !scl_next);
   endproperty
   a_sda_changes_with_scl_low :
@@ -363,28 +371,28 @@ module oq_i2c_target
   else $error("oq_i2c_target: SDA driver changed away from an SCL fall");
 
   property p_one_access;
-    @(posedge i_clk) disable iff (!$sampled(i_rst_n) || !i_rst_n) !(o_wr_en && o_rd_en);
+    @(posedge i_clk) disable iff (!$sampled(i_rst_n) || !i_rst_n || !$sampled(past_valid)) !(o_wr_en && o_rd_en);
   endproperty
   a_one_access :
   assert property (p_one_access)
   else $error("oq_i2c_target: read and write in one cycle");
 
   property p_bit_count_range;
-    @(posedge i_clk) disable iff (!$sampled(i_rst_n) || !i_rst_n) target_q.bit_count <= BIT_COUNT_W'(BYTE_W);
+    @(posedge i_clk) disable iff (!$sampled(i_rst_n) || !i_rst_n || !$sampled(past_valid)) target_q.bit_count <= BIT_COUNT_W'(BYTE_W);
   endproperty
   a_bit_count_range :
   assert property (p_bit_count_range)
   else $error("oq_i2c_target: bit count beyond a byte");
 
   property p_idle_released;
-    @(posedge i_clk) disable iff (!$sampled(i_rst_n) || !i_rst_n) (target_q.state == ST_IDLE) |-> !target_q.sda_low;
+    @(posedge i_clk) disable iff (!$sampled(i_rst_n) || !i_rst_n || !$sampled(past_valid)) (target_q.state == ST_IDLE) |-> !target_q.sda_low;
   endproperty
   a_idle_released :
   assert property (p_idle_released)
   else $error("oq_i2c_target: SDA held low while idle");
 
   property p_word_in_time;
-    @(posedge i_clk) disable iff (!$sampled(i_rst_n) || !i_rst_n)
+    @(posedge i_clk) disable iff (!$sampled(i_rst_n) || !i_rst_n || !$sampled(past_valid))
       scl_rise && (target_q.state == ST_READ) && (target_q.phase == PH_DATA_HI)
       && (target_q.bit_count == '0) |-> target_q.word_ready;
   endproperty

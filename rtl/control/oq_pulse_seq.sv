@@ -149,18 +149,26 @@ module oq_pulse_seq
   // ---------------------------------------------------------------------------
 
 `ifndef SYNTHESIS
+  // First-edge guard
+  logic past_valid;
+
+  oq_assert_start u_assert_start (
+      .i_clk       (i_clk),
+      .o_past_valid(past_valid)
+  );
+
   a_pulse_only_running :
-  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n) || !i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n) || !i_rst_n || !$sampled(past_valid))
     o_test_pulse |-> (seq_q.state == SEQ_RUN))
   else $error("oq_pulse_seq: pulse outside a running sequence");
 
   a_state_legal :
-  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n) || !i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n) || !i_rst_n || !$sampled(past_valid))
     seq_q.state inside {SEQ_IDLE, SEQ_DELAY, SEQ_RUN})
   else $error("oq_pulse_seq: illegal state");
 
   a_period_covers_width :
-  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n) || !i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n) || !i_rst_n || !$sampled(past_valid))
     (seq_q.state != SEQ_IDLE) |-> (seq_q.period > PULSE_COUNT_W'(seq_q.width))
                                   && (seq_q.width != '0) && (seq_q.left != '0))
   else
@@ -172,12 +180,12 @@ module oq_pulse_seq
     );
 
   a_pulse_width :
-  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n) || !i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n) || !i_rst_n || !$sampled(past_valid))
     o_test_pulse |-> (seq_q.timer < TIMER_W'(seq_q.width)))
   else $error("oq_pulse_seq: pulse beyond its width");
 
   a_stop_ends :
-  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n) || !i_rst_n) i_stop |=> !o_busy && !o_test_pulse)
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n) || !i_rst_n || !$sampled(past_valid)) i_stop |=> !o_busy && !o_test_pulse)
   else $error("oq_pulse_seq: sequence runs on after a stop");
 `endif
 

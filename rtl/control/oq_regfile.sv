@@ -197,15 +197,23 @@ module oq_regfile
   // ---------------------------------------------------------------------------
 
 `ifndef SYNTHESIS
+  // First-edge guard
+  logic past_valid;
+
+  oq_assert_start u_assert_start (
+      .i_clk       (i_clk),
+      .o_past_valid(past_valid)
+  );
+
   property p_one_access;
-    @(posedge i_clk) disable iff (!$sampled(i_rst_n) || !i_rst_n) !(i_wr_en && i_rd_en);
+    @(posedge i_clk) disable iff (!$sampled(i_rst_n) || !i_rst_n || !$sampled(past_valid)) !(i_wr_en && i_rd_en);
   endproperty
   a_one_access :
   assert property (p_one_access)
   else $error("oq_regfile: read and write in one cycle");
 
   property p_write_lands;
-    @(posedge i_clk) disable iff (!$sampled(i_rst_n) || !i_rst_n)
+    @(posedge i_clk) disable iff (!$sampled(i_rst_n) || !i_rst_n || !$sampled(past_valid))
       i_wr_en && (i_addr == REG_BCR_VALUE) |=> o_bcr_value == $past(
         i_wdata[LABEL_W-1:0]
     );

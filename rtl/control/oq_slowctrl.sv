@@ -250,6 +250,14 @@ module oq_slowctrl
   // ---------------------------------------------------------------------------
 
 `ifndef SYNTHESIS
+  // First-edge guard
+  logic past_valid;
+
+  oq_assert_start u_assert_start (
+      .i_clk       (i_clk),
+      .o_past_valid(past_valid)
+  );
+
   property p_released_in_reset;
     @(posedge i_clk) !i_rst_n |=> !o_sda_low;
   endproperty
@@ -278,20 +286,20 @@ module oq_slowctrl
   end
 
   a_cnt_one_request :
-  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n) || !i_rst_n) o_cnt_req |-> !cnt_open_r)
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n) || !i_rst_n || !$sampled(past_valid)) o_cnt_req |-> !cnt_open_r)
   else $error("oq_slowctrl: counter request before the previous acknowledge");
 
   a_cnt_ack_requested :
-  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n) || !i_rst_n) i_cnt_ack |-> cnt_open_r)
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n) || !i_rst_n || !$sampled(past_valid)) i_cnt_ack |-> cnt_open_r)
   else $error("oq_slowctrl: counter acknowledge without a request");
 
   a_cnt_ack_in_time :
-  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n) || !i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n) || !i_rst_n || !$sampled(past_valid))
     cnt_open_r && !i_cnt_ack |-> cnt_age_r < CNT_LATENCY_MAX)
   else $error("oq_slowctrl: no counter acknowledge within %0d cycles", CNT_LATENCY_MAX);
 
   a_one_answer :
-  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n) || !i_rst_n) $onehot0(
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n) || !i_rst_n || !$sampled(past_valid)) $onehot0(
       {regfile_valid_r, window_valid, counter_valid}
   ))
   else $error("oq_slowctrl: two read answers in one cycle");

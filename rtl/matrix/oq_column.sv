@@ -159,38 +159,46 @@ module oq_column #(
   // ---------------------------------------------------------------------------
 
 `ifndef SYNTHESIS
+  // First-edge guard
+  logic past_valid;
+
+  oq_assert_start u_assert_start (
+      .i_clk       (i_clk),
+      .o_past_valid(past_valid)
+  );
+
   initial begin
     assert (N_STATIONS <= (1 << STATION_W))
     else $fatal(1, "oq_column: %0d stations do not fit the station field", N_STATIONS);
   end
 
   a_one_grant :
-  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n) || !i_rst_n) (|request) |-> $onehot(grant))
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n) || !i_rst_n || !$sampled(past_valid)) (|request) |-> $onehot(grant))
   else $error("oq_column: %0d grants with requests %h", $countones(grant), request);
 
   a_no_idle_grant :
-  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n) || !i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n) || !i_rst_n || !$sampled(past_valid))
     !(|request) |-> (grant == '0) && !o_bus_valid)
   else $error("oq_column: grant without request");
 
   for (genvar s = 0; s < N_STATIONS; s++) begin : g_service
     a_service :
-    assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n) || !i_rst_n)
+    assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n) || !i_rst_n || !$sampled(past_valid))
       (request[s] && !grant[s]) [* N_STATIONS - 1] |=> grant[s])
     else $error("oq_column: station %0d not served within %0d crossings", s, N_STATIONS);
   end
 
   a_bus_station :
-  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n) || !i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n) || !i_rst_n || !$sampled(past_valid))
     o_bus_valid |-> grant[o_bus_packet.station[POS_W-1:0]])
   else $error("oq_column: bus station %0d is not the granted one", o_bus_packet.station);
 
   a_scrub_in_range :
-  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n) || !i_rst_n) int'(i_scrub_station) < N_STATIONS)
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n) || !i_rst_n || !$sampled(past_valid)) int'(i_scrub_station) < N_STATIONS)
   else $error("oq_column: scrub station %0d out of range", i_scrub_station);
 
   a_one_rewrite_per_source :
-  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n) || !i_rst_n) $countones(station_cfg_we) <= 2)
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n) || !i_rst_n || !$sampled(past_valid)) $countones(station_cfg_we) <= 2)
   else $error("oq_column: %0d stations rewritten in one cycle", $countones(station_cfg_we));
 
   // Station checks

@@ -35,6 +35,14 @@ module oq_station_checks #(
 );
 
 `ifndef SYNTHESIS
+  // First-edge guard
+  logic past_valid;
+
+  oq_assert_start u_assert_start (
+      .i_clk       (i_clk),
+      .o_past_valid(past_valid)
+  );
+
   // ---------------------------------------------------------------------------
   // Per-station and per-pixel terms
   // ---------------------------------------------------------------------------
@@ -72,51 +80,51 @@ module oq_station_checks #(
   // ---------------------------------------------------------------------------
 
   a_grant_needs_request :
-  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n) || !i_rst_n) (i_grant & ~i_request) == '0)
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n) || !i_rst_n || !$sampled(past_valid)) (i_grant & ~i_request) == '0)
   else $error("oq_superpixel: grant without request, grants %h", $sampled(i_grant));
 
   a_request_held :
-  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n) || !i_rst_n) (i_request & ~i_grant) != '0 |=> ($past(
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n) || !i_rst_n || !$sampled(past_valid)) (i_request & ~i_grant) != '0 |=> ($past(
       i_request & ~i_grant
   ) & ~i_request) == '0)
   else $error("oq_superpixel: request dropped before grant, requests %h", $sampled(i_request));
 
   a_packet_has_hits :
-  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n) || !i_rst_n) (i_grant & packet_empty) == '0)
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n) || !i_rst_n || !$sampled(past_valid)) (i_grant & packet_empty) == '0)
   else $error("oq_superpixel: granted packet with empty hitmap, grants %h", $sampled(i_grant));
 
   a_slot_legal :
-  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n) || !i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n) || !i_rst_n || !$sampled(past_valid))
     (i_slot_free | i_slot_filling | i_slot_ready) == '1)
   else $error("oq_superpixel: illegal slot state");
 
   a_slot_hitmap :
-  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n) || !i_rst_n) (i_slot_ready & slot_empty) == '0)
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n) || !i_rst_n || !$sampled(past_valid)) (i_slot_ready & slot_empty) == '0)
   else $error("oq_superpixel: ready slot with empty hitmap, empty %h", $sampled(slot_empty));
 
   // The repetition counts per slot, so each slot keeps a property of its own
   for (genvar s = 0; s < N_STATIONS; s++) begin : g_station
     for (genvar i = 0; i < N_SLOTS; i++) begin : g_slot
       a_slot_frees :
-      assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n) || !i_rst_n)
+      assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n) || !i_rst_n || !$sampled(past_valid))
         i_slot_filling[s][i] [* SLOT_TIMEOUT + 1] |=> !i_slot_filling[s][i])
       else $error("oq_superpixel: station %0d slot %0d filling too long", s, i);
     end
   end
 
   a_slot_waiting_disjoint :
-  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n) || !i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n) || !i_rst_n || !$sampled(past_valid))
     (i_slot_filling & waiting_now & slot_in_waiting) == '0)
   else $error("oq_superpixel: pixel in a slot and in the waiting group");
 
   a_orphan_released :
-  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n) || !i_rst_n) i_orphan != '0 |=> (i_done & $past(
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n) || !i_rst_n || !$sampled(past_valid)) i_orphan != '0 |=> (i_done & $past(
       i_orphan
   )) == '0)
   else $error("oq_superpixel: orphan pixel still done after its release");
 
   a_slots_disjoint :
-  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n) || !i_rst_n) (both_filling & slots_overlap) == '0)
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n) || !i_rst_n || !$sampled(past_valid)) (both_filling & slots_overlap) == '0)
   else $error("oq_superpixel: pixel in both slots, overlaps %h", $sampled(slots_overlap));
 
   // ---------------------------------------------------------------------------
@@ -124,15 +132,15 @@ module oq_station_checks #(
   // ---------------------------------------------------------------------------
 
   a_release_when_done_or_hit :
-  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n) || !i_rst_n) (i_release & ~(i_done | i_hit)) == '0)
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n) || !i_rst_n || !$sampled(past_valid)) (i_release & ~(i_done | i_hit)) == '0)
   else $error("oq_pixel: release while neither done nor hit");
 
   a_hit_or_lost :
-  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n) || !i_rst_n) (i_hit & i_lost) == '0)
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n) || !i_rst_n || !$sampled(past_valid)) (i_hit & i_lost) == '0)
   else $error("oq_pixel: hit and lost together, lost %h", $sampled(i_lost));
 
   a_done_holds :
-  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n) || !i_rst_n) hold != '0 |=> ($past(
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n) || !i_rst_n || !$sampled(past_valid)) hold != '0 |=> ($past(
       hold
   ) & ~i_done) == '0 && (($past(
       i_tot
@@ -142,11 +150,11 @@ module oq_station_checks #(
   else $error("oq_pixel: done dropped or ToT changed before release");
 
   a_tot_nonzero :
-  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n) || !i_rst_n) (i_done & tot_zero) == '0)
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n) || !i_rst_n || !$sampled(past_valid)) (i_done & tot_zero) == '0)
   else $error("oq_pixel: done with zero ToT, zero %h", $sampled(tot_zero));
 
   a_state_legal :
-  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n) || !i_rst_n) i_state_legal == '1)
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n) || !i_rst_n || !$sampled(past_valid)) i_state_legal == '1)
   else $error("oq_pixel: illegal state, legal %h", $sampled(i_state_legal));
 `endif
 

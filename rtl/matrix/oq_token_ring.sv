@@ -163,26 +163,34 @@ module oq_token_ring #(
   // ---------------------------------------------------------------------------
 
 `ifndef SYNTHESIS
+  // First-edge guard
+  logic past_valid;
+
+  oq_assert_start u_assert_start (
+      .i_clk       (i_clk),
+      .o_past_valid(past_valid)
+  );
+
   initial begin
     assert (N_STATIONS % GROUP_SIZE == 0 && N_STATIONS >= GROUP_SIZE)
     else $fatal(1, "oq_token_ring: N_STATIONS must be a multiple of %0d", GROUP_SIZE);
   end
 
   a_one_grant :
-  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n) || !i_rst_n) (|i_request) |-> $onehot(o_grant))
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n) || !i_rst_n || !$sampled(past_valid)) (|i_request) |-> $onehot(o_grant))
   else $error("oq_token_ring: %0d grants with requests %h", $countones(o_grant), i_request);
 
   a_no_idle_grant :
-  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n) || !i_rst_n) !(|i_request) |-> (o_grant == '0))
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n) || !i_rst_n || !$sampled(past_valid)) !(|i_request) |-> (o_grant == '0))
   else $error("oq_token_ring: grant without request");
 
   a_grant_requested :
-  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n) || !i_rst_n) (o_grant & ~i_request) == '0)
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n) || !i_rst_n || !$sampled(past_valid)) (o_grant & ~i_request) == '0)
   else $error("oq_token_ring: grant to an idle station");
 
   for (genvar s = 0; s < N_STATIONS; s++) begin : g_service
     a_service :
-    assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n) || !i_rst_n)
+    assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n) || !i_rst_n || !$sampled(past_valid))
       (i_request[s] && !o_grant[s]) [* N_STATIONS - 1] |=> (o_grant[s] || !i_request[s]))
     else $error("oq_token_ring: station %0d waited %0d crossings", s, N_STATIONS);
   end

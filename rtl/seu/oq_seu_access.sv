@@ -330,25 +330,33 @@ module oq_seu_access
                        || bx_clear_mismatch;
 
 `ifndef SYNTHESIS
+  // First-edge guard
+  logic past_valid;
+
+  oq_assert_start u_assert_start (
+      .i_clk       (i_bx_clk),
+      .o_past_valid(past_valid)
+  );
+
   // ---------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------
 
   a_one_access :
-  assert property (@(posedge i_bx_clk) disable iff (!$sampled(i_bx_rst_n) || !i_bx_rst_n)
+  assert property (@(posedge i_bx_clk) disable iff (!$sampled(i_bx_rst_n) || !i_bx_rst_n || !$sampled(past_valid))
     i_cnt_req |-> !control.pending && (control.local_stage == '0))
   else $error("oq_seu_access: request before the previous acknowledge");
 
   a_ack_bound :
-  assert property (@(posedge i_bx_clk) disable iff (!$sampled(i_bx_rst_n) || !i_bx_rst_n) i_cnt_req |-> ##[1:8] o_cnt_ack)
+  assert property (@(posedge i_bx_clk) disable iff (!$sampled(i_bx_rst_n) || !i_bx_rst_n || !$sampled(past_valid)) i_cnt_req |-> ##[1:8] o_cnt_ack)
   else $error("oq_seu_access: no acknowledge within 8 cycles");
 
   a_ack_single :
-  assert property (@(posedge i_bx_clk) disable iff (!$sampled(i_bx_rst_n) || !i_bx_rst_n) !(local_ack && control.per_done))
+  assert property (@(posedge i_bx_clk) disable iff (!$sampled(i_bx_rst_n) || !i_bx_rst_n || !$sampled(past_valid)) !(local_ack && control.per_done))
   else $error("oq_seu_access: two acknowledges in one cycle");
 
   a_local_timing :
-  assert property (@(posedge i_bx_clk) disable iff (!$sampled(i_bx_rst_n) || !i_bx_rst_n)
+  assert property (@(posedge i_bx_clk) disable iff (!$sampled(i_bx_rst_n) || !i_bx_rst_n || !$sampled(past_valid))
     i_cnt_req && !send |-> ##3 local_ack)
   else $error("oq_seu_access: local answer not in the third cycle");
 `endif

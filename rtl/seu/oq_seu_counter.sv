@@ -36,6 +36,14 @@ module oq_seu_counter
   assign o_count = count_r;
 
 `ifndef SYNTHESIS
+  // First-edge guard
+  logic past_valid;
+
+  oq_assert_start u_assert_start (
+      .i_clk       (i_clk),
+      .o_past_valid(past_valid)
+  );
+
   // ---------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------
@@ -46,11 +54,11 @@ module oq_seu_counter
   end
 
   a_monotonic :
-  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n) || !i_rst_n) !i_clear |=> count_r >= $past(count_r))
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n) || !i_rst_n || !$sampled(past_valid)) !i_clear |=> count_r >= $past(count_r))
   else $error("oq_seu_counter: counter went down without a clear");
 
   a_saturated :
-  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n) || !i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n) || !i_rst_n || !$sampled(past_valid))
     !i_clear && (count_r == '1) |=> count_r == '1)
   else $error("oq_seu_counter: counter left saturation");
 `endif

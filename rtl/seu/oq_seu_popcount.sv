@@ -46,6 +46,14 @@ module oq_seu_popcount #(
   assign o_count = count_r;
 
 `ifndef SYNTHESIS
+  // First-edge guard
+  logic past_valid;
+
+  oq_assert_start u_assert_start (
+      .i_clk       (i_clk),
+      .o_past_valid(past_valid)
+  );
+
   // ---------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------
@@ -56,7 +64,7 @@ module oq_seu_popcount #(
   end
 
   a_count :
-  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n) || !i_rst_n) ##2 o_count == COUNT_W'($countones(
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n) || !i_rst_n || !$sampled(past_valid)) ##2 o_count == COUNT_W'($countones(
       $past(i_bits, 2)
   )))
   else $error("oq_seu_popcount: count %0d differs from the input", o_count);

@@ -35,6 +35,14 @@ module oq_seu_scrubber #(
   assign o_station = station;
 
 `ifndef SYNTHESIS
+  // First-edge guard
+  logic past_valid;
+
+  oq_assert_start u_assert_start (
+      .i_clk       (i_clk),
+      .o_past_valid(past_valid)
+  );
+
   // ---------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------
@@ -45,11 +53,11 @@ module oq_seu_scrubber #(
   end
 
   a_in_range :
-  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n) || !i_rst_n) int'(station) < N_STATIONS)
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n) || !i_rst_n || !$sampled(past_valid)) int'(station) < N_STATIONS)
   else $error("oq_seu_scrubber: position %0d out of range", station);
 
   a_walk :
-  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n) || !i_rst_n) !o_mismatch |=> station == $past(
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n) || !i_rst_n || !$sampled(past_valid)) !o_mismatch |=> station == $past(
       station_nxt
   ))
   else $error("oq_seu_scrubber: position skipped a station");

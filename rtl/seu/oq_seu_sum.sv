@@ -56,6 +56,14 @@ module oq_seu_sum #(
   assign o_sum = sum_r;
 
 `ifndef SYNTHESIS
+  // First-edge guard
+  logic past_valid;
+
+  oq_assert_start u_assert_start (
+      .i_clk       (i_clk),
+      .o_past_valid(past_valid)
+  );
+
   // ---------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------
@@ -75,7 +83,7 @@ module oq_seu_sum #(
   end
 
   a_sum :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) ##2 longint'(o_sum) == reference_sum(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(past_valid)) ##2 longint'(o_sum) == reference_sum(
       $past(i_values, 2)
   ))
   else $error("oq_seu_sum: sum %0d differs from the input", o_sum);
