@@ -429,22 +429,30 @@ module oq_eoc
 
   // verilog_format: off
 `ifndef SYNTHESIS
+  // First-edge guard of the bx sections
+  logic bx_past_valid;
+
+  oq_assert_start u_bx_start (
+    .i_clk       (i_bx_clk),
+    .o_past_valid(bx_past_valid)
+  );
+
   property p_one_write;
-    @(posedge i_bx_clk) disable iff (!$sampled(i_bx_rst_n) || !i_bx_rst_n) !(write_gap && write_packet);
+    @(posedge i_bx_clk) disable iff (!$sampled(i_bx_rst_n) || !i_bx_rst_n || !$sampled(bx_past_valid)) !(write_gap && write_packet);
   endproperty
   a_one_write :
   assert property (p_one_write)
   else $error("oq_eoc: gap record and packet written in one cycle");
 
   property p_start_queue_only_at_start;
-    @(posedge i_bx_clk) disable iff (!$sampled(i_bx_rst_n) || !i_bx_rst_n) start_count != '0 |-> starting;
+    @(posedge i_bx_clk) disable iff (!$sampled(i_bx_rst_n) || !i_bx_rst_n || !$sampled(bx_past_valid)) start_count != '0 |-> starting;
   endproperty
   a_start_queue_only_at_start :
   assert property (p_start_queue_only_at_start)
   else $error("oq_eoc: start queue holds packets after the start");
 
   property p_start_bound;
-    @(posedge i_bx_clk) disable iff (!$sampled(i_bx_rst_n) || !i_bx_rst_n)
+    @(posedge i_bx_clk) disable iff (!$sampled(i_bx_rst_n) || !i_bx_rst_n || !$sampled(bx_past_valid))
     start_count <= (START_W + 1)'(START_DEPTH);
   endproperty
   a_start_bound :
@@ -452,7 +460,7 @@ module oq_eoc
   else $error("oq_eoc: start queue beyond its depth");
 
   property p_push_into_freed_slot;
-    @(posedge i_bx_clk) disable iff (!$sampled(i_bx_rst_n) || !i_bx_rst_n)
+    @(posedge i_bx_clk) disable iff (!$sampled(i_bx_rst_n) || !i_bx_rst_n || !$sampled(bx_past_valid))
     bus_valid_r && start_open && write_start |-> take_packet;
   endproperty
   a_push_into_freed_slot :
@@ -460,7 +468,7 @@ module oq_eoc
   else $error("oq_eoc: packet dropped while the start queue freed a slot");
 
   property p_gap_waits_for_packet;
-    @(posedge i_bx_clk) disable iff (!$sampled(i_bx_rst_n) || !i_bx_rst_n)
+    @(posedge i_bx_clk) disable iff (!$sampled(i_bx_rst_n) || !i_bx_rst_n || !$sampled(bx_past_valid))
     write_gap && bus_valid_r |-> gap_priority;
   endproperty
   a_gap_waits_for_packet :
@@ -468,14 +476,14 @@ module oq_eoc
   else $error("oq_eoc: gap record took the cycle of a due packet");
 
   property p_restart_while_closed;
-    @(posedge i_bx_clk) disable iff (!$sampled(i_bx_rst_n) || !i_bx_rst_n) fifo_restart |-> !fifo_wr_open;
+    @(posedge i_bx_clk) disable iff (!$sampled(i_bx_rst_n) || !i_bx_rst_n || !$sampled(bx_past_valid)) fifo_restart |-> !fifo_wr_open;
   endproperty
   a_restart_while_closed :
   assert property (p_restart_while_closed)
   else $error("oq_eoc: restart while the buffer is open");
 
   property p_no_flush_during_walk;
-    @(posedge i_bx_clk) disable iff (!$sampled(i_bx_rst_n) || !i_bx_rst_n)
+    @(posedge i_bx_clk) disable iff (!$sampled(i_bx_rst_n) || !i_bx_rst_n || !$sampled(bx_past_valid))
     fifo_restart && walking |-> (fifo_flushed == '0);
   endproperty
   a_no_flush_during_walk :
@@ -483,7 +491,7 @@ module oq_eoc
   else $error("oq_eoc: restart flushed entries while a flush was being counted");
 
   property p_walk_bound;
-    @(posedge i_bx_clk) disable iff (!$sampled(i_bx_rst_n) || !i_bx_rst_n) walk_left <= LEVEL_W'(EOC_DEPTH);
+    @(posedge i_bx_clk) disable iff (!$sampled(i_bx_rst_n) || !i_bx_rst_n || !$sampled(bx_past_valid)) walk_left <= LEVEL_W'(EOC_DEPTH);
   endproperty
   a_walk_bound :
   assert property (p_walk_bound)
