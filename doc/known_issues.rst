@@ -393,11 +393,11 @@ Weaknesses found by reasoning
 - The periphery's upset popcount takes at most 256 inputs. A build with 256
   super-pixel columns would need a third stage. No shipped build reaches it.
 - The assertion sections that read ``$past``, sit under the periphery's
-  internal reset or compare registers that the first edge finds in their
-  random start (the totals of the counter bank and the flush count of the
-  dual-clock FIFO) are held off at the first clock edge by one
-  verification-only module, ``oq_assert_start``, whose flop starts from an
-  initial value. It is outside synthesis, and the only place that relies on
+  internal reset or run in the bx domain are held off at the first clock
+  edge by one verification-only module, ``oq_assert_start``, whose flop
+  starts from an initial value. The bx units take the registered bx reset,
+  which is unknown at the first edge, and Verilator evaluates a disable
+  condition with the values from before the edge. It is outside synthesis, and the only place that relies on
   an initial value.
 - The testbench's lane merge takes a lane's newest IDLE block when one has
   arrived since the lane's last crossing, and otherwise still compares with
