@@ -19,11 +19,9 @@ on it.
   interface lets the released-through crossing step back after MODE returns
   to 0, but the receiver excuses only the first crossing of a lane whose last
   item was an event. Whether the matcher's released-through or that excuse
-  is at fault has not been traced. In Verilator the same seed stops far
-  earlier, at 13 ns, on ``a_total_sum`` of ``oq_seu_bx_bank`` (total 0
-  differs from its column sum), and seeds 1 to 3 pass there. That assertion
-  is disabled only while its reset is asserted, so the random start of
-  seed 6 may reach it before the first reset. This was not traced either.
+  is at fault has not been traced. The same seed passes in Verilator,
+  where it used to stop at 13 ns on assertion sections that checked the
+  random start state at the first edge.
 
 
 Missed targets

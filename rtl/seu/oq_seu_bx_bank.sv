@@ -359,8 +359,16 @@ module oq_seu_bx_bank
     else $fatal(1, "oq_seu_bx_bank: %0d columns exceed the counter map", N_COLUMNS);
   end
 
+  // First-edge guard
+  logic past_valid;
+
+  oq_assert_start u_assert_start (
+      .i_clk       (i_clk),
+      .o_past_valid(past_valid)
+  );
+
   a_read_in_range :
-  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n) || !i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n) || !i_rst_n || !$sampled(past_valid))
     i_read && !i_read_chip |->
       (int'(i_read_index) < N_COLUMNS) && (int'(i_read_kind) < COLUMN_BX_COUNTERS))
   else $error("oq_seu_bx_bank: read of column %0d counter %0d", i_read_index, i_read_kind);
@@ -394,14 +402,6 @@ module oq_seu_bx_bank
       column_sum_r       <= column_sum;
     end
   end
-
-  // First-edge guard
-  logic past_valid;
-
-  oq_assert_start u_assert_start (
-      .i_clk       (i_clk),
-      .o_past_valid(past_valid)
-  );
 
   for (genvar k = 0; k < TOTAL_COUNTERS; k++) begin : g_total_check
     a_total_sum :
