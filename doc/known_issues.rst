@@ -6,41 +6,10 @@
 Failing tests
 =============
 
-Two tests of ``make test`` fail, and two more fail in Verilator on seeds
-that ``make test`` does not run there. A failing test stays in the suite and is
+No test of ``make test`` fails. A failing test stays in the suite and is
 listed here, and ``make test`` reports it as a known issue without failing
 on it.
 
-- ``top_counter_resets:7`` fails in the simulator. In the first access after
-  the bx reset that follows the tracks' stop, the counters of column 0 read
-  ``HITS`` 2 and ``LATE_PACKETS`` 1, where the test expects every counter at
-  0 (1,196,850 ns). Seeds 1 to 6 and 8 pass. The test stops new hits at the
-  bx reset, so a group of the old time base still in flight can be counted
-  after the clear and then reach the sorter late. Whether the counters or
-  the test's expectation is at fault has not been traced.
-- ``top_trigger_mode_change:7`` fails in the simulator at 12.5 ns, before
-  the bx reset has passed its synchronizer, on ``a_flushed_only_at_restart``
-  of the crossing FIFO (``oq_cdc_fifo``, flush count 2 beyond its depth).
-  The rest of the run passes its checks. The property has no reset
-  condition, and at the first edge of the write clock the FIFO and the
-  output of the bx reset synchronizer still hold their random start values.
-  It is the same kind of failure as those in Verilator below, and was not
-  traced further.
-- Three seeds of ``top_bx_reset_peak_m32`` fail in Verilator. Run with
-  every seed from a 32 x 32 coverage model that held the whole column, not
-  since rerun from the present one, seeds 5, 6 and 8 stop at 13 ns, within
-  the first clock edges, on assertions that read the random start state:
-  ``a_flushed_only_at_restart`` of the counter bank's request FIFO
-  (``oq_cdc_fifo``, seed 5) and ``a_total_sum`` of ``oq_seu_bx_bank``
-  (seeds 6 and 8). Neither is held off at the first edges by
-  ``oq_assert_start``.
-  The seeds pass in the simulator, and ``make coverage`` runs only the
-  first seed of the test, so no step fails on them.
-- In Verilator, seed 6 of ``top_trigger_mode_change`` stops at 13 ns on
-  ``a_total_sum`` of ``oq_seu_bx_bank`` (total 0 differs from its column
-  sum), and seeds 1 to 3 pass there. That assertion is disabled only while
-  its reset is asserted, so the random start of seed 6 may reach it before
-  the first reset. This was not traced. The simulator passes the same seed.
 
 
 Missed targets
@@ -428,10 +397,12 @@ Weaknesses found by reasoning
   test ``top_trigger_mode_change``.
 - The periphery's upset popcount takes at most 256 inputs. A build with 256
   super-pixel columns would need a third stage. No shipped build reaches it.
-- The assertion sections that read ``$past`` or sit under the periphery's
-  internal reset are held off at the first clock edge by one
-  verification-only module, ``oq_assert_start``, whose flop starts from an
-  initial value. It is outside synthesis, and the only place that relies on
+- The assertion sections that read ``$past``, sit under the periphery's
+  internal reset or run in the bx domain are held off at the first clock
+  edge by one verification-only module, ``oq_assert_start``, whose flop
+  starts from an initial value. The bx units take the registered bx reset,
+  which is unknown at the first edge, and Verilator evaluates a disable
+  condition with the values from before the edge. It is outside synthesis, and the only place that relies on
   an initial value.
 - The testbench's lane merge starts a lane that starts, locks again or turns
   from events back to crossings from the newest key of the merge, taking it

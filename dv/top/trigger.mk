@@ -34,5 +34,6 @@ top_trigger_upset_FILES          += dv/common/oq_upset_probe.sv
 top_trigger_upset_VERILATOR_HIER  :=
 
 # Seed 6 returns to triggerless mode with the first crossing on a lane that
-# carried no event. Seed 7 fails before the first reset, see the known issues.
+# carried no event, and seed 7 starts from a state that the first-edge guard
+# of the assertions must hold off
 top_trigger_mode_change_SEEDS += 6 7
