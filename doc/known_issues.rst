@@ -1,4 +1,5 @@
-=====Known issues
+============
+Known issues
 ============
 
 .. sectnum::
@@ -15,107 +16,61 @@ on it.
 Missed targets
 ==============
 
-- ``make ci`` takes longer than its aim of half an hour. The last run of
-  ``.ci/run``, on a fresh clone with no other work on the machine, took
-  2,085 s on 8 cores with the proofs included. The test step set the time
-  (2,084 s). The proofs took 471 s, lint 320 s, the mutants 725 s and the
-  elaboration check 187 s beside it, in that order. The models of the
-  builds that run short tests only were ready after 671 to 1,062 s (the
-  2 x 4 build last), and the longest runs were ``top_peak`` (549 s),
-  ``top_matrix_config_sample`` (540 s) and ``top_trigger_latency_buffer``
-  (479 s, after the window-64 model at 671 s). That run was taken before
-  the schedule changes below, and ``make ci`` has not been run since, so
-  its time after them is not measured.
-
-  On this machine the kernel gives every session a scheduling group of its
-  own (autogroups). Each simulator run had its own session, so each of up to
-  sixteen runs of the tests and the mutants took as large a share of the
-  CPU as the whole of ``make ci``, whose models, proofs, lint and
-  elaboration shared one group, and nice values only counted inside a
-  group. The runs now stay in the session of make. The models of the
-  full-size builds start first, at nice 0, in two lanes that hold memory
-  slots, the code that runs once is compiled without optimization, and the
-  steps beside the tests start at once in three lanes, coverage in one of
-  its own.
-
-  Single runs, each timed alone at 2 or 3 jobs on the shared machine, took
-  these CPU times: 2,409 s for the 352 simulator runs (the longest,
-  ``top_counter_resets``, 211 s of wall time), 727 s for the default model
-  (88 s of verilation and 640 s of C++ at -O1), 89 s, 185 s and 85 s for
-  the three column libraries, 2,024 s for the six runs of the default model
-  (``top_peak`` 612 s, ``top_matrix_config_sample`` 515 s), 218 s for lint
-  of the 512 x 512, default and 32 x 32 builds, and 905 s for the tests of
-  the 47 mutant rows with their clean runs. The models of the 512 x 512,
-  2 x 4, one-lane and two window builds and their runs were not timed in
-  the time available, nor was the elaboration check. The proofs are counted
-  at the run times that the README gives. From these figures the
-  default model should be ready about 260 s into the test step and
-  ``top_peak`` should end near 900 s. All steps together take about
-  13,000 CPU-seconds, of which about 4,000 are estimates for the runs not
-  timed, against the 14,400 that 8 cores give in half an hour. CPU time
-  rather than the schedule therefore sets the length of ``make ci``.
-
-  ``make coverage`` is now a step of ``make ci`` and adds about 6,300
-  CPU-seconds, make and its scripts included, measured on its two parts run
-  by hand on the shared machine. Of these, 4,120 s went to the 29 unit models (the two of ``slowctrl`` 1,725 s), 561 s
-  for the 306 unit runs, 436 s for the 32 x 32 model of ``oq_top`` and its
-  column library, 1,064 s for the 34 top-level runs, and 7 s for the merge
-  and report. With the 13,000 CPU-seconds above, ``make ci`` needs about
-  19,300, which 8 cores cannot give in less than about 40 minutes. Its aim
-  of half an hour is therefore missed by more than before, though it stays
-  far below CI's limit of 120 minutes. ``make ci`` has not been run with it. Its runs
-  repeat the stimulus of the unit and 32 x 32 runs of ``make test``, as the
-  clean runs of the mutants do.
-
-- ``make pnr`` has no result on ``oq_top`` (columns as macros). Its run
-  with the hold settings of the layout config and SDC (a hold uncertainty of
-  30 ps, a repair margin of 20 ps and clock-tree clusters of 10 sinks within
-  25 um) was still in detailed routing, with 6,857 violations left in its
-  fifth iteration after 27 minutes, when it was stopped for lack of time.
-  Placement, the clock tree and the global routes took 18 minutes before
-  that. The column passes
-  with the same settings. The figures of the flow at the fast corner
-  (``BC``) show where hold stands:
-
-  ========================== ================ ================ ===========
-  Stage                      Worst hold slack Hold buffers     Std cells
-  ========================== ================ ================ ===========
-  Clock tree                 -318.2 ps        80,931           485,566
-  Global routes              -36.0 ps         40,794 more      536,474
-  ========================== ================ ================ ===========
-
-  The worst paths run from the ``i_discriminator`` ports to the same pins
-  of the column macros (``g_column[6].u_column/i_discriminator[225]`` after
-  the global routes). The clock reaches the column's ``i_clk`` pin at
-  673 ps, because the tree has 15 buffers on that branch and its leaf buffer
-  drives the pin over a wire of 215 ps with a slew of 676 ps, beyond the
-  maximum transition of 305 ps that the column's model gives the pin (the
-  net holds 55 fF, of which the pin is 12 fF). A port with a
-  minimum input delay of 100 ps therefore needs some 600 ps of hold buffers
-  on each of its 2,048 bits. The hold repair at the clock tree stopped at
-  its buffer limit, and the repair on the global routes reported +20 ps on
-  its own estimates, but the report of that stage gives -36.0 ps. The small
-  clusters are the likely cause of the deep tree. The last layout before
-  these settings, on older RTL, had its worst hold paths elsewhere and
-  missed hold by 30.7 ps on ``u_seu.u_access.u_control.copy0_r[0]`` to ``copy1_r[0]``
-  (``bx_clk``) and by 15.5 ps on a register of the merge (``per_clk``), with
-  every net routed, no DRC violation and setup met at both corners, when
-  hold took the setup uncertainty of 100 ps and 50 ps. The next run should
-  keep the hold uncertainty and the margin, give the clock tree its default
-  clusters, and drive the column clock pins from a buffer placed beside
-  them.
+- ``make ci`` takes longer than its aim of half an hour. Its last run, by
+  ``.ci/run`` on a fresh clone with coverage as a step, passed in 2,875 s on
+  8 cores, with a layout run of ``oq_top`` beside it for its first
+  12 minutes. The steps run side by side: lint took 470 s, the proofs
+  482 s, the elaboration check 336 s, the mutants 1,359 s, the tests
+  2,224 s and coverage 2,874 s (5,898 s of CPU). Coverage set the length.
+  It runs at a lower priority with four jobs, and after the test step had
+  ended at 2,224 s it still built its unit models with four jobs while the
+  other cores were idle. The CPU time of all steps, about 19,000 s, is
+  more than the 14,400 s that 8 cores give in half an hour, so a better
+  schedule alone cannot meet the aim. Coverage repeats the stimulus of the
+  unit and 32 x 32 runs of ``make test`` in models of its own, as the clean
+  runs of the mutants do, and the two ``slowctrl`` coverage models take
+  about 1,700 s of CPU to build.
+- ``make coverage`` reaches 100.00 % of lines (2,493) and 99.86 % of
+  branches (2,142 of 2,145) within ``make ci``, so it passes. The three
+  branches not reached lie where ``oq_framer`` clears its second-stage
+  flags, which changed with the restart marks, and no test reaches them
+  yet.
+- ``make pnr`` has no result on ``oq_top`` (columns as macros), after two
+  attempts with the present hold settings (a hold uncertainty of 30 ps and a
+  repair margin of 20 ps). The first, with clock-tree clusters of 10 sinks
+  within 25 um, missed hold at the fast corner (``BC``) by 318.2 ps after
+  the clock tree and by 36.0 ps after the global routes, on paths from the
+  ``i_discriminator`` ports to the column macros, whose clock pin the tree
+  reached through 15 buffers with a slew of 676 ps (the pin's limit is
+  305 ps). It was stopped in detailed routing. The second gave ``oq_top``
+  the default clusters (the column keeps the small ones) and met hold at
+  both corners on the estimates of the clock tree (+20.0 ps at ``BC``) and
+  of the global routes (+20.0 ps at ``BC``, with 76,272 and 16,605 hold
+  buffers), with setup met (+525.5 ps worst), at 47 % utilization. Its
+  detailed routing had 6,552 violations left after five iterations and
+  22 minutes when the router, at 12 GB, was stopped by the machine's memory
+  limit while ``make ci`` ran beside it, so no routed result exists. The
+  last complete layout, on older RTL and with hold taking the setup
+  uncertainty, routed every net without a DRC violation and met setup at
+  both corners, but missed hold at ``BC`` by 30.7 ps on ``bx_clk``
+  (``u_seu.u_access.u_control.copy0_r[0]`` to ``copy1_r[0]``) and by
+  15.5 ps on ``per_clk`` (a register of the merge). That is the best
+  routed figure. The column passes with these settings.
 - ``make equivalence-oq_top`` fails, because its part that compares the
   routed netlist with the synthesized one has no routed netlist of the
   current RTL to read. Its other 17 parts, the glue and every place of a
   kept unit, were proved on the synthesized netlist of
-  ``make pnr-synth-oq_top``.
+  ``make pnr-synth-oq_top`` of an earlier tree, before the last changes to
+  the periphery's time base, the fast-command decoder and the framer, and
+  were not run again.
 - The matcher with a loss queue of 2,048 entries, as in the window-64 build,
   meets 384 MHz in the layout estimate of ``make synth-unit`` with only
   0.4 ps to spare (+258 ps in its own timing), on a path from the event
   reader's state to the truncation count. Before the change for review
   case 32 the same path had 40 ps to spare. The 32 x 64 layout build has a
-  sort window of 64, so it holds the queue too, and it was not synthesized
-  or laid out again after that change.
+  sort window of 64, so it holds the queue too. Its synthesis on this tree
+  (``make pnr-synth-oq_top``) met 384 MHz with 22 ps to spare in the layout
+  estimate.
 
 Features not built yet
 ======================
