@@ -7,10 +7,15 @@ Known issues
 Failing tests
 =============
 
-No test of ``make test`` fails. A failing test stays in the suite and is
-listed here, and ``make test`` reports it as a known issue without failing
-on it.
+A failing test stays in the suite and is listed here, and ``make test``
+reports it as a known issue without failing on it.
 
+- ``framer_stall_steps`` and
+- ``framer_stall_steps_close`` fail on every seed (1 to 3). After a stall of
+  the sorter stream, the lane of the large crossing sends its next key five
+  or more epoch steps after its last one, and the lane merge then puts the
+  crossings of that lane in the wrong epoch. See the paragraph on stalls of
+  the sorter stream under weaknesses.
 
 
 Missed targets
@@ -260,10 +265,8 @@ Weaknesses found by reasoning
 - After a stall of the sorter stream that drops no crossing, the framer does
   not bound the epoch steps between two keys in a row on one lane, as the
   interface states, and a receiver's count on that lane slips if they are
-  four or more steps apart. This was found by reasoning. Every framer unit
-  test checks the bound against the crossings sent. The largest step seen
-  is 3, on one lane of ``framer_restart_drop_close`` (seeds 1 to 10), and 2
-  in ``framer_restart_drop`` (seeds 1 to 10).
+  four or more steps apart. Every framer unit test checks the bound
+  against the crossings sent, and ``framer_stall_steps`` fails on it.
 - Two paths of the framer's restart are not reached by a test. One opens a
   restart with a release that cannot be labelled ahead of a crossing start
   in the same stage, and needs a crossing that was labelled at its start,

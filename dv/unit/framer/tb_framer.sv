@@ -831,6 +831,8 @@ module tb_framer;
   int       lane_key_sent[N_LANES];
   int       lane_key_restarts[N_LANES];
   int       lane_key_steps_max[N_LANES];
+  int       lane_xing_sent[N_LANES];
+  int       lane_xing_steps_max[N_LANES];
 
   // Two keys in a row on one lane, crossings or idle keys, must be fewer than
   // four epoch steps apart unless a restart mark lies between them
@@ -871,6 +873,8 @@ module tb_framer;
       lane_key_sent[i]      = -1;
       lane_key_restarts[i]  = 0;
       lane_key_steps_max[i] = 0;
+      lane_xing_sent[i]     = -1;
+      lane_xing_steps_max[i] = 0;
     end
   endfunction
 
@@ -902,6 +906,12 @@ module tb_framer;
       sent = sent_of(got);
       check_key_steps(lane, sent, got.restarts, "crossing");
       if (sent < 0) continue;
+      // Steps between crossings alone, which idle keys must bridge
+      if (lane_xing_sent[lane] >= 0 &&
+          xing_steps[sent] - xing_steps[lane_xing_sent[lane]] > lane_xing_steps_max[lane]) begin
+        lane_xing_steps_max[lane] = xing_steps[sent] - xing_steps[lane_xing_sent[lane]];
+      end
+      lane_xing_sent[lane] = sent;
       if (sent <= lane_last_sent[lane]) begin
         lane_order_error($sformatf("lane %0d: crossing sent %0d after crossing sent %0d: %s", lane,
                                    sent, lane_last_sent[lane], got.sprint()));
@@ -1276,6 +1286,20 @@ module tb_framer;
         allow_loss        = 1'b1;
         release_with_next = (scenario == "restart_drop_close");
       end
+      // A crossing of 60 full packets holds the stream for about 50
+      // crossings while a BCR or ECR comes every 6, within the label history,
+      // so nothing is dropped. Light crossings then follow back to back, and
+      // the lane of the large crossing is still sending it while the others
+      // take crossings four or more epoch steps on.
+      "stall_steps", "stall_steps_close": begin
+        crossings         = 400;
+        mean_packets      = 2;
+        big_at            = 100;
+        big_packets       = 60;
+        light_after       = 101;
+        boundary_every    = 6;
+        release_with_next = (scenario == "stall_steps_close");
+      end
       default: begin
         $fatal(1, "unknown scenario %s", scenario);
       end
@@ -1468,6 +1492,16 @@ module tb_framer;
         end
         $display("lane 1: disabled %0d times in training, resumed training %0d times, active %0d times",
                  retrain_pulses, resumed_training, resumed_active);
+      end
+      "stall_steps", "stall_steps_close": begin
+        int steps_max;
+        steps_max = 0;
+        for (int i = 0; i < N_LANES; i++) begin
+          if (lane_xing_steps_max[i] > steps_max) steps_max = lane_xing_steps_max[i];
+          if (rx[i].restarts != 0) fail($sformatf("lane %0d sent a restart mark", i));
+        end
+        $display("at most %0d epoch steps between two crossings in a row on one lane", steps_max);
+        if (steps_max < 4) fail("no lane had four or more epoch steps between two of its crossings");
       end
       "restart_drop", "restart_drop_close": begin
         if (skipped_crossings == 0) fail("no crossing of the old time base was dropped");
