@@ -551,10 +551,11 @@ its blocks in the order given, so every lane carries its crossings in
 ascending (epoch, label) order whatever the choice.
 
 A lane with nothing to send transmits IDLE blocks. The label and epoch of an
-IDLE block name the released-through crossing: every crossing up to it that
-the lane will carry has already been sent on that lane. The released valid bit
-is 0 until the first crossing has been released after a reset or a restart
-(see `Restart marks`_). A receiver merges the lanes on (epoch, label). It can
+IDLE block name a crossing up to which every crossing that the lane will carry
+has already been sent on that lane. That crossing is the released-through
+crossing, except on the bridging IDLE blocks described below. The released
+valid bit is 0 until the first crossing has been released after a reset or a
+restart (see `Restart marks`_). A receiver merges the lanes on (epoch, label). It can
 hand on the oldest crossing held once every other active lane has sent a
 crossing or an IDLE block at or after it.
 
@@ -570,16 +571,19 @@ crossings, or restarts its merge of crossings after MODE returns to 0, is
 counted on from the newest key of the other lanes, as lying between one epoch
 step behind it and two ahead.
 
-The bound of four epoch steps follows from the sort window while the lanes
-carry the load. A lane that holds a large crossing stops the sorter stream
-behind it, and the crossings that waited are then sent back to back, faster
-than they were released. The framer does not bound the epoch steps between two
-keys on one lane in that case, other than by a restart after a dropped run. In
-``framer_restart_drop``, where a crossing of 300 packets holds the stream for
-many sort windows of the testbench (16 crossings) while ECRs step the epoch
-every 6 crossings, keys in a row on one lane stayed at most 2 epoch steps
-apart outside the restart (``make test TESTS=framer_restart_drop``, seeds 1 to
-10).
+The framer keeps this bound on every lane. A lane that sends a large crossing
+stops the sorter stream behind it, and once its last block is queued the
+crossings that waited are sent back to back on the other lanes, so the
+released-through crossing can run many epoch steps ahead of the lane's last
+key. Before an IDLE block whose key would be four or more epoch steps after
+the last key of its lane, and before a crossing or event three or more steps
+after it, the lane sends a bridging IDLE block. Its key is that of a boundary
+(see `Labels of older crossings`_) one to three epoch steps after the last
+key and before the next one, the newest such boundary in the history, with the
+released valid bit set. The lane repeats this until the next key is close
+enough. A crossing or event in the lane order therefore follows the key
+before it on its lane by at most two epoch steps, and any other key by at
+most three.
 
 Restart marks
 -------------

@@ -7,15 +7,10 @@ Known issues
 Failing tests
 =============
 
-A failing test stays in the suite and is listed here, and ``make test``
-reports it as a known issue without failing on it.
+No test of ``make test`` fails. A failing test stays in the suite and is
+listed here, and ``make test`` reports it as a known issue without failing
+on it.
 
-- ``framer_stall_steps`` and
-- ``framer_stall_steps_close`` fail on every seed (1 to 3). After a stall of
-  the sorter stream, the lane of the large crossing sends its next key five
-  or more epoch steps after its last one, and the lane merge then puts the
-  crossings of that lane in the wrong epoch. See the paragraph on stalls of
-  the sorter stream under weaknesses.
 
 
 Missed targets
@@ -262,11 +257,14 @@ Weaknesses found by reasoning
 - A gap record whose first loss is newer than the periphery's latest
   crossing record would be dropped and counted by the framer. It was not seen
   in the tests.
-- After a stall of the sorter stream that drops no crossing, the framer does
-  not bound the epoch steps between two keys in a row on one lane, as the
-  interface states, and a receiver's count on that lane slips if they are
-  four or more steps apart. Every framer unit test checks the bound
-  against the crossings sent, and ``framer_stall_steps`` fails on it.
+- A lane bridges a run of epoch steps only with boundaries that the
+  framer's label history still holds (16). A lane whose last key lies more
+  than that many boundaries behind, after a stall of the sorter stream that
+  drops no crossing, would send its next key without a bridge, and the
+  framer lane's assertion ``a_bridge_found`` reports it. This needs a stall
+  longer than the label history with only empty crossings behind the large
+  one, and was found by reasoning. ``framer_stall_steps`` bridges up to 11
+  epoch steps between two crossings of one lane.
 - Two paths of the framer's restart are not reached by a test. One opens a
   restart with a release that cannot be labelled ahead of a crossing start
   in the same stage, and needs a crossing that was labelled at its start,
@@ -379,6 +377,6 @@ Weaknesses found by reasoning
   to lie between one epoch step behind and two ahead, as the interface
   states. No test checks that the framer keeps to that range. The framer
   testbench matches the key of an IDLE block to the newest release with that
-  key, so a key that repeated within the few releases still in the framer
-  would be matched to the wrong one. That needs four epoch steps within those
-  releases.
+  key within three epoch steps of the lane's last key, as a receiver counts
+  it, or to the newest release with that key when there is none, and the
+  check of the bound then fails.

@@ -140,6 +140,13 @@ module oq_framer
   oq_epoch_t  release_epoch;
   logic       release_known;
   logic       label_mismatch;
+  oq_step_t   lookup_step;
+  oq_step_t   release_step;
+  oq_step_t   lane_sent[N_LANES];
+  oq_step_t   lane_target[N_LANES];
+  oq_label_t  bridge_label[N_LANES];
+  oq_step_t   bridge_step[N_LANES];
+  logic       bridge_found[N_LANES];
 
   assign lookup_time = (s0_data_r.kind == OUT_EVENT_START) ? s0_data_r.head.trigger_crossing
                                                            : s0_data_r.sorted.record.crossing;
@@ -168,6 +175,13 @@ module oq_framer
     .o_release_crossing(release_crossing),
     .o_release_epoch   (release_epoch),
     .o_release_known   (release_known),
+    .o_lookup_step     (lookup_step),
+    .o_release_step    (release_step),
+    .i_bridge_from     (lane_sent),
+    .i_bridge_to       (lane_target),
+    .o_bridge_label    (bridge_label),
+    .o_bridge_step     (bridge_step),
+    .o_bridge_found    (bridge_found),
     .o_mismatch        (label_mismatch)
   );
 
@@ -183,12 +197,14 @@ module oq_framer
   oq_label_t  s1_label_r;
   oq_time_t   s1_crossing_r;
   oq_epoch_t  s1_epoch_r;
+  oq_step_t   s1_step_r;
   logic       s1_known_r;
   logic       s1_release_r;
   oq_time_t   s1_release_time_r;
   oq_label_t  s1_release_label_r;
   oq_time_t   s1_release_crossing_r;
   oq_epoch_t  s1_release_epoch_r;
+  oq_step_t   s1_release_step_r;
   logic       s1_release_known_r;
   logic       s1_valid;
   logic       s1_move;
@@ -207,12 +223,14 @@ module oq_framer
       s1_label_r            <= '0;
       s1_crossing_r         <= '0;
       s1_epoch_r            <= '0;
+      s1_step_r             <= '0;
       s1_known_r            <= 1'b0;
       s1_release_r          <= 1'b0;
       s1_release_time_r     <= '0;
       s1_release_label_r    <= '0;
       s1_release_crossing_r <= '0;
       s1_release_epoch_r    <= '0;
+      s1_release_step_r     <= '0;
       s1_release_known_r    <= 1'b0;
     end else if (s1_free) begin
       s1_record_r           <= s0_move && s0_record_r;
@@ -222,12 +240,14 @@ module oq_framer
       s1_label_r            <= lookup_label;
       s1_crossing_r         <= lookup_crossing;
       s1_epoch_r            <= lookup_epoch;
+      s1_step_r             <= lookup_step;
       s1_known_r            <= label_known;
       s1_release_r          <= s0_move && s0_release_r && (release_known || !s0_restart_r);
       s1_release_time_r     <= s0_release_time_r;
       s1_release_label_r    <= release_label;
       s1_release_crossing_r <= release_crossing;
       s1_release_epoch_r    <= release_epoch;
+      s1_release_step_r     <= release_step;
       s1_release_known_r    <= release_known;
     end
   end
@@ -308,15 +328,19 @@ module oq_framer
   logic [ITEM_LEN_W-1:0] s2_length_r;
   logic                  s2_start_r;
   logic                  s2_end_r;
+  oq_step_t              s2_step_r;
+  logic                  s2_ordered_r;
   logic                  s2_release_r;
   oq_label_t             s2_release_label_r;
   oq_epoch_t             s2_release_epoch_r;
+  oq_step_t              s2_release_step_r;
   logic                  s2_release_known_r;
   logic                  s2_drop_r;
   logic                  item_take;
   logic                  drop_take;
   logic                  release_take;
   logic                  order_drop;
+  logic                  ordered;
 
   // A dropped crossing or event of the lane order stays in the stage as a
   // marker for the packer's restart. The packer can take the release of the
@@ -324,6 +348,9 @@ module oq_framer
   // restart holds the release.
   assign order_drop = drop && unit_start
                    && !(s1_data_r.kind == OUT_RECORD
+                        && (s1_data_r.sorted.late || s1_data_r.sorted.record.kind == REC_GAP));
+  // Late and gap crossings stand outside the lane order and its epoch count
+  assign ordered    = !(s1_data_r.kind == OUT_RECORD
                         && (s1_data_r.sorted.late || s1_data_r.sorted.record.kind == REC_GAP));
   assign s2_free    = (!s2_record_r || item_take) && (!s2_drop_r || drop_take)
                    && (!s2_release_r || release_take);
@@ -335,9 +362,12 @@ module oq_framer
       s2_length_r        <= '0;
       s2_start_r         <= 1'b0;
       s2_end_r           <= 1'b0;
+      s2_step_r          <= '0;
+      s2_ordered_r       <= 1'b0;
       s2_release_r       <= 1'b0;
       s2_release_label_r <= '0;
       s2_release_epoch_r <= '0;
+      s2_release_step_r  <= '0;
       s2_release_known_r <= 1'b0;
       s2_drop_r          <= 1'b0;
     end else if (s2_free) begin
@@ -346,9 +376,12 @@ module oq_framer
       s2_length_r        <= length;
       s2_start_r         <= item_start;
       s2_end_r           <= item_end;
+      s2_step_r          <= s1_step_r;
+      s2_ordered_r       <= ordered;
       s2_release_r       <= s1_valid && s1_release_r;
       s2_release_label_r <= released_at;
       s2_release_epoch_r <= s1_release_epoch_r;
+      s2_release_step_r  <= s1_release_step_r;
       s2_release_known_r <= s1_release_known_r;
       s2_drop_r          <= s1_valid && order_drop;
     end else begin
@@ -378,11 +411,14 @@ module oq_framer
   logic               lane_start[N_LANES];
   logic               write_control;
   logic               write_last;
+  logic               write_keyed;
+  oq_step_t           write_step;
   logic [PAYLOAD_W-1:0] write_payload;
   logic               boundary;
   logic               released_valid;
   oq_label_t          released_label;
   oq_epoch_t          released_epoch;
+  oq_step_t           released_step;
   logic               restart_mark;
   logic               packer_mismatch;
 
@@ -418,11 +454,14 @@ module oq_framer
     .i_item_length   (s2_length_r),
     .i_item_start    (s2_start_r),
     .i_item_end      (s2_end_r),
+    .i_item_keyed    (s2_ordered_r),
+    .i_item_step     (s2_step_r),
     .i_drop_valid    (s2_drop_r),
     .i_release_valid (s2_release_r),
     .i_release_known (s2_release_known_r),
     .i_release_label (s2_release_label_r),
     .i_release_epoch (s2_release_epoch_r),
+    .i_release_step  (s2_release_step_r),
     .o_item_take     (item_take),
     .o_drop_take     (drop_take),
     .o_release_take  (release_take),
@@ -436,33 +475,54 @@ module oq_framer
     .o_write         (lane_write),
     .o_write_control (write_control),
     .o_write_last    (write_last),
+    .o_write_keyed   (write_keyed),
+    .o_write_step    (write_step),
     .o_write_payload (write_payload),
     .o_pending       (lane_pending),
     .o_boundary      (boundary),
     .o_released_valid(released_valid),
     .o_released_label(released_label),
     .o_released_epoch(released_epoch),
+    .o_released_step (released_step),
     .o_restart       (restart_mark),
     .o_mismatch      (packer_mismatch)
   );
 
   // ---------------------------------------------------------------------------
-  // Idle block
+  // Idle blocks
   // ---------------------------------------------------------------------------
 
+  function automatic logic [PAYLOAD_W-1:0] idle_block(logic valid, logic restart, oq_epoch_t epoch,
+                                                     oq_label_t label);
+    logic [PAYLOAD_W-1:0] payload;
+    logic [15:0]          wide;
+    wide          = 16'(label);
+    payload        = '0;
+    payload[7:0]   = BLOCK_IDLE;
+    payload[11:8]  = {valid, restart, epoch};
+    payload[15:12] = wide[15:12];
+    payload[19:16] = wide[11:8];
+    payload[23:20] = wide[7:4];
+    payload[27:24] = wide[3:0];
+    return payload;
+  endfunction
+
   logic [PAYLOAD_W-1:0] idle_payload;
-  logic [15:0]          idle_label;
+  logic [PAYLOAD_W-1:0] bridge_payload[N_LANES];
+  logic                 bridge_valid[N_LANES];
 
-  assign idle_label = 16'(released_label);
+  assign idle_payload = idle_block(released_valid, restart_mark, released_epoch, released_label);
 
-  always_comb begin
-    idle_payload        = '0;
-    idle_payload[7:0]   = BLOCK_IDLE;
-    idle_payload[11:8]  = {released_valid, restart_mark, released_epoch};
-    idle_payload[15:12] = idle_label[15:12];
-    idle_payload[19:16] = idle_label[11:8];
-    idle_payload[23:20] = idle_label[7:4];
-    idle_payload[27:24] = idle_label[3:0];
+  // A bridge found for keys of the lane that have since moved on is used
+  // only while it still lies between them
+  localparam int STEP_HALF = 1 << (STEP_W - 1);
+
+  for (genvar i = 0; i < N_LANES; i++) begin : g_bridge
+    assign bridge_payload[i] = idle_block(1'b1, 1'b0, oq_epoch_t'(bridge_step[i]), bridge_label[i]);
+    assign bridge_valid[i]   = bridge_found[i]
+                            && oq_step_t'(bridge_step[i] - lane_sent[i] - 1'b1) < oq_step_t'(3)
+                            && oq_step_t'(lane_target[i] - bridge_step[i] - 1'b1)
+                               < oq_step_t'(STEP_HALF - 1);
   end
 
   // ---------------------------------------------------------------------------
@@ -480,9 +540,19 @@ module oq_framer
       .i_write        (lane_write[i]),
       .i_write_control(write_control),
       .i_write_last   (write_last),
+      .i_write_keyed  (write_keyed),
+      .i_write_step   (write_step),
       .i_write_payload(write_payload),
       .i_pending      (lane_pending[i]),
       .i_idle_payload (idle_payload),
+      .i_idle_keyed   (released_valid && !restart_mark),
+      .i_idle_mark    (restart_mark),
+      .i_idle_step    (released_step),
+      .i_bridge_payload(bridge_payload[i]),
+      .i_bridge_valid (bridge_valid[i]),
+      .i_bridge_step  (bridge_step[i]),
+      .o_sent_step    (lane_sent[i]),
+      .o_target_step  (lane_target[i]),
       .o_idle         (lane_idle[i]),
       .o_start        (lane_start[i]),
       .o_count        (lane_count[i]),

@@ -15,9 +15,19 @@ module oq_framer_lane
   input  logic                 i_write,
   input  logic                 i_write_control,
   input  logic                 i_write_last,
+  input  logic                 i_write_keyed,
+  input  oq_step_t             i_write_step,
   input  logic [PAYLOAD_W-1:0] i_write_payload,
   input  logic                 i_pending,
   input  logic [PAYLOAD_W-1:0] i_idle_payload,
+  input  logic                 i_idle_keyed,
+  input  logic                 i_idle_mark,
+  input  oq_step_t             i_idle_step,
+  input  logic [PAYLOAD_W-1:0] i_bridge_payload,
+  input  logic                 i_bridge_valid,
+  input  oq_step_t             i_bridge_step,
+  output oq_step_t             o_sent_step,
+  output oq_step_t             o_target_step,
   output logic                 o_idle,
   output logic                 o_start,
   output logic [COUNT_W-1:0]   o_count,
@@ -32,8 +42,12 @@ module oq_framer_lane
   localparam int INDEX_W    = $clog2(DEPTH);
   localparam int PTR_W      = INDEX_W + 1;
   localparam int TRAINING_W = $clog2(TRAINING_BLOCKS);
-  localparam int ENTRY_W    = PAYLOAD_W + 2;
+  localparam int ENTRY_W    = PAYLOAD_W + 3 + STEP_W;
   localparam int LAST_BIT   = PAYLOAD_W + 1;
+  localparam int KEYED_BIT  = PAYLOAD_W + 2;
+  localparam int STEP_LSB   = PAYLOAD_W + 3;
+  localparam int FAR_AFTER_IDLE = 3;
+  localparam int FAR_STEPS      = 4;
   localparam int STATE_W    = 58;
 
   // The active and open flags repeat the state decoded, so that the packer's
@@ -45,6 +59,8 @@ module oq_framer_lane
     logic [TRAINING_W-1:0]   trained;
     logic                    sending;
     logic [COUNT_W-1:0]      ends;
+    logic                    sent_known;
+    oq_step_t                sent_step;
   } control_t;
 
   localparam control_t CONTROL_RESET = '{state: LANE_OFF, default: '0};
@@ -121,7 +137,8 @@ module oq_framer_lane
 
   always_ff @(posedge i_clk) begin
     if (i_write) begin
-      queue_r[write_ptr[INDEX_W-1:0]] <= {i_write_last, i_write_control, i_write_payload};
+      queue_r[write_ptr[INDEX_W-1:0]] <= {i_write_step, i_write_keyed, i_write_last, i_write_control,
+                                          i_write_payload};
     end
   end
 
@@ -148,20 +165,74 @@ module oq_framer_lane
   logic                 stop;
   logic                 trained_out;
   logic                 gearbox_mismatch;
+  logic                 head_keyed;
+  logic                 head_far;
+  logic                 idle_far;
+  logic                 need_bridge;
+  logic                 bridge;
+  logic                 bridge_wait;
+  logic [1:0]           bridge_waited_r;
+  logic                 bridge_missing;
 
   assign running    = (control.state != LANE_OFF);
-  assign refill     = running && !stage_valid_r;
+  assign refill     = running && !stage_valid_r && !bridge_wait;
   // A crossing starts out only once its last block is queued, or the queue is
   // full, because an idle block must never fall inside a crossing
   assign from_queue = (used != '0) && (control.sending || control.ends != '0 || o_full);
-  assign pop        = refill && from_queue;
-  assign o_idle     = refill && !from_queue && !control.sending;
+  assign pop        = refill && from_queue && !bridge;
+  assign o_idle     = refill && !from_queue && !control.sending && !bridge;
   assign o_start    = pop && head[PAYLOAD_W];
+
+  // ---------------------------------------------------------------------------
+  // Epoch steps between keys
+  // ---------------------------------------------------------------------------
+
+  // A key four or more epoch steps after the lane's last one would make a
+  // receiver's count slip, so an idle block with a boundary in between goes
+  // out first. A crossing goes out no more than two steps after the last
+  // key, because receivers compare it with the idle key before it over two
+  // steps. Keys behind the last one, as after a change of mode, need none.
+  function automatic logic far_ahead(oq_step_t key, oq_step_t last, int steps);
+    oq_step_t ahead;
+    ahead = oq_step_t'(key - last);
+    return ahead >= oq_step_t'(steps) && !ahead[STEP_W-1];
+  endfunction
+
+  assign head_keyed     = from_queue && !control.sending && head[KEYED_BIT];
+  assign head_far       = head_keyed && control.sent_known
+                       && far_ahead(head[STEP_LSB+:STEP_W], control.sent_step, FAR_AFTER_IDLE);
+  assign idle_far       = !from_queue && !control.sending && i_idle_keyed && control.sent_known
+                       && far_ahead(i_idle_step, control.sent_step, FAR_STEPS);
+  assign o_target_step  = head_keyed ? head[STEP_LSB+:STEP_W] : i_idle_step;
+  assign need_bridge    = head_far || idle_far;
+  assign bridge         = need_bridge && i_bridge_valid;
+  assign bridge_missing = refill && need_bridge && !i_bridge_valid
+                       && far_ahead(o_target_step, control.sent_step, FAR_STEPS);
+
+  // The bridge follows the lane's keys two cycles late. The stage can wait
+  // that long for it, since the gearbox takes a block every four cycles at
+  // most, and then goes on without one.
+  assign bridge_wait = running && !stage_valid_r && need_bridge && !i_bridge_valid
+                    && bridge_waited_r != 2'd2;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      bridge_waited_r <= '0;
+    end else if (bridge_wait) begin
+      bridge_waited_r <= bridge_waited_r + 1'b1;
+    end else if (refill) begin
+      bridge_waited_r <= '0;
+    end
+  end
+  assign o_sent_step    = control.sent_step;
 
   // A crossing already on the line that finds the queue empty is held open
   // with fill blocks, which receivers skip
   always_comb begin
-    if (from_queue) begin
+    if (bridge) begin
+      next_control = 1'b1;
+      next_payload = i_bridge_payload;
+    end else if (from_queue) begin
       next_control = head[PAYLOAD_W];
       next_payload = head[PAYLOAD_W-1:0];
     end else if (control.sending) begin
@@ -188,7 +259,7 @@ module oq_framer_lane
       scrambler_r    <= '0;
     end else if (refill) begin
       stage_valid_r  <= 1'b1;
-      stage_queued_r <= from_queue;
+      stage_queued_r <= pop;
       stage_block_r  <= {scrambled, next_control ? SYNC_CONTROL : SYNC_DATA};
       scrambler_r    <= scrambler_nxt;
     end else if (take || !running) begin
@@ -214,6 +285,19 @@ module oq_framer_lane
     control_nxt.ends = control.ends + COUNT_W'(i_write && i_write_last) - COUNT_W'(pop && head[LAST_BIT]);
     if (pop) begin
       control_nxt.sending = !head[LAST_BIT];
+    end
+
+    // Last key sent, forgotten at a restart mark and while the lane is off
+    if (refill && bridge) begin
+      control_nxt.sent_step = i_bridge_step;
+    end else if (pop && head_keyed) begin
+      control_nxt.sent_known = 1'b1;
+      control_nxt.sent_step  = head[STEP_LSB+:STEP_W];
+    end else if (o_idle && i_idle_mark) begin
+      control_nxt.sent_known = 1'b0;
+    end else if (o_idle && i_idle_keyed) begin
+      control_nxt.sent_known = 1'b1;
+      control_nxt.sent_step  = i_idle_step;
     end
     if (take && control.state == LANE_TRAINING) begin
       if (trained_out) begin
@@ -241,6 +325,10 @@ module oq_framer_lane
           if (i_enable) control_nxt.state = trained_out ? LANE_ACTIVE : LANE_TRAINING;
         end
       endcase
+    end
+
+    if (control_nxt.state == LANE_OFF) begin
+      control_nxt.sent_known = 1'b0;
     end
 
     control_nxt.active = (control_nxt.state == LANE_ACTIVE);
@@ -320,6 +408,13 @@ module oq_framer_lane
     control.active == (control.state == LANE_ACTIVE)
     && control.open == (control.state inside {LANE_TRAINING, LANE_ACTIVE}))
   else $error("oq_framer_lane: state flags disagree with state %s", control.state.name());
+
+  // The label history keeps a boundary for every run of four or more epoch
+  // steps that a lane has to bridge
+  a_bridge_found :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(past_valid[0]))
+    !bridge_missing)
+  else $error("oq_framer_lane: no boundary to bridge from epoch step %0d", control.sent_step);
 
   a_training_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(past_valid[0]))

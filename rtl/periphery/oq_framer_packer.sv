@@ -18,11 +18,14 @@ module oq_framer_packer
   input  logic [ITEM_LEN_W-1:0] i_item_length,
   input  logic                  i_item_start,
   input  logic                  i_item_end,
+  input  logic                  i_item_keyed,
+  input  oq_step_t              i_item_step,
   input  logic                  i_drop_valid,
   input  logic                  i_release_valid,
   input  logic                  i_release_known,
   input  oq_label_t             i_release_label,
   input  oq_epoch_t             i_release_epoch,
+  input  oq_step_t              i_release_step,
   output logic                  o_item_take,
   output logic                  o_drop_take,
   output logic                  o_release_take,
@@ -36,12 +39,15 @@ module oq_framer_packer
   output logic                  o_write[N_LANES],
   output logic                  o_write_control,
   output logic                  o_write_last,
+  output logic                  o_write_keyed,
+  output oq_step_t              o_write_step,
   output logic [PAYLOAD_W-1:0]  o_write_payload,
   output logic                  o_pending[N_LANES],
   output logic                  o_boundary,
   output logic                  o_released_valid,
   output oq_label_t             o_released_label,
   output oq_epoch_t             o_released_epoch,
+  output oq_step_t              o_released_step,
   output logic                  o_restart,
   output logic                  o_mismatch
 );
@@ -53,10 +59,14 @@ module oq_framer_packer
   localparam int FILL_W      = $clog2(ACC_NIBBLES + 1);
   localparam int SLOT_W      = $clog2(SLOTS + 1);
 
+  // The key's epoch steps go with the first block of a crossing or event in
+  // the lane order
   typedef struct packed {
     logic [LANE_INDEX_W-1:0] lane;
     logic                    control;
     logic                    last;
+    logic                    keyed;
+    oq_step_t                step;
   } tag_t;
 
   typedef struct packed {
@@ -220,6 +230,8 @@ module oq_framer_packer
 
   assign o_write_control = packer.tags[0].control;
   assign o_write_last    = packer.tags[0].last;
+  assign o_write_keyed   = packer.tags[0].keyed;
+  assign o_write_step    = packer.tags[0].step;
   assign o_write_payload = acc_r[PAYLOAD_W-1:0];
 
   // ---------------------------------------------------------------------------
@@ -279,6 +291,10 @@ module oq_framer_packer
           // a slot begun by an earlier item of the crossing keeps its flag
           tags_joined[s].control = ((FILL_W + 1)'(SLOT_NIB * s) == (FILL_W + 1)'(packer.fill))
                                  ? i_item_start : packer.tags[s].control;
+          tags_joined[s].keyed   = ((FILL_W + 1)'(SLOT_NIB * s) == (FILL_W + 1)'(packer.fill))
+                                 ? i_item_start && i_item_keyed : packer.tags[s].keyed;
+          tags_joined[s].step    = ((FILL_W + 1)'(SLOT_NIB * s) == (FILL_W + 1)'(packer.fill))
+                                 ? i_item_step : packer.tags[s].step;
           tags_joined[s].last    = i_item_end && ((FILL_W + 1)'(SLOT_NIB * (s + 1)) >= fill_sum);
         end
       end
@@ -334,6 +350,7 @@ module oq_framer_packer
   logic                waiting_known_r;
   oq_label_t           waiting_label_r;
   oq_epoch_t           waiting_epoch_r;
+  oq_step_t            waiting_step_r;
   logic                take_release;
   logic [SLOT_W-1:0]   blocks_new;
   logic [SLOT_W-1:0]   blocks_left;
@@ -360,15 +377,18 @@ module oq_framer_packer
       waiting_known_r  <= 1'b0;
       waiting_label_r  <= '0;
       waiting_epoch_r  <= '0;
+      waiting_step_r   <= '0;
       o_released_valid <= 1'b0;
       o_released_label <= '0;
       o_released_epoch <= '0;
+      o_released_step  <= '0;
     end else begin
       release_r <= take_release;
       if (take_release) begin
         waiting_known_r <= i_release_known;
         waiting_label_r <= i_release_label;
         waiting_epoch_r <= i_release_epoch;
+        waiting_step_r  <= i_release_step;
       end
 
       // A newer release replaces one still waiting. One that cannot be
@@ -380,6 +400,7 @@ module oq_framer_packer
             o_released_valid <= 1'b1;
             o_released_label <= waiting_label_r;
             o_released_epoch <= waiting_epoch_r;
+            o_released_step  <= waiting_step_r;
           end
         end else begin
           waiting_r      <= 1'b1;
@@ -393,6 +414,7 @@ module oq_framer_packer
             o_released_valid <= 1'b1;
             o_released_label <= waiting_label_r;
             o_released_epoch <= waiting_epoch_r;
+            o_released_step  <= waiting_step_r;
           end
         end
       end

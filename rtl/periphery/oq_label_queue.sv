@@ -29,6 +29,13 @@ module oq_label_queue
   output oq_time_t  o_release_crossing,
   output oq_epoch_t o_release_epoch,
   output logic      o_release_known,
+  output oq_step_t  o_lookup_step,
+  output oq_step_t  o_release_step,
+  input  oq_step_t  i_bridge_from[N_LANES],
+  input  oq_step_t  i_bridge_to[N_LANES],
+  output oq_label_t o_bridge_label[N_LANES],
+  output oq_step_t  o_bridge_step[N_LANES],
+  output logic      o_bridge_found[N_LANES],
   output logic      o_mismatch
 );
 
@@ -43,6 +50,7 @@ module oq_label_queue
     oq_time_t  crossing;
     oq_label_t label;
     oq_epoch_t epoch;
+    oq_step_t  step;
     oq_base_t  base;
     logic      restart;
   } boundary_t;
@@ -52,6 +60,7 @@ module oq_label_queue
     oq_time_t  crossing;
     oq_label_t label;
     oq_epoch_t epoch;
+    oq_step_t  step;
     oq_base_t  base;
     logic      base_gone;
   } tail_t;
@@ -123,6 +132,7 @@ module oq_label_queue
   logic             pseudo;
   logic             push;
   oq_epoch_t        next_epoch;
+  oq_step_t         next_step;
 
   assign used       = write_ptr - read_ptr;
   assign new_base   = tail.known && (i_xing.base != tail.base);
@@ -134,6 +144,7 @@ module oq_label_queue
   // the previous record
   assign step_size  = new_base ? oq_epoch_t'(i_xing.base - tail.base) : oq_epoch_t'(step);
   assign next_epoch = tail.known ? oq_epoch_t'(tail.epoch + step_size) : '0;
+  assign next_step  = tail.known ? oq_step_t'(tail.step + oq_step_t'(step_size)) : '0;
   assign push       = i_xing_valid && (!tail.known || step || jump || pseudo);
 
   logic drop_base;
@@ -151,6 +162,7 @@ module oq_label_queue
       tail_nxt.crossing = i_xing.crossing;
       tail_nxt.label    = i_xing.label;
       tail_nxt.epoch    = next_epoch;
+      tail_nxt.step     = next_step;
       tail_nxt.base     = i_xing.base;
     end
   end
@@ -161,6 +173,7 @@ module oq_label_queue
           crossing: i_xing.crossing,
           label: i_xing.label,
           epoch: next_epoch,
+          step: next_step,
           base: i_xing.base,
           restart: (i_xing.restart || new_base) && tail.known
       };
@@ -445,8 +458,55 @@ module oq_label_queue
   assign o_release_label    = release_base.label;
   assign o_release_crossing = release_base.crossing;
   assign o_release_epoch    = release_base.epoch;
+  assign o_lookup_step      = lookup_base.step;
+  assign o_release_step     = release_base.step;
   assign o_release_known    = |present && (|(head & release_passed) || oldest_restart)
                             && release_near && !i_release_restart && !tail.base_gone;
+
+  // ---------------------------------------------------------------------------
+  // Bridge keys for the lanes
+  // ---------------------------------------------------------------------------
+
+  // For each lane, the newest boundary one to three epoch steps after the
+  // key it sent last and before the key it is to send. The compare and the
+  // pick take a register stage each, so the lane checks the result against
+  // its keys again when it uses it.
+  localparam int STEP_HALF = 1 << (STEP_W - 1);
+
+  logic [DEPTH-1:0] bridge_hit_r[N_LANES];
+
+  for (genvar l = 0; l < N_LANES; l++) begin : g_bridge
+    logic [DEPTH-1:0] one;
+    boundary_t        chosen;
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        bridge_hit_r[l] <= '0;
+      end else begin
+        for (int i = 0; i < DEPTH; i++) begin
+          bridge_hit_r[l][i] <= present[i]
+                             && oq_step_t'(entry_r[i].step - i_bridge_from[l] - 1'b1) < oq_step_t'(3)
+                             && oq_step_t'(i_bridge_to[l] - entry_r[i].step - 1'b1)
+                                < oq_step_t'(STEP_HALF - 1);
+        end
+      end
+    end
+
+    assign one    = newest_of(bridge_hit_r[l] & present, after_head);
+    assign chosen = select_of(one, entry_r);
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        o_bridge_label[l] <= '0;
+        o_bridge_step[l]  <= '0;
+        o_bridge_found[l] <= 1'b0;
+      end else begin
+        o_bridge_label[l] <= chosen.label;
+        o_bridge_step[l]  <= chosen.step;
+        o_bridge_found[l] <= |(bridge_hit_r[l] & present);
+      end
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Removal of old boundaries

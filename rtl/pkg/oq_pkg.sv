@@ -35,6 +35,7 @@ package oq_pkg;
   localparam int STATION_W   = (N_STATIONS > 1) ? $clog2(N_STATIONS) : 1;
   localparam int LABEL_W     = 14;
   localparam int EPOCH_W     = 2;
+  localparam int STEP_W      = 6;
   localparam int TIME_BASE_W = 2;
   localparam int EVENT_W     = 16;
   localparam int GAP_COUNT_W = 16;
@@ -60,6 +61,9 @@ package oq_pkg;
   typedef logic [TIME_W-1:0] oq_time_t;
   typedef logic [LABEL_W-1:0] oq_label_t;
   typedef logic [EPOCH_W-1:0] oq_epoch_t;
+
+  // Epoch steps counted on past the 2-bit epoch, which is their low bits
+  typedef logic [STEP_W-1:0] oq_step_t;
 
   // Time-base number, counting bx resets modulo 4
   typedef logic [TIME_BASE_W-1:0] oq_base_t;

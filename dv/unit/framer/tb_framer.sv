@@ -854,6 +854,11 @@ module tb_framer;
     lane_key_sent[lane] = sent;
   endfunction
 
+  function automatic bit within_steps(int lane, int sent, int restarts);
+    if (restarts != lane_key_restarts[lane] || lane_key_sent[lane] < 0) return 1'b1;
+    return xing_steps[sent] - xing_steps[lane_key_sent[lane]] < 4;
+  endfunction
+
   function automatic void note_release(int sent, int epoch, int label);
     release_t entry;
     entry.sent  = sent;
@@ -930,10 +935,21 @@ module tb_framer;
     lane_release_valid[lane] = 1'b1;
     lane_release_epoch[lane] = rx[lane].released_epoch;
     lane_release_label[lane] = rx[lane].released_label;
+    // A key repeats four epoch steps on, so as a receiver counts, the newest
+    // release with the key within three steps of the lane's last key is
+    // taken, and the newest of all only when none is
     at = release_order.size() - 1;
     while (at >= lane_release_at[lane] && (release_order[at].epoch != rx[lane].released_epoch ||
-                                           release_order[at].label != rx[lane].released_label)) begin
+                                           release_order[at].label != rx[lane].released_label ||
+                                           !within_steps(lane, release_order[at].sent, rx[lane].restarts))) begin
       at--;
+    end
+    if (at < lane_release_at[lane]) begin
+      at = release_order.size() - 1;
+      while (at >= lane_release_at[lane] && (release_order[at].epoch != rx[lane].released_epoch ||
+                                             release_order[at].label != rx[lane].released_label)) begin
+        at--;
+      end
     end
     if (at < lane_release_at[lane]) begin
       if (first_after_reset < 0 || now_index <= first_after_reset) begin
