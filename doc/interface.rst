@@ -582,8 +582,9 @@ after it, the lane sends a bridging IDLE block. Its key is that of a boundary
 key and before the next one, the newest such boundary in the history, with the
 released valid bit set. The lane repeats this until the next key is close
 enough. A crossing or event in the lane order therefore follows the key
-before it on its lane by at most two epoch steps, and any other key by at
-most three.
+before it on its lane by at most two epoch steps, unless a single boundary
+steps the epoch by three (three bx resets between two crossing records), and
+any other key by at most three.
 
 Restart marks
 -------------

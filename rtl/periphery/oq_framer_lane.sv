@@ -137,8 +137,9 @@ module oq_framer_lane
 
   always_ff @(posedge i_clk) begin
     if (i_write) begin
-      queue_r[write_ptr[INDEX_W-1:0]] <= {i_write_step, i_write_keyed, i_write_last, i_write_control,
-                                          i_write_payload};
+      queue_r[write_ptr[INDEX_W-1:0]] <= {
+        i_write_step, i_write_keyed, i_write_last, i_write_control, i_write_payload
+      };
     end
   end
 
@@ -192,22 +193,23 @@ module oq_framer_lane
   // out first. A crossing goes out no more than two steps after the last
   // key, because receivers compare it with the idle key before it over two
   // steps. Keys behind the last one, as after a change of mode, need none.
-  function automatic logic far_ahead(oq_step_t key, oq_step_t last, int steps);
+  function automatic logic far_ahead(oq_step_t key, oq_step_t last, oq_step_t steps);
     oq_step_t ahead;
     ahead = oq_step_t'(key - last);
-    return ahead >= oq_step_t'(steps) && !ahead[STEP_W-1];
+    return ahead >= steps && !ahead[STEP_W-1];
   endfunction
 
   assign head_keyed     = from_queue && !control.sending && head[KEYED_BIT];
   assign head_far       = head_keyed && control.sent_known
-                       && far_ahead(head[STEP_LSB+:STEP_W], control.sent_step, FAR_AFTER_IDLE);
+                       && far_ahead(head[STEP_LSB+:STEP_W], control.sent_step,
+                                    oq_step_t'(FAR_AFTER_IDLE));
   assign idle_far       = !from_queue && !control.sending && i_idle_keyed && control.sent_known
-                       && far_ahead(i_idle_step, control.sent_step, FAR_STEPS);
+                       && far_ahead(i_idle_step, control.sent_step, oq_step_t'(FAR_STEPS));
   assign o_target_step  = head_keyed ? head[STEP_LSB+:STEP_W] : i_idle_step;
   assign need_bridge    = head_far || idle_far;
   assign bridge         = need_bridge && i_bridge_valid;
   assign bridge_missing = refill && need_bridge && !i_bridge_valid
-                       && far_ahead(o_target_step, control.sent_step, FAR_STEPS);
+                       && far_ahead(o_target_step, control.sent_step, oq_step_t'(FAR_STEPS));
 
   // The bridge follows the lane's keys two cycles late. The stage can wait
   // that long for it, since the gearbox takes a block every four cycles at

@@ -477,7 +477,10 @@ module oq_label_queue
 
   for (genvar l = 0; l < N_LANES; l++) begin : g_bridge
     logic [DEPTH-1:0] one;
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Only label and step of the bridge are needed
     boundary_t        chosen;
+    /* verilator lint_on UNUSEDSIGNAL */
 
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
@@ -485,9 +488,8 @@ module oq_label_queue
       end else begin
         for (int i = 0; i < DEPTH; i++) begin
           bridge_hit_r[l][i] <= present[i]
-                             && oq_step_t'(entry_r[i].step - i_bridge_from[l] - 1'b1) < oq_step_t'(3)
-                             && oq_step_t'(i_bridge_to[l] - entry_r[i].step - 1'b1)
-                                < oq_step_t'(STEP_HALF - 1);
+              && oq_step_t'(entry_r[i].step - i_bridge_from[l] - 1'b1) < oq_step_t'(3)
+              && oq_step_t'(i_bridge_to[l] - entry_r[i].step - 1'b1) < oq_step_t'(STEP_HALF - 1);
         end
       end
     end
