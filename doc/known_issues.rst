@@ -45,8 +45,15 @@ Missed targets
 - ``make coverage`` reaches 100.00 % of lines (2,493) and 99.86 % of
   branches (2,142 of 2,145) within ``make ci``, so it passes. The three
   branches not reached lie where ``oq_framer`` clears its second-stage
-  flags, which changed with the restart marks, and no test reaches them
-  yet.
+  flags. Two of them, an item and a release that leave the stage alone, are
+  now reached by ``framer_restart_first`` on seeds 1 to 10, as counted by its
+  testbench. The third, a dropped crossing or event that leaves the stage
+  while a labelled release in it waits, was reached by no test, and by
+  reasoning needs a crossing start that the history cannot label with a
+  release of the same or an earlier crossing that it can. ``make coverage``
+  was not run again after these tests and the lane bridges were added. The
+  lane's wait for a bridge that follows a new key was counted in no framer
+  test either.
 - ``make pnr`` has no result on ``oq_top`` (columns as macros), after two
   attempts with the present hold settings (a hold uncertainty of 30 ps and a
   repair margin of 20 ps). The first, with clock-tree clusters of 10 sinks
@@ -265,17 +272,6 @@ Weaknesses found by reasoning
   longer than the label history with only empty crossings behind the large
   one, and was found by reasoning. ``framer_stall_steps`` bridges up to 11
   epoch steps between two crossings of one lane.
-- Two paths of the framer's restart are not reached by a test. One opens a
-  restart with a release that cannot be labelled ahead of a crossing start
-  in the same stage, and needs a crossing that was labelled at its start,
-  whose own release can no longer be labelled, followed at once by a
-  crossing that can. The other holds a restart back until every active lane
-  has sent a block since the previous restart. Neither occurred in
-  ``framer_restart_drop``, ``framer_restart_drop_close`` or
-  ``framer_overload_loss_lane1``, the unit tests that open restarts, as
-  counted in a copy of the RTL. Their restarts open with a release that
-  rides with a record of an open crossing, with a release alone, or with a
-  dropped crossing.
 - The trigger matcher keeps its own count of restart records rather than the
   records' time-base number, so after four or more bx resets while the sorter
   still drains (beyond the specified horizon) it can take an old entry for a

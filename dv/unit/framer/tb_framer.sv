@@ -55,6 +55,9 @@ module tb_framer;
   int    events_from;
   int    events_to;
   int    restart_at;
+  // the last record of the large crossing waits for this crossing, and the
+  // crossing after it carries three packets
+  int    hold_last_until;
   int    restart_step;
   int    old_after_release;
   int    skipped_records;
@@ -323,6 +326,9 @@ module tb_framer;
     foreach (crossing.packets[i]) begin
       if (slow_cycles > 0 && crossing.packets.size() == big_packets && i > 0) begin
         repeat (slow_cycles) @(negedge clk);
+      end
+      if (crossing.sent == big_at && i == crossing.packets.size() - 1) begin
+        while (now_index < hold_last_until) @(negedge clk);
       end
       send_record(packet_record(crossing.packets[i], time_value, base_value), i == 0,
                   i == crossing.packets.size() - 1, 1'b0);
@@ -750,6 +756,7 @@ module tb_framer;
       count          = (n == big_at) ? big_packets
                      : (light_after >= 0 && n >= light_after) ? $urandom_range(0, 2)
                      : $urandom_range(0, 2 * mean_packets);
+      if (hold_last_until >= 0 && n == big_at + 1) count = 3;
       for (int i = 0; i < count; i++) begin
         crossing.packets.push_back(random_packet((n == big_at) || ($urandom_range(0, 99) < full_percent)));
       end
@@ -1019,9 +1026,13 @@ module tb_framer;
     end
   endfunction
 
+  // A lane that trains again after it was off starts at a new block offset,
+  // so its receiver hunts for lock again, as a receiver does after it has
+  // enabled the lane. One cycle off leaves too few zero words to lose lock.
   always @(negedge clk) begin
     if (rx.size() == N_LANES) begin
       for (int i = 0; i < N_LANES; i++) begin
+        if (lane_state[i] == LANE_TRAINING && state_before[i] == LANE_OFF) rx[i].unlock();
         rx[i].push_word(lane_data[i]);
         follow_lane(i);
       end
@@ -1092,6 +1103,7 @@ module tb_framer;
     stall_percent   = 10;
     start_time      = $urandom_range(0, TIME_MOD - 1);
     restart_at      = -1;
+    hold_last_until = -1;
     restart_step    = 1;
     old_after_release = 0;
     skipped_records   = 0;
@@ -1316,6 +1328,23 @@ module tb_framer;
         boundary_every    = 6;
         release_with_next = (scenario == "stall_steps_close");
       end
+      // The large crossing, labelled at its start, ends only once the label
+      // history has lost its boundary, so its release cannot be labelled
+      // while the next crossing, at a boundary, can. The release opens a
+      // restart ahead of that crossing in the same stage. The history loses
+      // that boundary too during the restart, and the crossings up to the
+      // next boundary are dropped before every lane has sent a block since.
+      "restart_first": begin
+        crossings         = 400;
+        mean_packets      = 2;
+        start_time        = 100;
+        boundary_every    = 6;
+        big_at            = 149;
+        big_packets       = 6;
+        hold_last_until   = 242;
+        release_with_next = 1'b1;
+        allow_loss        = 1'b1;
+      end
       default: begin
         $fatal(1, "unknown scenario %s", scenario);
       end
@@ -1519,6 +1548,16 @@ module tb_framer;
         $display("at most %0d epoch steps between two crossings in a row on one lane", steps_max);
         if (steps_max < 4) fail("no lane had four or more epoch steps between two of its crossings");
       end
+      "restart_first": begin
+        if (releases_first == 0) fail("no release opened a restart ahead of a crossing start");
+        if (fresh_holds == 0) fail("no restart waited for a block on every lane since the last");
+        if (stage_item_alone == 0 || stage_release_alone == 0) begin
+          fail("no item or no release left its stage alone");
+        end
+        for (int i = 0; i < N_LANES; i++) begin
+          if (rx[i].restarts < 2) fail($sformatf("lane %0d sent %0d restart marks", i, rx[i].restarts));
+        end
+      end
       "restart_drop", "restart_drop_close": begin
         if (skipped_crossings == 0) fail("no crossing of the old time base was dropped");
         for (int i = 0; i < N_LANES; i++) begin
@@ -1534,11 +1573,60 @@ module tb_framer;
                checked_normal, sent_packets, received_hits, checked_special, specials_across);
       $display("lane utilization %0.1f %%, output bits per hit %0.2f", utilization, bits_per_hit);
     end
+    $display("restart paths: %0d releases ahead of a start, %0d waits for fresh lanes",
+             releases_first, fresh_holds);
+    $display("stage 2 alone: %0d items, %0d releases, %0d drops; %0d bridges, %0d waits",
+             stage_item_alone, stage_release_alone, stage_drop_alone, total_of(lane_bridges),
+             total_of(lane_waits));
     if (upsets_on) u_upsets.report(5);
     errors += u_upsets.errors;
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED: %0d errors", errors);
     $finish;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Reach of rare framer paths
+  // ---------------------------------------------------------------------------
+
+  // Counted from inside the framer, so that a case can check that it reached
+  // the path it was written for. The results are checked as in every case.
+  int releases_first      = 0;
+  int fresh_holds         = 0;
+  int stage_item_alone    = 0;
+  int stage_release_alone = 0;
+  int stage_drop_alone    = 0;
+  int lane_bridges[N_LANES] = '{default: 0};
+  int lane_waits[N_LANES]   = '{default: 0};
+
+  function automatic int total_of(int counts[N_LANES]);
+    int sum;
+    sum = 0;
+    foreach (counts[i]) sum += counts[i];
+    return sum;
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst_n === 1'b1) begin
+      if (u_dut.u_packer.release_first && u_dut.u_packer.take_release) releases_first++;
+      if (!u_dut.u_packer.restart.restarting && u_dut.u_packer.restart.known
+          && !u_dut.u_packer.fresh_all
+          && (u_dut.s2_drop_r || (u_dut.s2_release_r && !u_dut.s2_release_known_r))) begin
+        fresh_holds++;
+      end
+      if (!u_dut.s2_free && u_dut.item_take) stage_item_alone++;
+      if (!u_dut.s2_free && u_dut.release_take) stage_release_alone++;
+      if (!u_dut.s2_free && u_dut.drop_take) stage_drop_alone++;
+    end
+  end
+
+  for (genvar i = 0; i < N_LANES; i++) begin : g_bridge_count
+    always @(posedge clk) begin
+      if (rst_n === 1'b1) begin
+        if (u_dut.g_lane[i].u_lane.refill && u_dut.g_lane[i].u_lane.bridge) lane_bridges[i]++;
+        if (u_dut.g_lane[i].u_lane.bridge_wait) lane_waits[i]++;
+      end
+    end
   end
 
   // ---------------------------------------------------------------------------

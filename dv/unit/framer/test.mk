@@ -44,10 +44,12 @@ framer_upset_$(1)_ARGS  := +scenario=$(1) +upsets
 endef
 $(foreach scenario,random events,$(eval $(call framer_upset_case,$(scenario))))
 
-# Lane counts out of range, a lane enabled again while it drains, and the
-# old time base's labels dropped during a restart, once with the release
-# changing together with the next crossing's first record, and a stall of the stream while the epoch
-# steps every 6 crossings
+# Lane counts out of range, a lane enabled again while it drains, the old
+# time base's labels dropped during a restart, once with the release changing
+# together with the next crossing's first record, a stall of the stream while
+# the epoch steps every 6 crossings, and a restart opened by a release ahead
+# of a crossing start
 FRAMER_LANE_CASES := lanes_clamp:default lanes_clamp:lane1 lane_retrain:default restart_drop:default \
-                     restart_drop_close:default stall_steps:default stall_steps_close:default
+                     restart_drop_close:default stall_steps:default stall_steps_close:default \
+                     restart_first:default
 $(foreach case,$(FRAMER_LANE_CASES),$(eval $(call framer_case,$(word 1,$(subst :, ,$(case))),$(word 2,$(subst :, ,$(case))))))
