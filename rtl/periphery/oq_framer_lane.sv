@@ -39,16 +39,16 @@ module oq_framer_lane
   output logic                 o_mismatch
 );
 
-  localparam int INDEX_W    = $clog2(DEPTH);
-  localparam int PTR_W      = INDEX_W + 1;
-  localparam int TRAINING_W = $clog2(TRAINING_BLOCKS);
-  localparam int ENTRY_W    = PAYLOAD_W + 3 + STEP_W;
-  localparam int LAST_BIT   = PAYLOAD_W + 1;
-  localparam int KEYED_BIT  = PAYLOAD_W + 2;
-  localparam int STEP_LSB   = PAYLOAD_W + 3;
+  localparam int INDEX_W        = $clog2(DEPTH);
+  localparam int PTR_W          = INDEX_W + 1;
+  localparam int TRAINING_W     = $clog2(TRAINING_BLOCKS);
+  localparam int ENTRY_W        = PAYLOAD_W + 3 + STEP_W;
+  localparam int LAST_BIT       = PAYLOAD_W + 1;
+  localparam int KEYED_BIT      = PAYLOAD_W + 2;
+  localparam int STEP_LSB       = PAYLOAD_W + 3;
   localparam int FAR_AFTER_IDLE = 3;
   localparam int FAR_STEPS      = 4;
-  localparam int STATE_W    = 58;
+  localparam int STATE_W        = 58;
 
   // The active and open flags repeat the state decoded, so that the packer's
   // ready starts at a register
@@ -205,6 +205,7 @@ module oq_framer_lane
                                     oq_step_t'(FAR_AFTER_IDLE));
   assign idle_far       = !from_queue && !control.sending && i_idle_keyed && control.sent_known
                        && far_ahead(i_idle_step, control.sent_step, oq_step_t'(FAR_STEPS));
+  assign o_sent_step    = control.sent_step;
   assign o_target_step  = head_keyed ? head[STEP_LSB+:STEP_W] : i_idle_step;
   assign need_bridge    = head_far || idle_far;
   assign bridge         = need_bridge && i_bridge_valid;
@@ -226,7 +227,6 @@ module oq_framer_lane
       bridge_waited_r <= '0;
     end
   end
-  assign o_sent_step    = control.sent_step;
 
   // A crossing already on the line that finds the queue empty is held open
   // with fill blocks, which receivers skip
