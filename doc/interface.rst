@@ -555,9 +555,9 @@ IDLE block name a crossing up to which every crossing that the lane will carry
 has already been sent on that lane. That crossing is the released-through
 crossing, except on the bridging IDLE blocks described below. The released
 valid bit is 0 until the first crossing has been released after a reset or a
-restart (see `Restart marks`_). A receiver merges the lanes on (epoch, label). It can
-hand on the oldest crossing held once every other active lane has sent a
-crossing or an IDLE block at or after it.
+restart (see `Restart marks`_). A receiver merges the lanes on (epoch,
+label). It can hand on the oldest crossing held once every other active lane
+has sent a crossing or an IDLE block at or after it.
 
 The epoch is 2 bits wide, so a receiver counts it on along each lane. The
 key (epoch and label) of a crossing or event in the lane order, or of an IDLE
@@ -581,7 +581,8 @@ after it, the lane sends a bridging IDLE block. Its key is that of a boundary
 (see `Labels of older crossings`_) one to three epoch steps after the last
 key and before the next one, the newest such boundary in the history, with the
 released valid bit set. The lane repeats this until the next key is close
-enough. A crossing or event in the lane order therefore follows the key
+enough. Bridging starts from the first key that a lane sends after it was
+off or sent a restart mark. A crossing or event in the lane order therefore follows the key
 before it on its lane by at most two epoch steps, unless a single boundary
 steps the epoch by three (three bx resets between two crossing records), and
 any other key by at most three.
