@@ -52,34 +52,35 @@ module oq_framer
   end
 
   // ---------------------------------------------------------------------------
-  // Stage 0: input item and released-through update
+  // Input stage: item and released-through crossing from the matcher
   // ---------------------------------------------------------------------------
 
-  // A release rides with the stage after any item already there, and a newer
-  // release replaces an older one still waiting in the same stage.
+  // The released-through crossing arrives late in the cycle from the
+  // matcher's trigger queue, so it is registered here with the item beside
+  // it before the label queue compares it. A release rides with the stage
+  // after any item already there, and a newer release replaces an older one
+  // still waiting in the same stage.
   logic       last_known_r;
   oq_time_t   last_released_r;
   logic       release_event;
   logic       inside_r;
 
-  logic       s0_record_r;
-  oq_out_t    s0_data_r;
-  logic       s0_inside_r;
-  logic       s0_release_r;
-  oq_time_t   s0_release_time_r;
-  logic       s0_restart_r;
-  logic       s0_valid;
+  logic       in_record_r;
+  oq_out_t    in_data_r;
+  logic       in_inside_r;
+  logic       in_release_r;
+  oq_time_t   in_release_time_r;
+  logic       in_restart_r;
+  logic       in_valid;
+  logic       in_free;
   logic       s0_free;
-  logic       s0_move;
-  logic       s1_free;
   logic       take;
 
   assign release_event = i_released_valid
                       && (!last_known_r || i_released != last_released_r || i_released_restart);
-  assign s0_valid      = s0_record_r || s0_release_r;
-  assign s0_free       = !s0_valid || s1_free;
-  assign s0_move       = s0_valid && s1_free;
-  assign o_ready       = open_r && s0_free;
+  assign in_valid      = in_record_r || in_release_r;
+  assign in_free       = !in_valid || s0_free;
+  assign o_ready       = open_r && in_free;
   assign take          = i_valid && o_ready;
 
   always_ff @(posedge i_clk) begin
@@ -104,6 +105,47 @@ module oq_framer
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
+      in_record_r       <= 1'b0;
+      in_data_r         <= '0;
+      in_inside_r       <= 1'b0;
+      in_release_r      <= 1'b0;
+      in_release_time_r <= '0;
+      in_restart_r      <= 1'b0;
+    end else if (in_free) begin
+      in_record_r       <= take;
+      in_data_r         <= i_data;
+      in_inside_r       <= inside_r && i_data.kind == OUT_RECORD;
+      in_release_r      <= release_event;
+      in_release_time_r <= i_released;
+      in_restart_r      <= release_event && i_released_restart;
+    end else if (release_event) begin
+      in_release_r      <= 1'b1;
+      in_release_time_r <= i_released;
+      in_restart_r      <= in_restart_r || i_released_restart;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stage 0: label lookups
+  // ---------------------------------------------------------------------------
+
+  logic       s0_record_r;
+  oq_out_t    s0_data_r;
+  logic       s0_inside_r;
+  logic       s0_release_r;
+  oq_time_t   s0_release_time_r;
+  logic       s0_restart_r;
+  logic       s0_valid;
+  logic       s0_move;
+  logic       s1_free;
+
+  assign s0_valid = s0_record_r || s0_release_r;
+  assign s0_free  = !s0_valid || s1_free;
+  assign s0_move  = s0_valid && s1_free;
+
+  // The input stage moves on whole whenever stage 0 is free
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
       s0_record_r       <= 1'b0;
       s0_data_r         <= '0;
       s0_inside_r       <= 1'b0;
@@ -111,16 +153,12 @@ module oq_framer
       s0_release_time_r <= '0;
       s0_restart_r      <= 1'b0;
     end else if (s0_free) begin
-      s0_record_r       <= take;
-      s0_data_r         <= i_data;
-      s0_inside_r       <= inside_r && i_data.kind == OUT_RECORD;
-      s0_release_r      <= release_event;
-      s0_release_time_r <= i_released;
-      s0_restart_r      <= release_event && i_released_restart;
-    end else if (release_event) begin
-      s0_release_r      <= 1'b1;
-      s0_release_time_r <= i_released;
-      s0_restart_r      <= s0_restart_r || i_released_restart;
+      s0_record_r       <= in_record_r;
+      s0_data_r         <= in_data_r;
+      s0_inside_r       <= in_inside_r;
+      s0_release_r      <= in_release_r;
+      s0_release_time_r <= in_release_time_r;
+      s0_restart_r      <= in_release_r && in_restart_r;
     end
   end
 
@@ -143,10 +181,10 @@ module oq_framer
 
   assign lookup_time = (s0_data_r.kind == OUT_EVENT_START) ? s0_data_r.head.trigger_crossing
                                                            : s0_data_r.sorted.record.crossing;
-  assign lookup_next = (i_data.kind == OUT_EVENT_START) ? i_data.head.trigger_crossing
-                                                        : i_data.sorted.record.crossing;
-  assign lookup_base_next = (i_data.kind == OUT_EVENT_START) ? i_data.head.base
-                                                             : i_data.sorted.record.base;
+  assign lookup_next = (in_data_r.kind == OUT_EVENT_START) ? in_data_r.head.trigger_crossing
+                                                           : in_data_r.sorted.record.crossing;
+  assign lookup_base_next = (in_data_r.kind == OUT_EVENT_START) ? in_data_r.head.base
+                                                                : in_data_r.sorted.record.base;
 
   oq_label_queue u_labels (
     .i_clk             (i_clk),
@@ -161,8 +199,8 @@ module oq_framer
     .o_lookup_epoch    (lookup_epoch),
     .o_known           (label_known),
     .i_release         (s0_move && s0_release_r),
-    .i_release_load    (s0_free || release_event),
-    .i_release_next    (i_released),
+    .i_release_load    (s0_free),
+    .i_release_next    (in_release_time_r),
     .i_release_restart (s0_restart_r),
     .o_release_label   (release_label),
     .o_release_crossing(release_crossing),
