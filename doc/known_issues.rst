@@ -7,9 +7,17 @@ Known issues
 Failing tests
 =============
 
-No test of ``make test`` fails. A failing test stays in the suite and is
-listed here, and ``make test`` reports it as a known issue without failing
-on it.
+A failing test stays in the suite and is listed here, and ``make test``
+reports it as a known issue without failing on it.
+
+- ``framer_lane_retrain:2`` The lane receiver reports format errors (data
+  blocks outside a crossing, unknown block types) and one lock loss on
+  lane 1 after the testbench disables that lane for one cycle at a crossing
+  boundary during its training. On the tree before the framer's input stage
+  the suite's seeds 1 to 3 passed, but a sweep of seeds 1 to 40 failed on
+  seeds 4, 15 and 28 in the same way, so the one-cycle shift of the framer's
+  pipeline moved a fault that was already there. Whether the lane or the
+  testbench's receiver is at fault is not yet known.
 
 
 
@@ -30,18 +38,6 @@ Missed targets
   unit and 32 x 32 runs of ``make test`` in models of its own, as the clean
   runs of the mutants do, and the two ``slowctrl`` coverage models take
   about 1,700 s of CPU to build.
-- ``make synth-top`` fails on this tree. The default build's ``oq_top``
-  (1,125,178 cells) misses 384 MHz by 48.3 ps in the timing of synthesis
-  (total negative slack 952 ps), while its layout estimate meets it with
-  51 ps to spare and 40 MHz is met with 1,564.2 ps to spare. Every failing
-  path starts at the state register of the trigger queue
-  (``u_trigger.u_queue.u_state``) and ends at the release registers of the
-  framer's label queue (``release_recent_r``, ``release_passed_r``) or the
-  framer's ``s0_release_time_r``. The earlier run, before the framer's
-  restart marks and the voted time base of the periphery, met 384 MHz with
-  184.0 ps to spare. The framer alone met it with 378.6 ps
-  (``make synth-unit UNIT=oq_framer``), so the path through the matcher's
-  released-through crossing into the framer needs a register stage.
 - ``make coverage`` reaches 100.00 % of lines (2,493) and 99.86 % of
   branches (2,142 of 2,145) within ``make ci``, so it passes. The three
   branches not reached lie where ``oq_framer`` clears its second-stage
