@@ -4,8 +4,7 @@
 
 module oq_secded_dec #(
     parameter int DATA_W = 16,
-    localparam int CHECK_W = (DATA_W <= 4) ? 3 : (DATA_W <= 11) ? 4 : (DATA_W <= 26) ? 5
-                         : (DATA_W <= 57) ? 6 : (DATA_W <= 120) ? 7 : 8,
+    localparam int CHECK_W = oq_pkg::secded_check_w(DATA_W),
     localparam int CODE_W = DATA_W + CHECK_W + 1
 ) (
     input  logic [CODE_W-1:0] i_code,

@@ -71,9 +71,9 @@ module oq_sorter #(
   } payload_t;
 
   localparam int SLOT_DATA_W = $bits(slot_t);
-  localparam int SLOT_CODE_W = SLOT_DATA_W + ((SLOT_DATA_W <= 26) ? 5 : (SLOT_DATA_W <= 57) ? 6 : 7) + 1;
+  localparam int SLOT_CODE_W = secded_code_w(SLOT_DATA_W);
   localparam int PACKET_W = $bits(payload_t);
-  localparam int LINK_CODE_W = ADDR_W + ((ADDR_W <= 4) ? 3 : (ADDR_W <= 11) ? 4 : 5) + 1;
+  localparam int LINK_CODE_W = secded_code_w(ADDR_W);
   localparam int STORE_W = LINK_CODE_W + PACKET_W;
 
   typedef logic [SLOT_CODE_W-1:0] slot_code_t;

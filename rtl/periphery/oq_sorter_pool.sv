@@ -26,9 +26,7 @@ module oq_sorter_pool #(
   localparam int POOL_WORDS = BANK_DEPTH / WORD_INDICES;
   localparam int POINTER_W = (POOL_WORDS > 1) ? $clog2(POOL_WORDS) : 1;
   localparam int WORD_W = WORD_INDICES * INDEX_W;
-  localparam int CHECK_W      = (WORD_W <= 4) ? 3 : (WORD_W <= 11) ? 4 : (WORD_W <= 26) ? 5
-                              : (WORD_W <= 57) ? 6 : (WORD_W <= 120) ? 7 : 8;
-  localparam int CODE_W = WORD_W + CHECK_W + 1;
+  localparam int CODE_W = oq_pkg::secded_code_w(WORD_W);
 
   typedef logic [INDEX_W-1:0] index_t;
 

@@ -7,7 +7,7 @@ module oq_sorter_release #(
     parameter  int PACKET_W    = 64,
     localparam int ADDR_W      = $clog2(STORE_DEPTH),
     localparam int COUNT_W     = ADDR_W + 1,
-    localparam int LINK_CODE_W = ADDR_W + ((ADDR_W <= 4) ? 3 : (ADDR_W <= 11) ? 4 : 5) + 1,
+    localparam int LINK_CODE_W = oq_pkg::secded_code_w(ADDR_W),
     localparam int STORE_W     = LINK_CODE_W + PACKET_W
 ) (
     input logic i_clk,

@@ -11,8 +11,8 @@ module oq_sorter_slots #(
     localparam int INDEX_W     = ADDR_W - BANK_W,
     localparam int COUNT_W     = ADDR_W + 1,
     localparam int SLOT_DATA_W = 2 * ADDR_W + COUNT_W,
-    localparam int SLOT_CODE_W = SLOT_DATA_W + ((SLOT_DATA_W <= 26) ? 5 : (SLOT_DATA_W <= 57) ? 6 : 7) + 1,
-    localparam int LINK_CODE_W = ADDR_W + ((ADDR_W <= 4) ? 3 : (ADDR_W <= 11) ? 4 : 5) + 1,
+    localparam int SLOT_CODE_W = oq_pkg::secded_code_w(SLOT_DATA_W),
+    localparam int LINK_CODE_W = oq_pkg::secded_code_w(ADDR_W),
     localparam int PACKET_W    = oq_pkg::COL_W + oq_pkg::STATION_W + oq_pkg::HITMAP_W + oq_pkg::TOT_W
 ) (
     input logic i_clk,

@@ -54,6 +54,25 @@ package oq_pkg;
   localparam int STORE_BANKS     = 4;
 
   // ---------------------------------------------------------------------------
+  // Extended Hamming codes
+  // ---------------------------------------------------------------------------
+
+  // Check bits of the Hamming code over data_w bits, overall parity not counted
+  function automatic int secded_check_w(int data_w);
+    int check_w;
+    check_w = 2;
+    while ((1 << check_w) < data_w + check_w + 1) begin
+      check_w++;
+    end
+    return check_w;
+  endfunction
+
+  // Codeword width: data, check bits and overall parity
+  function automatic int secded_code_w(int data_w);
+    return data_w + secded_check_w(data_w) + 1;
+  endfunction
+
+  // ---------------------------------------------------------------------------
   // Time
   // ---------------------------------------------------------------------------
 

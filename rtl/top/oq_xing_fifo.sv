@@ -31,9 +31,7 @@ module oq_xing_fifo
   // check bits cover the whole record, crossing and label included, where
   // three copies of the four flags alone would take eight, and the decoder adds
   // only a few XOR levels ahead of the register that takes the record.
-  localparam int CHECK_W = (XING_W <= 4) ? 3 : (XING_W <= 11) ? 4 : (XING_W <= 26) ? 5
-                         : (XING_W <= 57) ? 6 : (XING_W <= 120) ? 7 : 8;
-  localparam int CODE_W = XING_W + CHECK_W + 1;
+  localparam int CODE_W = secded_code_w(XING_W);
 
   logic [CODE_W-1:0] wr_code;
   logic [CODE_W-1:0] rd_code;

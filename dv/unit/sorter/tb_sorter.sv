@@ -24,7 +24,7 @@ module tb_sorter;
   localparam int COUNT_W = ADDR_W + 1;
   localparam int SLOT_DATA_W = 2 * ADDR_W + COUNT_W;
   localparam int PACKET_W = COL_W + STATION_W + HITMAP_W + TOT_W;
-  localparam int LINK_CODE_W = ADDR_W + ((ADDR_W <= 4) ? 3 : (ADDR_W <= 11) ? 4 : 5) + 1;
+  localparam int LINK_CODE_W = secded_code_w(ADDR_W);
   localparam int STORE_W = LINK_CODE_W + PACKET_W;
   localparam int INDEX_W = ADDR_W - 2;
 

@@ -164,8 +164,7 @@ module tb_xing_fifo;
   // ---------------------------------------------------------------------------
 
   // Extended Hamming code of the record: {parity, check bits, record}
-  localparam int CHECK_W = (XING_W <= 26) ? 5 : (XING_W <= 57) ? 6 : 7;
-  localparam int CODE_W = XING_W + CHECK_W + 1;
+  localparam int CODE_W = secded_code_w(XING_W);
 
   // An entry not yet read is picked from the scoreboard, and its location
   // follows from its write order, because the pointers start at 0. Its data
