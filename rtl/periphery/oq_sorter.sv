@@ -63,16 +63,9 @@ module oq_sorter #(
     logic [COUNT_W-1:0] count;
   } slot_t;
 
-  typedef struct packed {
-    logic [COL_W-1:0]     column;
-    logic [STATION_W-1:0] station;
-    logic [HITMAP_W-1:0]  hitmap;
-    logic [TOT_W-1:0]     tot;
-  } payload_t;
-
   localparam int SLOT_DATA_W = $bits(slot_t);
   localparam int SLOT_CODE_W = secded_code_w(SLOT_DATA_W);
-  localparam int PACKET_W = $bits(payload_t);
+  localparam int PACKET_W = $bits(oq_payload_t);
   localparam int LINK_CODE_W = secded_code_w(ADDR_W);
   localparam int STORE_W = LINK_CODE_W + PACKET_W;
 
@@ -328,7 +321,7 @@ module oq_sorter #(
   logic                    link_corrected;
   logic                    link_uncorrectable;
   logic                    sorted_valid;
-  logic     [PACKET_W-1:0] sorted_payload;
+  oq_payload_t             sorted_payload;
   oq_time_t                sorted_crossing;
   logic                    sorted_start;
   logic                    sorted_end;
@@ -499,11 +492,11 @@ module oq_sorter #(
       o_data.record <= '{
           kind: REC_PACKET,
           base: state_r.release_base,
-          column: sorted_payload[PACKET_W-1-:COL_W],
-          station: sorted_payload[HITMAP_W+TOT_W+:STATION_W],
+          column: sorted_payload.column,
+          station: sorted_payload.station,
           crossing: sorted_crossing,
-          hitmap: sorted_payload[TOT_W+:HITMAP_W],
-          tot: sorted_payload[TOT_W-1:0]
+          hitmap: sorted_payload.hitmap,
+          tot: sorted_payload.tot
       };
       o_data.crossing_start <= sorted_start;
       o_data.crossing_end <= sorted_end;

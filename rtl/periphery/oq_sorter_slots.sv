@@ -13,7 +13,7 @@ module oq_sorter_slots #(
     localparam int SLOT_DATA_W = 2 * ADDR_W + COUNT_W,
     localparam int SLOT_CODE_W = oq_pkg::secded_code_w(SLOT_DATA_W),
     localparam int LINK_CODE_W = oq_pkg::secded_code_w(ADDR_W),
-    localparam int PACKET_W    = oq_pkg::COL_W + oq_pkg::STATION_W + oq_pkg::HITMAP_W + oq_pkg::TOT_W
+    localparam int PACKET_W    = $bits(oq_pkg::oq_payload_t)
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -90,13 +90,6 @@ module oq_sorter_slots #(
     logic [COUNT_W-1:0] count;
   } slot_t;
 
-  typedef struct packed {
-    logic [COL_W-1:0]     column;
-    logic [STATION_W-1:0] station;
-    logic [HITMAP_W-1:0]  hitmap;
-    logic [TOT_W-1:0]     tot;
-  } payload_t;
-
   typedef logic [SLOT_CODE_W-1:0] slot_code_t;
 
   // The fields of the sorter's triplicated state that these stages read, under
@@ -145,10 +138,10 @@ module oq_sorter_slots #(
 
   slot_code_t                 slot_r               [SORT_WINDOW];
   oq_record_t                 in_record_r;
-  payload_t                   insert_payload_r;
+  oq_payload_t                insert_payload_r;
   logic       [   SLOT_W-1:0] insert_slot_r;
   logic       [   HITS_W-1:0] insert_hits_r;
-  payload_t                   write_payload_r;
+  oq_payload_t                write_payload_r;
   logic       [   SLOT_W-1:0] write_slot_r;
   logic       [   HITS_W-1:0] write_hits_r;
   slot_t                      write_slot_read_r;
@@ -458,8 +451,8 @@ module oq_sorter_slots #(
 
 `ifndef SYNTHESIS
   initial begin
-    assert ($bits(slot_t) == SLOT_DATA_W && $bits(payload_t) == PACKET_W)
-    else $fatal(1, "oq_sorter_slots: slot or payload width differs from the sorter's");
+    assert ($bits(slot_t) == SLOT_DATA_W)
+    else $fatal(1, "oq_sorter_slots: slot width differs from the sorter's");
   end
 
   logic past_valid;

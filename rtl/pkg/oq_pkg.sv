@@ -120,6 +120,14 @@ package oq_pkg;
 
   localparam int RECORD_W = $bits(oq_record_t);
 
+  // Packet fields kept in the sorter store, whose slots hold the crossing
+  typedef struct packed {
+    logic [COL_W-1:0]     column;
+    logic [STATION_W-1:0] station;
+    logic [HITMAP_W-1:0]  hitmap;
+    logic [TOT_W-1:0]     tot;
+  } oq_payload_t;
+
   // Gap record fields sit in the ToT field
   localparam int GAP_PACKETS_LSB = 0;
   localparam int GAP_HITS_LSB    = GAP_COUNT_W;
