@@ -118,13 +118,14 @@ module oq_seu_per_bank
   logic [UPSET_BITS_W-1:0] flag_upsets;
   logic [     UPSET_W-1:0] upsets;
 
-  oq_seu_popcount #(
-      .N(UPSET_BITS)
+  oq_seu_sum #(
+      .N    (UPSET_BITS),
+      .WIDTH(1)
   ) u_upset_count (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_bits ({service_mismatch, i_upset, i_eoc_upset}),
-      .o_count(flag_upsets)
+      .i_clk   (i_clk),
+      .i_rst_n (i_rst_n),
+      .i_values({service_mismatch, i_upset, i_eoc_upset}),
+      .o_sum   (flag_upsets)
   );
 
   assign upsets = UPSET_W'(flag_upsets) + UPSET_W'(sorter_upsets_late_r);

@@ -1,6 +1,5 @@
 rtl/seu/oq_seu_pkg.sv
 rtl/seu/oq_seu_counter.sv
-rtl/seu/oq_seu_popcount.sv
 rtl/seu/oq_seu_sum.sv
 rtl/seu/oq_seu_scrubber.sv
 rtl/seu/oq_seu_bx_bank.sv
