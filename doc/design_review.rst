@@ -650,3 +650,45 @@ register rather than one (seed 1 of ``seu``, ``top_upset`` and
        300 to 500 after records were freed, and checks both counts against
        the model. On the queue without the change it fails with 18 and 20
        truncation losses counted as unmatched.
+
+Review of the periphery before release
+======================================
+
+The periphery was read for data corruption, hangs, uncounted losses and
+paths not pipelined for the periphery clock. The files read in full were
+``oq_xing_fifo``, ``oq_fastcmd``, ``oq_periphery``, ``oq_trigger_defer``,
+``oq_trigger_queue``, ``oq_trigger_reader``, ``oq_trigger``, ``oq_merge``,
+``oq_merge_node``, ``oq_eoc`` and ``oq_sorter_release``. The framer and the
+label queue were not read. Each case below was shown by a unit test that
+fails on the RTL before the change.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 30 28
+
+   * - No.
+     - Failing case
+     - Severity
+     - Change
+     - Covered by
+   * - 33
+     - An event whose start has left when a bx reset arrives is finished
+       with the records of its window. While its output is held back, the
+       sorter can deliver records of the new time base, which the matcher
+       writes into its buffer behind the event's records. The event reader
+       placed them by crossing against the old window, so a record of the
+       new time base whose crossing lay before the window start was sent
+       inside the old event with a wrong offset. When the event then ended,
+       the reader also took the crossing of its mark, which belongs to the
+       old time base, as the last freed crossing of the new one, so a later
+       event of the new time base was marked truncated with nothing lost.
+     - serious
+     - The reader ends an event at the first entry whose time-base number
+       differs from that of the event, and an event of an older time base
+       leaves the freed crossing alone.
+     - ``trigger_restart_stall`` (seeds 1 and 2) holds the output from an
+       event start, takes a bx reset inside that event and releases the
+       output after records of the new time base have been written. Before
+       the change seed 1 failed with records of crossing 3 sent at offset 1
+       of the old event, and seed 2 with the first event of the new time
+       base marked truncated.

@@ -169,6 +169,8 @@ module oq_trigger_reader
   logic                        have_entry;
   logic                        no_entry;
   logic                        old_entry;
+  logic                        foreign_entry;
+  logic                        old_event;
   logic                        final_entry;
   logic                        matched;
   oq_time_t                    offset;
@@ -182,6 +184,11 @@ module oq_trigger_reader
   assign have_entry = state_r.pf_count != '0;
   assign no_entry   = state_r.decide == i_write_pointer;
   assign old_entry  = entry.base != i_base;
+
+  // An event that a bx reset left running ends at the first record of the
+  // new time base, whose crossings cannot be placed in the old window
+  assign foreign_entry = entry.base != event_base_r;
+  assign old_event     = event_base_r != i_base;
 
   always_comb begin
     oq_time_t age;
@@ -252,7 +259,7 @@ module oq_trigger_reader
         start_event = start_ok;
       end
     end else begin
-      if (have_entry && !after_end) begin
+      if (have_entry && !after_end && !foreign_entry) begin
         emit_record = out_free;
       end else if (have_entry || no_entry) begin
         end_event = out_free;
@@ -368,7 +375,7 @@ module oq_trigger_reader
   logic mark_step;
 
   assign mark_step = emit_record && state_r.mark_open
-                  && ((event_base_r != i_base) || (i_next_valid && precedes(
+                  && (old_event || (i_next_valid && precedes(
       crossing, i_next_start
   )));
 
@@ -387,10 +394,10 @@ module oq_trigger_reader
       freed_r <= i_floor;
     end else if ((free_entry && !old_entry) || truncate) begin
       freed_r <= crossing;
-    end else if (end_event && state_r.mark_moved) begin
+    end else if (end_event && state_r.mark_moved && !old_event) begin
       freed_r <= mark_crossing_r;
     end
-    if (end_event && (event_base_r == i_base) && (!state_r.end_valid || precedes(
+    if (end_event && !old_event && (!state_r.end_valid || precedes(
             end_r, head_end
         ))) begin
       end_r <= head_end;
@@ -459,14 +466,14 @@ module oq_trigger_reader
     // Kept crossings
     if (i_floor_load) begin
       state_nxt.freed_valid = i_floor_valid;
-    end else if ((free_entry && !old_entry) || truncate || (end_event && state_r.mark_moved)) begin
+    end else if ((free_entry && !old_entry) || truncate || (end_event && state_r.mark_moved && !old_event)) begin
       state_nxt.freed_valid = 1'b1;
     end else if (forgotten(i_now, freed_r)) begin
       state_nxt.freed_valid = 1'b0;
     end
     if (i_floor_load) begin
       state_nxt.end_valid = 1'b0;
-    end else if (end_event && (event_base_r == i_base)) begin
+    end else if (end_event && !old_event) begin
       state_nxt.end_valid = 1'b1;
     end else if (forgotten(i_now, end_r)) begin
       state_nxt.end_valid = 1'b0;

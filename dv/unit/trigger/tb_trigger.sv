@@ -37,6 +37,8 @@ module tb_trigger;
   int    start_time;
   int    lag_at;
   int    lag_length;
+  int    stall_length;
+  int    stall_until;
   int    trigger_at[$];
   int    ecr_at[$];
   int    per_reset_at[$];
@@ -296,6 +298,8 @@ module tb_trigger;
     start_time        = $urandom_range(0, TIME_MOD - 1);
     lag_at            = -1;
     lag_length        = 0;
+    stall_length      = 0;
+    stall_until       = -1;
     full_rate         = 0;
     expect_truncation = 0;
     expect_refusal    = 0;
@@ -440,6 +444,21 @@ module tb_trigger;
         exact_unmatched = 0;
         exact_losses    = 0;
       end
+      // The output stalls at an event start until records of the time base
+      // of a restart taken inside that event have reached the buffer
+      "restart_stall": begin
+        crossings       = 4000;
+        start_time      = 3000;
+        latency         = 20;
+        window          = 8;
+        release_delay   = 64;
+        trigger_percent = 5;
+        restart_at      = '{1300};
+        stall_length    = 150;
+        out_percent     = 40;
+        exact_unmatched = 0;
+        exact_losses    = 0;
+      end
       "refused_saturation": begin
         latency = 100;
         window  = 2;
@@ -560,7 +579,7 @@ module tb_trigger;
       default: fail($sformatf("unknown scenario %s", scenario));
     endcase
     void'($value$plusargs("crossings=%d", crossings));
-    watchdog = (crossings + release_delay + lag_length + 2000) * CROSSING_CYCLES * 4;
+    watchdog = (crossings + release_delay + lag_length + stall_length + 2000) * CROSSING_CYCLES * 4;
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -798,6 +817,7 @@ module tb_trigger;
 
         // Each restart waits for an event being sent, for a while
         if (restart_index < restart_at.size() && now_n >= restart_at[restart_index]
+            && (stall_length == 0 || stall_until >= 0)
             && (model.in_event || now_n >= restart_at[restart_index] + 300)) begin
           $display("tb_trigger: restart at crossing %0d, %0d events sent, in an event %0b", now_n,
                    model.events_out, model.in_event);
@@ -846,6 +866,7 @@ module tb_trigger;
   // Output backpressure
   always @(posedge clk) begin
     if (!rst_n) out_ready <= 1'b0;
+    else if (now_n < stall_until) out_ready <= 1'b0;
     else out_ready <= ($urandom_range(0, 99) < out_percent);
   end
 
@@ -890,6 +911,11 @@ module tb_trigger;
         fail("released-through differs from the sorter's in triggerless mode");
       end
       if (out_valid && out_ready) begin
+        if (stall_length > 0 && stall_until < 0 && restart_index < restart_at.size()
+            && now_n >= restart_at[restart_index] && out_data.kind == OUT_EVENT_START) begin
+          stall_until = now_n + stall_length;
+          $display("tb_trigger: output stalled from crossing %0d to %0d", now_n, stall_until);
+        end
         out_cycles.push_back(cycle);
         out_records++;
         if (mode_at.size() > 0) mode_output(out_data, in_valid && in_ready);
