@@ -692,3 +692,23 @@ fails on the RTL before the change.
        the change seed 1 failed with records of crossing 3 sent at offset 1
        of the old event, and seed 2 with the first event of the new time
        base marked truncated.
+   * - 34
+     - After a bx reset the matcher counts the entries of the old time base
+       left in its buffer that no event has sent as unmatched. An event
+       that ended in the cycle of the restart flag rewound its read to the
+       mark of the next window, whose trigger the restart then dropped, so
+       the records that the event had sent from that mark on were read
+       again and counted as unmatched as well. The same held for an event
+       left running by the reset whose mark had stopped before it, and the
+       end of the last event, which tells such records apart, was forgotten
+       at once when the new time base made its crossing look old.
+     - minor
+     - An event ending with the restart flag or after it frees every record
+       it read, and the end of the last event keeps its time-base number,
+       is compared only with records of that time base and is aged only
+       within it.
+     - The trigger tests check, where resets keep the counts from balancing
+       exactly, that no more packets are counted as lost than were left
+       unsent. Before the change ``trigger_refused_restart`` failed on seeds
+       1, 2, 3, 5 and 6 with three to seven packets both sent and counted,
+       and ``trigger_restart_stall`` on seed 3 with 17.

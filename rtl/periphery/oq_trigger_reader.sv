@@ -159,6 +159,7 @@ module oq_trigger_reader
   oq_time_t                    mark_crossing_r;
   oq_time_t                    freed_r;
   oq_time_t                    end_r;
+  logic           [BASE_W-1:0] end_base_r;
 
   // ---------------------------------------------------------------------------
   // Entry under decision
@@ -186,9 +187,11 @@ module oq_trigger_reader
   assign old_entry  = entry.base != i_base;
 
   // An event that a bx reset left running ends at the first record of the
-  // new time base, whose crossings cannot be placed in the old window
+  // new time base, whose crossings cannot be placed in the old window. An
+  // event that ends with the restart flag is old as well, because the next
+  // trigger is dropped.
   assign foreign_entry = entry.base != event_base_r;
-  assign old_event     = event_base_r != i_base;
+  assign old_event     = (event_base_r != i_base) || i_restart;
 
   always_comb begin
     oq_time_t age;
@@ -196,7 +199,9 @@ module oq_trigger_reader
     final_entry = !age[TIME_W-1] && (age >= oq_time_t'(i_latency));
   end
 
-  assign matched = state_r.end_valid && !precedes(end_r, crossing);
+  // Records sent before a bx reset and read again for a dropped trigger are
+  // still matched, so the end of the last event keeps its time base
+  assign matched = state_r.end_valid && (entry.base == end_base_r) && !precedes(end_r, crossing);
   assign offset = crossing - i_head_start;
   assign head_end = i_head_start + oq_time_t'(i_head_width) - 1'b1;
   assign before_start = offset[TIME_W-1];
@@ -400,7 +405,8 @@ module oq_trigger_reader
     if (end_event && !old_event && (!state_r.end_valid || precedes(
             end_r, head_end
         ))) begin
-      end_r <= head_end;
+      end_r      <= head_end;
+      end_base_r <= i_base;
     end
   end
 
@@ -443,11 +449,14 @@ module oq_trigger_reader
     end else if (emit_record) begin
       state_nxt.mark_open = 1'b0;
     end
+    // The mark of an event that a bx reset left running can lie behind
+    // records the event has sent, and no later window can hold them, so
+    // every record it read is freed
     if (end_event) begin
       state_nxt.in_event = 1'b0;
-      state_nxt.read     = state_r.mark;
-      state_nxt.decide   = state_r.mark;
-      state_nxt.free     = state_r.mark;
+      state_nxt.read     = old_event ? state_r.decide : state_r.mark;
+      state_nxt.decide   = old_event ? state_r.decide : state_r.mark;
+      state_nxt.free     = old_event ? state_r.decide : state_r.mark;
       state_nxt.inflight = '0;
       state_nxt.pf_count = '0;
     end
@@ -475,7 +484,7 @@ module oq_trigger_reader
       state_nxt.end_valid = 1'b0;
     end else if (end_event && !old_event) begin
       state_nxt.end_valid = 1'b1;
-    end else if (forgotten(i_now, end_r)) begin
+    end else if ((end_base_r == i_base) && forgotten(i_now, end_r)) begin
       state_nxt.end_valid = 1'b0;
     end
   end

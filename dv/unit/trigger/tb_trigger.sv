@@ -38,6 +38,7 @@ module tb_trigger;
   int    lag_at;
   int    lag_length;
   int    stall_length;
+  int    packets_in;
   int    stall_until;
   int    trigger_at[$];
   int    ecr_at[$];
@@ -849,6 +850,7 @@ module tb_trigger;
                                     batches[0].n);
         end
         in_cycles.push_back(cycle);
+        if (in_data.record.kind != REC_GAP && !in_data.late) packets_in++;
         if (in_data.record.kind == REC_GAP || in_data.late) begin
           void'(gap_items.pop_front());
         end else begin
@@ -1239,6 +1241,17 @@ module tb_trigger;
       $display("tb_trigger: %0d packets not sent, %0d of them in accepted windows; %0d counted unmatched, %0d as truncation losses",
                unsent_in_window + unsent_outside, unsent_in_window, counted_unmatched,
                model.count_truncated_packets);
+    end
+
+    // Where resets keep the count from balancing, a packet is still sent or
+    // counted, never both
+    if (mode_trigger && mode_at.size() == 0 && !exact_losses) begin
+      counted_unmatched = 0;
+      foreach (model.count_unmatched[c]) counted_unmatched += model.count_unmatched[c];
+      if (counted_unmatched + model.count_truncated_packets > packets_in - model.records_out)
+        fail($sformatf("%0d unmatched and %0d truncation losses counted, but only %0d of %0d packets not sent",
+                       counted_unmatched, model.count_truncated_packets, packets_in - model.records_out,
+                       packets_in));
     end
 
     $display("tb_trigger: %0d triggers accepted, %0d refused, %0d events (%0d empty, %0d truncated, %0d before the first crossing record after a reset), %0d records, %0d copies, %0d gaps, pending up to %0d",
