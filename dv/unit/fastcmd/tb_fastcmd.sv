@@ -17,6 +17,10 @@ module tb_fastcmd;
   localparam int LOCK_BOUND = 4;
   localparam int WATCHDOG = 200000;
   localparam int RANDOM_RUNS = 12;
+
+  // Bx cycles from the end of a bx reset until the crossing FIFO's write side
+  // opens, as seen with the decoder and the FIFO of oq_top in the simulator
+  localparam int FIFO_OPEN_CYCLES = 6;
   localparam int RANDOM_LENGTH = 2500;
   localparam int MAX_CROSSINGS = 4096;
   localparam int PER_SYNC_EDGES = 3;
@@ -912,6 +916,42 @@ module tb_fastcmd;
   endtask
 
   // ---------------------------------------------------------------------------
+  // Directed: commands right after a bx reset
+  // ---------------------------------------------------------------------------
+
+  // A command that acts must reach the periphery with its record, or be
+  // counted as dropped, also while the FIFO finishes its reset handshake
+  int commands_acted;
+  int commands_lost;
+
+  always @(posedge clk) begin
+    if (rst_n && xing_valid === 1'b1 && (xing.trigger || xing.bcr || xing.ecr)) begin
+      commands_acted++;
+      if (xing_ready !== 1'b1 && dropped_inc !== 1'b1) begin
+        commands_lost++;
+        fail($sformatf("command of crossing %0d neither written nor counted as dropped",
+                       xing.crossing));
+      end
+    end
+  end
+
+  task automatic commands_after_reset();
+    logic [3:0] commands[3] = '{CMD_TRIGGER, CMD_BCR, CMD_ECR};
+    for (int count = 1; count <= 4; count++) begin
+      foreach (commands[i]) begin
+        lock_count   = 8'(count);
+        unlock_count = 8'd4;
+        stream_clear(count + i);
+        repeat (count) push_symbol(CMD_SYNC);
+        push_symbol(commands[i]);
+        push_idles(12);
+        apply_reset(2, 0, FIFO_OPEN_CYCLES);
+        drive_stream(4);
+      end
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Directed: periphery reset alone
   // ---------------------------------------------------------------------------
 
@@ -1054,6 +1094,14 @@ module tb_fastcmd;
     model_reset();
     repeat (PER_SYNC_EDGES + 1) @(negedge clk);
     per_rst_n = 1'b1;
+
+    if ($test$plusargs("reset_commands")) begin
+      commands_after_reset();
+      $display("commands after a bx reset %0d, lost %0d", commands_acted, commands_lost);
+      if (commands_acted == 0) fail("no command acted after a bx reset");
+      $display(errors == 0 ? "TEST PASSED" : $sformatf("TEST FAILED: %0d mismatches", errors));
+      $finish;
+    end
 
     isolated_commands();
     labels_and_events();

@@ -3,3 +3,12 @@ fastcmd_FILES := rtl/pkg/pkg.f rtl/common/common.f rtl/control/control.f dv/unit
 fastcmd_TOP   := tb_fastcmd
 fastcmd_SEEDS := 1 2 3
 fastcmd_DUT   := oq_fastcmd
+
+# Commands in the first crossings after a bx reset, with ready held low for
+# the time the crossing FIFO takes to open
+TESTS += fastcmd_reset_commands
+fastcmd_reset_commands_FILES := $(fastcmd_FILES)
+fastcmd_reset_commands_TOP   := tb_fastcmd
+fastcmd_reset_commands_SEEDS := 1
+fastcmd_reset_commands_DUT   := oq_fastcmd
+fastcmd_reset_commands_ARGS  := +reset_commands
