@@ -95,7 +95,7 @@ Missed targets
   were not run again.
 - The matcher with a loss queue of 2,048 entries, as in the window-64 build,
   meets 384 MHz in the layout estimate of ``make synth-unit`` with only
-  0.4 ps to spare (+258 ps in its own timing), on a path from the event
+  3 ps to spare (+184 ps in its own timing), on a path from the event
   reader's state to the truncation count. Before the change for review
   case 32 the same path had 40 ps to spare. The 32 x 64 layout build has a
   sort window of 64, so it holds the queue too. Its synthesis on this tree
