@@ -118,6 +118,19 @@ package oq_lane_pkg;
     endfunction
   endclass
 
+  // A key in the lane order: a crossing or an event, or the released crossing
+  // of an idle block with the released valid bit set. A start key is the
+  // first after the lane locked or after its restart mark.
+  class oq_rx_key;
+    int     lane;
+    int     epoch;
+    int     label;
+    bit     idle;
+    bit     is_event;
+    bit     start;
+    longint bit_time;
+  endclass
+
   // ---------------------------------------------------------------------------
   // Lane receiver
   // ---------------------------------------------------------------------------
@@ -164,6 +177,10 @@ package oq_lane_pkg;
 
     oq_rx_crossing done[$];
 
+    // Keys in the lane order, each idle key once
+    oq_rx_key keys[$];
+    bit       key_start;
+
     // Counters
     longint blocks;
     longint idle_blocks;
@@ -185,6 +202,7 @@ package oq_lane_pkg;
       released_label = 0;
       restarts       = 0;
       at_restart     = 1'b0;
+      key_start      = 1'b1;
       unlock();
     endfunction
 
@@ -246,7 +264,8 @@ package oq_lane_pkg;
       valid     = recent[0] ^ recent[1];
       hunt_good[candidate] = valid ? hunt_good[candidate] + 1 : 0;
       if (hunt_good[candidate] >= RX_LOCK_GOOD) begin
-        locked = 1'b1;
+        locked    = 1'b1;
+        key_start = 1'b1;
         block  = '0;
         block[0] = recent[1];
         block[1] = recent[0];
@@ -329,6 +348,7 @@ package oq_lane_pkg;
           if (nibble[0][3] != 1'b0) format_error("restart idle block with the released valid bit");
           if (!at_restart) restarts++;
           at_restart = 1'b1;
+          key_start  = 1'b1;
         end else begin
           at_restart = 1'b0;
         end
@@ -340,6 +360,11 @@ package oq_lane_pkg;
         released_fresh = (released_valid != 0);
         released_epoch = int'(nibble[0][1:0]);
         released_label = (nibble[1] << 12) | (nibble[2] << 8) | (nibble[3] << 4) | nibble[4];
+        if (released_valid != 0 &&
+            (key_start || keys.size() == 0 || keys[$].epoch != released_epoch ||
+             keys[$].label != released_label)) begin
+          log_key(released_epoch, released_label, 1'b1, 1'b0);
+        end
         return;
       end
 
@@ -532,10 +557,25 @@ package oq_lane_pkg;
                  released_epoch, released_label);
         end
       end
+      if (!current.late && !current.gap) log_key(current.epoch, current.label, 1'b0, current.is_event);
       current.restarts = restarts;
       at_restart       = 1'b0;
       crossings++;
       done.push_back(current);
+    endfunction
+
+    function void log_key(int epoch, int label, bit idle, bit is_event);
+      oq_rx_key key;
+      key          = new();
+      key.lane     = lane;
+      key.epoch    = epoch;
+      key.label    = label;
+      key.idle     = idle;
+      key.is_event = is_event;
+      key.start    = key_start;
+      key.bit_time = bit_count;
+      keys.push_back(key);
+      key_start = 1'b0;
     endfunction
 
     function void format_error(string message);
