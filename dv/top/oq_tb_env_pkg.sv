@@ -311,6 +311,7 @@ package oq_tb_env_pkg;
     int internal;
     int label;
     int epoch;
+    int epoch_count;
     int periphery_generation;
     int time_base;
   endclass
@@ -365,6 +366,8 @@ package oq_tb_env_pkg;
     int              next_internal;
     int              label;
     int              epoch;
+    // every epoch step since the start, so equal to epoch modulo 4
+    int              epoch_count;
     bit              label_valid;
     int              bcr_value;
     int              periphery_generation;
@@ -409,6 +412,7 @@ package oq_tb_env_pkg;
       next_internal        = 0;
       label                = 0;
       epoch                = 0;
+      epoch_count          = 0;
       label_valid          = 0;
       bcr_value            = 0;
       periphery_generation = 0;
@@ -581,8 +585,10 @@ package oq_tb_env_pkg;
       if (command == CMD_BCR) begin
         label = bcr_value % LABEL_MOD;
         epoch = (epoch + 1) % EPOCH_MOD;
+        epoch_count++;
       end else if (command == CMD_ECR) begin
         epoch = (epoch + 1) % EPOCH_MOD;
+        epoch_count++;
         event_counter = 0;
       end else if (command == CMD_TRIGGER) begin
         trigger_crossings.push_back(next_crossing);
@@ -595,6 +601,7 @@ package oq_tb_env_pkg;
       entry.internal             = next_internal;
       entry.label                = label;
       entry.epoch                = epoch;
+      entry.epoch_count          = epoch_count;
       entry.periphery_generation = periphery_generation;
       entry.time_base            = time_base;
       info[next_crossing]        = entry;
@@ -622,7 +629,10 @@ package oq_tb_env_pkg;
       high_since.delete();
       sp_groups.delete();
       masked.delete();
-      if (periphery_timed) epoch = (epoch + 1) % EPOCH_MOD;
+      if (periphery_timed) begin
+        epoch = (epoch + 1) % EPOCH_MOD;
+        epoch_count++;
+      end
       bx_reset_crossing = next_crossing;
       time_base++;
       next_internal = 0;
@@ -643,6 +653,7 @@ package oq_tb_env_pkg;
       end
       periphery_generation++;
       periphery_timed          = 0;
+      epoch_count             += (EPOCH_MOD - epoch) % EPOCH_MOD;
       epoch                    = 0;
       periphery_reset_crossing = next_crossing;
     endfunction
@@ -738,6 +749,32 @@ package oq_tb_env_pkg;
     int      gap_named_column[$];
     int      gap_named_lane[$];
 
+    // With check_epochs set, every key a lane sends is compared with the
+    // model's epoch count: keys in a row on one lane fewer than four steps
+    // apart, a lane that starts from one step behind the newest key of the
+    // other lanes to two ahead, and the epoch the lane merge counted for every
+    // crossing equal to the crossing's own, up to a multiple of four fixed at
+    // the first crossing of each merge generation
+    bit      check_epochs;
+    int      keys_taken[int];
+    bit      key_known[int];
+    int      key_count[int];
+    int      key_crossing[int];
+    bit      key_was_idle[int];
+    longint  keys_checked;
+    longint  key_steps_seen[int];
+    int      largest_key_step;
+    longint  starts_checked;
+    longint  starts_alone;
+    int      start_lowest;
+    int      start_highest;
+    bit      count_offset_known[int];
+    int      count_offset[int];
+    longint  counts_checked;
+    longint  counts_wrong;
+    int      largest_lag;
+    int      received_at[int];
+
     function new(oq_tb_config cfg, oq_ref_model model);
       this.cfg          = cfg;
       this.model        = model;
@@ -753,6 +790,16 @@ package oq_tb_env_pkg;
       uncovered_hits      = 0;
       uncovered_packets   = 0;
       strict_gaps         = 0;
+      check_epochs        = 0;
+      keys_checked        = 0;
+      largest_key_step    = 0;
+      starts_checked      = 0;
+      starts_alone        = 0;
+      start_lowest        = 0;
+      start_highest       = 0;
+      counts_checked      = 0;
+      counts_wrong        = 0;
+      largest_lag         = 0;
     endfunction
 
     function void fail(string message);
@@ -828,6 +875,10 @@ package oq_tb_env_pkg;
                          rx.label, lane_last[rx.lane]));
         end
         lane_last[rx.lane] = crossing;
+        received_at[crossing] = model.next_crossing;
+        if (model.next_crossing - crossing - cfg.sort_window > largest_lag) begin
+          largest_lag = model.next_crossing - crossing - cfg.sort_window;
+        end
         if (seen_crossing.exists(crossing)) begin
           fail($sformatf("crossing %0d (label %0d) sent on lane %0d and again on lane %0d", crossing,
                          rx.label, seen_crossing[crossing], rx.lane));
@@ -929,6 +980,119 @@ package oq_tb_env_pkg;
         fail($sformatf("lane merge: crossing %0d after crossing %0d", crossing, merged_last));
       end
       merged_last = crossing;
+      if (check_epochs) check_counted(rx, crossing);
+    endfunction
+
+    // -------------------------------------------------------------------------
+    // Epoch counts on the lanes
+    // -------------------------------------------------------------------------
+
+    function void check_counted(oq_rx_crossing rx, int crossing);
+      int offset;
+      offset = model.info[crossing].epoch_count - rx.epoch_steps;
+      counts_checked++;
+      if (!count_offset_known.exists(rx.generation)) begin
+        count_offset_known[rx.generation] = 1;
+        count_offset[rx.generation]       = offset;
+        if (offset % EPOCH_MOD != 0) begin
+          fail($sformatf("lane merge: first crossing %0d of generation %0d counted at epoch step %0d, epoch %0d",
+                         crossing, rx.generation, rx.epoch_steps, model.info[crossing].epoch));
+        end
+        return;
+      end
+      if (offset != count_offset[rx.generation]) begin
+        counts_wrong++;
+        fail($sformatf("lane %0d: crossing %0d (epoch %0d label %0d) counted at epoch %0d by the lane merge, its epoch count is %0d",
+                       rx.lane, crossing, rx.epoch, rx.label, rx.epoch_steps + count_offset[rx.generation],
+                       model.info[crossing].epoch_count));
+      end
+    endfunction
+
+    // New keys of every lane, oldest first across the lanes, so that a lane
+    // that starts is compared with the keys the others had sent by then
+    function void take_keys(oq_lane_rx rx[]);
+      int     lane;
+      longint oldest;
+      forever begin
+        lane = -1;
+        foreach (rx[l]) begin
+          if (!keys_taken.exists(l)) keys_taken[l] = 0;
+          if (keys_taken[l] >= rx[l].keys.size()) continue;
+          if (lane < 0 || rx[l].keys[keys_taken[l]].bit_time < oldest) begin
+            lane   = l;
+            oldest = rx[l].keys[keys_taken[l]].bit_time;
+          end
+        end
+        if (lane < 0) return;
+        take_key(rx, rx[lane].keys[keys_taken[lane]]);
+        keys_taken[lane]++;
+      end
+    endfunction
+
+    function void take_key(oq_lane_rx rx[], oq_rx_key key);
+      int    crossing;
+      int    count;
+      int    step;
+      int    newest;
+      bit    found;
+      string what;
+      what     = key.idle ? "idle key of crossing" : key.is_event ? "event of crossing" : "crossing";
+      crossing = model.crossing_of(key.epoch, key.label, 0);
+      if (crossing == NO_CROSSING) begin
+        fail($sformatf("lane %0d: %s epoch %0d label %0d names no crossing", key.lane,
+                       key.idle ? "idle key" : key.is_event ? "event" : "crossing", key.epoch, key.label));
+        key_known[key.lane] = 0;
+        return;
+      end
+      count = model.info[crossing].epoch_count;
+      keys_checked++;
+
+      if (key.start || !key_known.exists(key.lane) || !key_known[key.lane]) begin
+        found  = 0;
+        newest = 0;
+        foreach (rx[l]) begin
+          if (l == key.lane || !rx[l].locked) continue;
+          if (!key_known.exists(l) || !key_known[l]) continue;
+          if (!found || key_count[l] > newest) newest = key_count[l];
+          found = 1;
+        end
+        if (!found) begin
+          starts_alone++;
+        end else begin
+          starts_checked++;
+          if (count - newest < start_lowest) start_lowest = count - newest;
+          if (count - newest > start_highest) start_highest = count - newest;
+          if (count - newest < -1 || count - newest > 2) begin
+            fail($sformatf("lane %0d: starts with the %s %0d, %0d epoch steps from the newest key of the other lanes",
+                           key.lane, what, crossing, count - newest));
+          end
+        end
+      end else begin
+        step = count - key_count[key.lane];
+        key_steps_seen[step] = key_steps_seen.exists(step) ? key_steps_seen[step] + 1 : 1;
+        if (step > largest_key_step) largest_key_step = step;
+        if (step >= EPOCH_MOD) begin
+          fail($sformatf("lane %0d: %s %0d (epoch %0d label %0d) is %0d epoch steps after the %s %0d before it on the lane",
+                         key.lane, what, crossing, key.epoch, key.label, step,
+                         key_was_idle[key.lane] ? "idle key of crossing" : "key of crossing", key_crossing[key.lane]));
+        end
+      end
+      key_known[key.lane]    = 1;
+      key_count[key.lane]    = count;
+      key_crossing[key.lane] = crossing;
+      key_was_idle[key.lane] = key.idle;
+    endfunction
+
+    function void report_epochs(string what);
+      string line;
+      line = "";
+      foreach (key_steps_seen[step]) line = {line, $sformatf(" %0d:%0d", step, key_steps_seen[step])};
+      $display("%s: %0d lane keys checked, epoch steps between keys in a row (steps:keys)%s", what,
+               keys_checked, line);
+      $display("%s: %0d lane starts checked, from %0d to %0d epoch steps off the newest key of the other lanes, %0d with no other lane",
+               what, starts_checked, start_lowest, start_highest, starts_alone);
+      $display("%s: %0d crossings with the epoch counted by the lane merge checked, %0d wrong; largest lag %0d crossings past a sort window",
+               what, counts_checked, counts_wrong, largest_lag);
     endfunction
 
     // -------------------------------------------------------------------------

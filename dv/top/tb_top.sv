@@ -240,6 +240,7 @@ module tb_top;
     if (env_ready) begin
       merge.add(rx);
       while (merge.merged.size() > 0) scoreboard.take_merged(merge.merged.pop_front());
+      if (scoreboard.check_epochs) scoreboard.take_keys(rx);
     end
   end
 
@@ -275,6 +276,11 @@ module tb_top;
           rx_taken[l]++;
         end
       end
+
+      // The merge takes every idle key, so it counts the epoch over each
+      // step the lane sent. Taken at bx edges alone, it would see only the
+      // last of the idle keys between two edges.
+      merge.add(rx);
       per_reset_edges = per_rst_n ? 0 : per_reset_edges + 1;
     end
   end
@@ -531,6 +537,10 @@ module tb_top;
       stop_tracks();
       merge.flush(rx);
       while (merge.merged.size() > 0) scoreboard.take_merged(merge.merged.pop_front());
+      if (scoreboard.check_epochs) begin
+        scoreboard.take_keys(rx);
+        scoreboard.report_epochs("lane epochs");
+      end
       due = due_crossing();
       scoreboard.account_losses(due, missing_total, missing_at_risk, not_due);
 
