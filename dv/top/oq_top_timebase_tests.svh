@@ -1347,6 +1347,216 @@ task automatic tb_bx_then_per_reset(string what);
 endtask
 
 // =============================================================================
+// Epoch steps on the lanes
+// =============================================================================
+
+// ECRs as close as the interface allows: at most three epoch steps in any
+// sort window
+localparam int TB_ECR_EVERY = TEST_WINDOW / 3 + 1;
+
+// Light traffic before a hold, and quiet crossings between stimulus phases
+// long enough for every group of the first to have left its super-pixel
+localparam int TB_WARM_UP   = TEST_WINDOW + 200;
+localparam int TB_PHASE_GAP = TOT_MAX + TB_GROUP_SPACE + 4;
+
+bit tb_ecr_running;
+int tb_ecrs_sent;
+int tb_ecr_first;
+
+task automatic tb_ecr_loop();
+  while (tb_ecr_running) begin
+    fastcmd.send(FC_ECR);
+    tb_ecrs_sent++;
+    wait_bx(TB_ECR_EVERY);
+  end
+endtask
+
+// Starts the ECRs and returns the internal crossing at which the first acts
+task automatic tb_ecrs_start(output int first_act);
+  tb_ecr_first   = test_acted.size();
+  tb_ecrs_sent   = 0;
+  tb_ecr_running = 1;
+  fork
+    tb_ecr_loop();
+  join_none
+  first_act = -1;
+  for (int waited = 0; waited < 64 && first_act < 0; waited++) begin
+    wait_bx(1);
+    for (int i = tb_ecr_first; i < test_acted.size(); i++) begin
+      if (test_acted[i] == int'(FC_ECR)) first_act = test_acted_at[i];
+    end
+  end
+  if (first_act < 0) test_fail("the first ECR did not act in the decoder model");
+endtask
+
+// Stops the ECRs and checks that each acted, and that no four of them fell
+// within one sort window
+task automatic tb_ecrs_stop(string what);
+  int acted[$];
+  tb_ecr_running = 0;
+  wait_bx(TB_ECR_EVERY + 8);
+  for (int i = tb_ecr_first; i < test_acted.size(); i++) begin
+    if (test_acted[i] == int'(FC_ECR)) acted.push_back(test_acted_at[i]);
+  end
+  $display("%s: %0d ECRs sent %0d crossings apart, %0d acted", what, tb_ecrs_sent, TB_ECR_EVERY, acted.size());
+  if (acted.size() != tb_ecrs_sent)
+    test_fail($sformatf("%s: %0d ECRs acted in the decoder model, %0d sent", what, acted.size(), tb_ecrs_sent));
+  for (int i = 1; i < acted.size(); i++) begin
+    if (acted[i] - acted[i-1] != TB_ECR_EVERY)
+      test_fail($sformatf("%s: ECRs acted at crossings %0d and %0d, sent %0d apart", what, acted[i-1], acted[i],
+                          TB_ECR_EVERY));
+  end
+  for (int i = 3; i < acted.size(); i++) begin
+    if (acted[i] - acted[i-3] < TEST_WINDOW)
+      test_fail($sformatf("stimulus: four ECRs within %0d crossings, a sort window is %0d", acted[i] - acted[i-3],
+                          TEST_WINDOW));
+  end
+endtask
+
+// A hold on one lane stalls the sorter stream until the released-through
+// crossing is about a sort window behind now. The hold ends one crossing
+// before an ECR, and a single group follows one crossing after the fourth
+// ECR from there, so the lane must put a key between the last crossing of
+// the hold and the single group, four epoch steps apart. More single groups
+// follow, whose epoch a slipped count would also get wrong. The balance is
+// exact, since the stimulus has no reset.
+task automatic tb_lane_epoch_stall(string what);
+  longint keys[$];
+  longint key;
+  int     lanes;
+  int     hold;
+  int     singles;
+  int     single_every;
+  int     ecr_act;
+  int     first;
+  int     hold_last;
+  int     single_first;
+  int     last;
+  int     station;
+  int     single_global;
+  int     previous;
+  int     steps;
+  int     lag;
+  lanes        = 1;
+  hold         = 400;
+  singles      = 12;
+  single_every = TB_ECR_EVERY / 3;
+  void'($value$plusargs("STALL_LANES=%d", lanes));
+  void'($value$plusargs("STALL_HOLD=%d", hold));
+  test_start();
+  scoreboard.check_epochs = 1;
+  test_write(TEST_ADDR_LANES, 16'(lanes));
+  tb_ecrs_start(ecr_act);
+
+  first        = model.next_internal + 8;
+  hold_last    = first + TB_WARM_UP + TB_PHASE_GAP + hold;
+  hold_last    = ecr_act + ((hold_last - ecr_act) / TB_ECR_EVERY + 1) * TB_ECR_EVERY - 1;
+  single_first = hold_last + 3 * TB_ECR_EVERY + 1;
+  last         = single_first + (singles - 1) * single_every;
+  $display("%s: %0d lanes, hold of %0d crossings up to %0d (%.2f crossings of one lane each), single groups from %0d, %0d apart",
+           what, lanes, hold, hold_last, tb_hold_rate(), single_first, single_every);
+
+  tb_light(first, TB_WARM_UP, keys);
+  for (int k = hold_last - hold + 1; k <= hold_last; k++) begin
+    for (int column = 0; column < TEST_SP_COLUMNS; column++) begin
+      station = tb_hold_station(k, column);
+      if (station >= 0) tb_group(column, station, k, MTX_PIXEL_BITS, 1, TB_HOLD_TOT, key);
+    end
+  end
+  for (int i = 0; i < singles; i++) begin
+    tb_group(i % TEST_SP_COLUMNS, (i / TEST_SP_COLUMNS) % TEST_STATIONS, single_first + i * single_every,
+             tb_few_pixels(), 1, TB_HOLD_TOT, key);
+  end
+  single_global = tb_global(single_first);
+  wait_bx(last + TB_SETTLE - model.next_internal);
+  tb_ecrs_stop(what);
+  test_finish(what);
+  test_balance(what, 0, 1);
+
+  // The stall must have held the last crossing of the hold that was sent
+  // back across at least two ECRs, four epoch steps before the first single
+  // group
+  previous = single_global - 1;
+  while (previous > 0 && !scoreboard.seen_crossing.exists(previous)) previous--;
+  if (!scoreboard.seen_crossing.exists(single_global) || !scoreboard.seen_crossing.exists(previous)) begin
+    test_fail("stimulus: the first single group or the hold was not sent");
+    return;
+  end
+  steps = model.info[single_global].epoch_count - model.info[previous].epoch_count;
+  lag   = scoreboard.received_at[previous] - previous - TEST_WINDOW;
+  $display("%s: crossing %0d, the last of the hold sent, left lane %0d %0d crossings past a sort window; single group %0d, %0d epoch steps later",
+           what, previous, scoreboard.seen_crossing[previous], lag, single_global, steps);
+  if (steps != EPOCH_MOD)
+    test_fail($sformatf("stimulus: %0d epoch steps from the last crossing of the hold sent to the single group, %0d intended",
+                        steps, EPOCH_MOD));
+  if (lag < 2 * TB_ECR_EVERY)
+    test_fail($sformatf("stimulus: the last crossing of the hold sent left %0d crossings past a sort window, fewer than two ECRs apart (%0d)",
+                        lag, 2 * TB_ECR_EVERY));
+endtask
+
+// Lane counts changed under light traffic with ECRs as close as allowed,
+// then the other lanes enabled while one lane still carries a hold that put
+// the sorter stream about a sort window behind. A lane that starts is
+// compared with the newest key of the other lanes, and the merge must count
+// every crossing to its own epoch.
+task automatic tb_lane_epoch_start(string what);
+  longint keys[$];
+  longint key;
+  int     counts[5];
+  int     ecr_act;
+  int     hold_first;
+  int     hold_last;
+  int     station;
+  int     write_start;
+  int     write_time;
+  int     starts_before;
+  counts = '{1, 2, 4, 1, 3};
+  test_start();
+  scoreboard.check_epochs = 1;
+  tb_ecrs_start(ecr_act);
+  start_random_tracks(0.08);
+  wait_bx(200);
+  foreach (counts[i]) begin
+    if (counts[i] > TEST_LANES) continue;
+    test_write(TEST_ADDR_LANES, 16'(counts[i]));
+    wait_bx(TEST_WINDOW + 300 + 37 * i);
+  end
+  stop_tracks();
+  wait_bx(TEST_DRAIN);
+
+  // Hold on one lane, the others enabled once the crossings of its end have
+  // waited about a sort window. The write of LANES takes effect as it ends.
+  write_start = model.next_crossing;
+  test_write(TEST_ADDR_LANES, 16'd1);
+  write_time = model.next_crossing - write_start;
+  hold_first = model.next_internal + TB_PHASE_GAP + write_time;
+  hold_last  = hold_first + 400 - 1;
+  for (int k = hold_first; k <= hold_last; k++) begin
+    for (int column = 0; column < TEST_SP_COLUMNS; column++) begin
+      station = tb_hold_station(k, column);
+      if (station >= 0) tb_group(column, station, k, MTX_PIXEL_BITS, 1, TB_HOLD_TOT, key);
+    end
+  end
+  tb_light(hold_last + TB_PHASE_GAP, TEST_WINDOW, keys);
+  wait_bx(hold_last + TEST_WINDOW + TEST_WINDOW / 2 - write_time - model.next_internal);
+  starts_before = scoreboard.starts_checked;
+  write_start   = model.next_crossing;
+  test_write(TEST_ADDR_LANES, 16'(TEST_LANES));
+  $display("%s: all lanes enabled by a write from crossing %0d to %0d, the hold ended at crossing %0d", what,
+           write_start, model.next_crossing, tb_global(hold_last));
+  wait_bx(hold_last + 2 * TB_PHASE_GAP + TEST_WINDOW - model.next_internal + 200);
+
+  tb_ecrs_stop(what);
+  test_finish(what);
+  if (scoreboard.starts_checked == 0)
+    test_fail($sformatf("%s: no lane started beside another lane with a key", what));
+  if (scoreboard.starts_checked - starts_before < TEST_LANES - 1)
+    test_fail($sformatf("%s: %0d lanes started after the hold, %0d enabled", what,
+                        scoreboard.starts_checked - starts_before, TEST_LANES - 1));
+  test_balance(what, 0, 1);
+endtask
+
+// =============================================================================
 // Dispatch
 // =============================================================================
 
@@ -1368,6 +1578,14 @@ class timebase_tests;
 
   static task automatic bx_reset_eoc_held(string what);
     tb_bx_reset_eoc_held(what);
+  endtask
+
+  static task automatic lane_epoch_stall(string what);
+    tb_lane_epoch_stall(what);
+  endtask
+
+  static task automatic lane_epoch_start(string what);
+    tb_lane_epoch_start(what);
   endtask
 
   static task automatic per_reset_labels(string what);
@@ -1399,6 +1617,8 @@ task automatic run_timebase_test(input string name, output bit known);
     "framer_loss_counted":  timebase_tests::framer_loss_counted(FC_ECR, "framer_loss_counted");
     "framer_loss_bcr":      timebase_tests::framer_loss_counted(FC_BCR, "framer_loss_bcr");
     "bx_reset_eoc_held":    timebase_tests::bx_reset_eoc_held("bx_reset_eoc_held");
+    "lane_epoch_stall":     timebase_tests::lane_epoch_stall("lane_epoch_stall");
+    "lane_epoch_start":     timebase_tests::lane_epoch_start("lane_epoch_start");
     "per_reset_labels":     timebase_tests::per_reset_labels("per_reset_labels");
     "bx_then_per_reset":    timebase_tests::bx_then_per_reset("bx_then_per_reset");
     default:                known = 0;

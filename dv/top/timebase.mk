@@ -12,7 +12,9 @@ TIMEBASE_TESTS := \
   framer_loss_bcr:120000 \
   bx_reset_eoc_held:100000 \
   per_reset_labels:200000 \
-  bx_then_per_reset:200000
+  bx_then_per_reset:200000 \
+  lane_epoch_stall:100000 \
+  lane_epoch_start:100000
 
 define top_timebase_test
 TESTS += top_$(1)
