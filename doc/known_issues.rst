@@ -7,9 +7,23 @@ Known issues
 Failing tests
 =============
 
-No test of ``make test`` fails. A failing test stays in the suite and is
-listed here, and ``make test`` reports it as a known issue without failing
-on it.
+A failing test stays in the suite and is listed here, and ``make test``
+reports it as a known issue without failing on it.
+
+- ``top_lane_epoch_stall`` fails on seeds 1 to 3, in the simulator and in
+  Verilator. A hold on one lane makes the sorter stream fall about a sort
+  window behind (498 to 504 crossings past the sort window at the last
+  crossing of the hold that was sent), while ECRs act every 171 crossings,
+  as close as the interface allows. The hold ends one crossing before an
+  ECR, and a single group follows 514 crossings later, four epoch steps on.
+  The lane sends the last crossing of the hold (crossing 3116 or 3119) and
+  then the single group (crossing 3633) with no key between them, four
+  epoch steps apart, where fewer than four are expected. The lane merge
+  then counts crossing 3633 and the 11 single groups after it four epoch
+  steps short. Every hit is delivered or counted, and the other checks
+  pass. Verilator stops at the first error, the count of crossing 3633. The
+  framer does not bound the epoch steps between keys in a row on one lane
+  after a stall, as the interface admits.
 
 
 
@@ -257,13 +271,11 @@ Weaknesses found by reasoning
 - A gap record whose first loss is newer than the periphery's latest
   crossing record would be dropped and counted by the framer. It was not seen
   in the tests.
-- After a stall of the sorter stream that drops no crossing, the framer does
-  not bound the epoch steps between two keys in a row on one lane, as the
-  interface states, and a receiver's count on that lane slips if they are
-  four or more steps apart. This was found by reasoning. Every framer unit
-  test checks the bound against the crossings sent. The largest step seen
-  is 3, on one lane of ``framer_restart_drop_close`` (seeds 1 to 10), and 2
-  in ``framer_restart_drop`` (seeds 1 to 10).
+- Every framer unit test checks the bound of four epoch steps between keys
+  in a row on one lane against the crossings sent. The largest step seen is
+  3, on one lane of ``framer_restart_drop_close`` (seeds 1 to 10), and 2 in
+  ``framer_restart_drop`` (seeds 1 to 10). At the top level the bound fails
+  after a stall (``top_lane_epoch_stall``, under failing tests).
 - Two paths of the framer's restart are not reached by a test. One opens a
   restart with a release that cannot be labelled ahead of a crossing start
   in the same stage, and needs a crossing that was labelled at its start,
@@ -374,8 +386,14 @@ Weaknesses found by reasoning
 - The testbench's lane merge starts a lane that starts, locks again or turns
   from events back to crossings from the newest key of the merge, taking it
   to lie between one epoch step behind and two ahead, as the interface
-  states. No test checks that the framer keeps to that range. The framer
-  testbench matches the key of an IDLE block to the newest release with that
-  key, so a key that repeated within the few releases still in the framer
-  would be matched to the wrong one. That needs four epoch steps within those
-  releases.
+  states. ``top_lane_epoch_start`` checks that range against the model's
+  epoch count for each lane that starts after power-up or a change of
+  ``LANES``, with ECRs every 171 crossings. Three lanes start 767 crossings
+  after the end of a hold on one lane that put the sorter stream up to 454
+  crossings behind. On seeds 1 to 3 its 11 lane starts lay 0 steps from the
+  newest key of the other lanes, so the ends of the range were not reached. No test checks the range for a lane that turns
+  from events back to crossings, or that restarts its merge of crossings
+  after ``MODE`` returns to 0. The framer testbench matches the key of an
+  IDLE block to the newest release with that key, so a key that repeated
+  within the few releases still in the framer would be matched to the wrong
+  one. That needs four epoch steps within those releases.
