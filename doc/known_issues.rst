@@ -7,9 +7,50 @@ Known issues
 Failing tests
 =============
 
-No test of ``make test`` fails. A failing test stays in the suite and is
-listed here, and ``make test`` reports it as a known issue without failing
-on it.
+A failing test stays in the suite and is listed here, and ``make test``
+reports it as a known issue without failing on it.
+
+- ``framer_lane_retrain:2`` The lane receiver reports format errors (data
+  blocks outside a crossing, unknown block types) and one lock loss on
+  lane 1 after the testbench disables that lane for one cycle at a crossing
+  boundary during its training. On the tree before the framer's input stage
+  the suite's seeds 1 to 3 passed, but a sweep of seeds 1 to 40 failed on
+  seeds 4, 15 and 28 in the same way, so the one-cycle shift of the framer's
+  pipeline moved a fault that was already there. Whether the lane or the
+  testbench's receiver is at fault is not yet known.
+
+- ``fastcmd_reset_commands:1`` fails. After a bx reset the write side of the
+  crossing FIFO opens only at the end of its reset handshake, while the
+  decoder can lock and act on a TRIGGER, BCR or ECR before then. The crossing
+  record of that command is dropped at the closed FIFO, and nothing counts it.
+  A lost trigger is counted in ``FAST_TRIGGERS`` but gives no event and no
+  refused count, and a lost BCR or ECR gives no epoch step, so a receiver
+  orders the crossings around it wrongly. In a simulation of the decoder with
+  the FIFO of ``oq_top`` (bx clock 40 MHz, periphery clock 384 MHz) the FIFO
+  took records from the seventh bx cycle after the end of a bx reset, and a
+  TRIGGER sent right after ``LOCK_COUNT`` SYNC symbols was lost for
+  ``LOCK_COUNT`` of 1, 2 and 3. It arrived for 8, and for 4 (the reset value)
+  with no cycle to spare. The test holds the decoder's ready low for 6 bx
+  cycles after each bx reset and sends each command after 1 to 4 SYNC symbols
+  at alignment offsets of 1 to 6. It loses 6 of 12 commands, those after 1 and
+  2 SYNCs. A fix needs an earlier open of the FIFO or a decoder that waits for
+  it, which changes the locking time that the interface gives, so it is left
+  open.
+
+- ``top_lane_epoch_stall`` fails on seeds 1 to 3, in the simulator and in
+  Verilator. A hold on one lane makes the sorter stream fall about a sort
+  window behind (498 to 504 crossings past the sort window at the last
+  crossing of the hold that was sent), while ECRs act every 171 crossings,
+  as close as the interface allows. The hold ends one crossing before an
+  ECR, and a single group follows 514 crossings later, four epoch steps on.
+  The lane sends the last crossing of the hold (crossing 3116 or 3119) and
+  then the single group (crossing 3633) with no key between them, four
+  epoch steps apart, where fewer than four are expected. The lane merge
+  then counts crossing 3633 and the 11 single groups after it four epoch
+  steps short. Every hit is delivered or counted, and the other checks
+  pass. Verilator stops at the first error, the count of crossing 3633. The
+  framer does not bound the epoch steps between keys in a row on one lane
+  after a stall, as the interface admits.
 
 
 
@@ -30,18 +71,6 @@ Missed targets
   unit and 32 x 32 runs of ``make test`` in models of its own, as the clean
   runs of the mutants do, and the two ``slowctrl`` coverage models take
   about 1,700 s of CPU to build.
-- ``make synth-top`` fails on this tree. The default build's ``oq_top``
-  (1,125,178 cells) misses 384 MHz by 48.3 ps in the timing of synthesis
-  (total negative slack 952 ps), while its layout estimate meets it with
-  51 ps to spare and 40 MHz is met with 1,564.2 ps to spare. Every failing
-  path starts at the state register of the trigger queue
-  (``u_trigger.u_queue.u_state``) and ends at the release registers of the
-  framer's label queue (``release_recent_r``, ``release_passed_r``) or the
-  framer's ``s0_release_time_r``. The earlier run, before the framer's
-  restart marks and the voted time base of the periphery, met 384 MHz with
-  184.0 ps to spare. The framer alone met it with 378.6 ps
-  (``make synth-unit UNIT=oq_framer``), so the path through the matcher's
-  released-through crossing into the framer needs a register stage.
 - ``make coverage`` reaches 100.00 % of lines (2,493) and 99.86 % of
   branches (2,142 of 2,145) within ``make ci``, so it passes. The three
   branches not reached lie where ``oq_framer`` clears its second-stage
@@ -84,7 +113,7 @@ Missed targets
   were not run again.
 - The matcher with a loss queue of 2,048 entries, as in the window-64 build,
   meets 384 MHz in the layout estimate of ``make synth-unit`` with only
-  0.4 ps to spare (+258 ps in its own timing), on a path from the event
+  3 ps to spare (+184 ps in its own timing), on a path from the event
   reader's state to the truncation count. Before the change for review
   case 32 the same path had 40 ps to spare. The 32 x 64 layout build has a
   sort window of 64, so it holds the queue too. Its synthesis on this tree
@@ -371,8 +400,14 @@ Weaknesses found by reasoning
 - The testbench's lane merge starts a lane that starts, locks again or turns
   from events back to crossings from the newest key of the merge, taking it
   to lie between one epoch step behind and two ahead, as the interface
-  states. No test checks that the framer keeps to that range. The framer
-  testbench matches the key of an IDLE block to the newest release with that
-  key within three epoch steps of the lane's last key, as a receiver counts
-  it, or to the newest release with that key when there is none, and the
-  check of the bound then fails.
+  states. ``top_lane_epoch_start`` checks that range against the model's
+  epoch count for each lane that starts after power-up or a change of
+  ``LANES``, with ECRs every 171 crossings. Three lanes start 767 crossings
+  after the end of a hold on one lane that put the sorter stream up to 454
+  crossings behind. On seeds 1 to 3 its 11 lane starts lay 0 steps from the
+  newest key of the other lanes, so the ends of the range were not reached. No test checks the range for a lane that turns
+  from events back to crossings, or that restarts its merge of crossings
+  after ``MODE`` returns to 0. The framer testbench matches the key of an
+  IDLE block to the newest release with that key within three epoch steps
+  of the lane's last key, as a receiver counts it, or to the newest release
+  with that key when there is none, and the check of the bound then fails.

@@ -55,6 +55,25 @@ package oq_pkg;
   localparam int STORE_BANKS     = 4;
 
   // ---------------------------------------------------------------------------
+  // Extended Hamming codes
+  // ---------------------------------------------------------------------------
+
+  // Check bits of the Hamming code over data_w bits, overall parity not counted
+  function automatic int secded_check_w(int data_w);
+    int check_w;
+    check_w = 2;
+    while ((1 << check_w) < data_w + check_w + 1) begin
+      check_w++;
+    end
+    return check_w;
+  endfunction
+
+  // Codeword width: data, check bits and overall parity
+  function automatic int secded_code_w(int data_w);
+    return data_w + secded_check_w(data_w) + 1;
+  endfunction
+
+  // ---------------------------------------------------------------------------
   // Time
   // ---------------------------------------------------------------------------
 
@@ -104,6 +123,14 @@ package oq_pkg;
   } oq_record_t;
 
   localparam int RECORD_W = $bits(oq_record_t);
+
+  // Packet fields kept in the sorter store, whose slots hold the crossing
+  typedef struct packed {
+    logic [COL_W-1:0]     column;
+    logic [STATION_W-1:0] station;
+    logic [HITMAP_W-1:0]  hitmap;
+    logic [TOT_W-1:0]     tot;
+  } oq_payload_t;
 
   // Gap record fields sit in the ToT field
   localparam int GAP_PACKETS_LSB = 0;

@@ -56,7 +56,7 @@ module tb_framer;
   int    events_to;
   int    restart_at;
   // the last record of the large crossing waits for this crossing, and the
-  // crossing after it carries three packets
+  // crossing after it carries four packets
   int    hold_last_until;
   int    restart_step;
   int    old_after_release;
@@ -297,8 +297,11 @@ module tb_framer;
 
   // Inputs change on the falling edge, where o_ready already holds the value
   // that the next rising edge samples
+  // set for one record that must enter together with the release beside it
+  bit no_stall = 1'b0;
+
   task automatic send_record(oq_record_t record, bit start, bit finish, bit late);
-    while ($urandom_range(0, 99) < stall_percent) @(negedge clk);
+    while (!no_stall && $urandom_range(0, 99) < stall_percent) @(negedge clk);
     valid               = 1'b1;
     data                       = '0;
     data.kind                  = OUT_RECORD;
@@ -330,8 +333,10 @@ module tb_framer;
       if (crossing.sent == big_at && i == crossing.packets.size() - 1) begin
         while (now_index < hold_last_until) @(negedge clk);
       end
+      no_stall = (hold_last_until >= 0 && crossing.sent == big_at + 1 && i == 0);
       send_record(packet_record(crossing.packets[i], time_value, base_value), i == 0,
                   i == crossing.packets.size() - 1, 1'b0);
+      no_stall = 1'b0;
       sent_hits += crossing.packets[i].hits();
       sent_packets++;
     end
@@ -756,7 +761,7 @@ module tb_framer;
       count          = (n == big_at) ? big_packets
                      : (light_after >= 0 && n >= light_after) ? $urandom_range(0, 2)
                      : $urandom_range(0, 2 * mean_packets);
-      if (hold_last_until >= 0 && n == big_at + 1) count = 3;
+      if (hold_last_until >= 0 && n == big_at + 1) count = 4;
       for (int i = 0; i < count; i++) begin
         crossing.packets.push_back(random_packet((n == big_at) || ($urandom_range(0, 99) < full_percent)));
       end
