@@ -763,7 +763,10 @@ Lane states
 Lanes 0 to LANES-1 are enabled. A lane moves through the states off,
 training, active and draining. A lane that is enabled sends 128 IDLE blocks
 in training before it is given a crossing. A lane that is disabled is given no
-further crossing, sends what it holds, and then outputs zero.
+further crossing, sends what it holds, and then outputs zero. A lane that
+trains again, even after a single cycle off, can start at another block
+offset, so a receiver hunts for block lock again on each lane that it
+enables.
 
 Trigger-matched mode
 ====================

@@ -10,15 +10,6 @@ Failing tests
 A failing test stays in the suite and is listed here, and ``make test``
 reports it as a known issue without failing on it.
 
-- ``framer_lane_retrain:2`` The lane receiver reports format errors (data
-  blocks outside a crossing, unknown block types) and one lock loss on
-  lane 1 after the testbench disables that lane for one cycle at a crossing
-  boundary during its training. On the tree before the framer's input stage
-  the suite's seeds 1 to 3 passed, but a sweep of seeds 1 to 40 failed on
-  seeds 4, 15 and 28 in the same way, so the one-cycle shift of the framer's
-  pipeline moved a fault that was already there. Whether the lane or the
-  testbench's receiver is at fault is not yet known.
-
 - ``fastcmd_reset_commands:1`` fails. After a bx reset the write side of the
   crossing FIFO opens only at the end of its reset handshake, while the
   decoder can lock and act on a TRIGGER, BCR or ECR before then. The crossing
@@ -36,22 +27,6 @@ reports it as a known issue without failing on it.
   2 SYNCs. A fix needs an earlier open of the FIFO or a decoder that waits for
   it, which changes the locking time that the interface gives, so it is left
   open.
-
-- ``top_lane_epoch_stall`` fails on seeds 1 to 3, in the simulator and in
-  Verilator. A hold on one lane makes the sorter stream fall about a sort
-  window behind (498 to 504 crossings past the sort window at the last
-  crossing of the hold that was sent), while ECRs act every 171 crossings,
-  as close as the interface allows. The hold ends one crossing before an
-  ECR, and a single group follows 514 crossings later, four epoch steps on.
-  The lane sends the last crossing of the hold (crossing 3116 or 3119) and
-  then the single group (crossing 3633) with no key between them, four
-  epoch steps apart, where fewer than four are expected. The lane merge
-  then counts crossing 3633 and the 11 single groups after it four epoch
-  steps short. Every hit is delivered or counted, and the other checks
-  pass. Verilator stops at the first error, the count of crossing 3633. The
-  framer does not bound the epoch steps between keys in a row on one lane
-  after a stall, as the interface admits.
-
 
 
 Missed targets
@@ -75,8 +50,11 @@ Missed targets
   branches (2,142 of 2,145) within ``make ci``, so it passes. The three
   branches not reached lie where ``oq_framer`` clears its second-stage
   flags. Two of them, an item and a release that leave the stage alone, are
-  now reached by ``framer_restart_first`` on seeds 1 to 10, as counted by its
-  testbench. The third, a dropped crossing or event that leaves the stage
+  now reached by ``framer_restart_first`` on its seeds (3, 4 and 8) in both
+  simulators, as counted by its testbench. The lone item, like the restart
+  that waits for a block on every lane, needs a release to reach the packer
+  within a few cycles of the previous restart, which happened on 16 of
+  seeds 1 to 24 in the simulator and on 16 in Verilator. The third, a dropped crossing or event that leaves the stage
   while a labelled release in it waits, was reached by no test, and by
   reasoning needs a crossing start that the history cannot label with a
   release of the same or an earlier crossing that it can. ``make coverage``

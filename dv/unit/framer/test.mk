@@ -55,6 +55,7 @@ FRAMER_LANE_CASES := lanes_clamp:default lanes_clamp:lane1 lane_retrain:default 
 $(foreach case,$(FRAMER_LANE_CASES),$(eval $(call framer_case,$(word 1,$(subst :, ,$(case))),$(word 2,$(subst :, ,$(case))))))
 
 # Seeds on which the release of the crossing after the restart reaches the
-# packer before every lane has sent a block since the restart (on seeds 1 and
-# 7 of 1 to 10 the lanes are first)
-framer_restart_first_SEEDS = 2 3 4
+# packer before every lane has sent a block since the restart, in both
+# simulators. On about a third of the seeds the lanes are first, and the case
+# fails on the paths it did not reach.
+framer_restart_first_SEEDS = 3 4 8
