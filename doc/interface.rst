@@ -553,11 +553,11 @@ ascending (epoch, label) order whatever the choice.
 A lane with nothing to send transmits IDLE blocks. The label and epoch of an
 IDLE block name a crossing up to which every crossing that the lane will carry
 has already been sent on that lane. That crossing is the released-through
-crossing, except on the bridging IDLE blocks described below. The released
-valid bit is 0 until the first crossing has been released after a reset or a
-restart (see `Restart marks`_). A receiver merges the lanes on (epoch,
-label). It can hand on the oldest crossing held once every other active lane
-has sent a crossing or an IDLE block at or after it.
+crossing, except on the bridging IDLE blocks described below. On the others
+the released valid bit is 0 until the first crossing has been released after
+a reset or a restart (see `Restart marks`_). A receiver merges the lanes on
+(epoch, label). It can hand on the oldest crossing held once every other
+active lane has sent a crossing or an IDLE block at or after it.
 
 The epoch is 2 bits wide, so a receiver counts it on along each lane. The
 key (epoch and label) of a crossing or event in the lane order, or of an IDLE
