@@ -759,6 +759,14 @@ training, active and draining. A lane that is enabled sends 128 IDLE blocks
 in training before it is given a crossing. A lane that is disabled is given no
 further crossing, sends what it holds, and then outputs zero.
 
+A lane that is off keeps the block boundaries of its stream. It outputs whole
+blocks of zero, at least one after its last block, and a lane enabled again
+starts its training on one of those boundaries. The scrambler takes the
+payload bits of the zero blocks as sent, so the first training block
+descrambles correctly in a receiver that held block lock across the gap. A
+periphery reset cuts the stream and does not keep its boundaries (see
+`Periphery reset alone`_).
+
 Trigger-matched mode
 ====================
 

@@ -131,6 +131,8 @@ module oq_framer_lane
 
   // The gearbox takes a block at most once every four cycles, so the stage
   // is refilled in the cycle after each take and is always ready in time.
+  // An off lane sends whole zero blocks, so the scrambler restarts from zero,
+  // which is what the last payload bits on the line hold.
   logic                 stage_valid_r;
   logic                 stage_queued_r;
   logic [BLOCK_W-1:0]   stage_block_r;
@@ -186,12 +188,16 @@ module oq_framer_lane
       stage_queued_r <= 1'b0;
       stage_block_r  <= '0;
       scrambler_r    <= '0;
+    end else if (!running) begin
+      stage_valid_r  <= 1'b0;
+      stage_queued_r <= 1'b0;
+      scrambler_r    <= '0;
     end else if (refill) begin
       stage_valid_r  <= 1'b1;
       stage_queued_r <= from_queue;
       stage_block_r  <= {scrambled, next_control ? SYNC_CONTROL : SYNC_DATA};
       scrambler_r    <= scrambler_nxt;
-    end else if (take || !running) begin
+    end else if (take) begin
       stage_valid_r  <= 1'b0;
       stage_queued_r <= 1'b0;
     end

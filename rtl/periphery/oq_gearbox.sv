@@ -26,6 +26,7 @@ module oq_gearbox
   logic [LANE_W-1:0]  word_nxt;
   logic [FILL_W-1:0]  fill;
   logic [FILL_W-1:0]  fill_nxt;
+  logic [BLOCK_W-1:0] block;
   logic [JOIN_W-1:0]  joined;
 
   // ---------------------------------------------------------------------------
@@ -51,29 +52,27 @@ module oq_gearbox
 
   assign o_need = (fill < FILL_W'(LANE_W));
   assign o_take = i_enable && o_need && i_block_valid;
-  assign joined = JOIN_W'(buffer_r[LANE_W-1:0]) | (JOIN_W'(i_block) << fill[$clog2(LANE_W)-1:0]);
+  assign block  = o_take ? i_block : '0;
+  assign joined = JOIN_W'(buffer_r[LANE_W-1:0]) | (JOIN_W'(block) << fill[$clog2(LANE_W)-1:0]);
 
-  // Without a block at a take point the remaining bits go out padded with
-  // zero, which is how a lane starts and how a draining lane ends.
+  // A take point without a block sends a block of zero, which is how a lane
+  // starts and how a draining lane ends. The fill count runs on while the
+  // lane is off, so that a lane enabled again resumes on the block
+  // boundaries of its earlier stream and a receiver still in lock finds
+  // its training blocks where it expects them.
   always_comb begin
-    buffer_nxt = buffer_r;
-    fill_nxt   = fill;
-    word_nxt   = '0;
-    if (!i_enable) begin
-      buffer_nxt = '0;
-      fill_nxt   = '0;
-    end else if (!o_need) begin
+    if (!o_need) begin
       word_nxt   = buffer_r[LANE_W-1:0];
       buffer_nxt = buffer_r >> LANE_W;
       fill_nxt   = fill - FILL_W'(LANE_W);
-    end else if (i_block_valid) begin
+    end else begin
       word_nxt   = joined[LANE_W-1:0];
       buffer_nxt = joined[LANE_W+:BLOCK_W];
       fill_nxt   = fill + FILL_W'(BLOCK_W - LANE_W);
-    end else begin
-      word_nxt   = buffer_r[LANE_W-1:0];
+    end
+    if (!i_enable) begin
+      word_nxt   = '0;
       buffer_nxt = '0;
-      fill_nxt   = '0;
     end
   end
 
