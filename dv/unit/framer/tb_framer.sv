@@ -62,12 +62,13 @@ module tb_framer;
   int    reset_start;
   int    first_after_reset;
 
-  // Further lane counts written between crossings, and lane 1 disabled for
-  // one cycle during its training
+  // Further lane counts written between crossings, lane 1 disabled for one
+  // cycle during its training, and lane 1 off for a few cycles once active
   int    lanes_steps_at[$];
   int    lanes_steps_to[$];
   bit    lanes_rising;
   bit    retrain;
+  bit    rejoin;
 
   // ---------------------------------------------------------------------------
   // Clock, reset and DUT
@@ -1260,6 +1261,14 @@ module tb_framer;
         lanes_change_to = 2;
         retrain         = 1'b1;
       end
+      "lane_rejoin": begin
+        crossings       = 1200;
+        mean_packets    = 2;
+        lanes_start     = 1;
+        lanes_change_at = 100;
+        lanes_change_to = 2;
+        rejoin          = 1'b1;
+      end
       // ECRs of the new time base fill the label history while a large
       // crossing of the old base holds the stream, so the old base's last
       // boundary is dropped and the crossings behind it are dropped and
@@ -1345,6 +1354,11 @@ module tb_framer;
     if (retrain) begin
       fork
         retrain_lane();
+      join_none
+    end
+    if (rejoin) begin
+      fork
+        rejoin_lane();
       join_none
     end
     if (upsets_on) begin
@@ -1469,6 +1483,16 @@ module tb_framer;
         $display("lane 1: disabled %0d times in training, resumed training %0d times, active %0d times",
                  retrain_pulses, resumed_training, resumed_active);
       end
+      "lane_rejoin": begin
+        if (rejoin_short < REJOIN_SHORT_MIN) begin
+          fail($sformatf("lane 1 went off for less than %0d cycles %0d times, fewer than %0d",
+                         REJOIN_SHORT_CYCLES, rejoin_short, REJOIN_SHORT_MIN));
+        end
+        if (rx[1].lock_losses != 0) fail($sformatf("lane 1 lost block lock %0d times", rx[1].lock_losses));
+        if (lane_state[1] != LANE_ACTIVE || rx[1].crossings == 0) fail("lane 1 not active at the end, or no crossing on it");
+        $display("lane 1: off %0d times, %0d of them for less than %0d cycles, %0d to %0d cycles",
+                 rejoin_gaps, rejoin_short, REJOIN_SHORT_CYCLES, rejoin_gap_min, rejoin_gap_max);
+      end
       "restart_drop", "restart_drop_close": begin
         if (skipped_crossings == 0) fail("no crossing of the old time base was dropped");
         for (int i = 0; i < N_LANES; i++) begin
@@ -1574,6 +1598,51 @@ module tb_framer;
     end
     while (lane_state[1] != LANE_ACTIVE) @(negedge clk);
     retrain_done = 1'b1;
+  endtask
+
+  // Lane 1 is disabled at a crossing boundary until it has gone off, and
+  // enabled again a few cycles later, each time after it has turned active.
+  // It trains again after a gap of fewer zero blocks than a receiver needs
+  // to drop lock, so the receiver must find the training blocks on the
+  // block boundaries it held.
+  localparam int REJOIN_TRIES        = 10;
+  localparam int REJOIN_WAIT         = 64;
+  localparam int REJOIN_SHORT_CYCLES = 40;
+  localparam int REJOIN_SHORT_MIN    = 5;
+
+  int             rejoin_gaps;
+  int             rejoin_short;
+  int             rejoin_gap_min;
+  int             rejoin_gap_max;
+  int             rejoin_off_at;
+  oq_lane_state_e rejoin_before;
+
+  always @(negedge clk) begin
+    if (rst_n === 1'b1 && rejoin && N_LANES > 1) begin
+      if (lane_state[1] == LANE_OFF && rejoin_before != LANE_OFF) rejoin_off_at = cycles;
+      if (lane_state[1] != LANE_OFF && rejoin_before == LANE_OFF && rejoin_off_at > 0) begin
+        if (rejoin_gaps == 0 || cycles - rejoin_off_at < rejoin_gap_min) rejoin_gap_min = cycles - rejoin_off_at;
+        if (cycles - rejoin_off_at > rejoin_gap_max) rejoin_gap_max = cycles - rejoin_off_at;
+        if (cycles - rejoin_off_at < REJOIN_SHORT_CYCLES) rejoin_short++;
+        rejoin_gaps++;
+      end
+      rejoin_before = lane_state[1];
+    end
+  end
+
+  task automatic rejoin_lane();
+    if (N_LANES < 2) return;
+    wait (lanes == LANES_W'(2));
+    for (int k = 0; k < REJOIN_TRIES; k++) begin
+      while (lane_state[1] != LANE_ACTIVE) @(negedge clk);
+      repeat ($urandom_range(50, 300)) @(negedge clk);
+      while (u_dut.boundary !== 1'b1) @(negedge clk);
+      lanes = LANES_W'(1);
+      for (int c = 0; c < REJOIN_WAIT && lane_state[1] != LANE_OFF; c++) @(negedge clk);
+      repeat ($urandom_range(0, 8)) @(negedge clk);
+      lanes = LANES_W'(2);
+      repeat (4) @(negedge clk);
+    end
   endtask
 
   // ---------------------------------------------------------------------------

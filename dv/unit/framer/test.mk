@@ -44,9 +44,10 @@ framer_upset_$(1)_ARGS  := +scenario=$(1) +upsets
 endef
 $(foreach scenario,random events,$(eval $(call framer_upset_case,$(scenario))))
 
-# Lane counts out of range, a lane enabled again while it drains, and the
-# old time base's labels dropped during a restart, once with the release
-# changing together with the next crossing's first record
-FRAMER_LANE_CASES := lanes_clamp:default lanes_clamp:lane1 lane_retrain:default restart_drop:default \
+# Lane counts out of range, a lane enabled again while it drains or soon
+# after it went off, and the old time base's labels dropped during a
+# restart, once with the release changing together with the next crossing's
+# first record
+FRAMER_LANE_CASES := lanes_clamp:default lanes_clamp:lane1 lane_retrain:default lane_rejoin:default restart_drop:default \
                      restart_drop_close:default
 $(foreach case,$(FRAMER_LANE_CASES),$(eval $(call framer_case,$(word 1,$(subst :, ,$(case))),$(word 2,$(subst :, ,$(case))))))
