@@ -1615,12 +1615,19 @@ module tb_framer;
   int             rejoin_gap_min;
   int             rejoin_gap_max;
   int             rejoin_off_at;
+  bit             rejoin_armed;
   oq_lane_state_e rejoin_before;
 
+  // Gaps are timed once lane 1 has been active, because Verilator starts
+  // this history from random values
   always @(negedge clk) begin
-    if (rst_n === 1'b1 && rejoin && N_LANES > 1) begin
-      if (lane_state[1] == LANE_OFF && rejoin_before != LANE_OFF) rejoin_off_at = cycles;
-      if (lane_state[1] != LANE_OFF && rejoin_before == LANE_OFF && rejoin_off_at > 0) begin
+    if (rst_n !== 1'b1) begin
+      rejoin_armed  = 1'b0;
+      rejoin_off_at = -1;
+    end else if (rejoin && N_LANES > 1) begin
+      if (lane_state[1] == LANE_ACTIVE) rejoin_armed = 1'b1;
+      if (rejoin_armed && lane_state[1] == LANE_OFF && rejoin_before != LANE_OFF) rejoin_off_at = cycles;
+      if (lane_state[1] != LANE_OFF && rejoin_before == LANE_OFF && rejoin_off_at >= 0) begin
         if (rejoin_gaps == 0 || cycles - rejoin_off_at < rejoin_gap_min) rejoin_gap_min = cycles - rejoin_off_at;
         if (cycles - rejoin_off_at > rejoin_gap_max) rejoin_gap_max = cycles - rejoin_off_at;
         if (cycles - rejoin_off_at < REJOIN_SHORT_CYCLES) rejoin_short++;
