@@ -10,15 +10,6 @@ Failing tests
 A failing test stays in the suite and is listed here, and ``make test``
 reports it as a known issue without failing on it.
 
-- ``framer_lane_retrain:2`` The lane receiver reports format errors (data
-  blocks outside a crossing, unknown block types) and one lock loss on
-  lane 1 after the testbench disables that lane for one cycle at a crossing
-  boundary during its training. On the tree before the framer's input stage
-  the suite's seeds 1 to 3 passed, but a sweep of seeds 1 to 40 failed on
-  seeds 4, 15 and 28 in the same way, so the one-cycle shift of the framer's
-  pipeline moved a fault that was already there. Whether the lane or the
-  testbench's receiver is at fault is not yet known.
-
 - ``fastcmd_reset_commands:1`` fails. After a bx reset the write side of the
   crossing FIFO opens only at the end of its reset handshake, while the
   decoder can lock and act on a TRIGGER, BCR or ECR before then. The crossing
