@@ -272,11 +272,24 @@ where SYNC is found when it is not found at the candidate (the lowest offset if
 there are several). ``LOCK_COUNT`` consecutive crossings with SYNC at the
 candidate offset lock the decoder at that offset. ``o_fastcmd_locked`` rises
 at most three bx cycles after the edge that samples the word completing the
-last of them. The SYNC that moves the candidate offset counts as the first of
-the ``LOCK_COUNT`` crossings. While locked, ``UNLOCK_COUNT`` consecutive
-uncorrectable symbols
-unlock it, and any good or corrected symbol clears that run. A count register
-of 0 acts as 1.
+last of them, or after the edge at which the crossing path opens (see below),
+whichever is later. The SYNC that moves the candidate offset counts as the
+first of the ``LOCK_COUNT`` crossings. While locked, ``UNLOCK_COUNT``
+consecutive uncorrectable symbols unlock it, and any good or corrected symbol
+clears that run. A count register of 0 acts as 1.
+
+After a bx reset the crossing records reach the periphery through a FIFO that
+takes records only once its reset handshake with the periphery has ended. The
+decoder counts itself locked, and acts on commands, only once this crossing
+path is open, from the second crossing after the first record that the FIFO
+takes. With the periphery out of reset, that is crossing 7, so a lock found
+earlier takes effect at the edge of crossing 7, and ``o_fastcmd_locked`` rises
+there. A command that would act before then is dropped and counted as while
+unlocked (see `Errors and counts`_), so after a bx reset no command acts in a
+crossing whose record the FIFO cannot take. While the periphery is in reset, the path opens
+only after the periphery has left its reset and restarted the FIFO. A
+periphery reset alone leaves the decoder locked, and the crossings of that
+reset are handled as given in `Periphery reset alone`_.
 
 Errors and counts
 -----------------

@@ -19,24 +19,6 @@ reports it as a known issue without failing on it.
   pipeline moved a fault that was already there. Whether the lane or the
   testbench's receiver is at fault is not yet known.
 
-- ``fastcmd_reset_commands:1`` fails. After a bx reset the write side of the
-  crossing FIFO opens only at the end of its reset handshake, while the
-  decoder can lock and act on a TRIGGER, BCR or ECR before then. The
-  crossing record of that command is dropped at the closed FIFO, and nothing
-  counts it. A lost trigger is counted in ``FAST_TRIGGERS`` but gives no
-  event and no refused count, and a lost BCR or ECR gives no epoch step, so
-  a receiver orders the crossings around it wrongly. In a simulation of the
-  decoder with the FIFO of ``oq_top`` (bx clock 40 MHz, periphery clock
-  384 MHz) the FIFO took records from the seventh bx cycle after the end of
-  a bx reset, and a TRIGGER sent right after ``LOCK_COUNT`` SYNC symbols was
-  lost for ``LOCK_COUNT`` of 1, 2 and 3. It arrived for 8, and for 4 (the
-  reset value) with no cycle to spare. The test holds the decoder's ready low for
-  6 bx cycles after each bx reset and sends each command after 1 to 4 SYNC symbols at alignment
-  offsets of 1 to 6. It loses 6 of 12 commands, those after 1 and 2 SYNCs.
-  A fix needs an earlier open of the FIFO or a decoder that waits for it,
-  which changes the locking time that the interface gives, so it is left
-  open.
-
 
 
 Missed targets

@@ -19,6 +19,10 @@ package oq_tb_ctrl_pkg;
 
   localparam int FC_NONE = -1;
 
+  // First crossing after a bx reset at which the decoder counts itself
+  // locked, once the crossing FIFO has opened, with the periphery running
+  localparam int FC_PATH_OPEN = 7;
+
   typedef enum int {
     FC_EXACT,
     FC_CORRECTED,
@@ -147,7 +151,10 @@ package oq_tb_ctrl_pkg;
   // Reference decoder fed with every word sampled while the bx domain is out
   // of reset. Where the lock rule leaves a choice, the model keeps both
   // readings: lock_early and lock_late bound the crossing of the last SYNC of
-  // a lock, and dropped_min and dropped_max bound the DROPPED count.
+  // a lock, and dropped_min and dropped_max bound the DROPPED count. A lock
+  // found before FC_PATH_OPEN takes effect there, and its marks move to the
+  // crossing before it, as if its last SYNC had come then. The model holds
+  // for bx resets with the periphery out of reset, as the tests use them.
   class oq_fastcmd_model;
     int      lock_count;
     int      unlock_count;
@@ -162,6 +169,7 @@ package oq_tb_ctrl_pkg;
     longint  dropped_max;
     int      lock_early;
     int      lock_late;
+    bit      lock_waited;
     int      unlock_crossing;
     int      acted;
     int      acted_check;
@@ -187,6 +195,7 @@ package oq_tb_ctrl_pkg;
       dropped_max     = 0;
       lock_early      = -1;
       lock_late       = -1;
+      lock_waited     = 0;
       unlock_crossing = -1;
       acted           = FC_NONE;
       acted_check     = FC_EXACT;
@@ -204,6 +213,7 @@ package oq_tb_ctrl_pkg;
       logic [15:0] window;
       logic [3:0]  value;
       fc_check_e   check;
+      bit          acting;
       int          first_sync;
       int          needed_lock;
       int          needed_unlock;
@@ -213,21 +223,34 @@ package oq_tb_ctrl_pkg;
       acted_check = FC_EXACT;
       needed_lock   = (lock_count == 0) ? 1 : lock_count;
       needed_unlock = (unlock_count == 0) ? 1 : unlock_count;
+      acting        = locked && crossing >= FC_PATH_OPEN;
 
+      if (locked && crossing == FC_PATH_OPEN && lock_late >= 0 && lock_late < crossing - 1) begin
+        lock_early  = crossing - 1;
+        lock_late   = crossing - 1;
+        lock_waited = 1;
+      end
+
+      // Before the FIFO opens, a locked decoder counts commands as dropped
       if (locked) begin
         check = fc_decode(symbol_at(window, candidate), value);
         case (check)
           FC_EXACT, FC_CORRECTED: begin
             bad_run = 0;
-            if (check == FC_CORRECTED) corrected++;
-            if (fc_is_command(value)) begin
+            if (acting && check == FC_CORRECTED) corrected++;
+            if (fc_is_command(value) && acting) begin
               acted       = int'(value);
               acted_check = check;
+            end else if (fc_is_command(value)) begin
+              dropped_min++;
+              dropped_max++;
             end
           end
           default: begin
-            dropped_min++;
-            dropped_max++;
+            if (acting) begin
+              dropped_min++;
+              dropped_max++;
+            end
             bad_run++;
             if (bad_run >= needed_unlock) begin
               locked          = 0;
@@ -296,6 +319,7 @@ package oq_tb_ctrl_pkg;
     function void clear_lock_marks();
       lock_early      = -1;
       lock_late       = -1;
+      lock_waited     = 0;
       unlock_crossing = -1;
     endfunction
   endclass

@@ -483,6 +483,9 @@ class directed_tasks;
                  test_locked_at > test_decoder.lock_late + 3) begin
       test_fail($sformatf("%s: o_fastcmd_locked rose at crossing %0d, expected %0d to %0d", what,
                           test_locked_at, test_decoder.lock_early, test_decoder.lock_late + 3));
+    end else if (test_decoder.lock_waited && test_locked_at != FC_PATH_OPEN) begin
+      test_fail($sformatf("%s: o_fastcmd_locked rose at crossing %0d, expected %0d where the crossing path opens",
+                          what, test_locked_at, FC_PATH_OPEN));
     end
   endtask
 

@@ -257,6 +257,35 @@ module oq_fastcmd
   end
 
   // ---------------------------------------------------------------------------
+  // Crossing path
+  // ---------------------------------------------------------------------------
+
+  // The FIFO drops the records offered before its reset handshake ends, some
+  // bx cycles after a bx reset. The decoder counts itself locked only once the
+  // FIFO has been ready, so that a command before then is counted as dropped.
+  logic path_open_q;
+  logic path_open_nxt;
+  logic path_mismatch;
+  logic locked;
+
+  assign path_open_nxt = path_open_q || i_xing_ready;
+
+  oq_tmr_reg #(
+      .WIDTH       (1),
+      .RESET_VALUE (1'b0),
+      .SELF_CORRECT(1'b1)
+  ) u_path (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_load    (1'b1),
+      .i_d       (path_open_nxt),
+      .o_q       (path_open_q),
+      .o_mismatch(path_mismatch)
+  );
+
+  assign locked = align_q.locked && path_open_q;
+
+  // ---------------------------------------------------------------------------
   // Command of this crossing
   // ---------------------------------------------------------------------------
 
@@ -268,14 +297,13 @@ module oq_fastcmd
   logic     count_dropped;
   oq_time_t window_crossing;
 
-  assign act_trigger = align_q.locked && is_command && (decoded.data == CMD_TRIGGER);
-  assign act_bcr = align_q.locked && is_command && (decoded.data == CMD_BCR);
-  assign act_ecr = align_q.locked && is_command && (decoded.data == CMD_ECR);
-  assign act_cal = align_q.locked && is_command && (decoded.data == CMD_CAL);
+  assign act_trigger = locked && is_command && (decoded.data == CMD_TRIGGER);
+  assign act_bcr = locked && is_command && (decoded.data == CMD_BCR);
+  assign act_ecr = locked && is_command && (decoded.data == CMD_ECR);
+  assign act_cal = locked && is_command && (decoded.data == CMD_CAL);
 
-  assign count_corrected = sequence_q.started && align_q.locked && decoded.corrected;
-  assign count_dropped   = sequence_q.started
-                         && (align_q.locked ? decoded.uncorrectable : is_command);
+  assign count_corrected = sequence_q.started && locked && decoded.corrected;
+  assign count_dropped = sequence_q.started && (locked ? decoded.uncorrectable : is_command);
 
   // The window was sampled one edge ago, so its crossing is one behind the counter
   assign window_crossing = crossing_q - oq_time_t'(1);
@@ -441,7 +469,7 @@ module oq_fastcmd
   assign o_bcr_inc     = record_q.valid && record_q.bcr;
   assign o_ecr_inc     = record_q.valid && record_q.ecr;
   assign o_crossing    = crossing_q;
-  assign o_locked      = align_q.locked;
+  assign o_locked      = locked;
 
   // ---------------------------------------------------------------------------
   // Restart flag
@@ -489,7 +517,8 @@ module oq_fastcmd
       o_upset <= 1'b0;
     end else begin
       o_upset <= crossing_mismatch || align_mismatch || sequence_mismatch || base_mismatch
-               || per_rst_mismatch || restart_mismatch || cal_mismatch || record_mismatch;
+               || per_rst_mismatch || restart_mismatch || cal_mismatch || record_mismatch
+               || path_mismatch;
     end
   end
 
@@ -553,11 +582,11 @@ module oq_fastcmd
 
   property p_commands_only_locked;
     @(posedge i_clk) disable iff (!$sampled(i_rst_n) || !i_rst_n || !$sampled(past_valid))
-      (act_trigger || act_bcr || act_ecr || act_cal) |-> align_q.locked;
+      (act_trigger || act_bcr || act_ecr || act_cal) |-> align_q.locked && path_open_q;
   endproperty
   a_commands_only_locked :
   assert property (p_commands_only_locked)
-  else $error("oq_fastcmd: command taken while unlocked");
+  else $error("oq_fastcmd: command taken while unlocked or before the FIFO opened");
 
   // A periphery reset alone neither steps nor clears the number
   property p_base_kept;

@@ -21,6 +21,10 @@ module tb_fastcmd;
   // Bx cycles from the end of a bx reset until the crossing FIFO's write side
   // opens, as seen with the decoder and the FIFO of oq_top in the simulator
   localparam int FIFO_OPEN_CYCLES = 6;
+
+  // SYNC runs before each command, long enough for the last commands to act
+  // after the FIFO has opened
+  localparam int RESET_COMMAND_SYNCS = 8;
   localparam int RANDOM_LENGTH = 2500;
   localparam int MAX_CROSSINGS = 4096;
   localparam int PER_SYNC_EDGES = 3;
@@ -121,6 +125,7 @@ module tb_fastcmd;
   logic      [31:0] m_dropped;
   oq_base_t         m_base;
   bit               m_restart_pending;
+  bit               m_path_open;
   bit               m_locked_hist         [$];
   expect_t          expect_q              [$];
 
@@ -179,6 +184,7 @@ module tb_fastcmd;
     m_corrected  = '0;
     m_dropped    = '0;
     m_restart_pending = 1;
+    m_path_open       = 0;
     m_locked_hist.delete();
     expect_q.delete();
   endtask
@@ -192,6 +198,7 @@ module tb_fastcmd;
     int             unlock_target;
     int             lowest;
     bit             was_locked;
+    bit             acting;
     bit             command;
     expect_t        entry;
 
@@ -201,6 +208,7 @@ module tb_fastcmd;
     lock_target   = (lock_count == 0) ? 1 : int'(lock_count);
     unlock_target = (unlock_count == 0) ? 1 : int'(unlock_count);
     was_locked    = m_locked;
+    acting        = m_locked && m_path_open;
     model_decode(symbol, distance, data);
     command = (distance <= 1) && (data inside {CMD_TRIGGER, CMD_BCR, CMD_ECR, CMD_CAL});
 
@@ -208,8 +216,9 @@ module tb_fastcmd;
     entry.record.crossing = oq_time_t'(m_index);
     entry.record.restart = (m_index == 0);
 
-    // Commands and counters use the state before this symbol
-    if (was_locked) begin
+    // Commands and counters use the state before this symbol. The unit counts
+    // itself locked only once the FIFO has been ready after the reset.
+    if (acting) begin
       if (distance == 1) begin
         m_corrected++;
         seen_corrected++;
@@ -282,7 +291,7 @@ module tb_fastcmd;
     end
 
     expect_q.push_back(entry);
-    m_locked_hist.push_back(m_locked);
+    m_locked_hist.push_back(m_locked && (m_path_open || xing_ready === 1'b1));
     m_index++;
   endtask
 
@@ -384,6 +393,7 @@ module tb_fastcmd;
       if (edge_index > 0) begin
         model_step(pending_word);
       end
+      m_path_open = m_path_open || (xing_ready === 1'b1);
       pending_word = fastcmd;
       edge_index++;
     end
@@ -414,6 +424,8 @@ module tb_fastcmd;
   logic                    upset_restart;
   logic                    upset_cal;
   logic [    RECORD_W-1:0] upset_record;
+  logic                    upset_path;
+  int                      path_upsets;
 
   always @(posedge clk) begin
     if (upset_window > 0) begin
@@ -483,6 +495,7 @@ module tb_fastcmd;
     release u_dut.u_record.copy1_r;
     release u_dut.u_record.copy2_r;
     release u_dut.u_per_rst_sync.sync1;
+    release u_dut.u_path.copy1_r;
   endtask
 
   // The last stage of one copy of the periphery-reset synchronizer reads
@@ -867,6 +880,19 @@ module tb_fastcmd;
     release_upsets();
   endtask
 
+  // One copy of the open flag of the crossing path is cleared for one edge
+  task automatic flip_path();
+    upset_window = UPSET_WINDOW;
+    upset_seen   = 1'b0;
+    upset_pulses = 0;
+    upsets_injected++;
+    path_upsets++;
+    upset_path = ~u_dut.u_path.copy1_r;
+    force u_dut.u_path.copy1_r = upset_path;
+    #1;
+    release_upsets();
+  endtask
+
   // The restart flag is set in each copy in a running time base, and the
   // valid flag of one copy is cleared in the crossing of a BCR
   task automatic record_upsets_directed();
@@ -908,6 +934,13 @@ module tb_fastcmd;
         while (!(xing_valid === 1'b1 && xing.bcr === 1'b1)) @(negedge clk);
         flip_record(0, RECORD_BCR_BIT);
         bcrs_seen++;
+
+        // One copy of the open flag of the crossing path
+        repeat (UPSET_WINDOW + 4) @(negedge clk);
+        if (u_dut.path_open_q !== 1'b1) begin
+          fail("record upsets: crossing path not open when its flag is flipped");
+        end
+        flip_path();
       end
     join
     if (bcrs_seen != 2) begin
@@ -923,8 +956,11 @@ module tb_fastcmd;
   // counted as dropped, also while the FIFO finishes its reset handshake
   int commands_acted;
   int commands_lost;
+  int commands_dropped;
 
+  // The streams hold no damaged symbol, so every count is a dropped command
   always @(posedge clk) begin
+    commands_dropped += int'(rst_n && dropped_inc === 1'b1);
     if (rst_n && xing_valid === 1'b1 && (xing.trigger || xing.bcr || xing.ecr)) begin
       commands_acted++;
       if (xing_ready !== 1'b1 && dropped_inc !== 1'b1) begin
@@ -937,7 +973,7 @@ module tb_fastcmd;
 
   task automatic commands_after_reset();
     logic [3:0] commands[3] = '{CMD_TRIGGER, CMD_BCR, CMD_ECR};
-    for (int count = 1; count <= 4; count++) begin
+    for (int count = 1; count <= RESET_COMMAND_SYNCS; count++) begin
       foreach (commands[i]) begin
         lock_count   = 8'(count);
         unlock_count = 8'd4;
@@ -1097,8 +1133,10 @@ module tb_fastcmd;
 
     if ($test$plusargs("reset_commands")) begin
       commands_after_reset();
-      $display("commands after a bx reset %0d, lost %0d", commands_acted, commands_lost);
+      $display("commands after a bx reset %0d, lost %0d, counted as dropped %0d", commands_acted,
+               commands_lost, commands_dropped);
       if (commands_acted == 0) fail("no command acted after a bx reset");
+      if (commands_dropped == 0) fail("no command counted as dropped before the FIFO opened");
       $display(errors == 0 ? "TEST PASSED" : $sformatf("TEST FAILED: %0d mismatches", errors));
       $finish;
     end
@@ -1118,7 +1156,7 @@ module tb_fastcmd;
 
     $display("periphery resets alone %0d, with a nonzero number %0d, synchronizer upsets %0d",
              per_resets_alone, base_kept_nonzero, sync_upsets);
-    $display("record upsets %0d", record_upsets);
+    $display("record upsets %0d, path upsets %0d", record_upsets, path_upsets);
     $display("locks %0d unlocks %0d moves %0d corrected %0d dropped %0d/%0d", seen_lock,
              seen_unlock, seen_move, seen_corrected, seen_dropped_locked, seen_dropped_unlocked);
     $display("triggers %0d BCR %0d ECR %0d CAL %0d", seen_trigger, seen_bcr, seen_ecr, seen_cal);
@@ -1138,6 +1176,9 @@ module tb_fastcmd;
     end
     if (record_upsets < 5) begin
       fail($sformatf("%0d record upsets, expected 5 or more", record_upsets));
+    end
+    if (path_upsets == 0) begin
+      fail("no upset of the open flag of the crossing path");
     end
     if (errors == 0) begin
       $display("TEST PASSED");
