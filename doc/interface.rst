@@ -284,12 +284,13 @@ decoder counts itself locked, and acts on commands, only once this crossing
 path is open, from the second crossing after the first record that the FIFO
 takes. With the periphery out of reset, that is crossing 7, so a lock found
 earlier takes effect at the edge of crossing 7, and ``o_fastcmd_locked`` rises
-there. A command that would act before then is dropped and counted as while
-unlocked (see `Errors and counts`_), so after a bx reset no command acts in a
-crossing whose record the FIFO cannot take. While the periphery is in reset, the path opens
-only after the periphery has left its reset and restarted the FIFO. A
-periphery reset alone leaves the decoder locked, and the crossings of that
-reset are handled as given in `Periphery reset alone`_.
+there. Until then the symbols are counted as while unlocked (see
+`Errors and counts`_), so a command is dropped and counted, and no command
+acts in a crossing whose record the FIFO cannot take. Uncorrectable symbols after a lock
+found early count toward ``UNLOCK_COUNT`` as while locked. While the periphery
+is in reset, the path opens only after the periphery has left its reset and
+restarted the FIFO. A periphery reset alone leaves the decoder locked, and the
+crossings of that reset are handled as given in `Periphery reset alone`_.
 
 Errors and counts
 -----------------
