@@ -19,8 +19,9 @@ module tb_fastcmd;
   localparam int RANDOM_RUNS = 12;
 
   // Bx cycles from the end of a bx reset until the crossing FIFO's write side
-  // opens, as seen with the decoder and the FIFO of oq_top in the simulator
-  localparam int FIFO_OPEN_CYCLES = 6;
+  // opens, as seen with the decoder and the FIFO of oq_top in the simulator.
+  // Ready is then first sampled at the edge of crossing 7.
+  localparam int FIFO_OPEN_CYCLES = 7;
 
   // SYNC runs before each command, long enough for the last commands to act
   // after the FIFO has opened
