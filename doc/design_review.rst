@@ -712,3 +712,20 @@ fails on the RTL before the change.
        unsent. Before the change ``trigger_refused_restart`` failed on seeds
        1, 2, 3, 5 and 6 with three to seven packets both sent and counted,
        and ``trigger_restart_stall`` on seed 3 with 17.
+   * - 35
+     - After a bx reset the write side of the crossing FIFO opens only at the
+       end of its reset handshake, at crossing 7 with the periphery out of
+       reset. With ``LOCK_COUNT`` of 1 to 3 the fast-command decoder locked
+       before that and acted on a TRIGGER, BCR or ECR whose crossing record
+       the closed FIFO then dropped without a count. A lost trigger gave no
+       event and no refused count, and a lost BCR or ECR gave no epoch step.
+     - serious
+     - The decoder counts itself locked only once the FIFO has been ready
+       since the bx reset, in a voted flag of its own, so that a command
+       before then is counted in ``FAST_DROPPED``. The interface gives the
+       opening at crossing 7.
+     - ``fastcmd_reset_commands`` sends each command after 1 to 8 SYNC
+       symbols at several alignment offsets after a bx reset. Before the
+       change it lost 6 of 12 commands. The top-level decoder model of the
+       testbench opens the path at crossing 7, and ``top_bx_reset_alone``
+       and ``top_fastcmd_lock`` check the lock time against it.
