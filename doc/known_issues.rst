@@ -19,17 +19,33 @@ Missed targets
 - ``make ci`` takes longer than its aim of half an hour. Its last run, by
   ``.ci/run`` on a fresh clone with coverage as a step, passed in 2,875 s on
   8 cores, with a layout run of ``oq_top`` beside it for its first
-  12 minutes. The steps run side by side: lint took 470 s, the proofs
+  12 minutes. The steps ran side by side: lint took 470 s, the proofs
   482 s, the elaboration check 336 s, the mutants 1,359 s, the tests
-  2,224 s and coverage 2,874 s (5,898 s of CPU). Coverage set the length.
-  It runs at a lower priority with four jobs, and after the test step had
-  ended at 2,224 s it still built its unit models with four jobs while the
-  other cores were idle. The CPU time of all steps, about 19,000 s, is
-  more than the 14,400 s that 8 cores give in half an hour, so a better
-  schedule alone cannot meet the aim. Coverage repeats the stimulus of the
-  unit and 32 x 32 runs of ``make test`` in models of its own, as the clean
-  runs of the mutants do, and the two ``slowctrl`` coverage models take
-  about 1,700 s of CPU to build.
+  2,224 s and coverage 2,874 s (5,898 s of CPU). Coverage set the length,
+  because it had four jobs of its own and still built its unit models with
+  them after the tests had ended, while other cores were idle. The steps
+  now share the jobserver of one make (``CI_JOBS``), and the mutants run
+  their clean runs side by side in it. The CPU time of all steps, about
+  19,000 s, is still more than the 14,400 s that 8 cores give in half an
+  hour, so ``make ci`` is expected to take about 2,400 s, the CPU time
+  over 8 cores. It has not been run in full since that change.
+- ``make coverage`` repeats the stimulus of the unit and 32 x 32 tests of
+  ``make test`` in Verilator models of its own. ``make test`` runs those
+  testbenches in the simulator, and its only Verilator models are those of
+  the full-size builds, so none of its models or runs can serve coverage.
+  The coverage counters cost little: the model of ``cdc_fifo`` took 79 s of
+  CPU with them and 63 s without, that of the framer 120 s and 102 s. Most
+  unit runs take about a second of CPU, and the 32 x 32 runs took as much
+  as in the simulator or less (``top_fastcmd_align`` 45 s against 44 s,
+  ``top_smoke_m32`` 9 s against 18 s), but a run of ``seu`` took 80 to
+  90 s against 20 to 23 s. The models cost most. The 32 x 32 model of
+  ``oq_top`` and its column library took 512 s of CPU, and the
+  ``slowctrl`` model of the default build 1,049 s, most of it in the C++
+  compiler. Built without optimization, the framer's model took 74 s
+  instead of 120 s, but its runs took three to four times as long
+  (``framer_random`` 3.3 s of CPU instead of 0.8 s), so the models stay at
+  ``COVER_OPT``. The clean runs of the mutants also repeat runs of
+  ``make test``.
 - ``make synth-top`` fails on this tree. The default build's ``oq_top``
   (1,125,178 cells) misses 384 MHz by 48.3 ps in the timing of synthesis
   (total negative slack 952 ps), while its layout estimate meets it with
