@@ -177,6 +177,7 @@ VERILATOR_FLAGS    = --timing --assert -Wno-fatal -Wno-lint -Wno-style \
 VERILATOR_COMPILE  = verilator --binary $(VERILATOR_FLAGS) -j $(VERILATOR_JOBS) \
                      -MAKEFLAGS OPT_FAST=$(VERILATOR_OPT) -MAKEFLAGS OPT_SLOW=$(SLOW_OPT)
 VERILATOR_RUN      = +verilator+rand+reset+2
+verilator_compile  = $(VERILATOR_COMPILE)
 
 # Models of oq_top on the full-size builds take every column from one
 # library, which Verilator builds from oq_column alone. The testbench is then
@@ -243,7 +244,7 @@ column_model = \
 
 # $(call flat_model,TEST,DIR): one verilation and build of any other model
 flat_model = \
-  $(VERILATOR_COMPILE) $(if $(and $(filter oq_top,$($(1)_DUT)),$(call verilator_hier,$(1))), \
+  $(call verilator_compile,$(1)) $(if $(and $(filter oq_top,$($(1)_DUT)),$(call verilator_hier,$(1))), \
     --hierarchical $(call verilator_hier,$(1))) \
     -Mdir $(2) -o sim -f rtl/builds/$(call test_build,$(1)).f \
     $(call test_files,$($(1)_FILES)) --top-module $($(1)_TOP)
@@ -478,11 +479,19 @@ COVER_RUNS       = $(call cover_runs,$(COVER_TOP) $(COVER_UNITS))
 # Without optimization the model of cdc_fifo took 55 s of CPU instead of
 # 74 s and that of the framer 74 s instead of 120 s, but the framer's runs
 # took three to four times as long (framer_random 3.3 s of CPU instead of
-# 0.8 s), and those of seu and slowctrl take 30 to 62 s each at -O1.
-COVER_OPT ?= -O1
+# 0.8 s), so the unit models stay at COVER_OPT.
+#
+# The tests of COVER_O0_TESTS, each the first test of its own model, are
+# compiled without optimization all the same. Timed at the same load, the
+# slowctrl model of the default build took 880 s of CPU at -O1 and 424 s at
+# -O0, and its runs 33 to 35 s and 100 to 101 s, so its three seeds cost
+# about 260 s less. The model of slowctrl_sp2x4 was not timed at -O0.
+COVER_OPT      ?= -O1
+COVER_O0_TESTS ?= slowctrl
+cover_opt       = $(if $(filter $(1),$(COVER_O0_TESTS)),-O0,$(COVER_OPT))
 ifneq ($(COVER),)
-VERILATOR_COMPILE = verilator --binary $(VERILATOR_FLAGS) -j $(VERILATOR_JOBS) \
-                    -MAKEFLAGS OPT_FAST=$(COVER_OPT) -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GLOBAL=-O0
+verilator_compile = verilator --binary $(VERILATOR_FLAGS) -j $(VERILATOR_JOBS) \
+                    -MAKEFLAGS OPT_FAST=$(call cover_opt,$(1)) -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GLOBAL=-O0
 endif
 
 # The runs of the 32 x 32 model of oq_top are the longest, so that model and

@@ -26,9 +26,10 @@ Missed targets
   them after the tests had ended, while other cores were idle. The steps
   now share the jobserver of one make (``CI_JOBS``), and the mutants run
   their clean runs side by side in it. The CPU time of all steps, about
-  19,000 s, is still more than the 14,400 s that 8 cores give in half an
-  hour, so ``make ci`` is expected to take about 2,400 s, the CPU time
-  over 8 cores. It has not been run in full since that change.
+  19,000 s less the 260 s saved on the ``slowctrl`` coverage model below,
+  is still more than the 14,400 s that 8 cores give in half an hour, so
+  ``make ci`` is expected to take about 2,350 s, the CPU time over
+  8 cores. It has not been run in full since these changes.
 - ``make coverage`` repeats the stimulus of the unit and 32 x 32 tests of
   ``make test`` in Verilator models of its own. ``make test`` runs those
   testbenches in the simulator, and its only Verilator models are those of
@@ -40,11 +41,16 @@ Missed targets
   ``top_smoke_m32`` 9 s against 18 s), but a run of ``seu`` took 80 to
   90 s against 20 to 23 s. The models cost most. The 32 x 32 model of
   ``oq_top`` and its column library took 512 s of CPU, and the
-  ``slowctrl`` model of the default build 1,049 s, most of it in the C++
-  compiler. Built without optimization, the framer's model took 74 s
+  ``slowctrl`` model of the default build 880 to 1,062 s with the load of
+  the machine, most of it in the C++ compiler. Built without optimization, the framer's model took 74 s
   instead of 120 s, but its runs took three to four times as long
-  (``framer_random`` 3.3 s of CPU instead of 0.8 s), so the models stay at
-  ``COVER_OPT``. The clean runs of the mutants also repeat runs of
+  (``framer_random`` 3.3 s of CPU instead of 0.8 s), so the unit models stay
+  at ``COVER_OPT``. The ``slowctrl`` model of the default build is the
+  exception (``COVER_O0_TESTS``). Timed at the same load, it took 424 s of
+  CPU without optimization and 880 s with it, and its runs 100 to 101 s
+  instead of 33 to 35 s, so its three seeds cost about 260 s of CPU less.
+  The model of ``slowctrl_sp2x4`` was not timed without optimization and
+  stays at ``COVER_OPT``. The clean runs of the mutants also repeat runs of
   ``make test``.
 - ``make synth-top`` fails on this tree. The default build's ``oq_top``
   (1,125,178 cells) misses 384 MHz by 48.3 ps in the timing of synthesis
