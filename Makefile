@@ -786,6 +786,7 @@ equivalence-part:
 # the column black boxes of oq_top. The column instances lose their parameter
 # in a copy of the top netlist, since the column netlist has none. Netlists
 # are given by full paths, because each test runs in its own folder.
+# OQ_GATE_NETLIST turns the testbench's reads of RTL nets into stops.
 ASAP7_CELL_MODELS = $(sort $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v)) \
                     $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
 NETLIST_DIR       = $(PNR_DIR)/netlist
@@ -793,7 +794,7 @@ NETLIST_TIMEOUT  ?= 3600
 NETLIST_TOP       = $(call pnr_synth_dir,oq_top)/netlist.v
 NETLIST_COLUMN    = $(call pnr_synth_dir,oq_column)/netlist.v
 NETLIST_TOP_COPY  = $(NETLIST_DIR)/oq_top_netlist.v
-NETLIST_SOURCES   = -f $(PNR_DEFINES) -f rtl/pkg/pkg.f rtl/macros/oq_macro_model.sv $(wildcard rtl/macros/fakeram*.sv) \
+NETLIST_SOURCES   = +define+OQ_GATE_NETLIST -f $(PNR_DEFINES) -f rtl/pkg/pkg.f rtl/macros/oq_macro_model.sv $(wildcard rtl/macros/fakeram*.sv) \
                     $(ASAP7_CELL_MODELS) $(abspath $(NETLIST_TOP_COPY) $(NETLIST_COLUMN))
 NETLIST_TESTS     = netlist-reset netlist-smoke netlist-upset
 

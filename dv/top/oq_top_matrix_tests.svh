@@ -982,7 +982,12 @@ bit     mtx_column0_watching;
 // and their late packets are on the lanes, with margin
 localparam int MTX_BX_RESET_SETTLE = 400;
 
+// The watch reads nets of the RTL hierarchy, which a gate netlist does not
+// have, so a netlist build compiles it as a stop.
 task automatic mtx_watch_column0_writes();
+`ifdef OQ_GATE_NETLIST
+  $fatal(1, "the watch of column 0's end-of-column writes needs the RTL hierarchy");
+`else
   oq_pkg::oq_record_t record;
   mtx_column0_written = 0;
   while (mtx_column0_watching) begin
@@ -992,6 +997,7 @@ task automatic mtx_watch_column0_writes();
     else if (dut.g_column[0].u_eoc.u_fifo.wr_en && record.kind == oq_pkg::REC_PACKET)
       mtx_column0_written += $countones(record.hitmap);
   end
+`endif
 endtask
 
 // Counts in both domains, then each reset alone under traffic with the
