@@ -34,7 +34,14 @@ export WC_LIB_FILES    = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES    = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export GDS_ALLOW_EMPTY = fake.*
 
+# The channels between the columns of oq_top carry the nets that reach the
+# core from the die edge. With halos of 2 um the global router found 828 nets
+# to cross one channel of 8 um that has 611 tracks.
+ifeq ($(PNR_UNIT),oq_top)
+export MACRO_PLACE_HALO = 8 8
+else
 export MACRO_PLACE_HALO = 2 2
+endif
 
 # The column is a macro of oq_top, which reaches its M6 supply stripes from
 # M7, so the column's signals keep below M7

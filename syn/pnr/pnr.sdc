@@ -120,3 +120,25 @@ if {[llength $per_outputs] > 0} {
   set_output_delay -max $per_out_max -clock per_clk $per_outputs
   set_output_delay -min $per_out_min -clock per_clk $per_outputs
 }
+
+# The discriminators are driven by the pixels' front ends, which sit with
+# their column and take no clock from the chip's clock input, so their delays
+# are taken from the bx clock at the column's clock pin (timing exception).
+# Against the ideal edge, the tree's insertion delay at the column pins would
+# need a hold repair of tens of buffers on every discriminator input.
+if {[llength $bx_clock_port] > 0 && [llength $per_clock_port] > 0} {
+  set columns [get_cells -quiet -filter "ref_name == oq_column" *]
+  if {[llength $columns] == 0} {
+    error "pnr.sdc: no column of oq_top found"
+  }
+  foreach column $columns {
+    set clock_pin [get_pins -of_objects $column -filter "lib_pin_name == i_clk"]
+    set discriminator_pins [get_pins -of_objects $column -filter "lib_pin_name =~ i_discriminator*"]
+    set discriminator_ports [get_ports -quiet -of_objects [get_nets -of_objects $discriminator_pins]]
+    if {[llength $clock_pin] != 1 || [llength $discriminator_ports] == 0} {
+      error "pnr.sdc: no clock pin or discriminator ports of [get_name $column]"
+    }
+    set_input_delay -max $bx_in_max -clock bx_clk -reference_pin $clock_pin $discriminator_ports
+    set_input_delay -min $bx_in_min -clock bx_clk -reference_pin $clock_pin $discriminator_ports
+  }
+}
