@@ -43,42 +43,15 @@ Missed targets
   branches not reached lie where ``oq_framer`` clears its second-stage
   flags, which changed with the restart marks, and no test reaches them
   yet.
-- ``make pnr`` has no result on ``oq_top`` (columns as macros), after two
-  attempts with the present hold settings (a hold uncertainty of 30 ps and a
-  repair margin of 20 ps). The first, with clock-tree clusters of 10 sinks
-  within 25 um, missed hold at the fast corner (``BC``) by 318.2 ps after
-  the clock tree and by 36.0 ps after the global routes, on paths from the
-  ``i_discriminator`` ports to the column macros, whose clock pin the tree
-  reached through 15 buffers with a slew of 676 ps (the pin's limit is
-  305 ps). It was stopped in detailed routing. The second gave ``oq_top``
-  the default clusters (the column keeps the small ones) and met hold at
-  both corners on the estimates of the clock tree (+20.0 ps at ``BC``) and
-  of the global routes (+20.0 ps at ``BC``, with 76,272 and 16,605 hold
-  buffers), with setup met (+525.5 ps worst), at 47 % utilization. Its
-  detailed routing had 6,552 violations left after five iterations and
-  22 minutes when the router, at 12 GB, was stopped by the machine's memory
-  limit while ``make ci`` ran beside it, so no routed result exists. The
-  last complete layout, on older RTL and with hold taking the setup
-  uncertainty, routed every net without a DRC violation and met setup at
-  both corners, but missed hold at ``BC`` by 30.7 ps on ``bx_clk``
-  (``u_seu.u_access.u_control.copy0_r[0]`` to ``copy1_r[0]``) and by
-  15.5 ps on ``per_clk`` (a register of the merge). That is the best
-  routed figure. The column passes with these settings.
-- ``make equivalence-oq_top`` fails, because its part that compares the
-  routed netlist with the synthesized one has no routed netlist of the
-  current RTL to read. Its other 17 parts, the glue and every place of a
-  kept unit, were proved on the synthesized netlist of
-  ``make pnr-synth-oq_top`` of an earlier tree, before the last changes to
-  the periphery's time base, the fast-command decoder and the framer, and
-  were not run again.
 - The matcher with a loss queue of 2,048 entries, as in the window-64 build,
   meets 384 MHz in the layout estimate of ``make synth-unit`` with only
   0.4 ps to spare (+258 ps in its own timing), on a path from the event
   reader's state to the truncation count. Before the change for review
   case 32 the same path had 40 ps to spare. The 32 x 64 layout build has a
   sort window of 64, so it holds the queue too. Its synthesis on this tree
-  (``make pnr-synth-oq_top``) met 384 MHz with 22 ps to spare in the layout
-  estimate.
+  (``make pnr-synth-oq_top``) met 384 MHz with 46 ps to spare in the layout
+  estimate, and its layout (``make pnr-oq_top``) met it with 735.7 ps at
+  the slow corner.
 
 Features not built yet
 ======================
@@ -175,6 +148,13 @@ Weaknesses found by reasoning
   same name was read before, since each macro's library has one name at both
   corners. Whether the fast corner of the ``oq_top`` layout times the column
   pins with the column's fast model was not checked.
+- The equivalence checker's time on the same inputs varies from run to
+  run. On this tree ``make equivalence-oq_column`` proved the routed column
+  in 46 s at a low load, while a run on the same netlist at a load average
+  of about 20 ended without a proof when its budget of 1,800 s ran out, with
+  one output (``o_lost_hits[9]``) not decided after 4,026 s of CPU. A run
+  before the last merge, on the same netlist, took 112 s. A run that ends
+  on the budget fails the target and must be repeated.
 - In ``make equivalence-oq_top`` the references of ``oq_trigger`` and
   ``oq_sorter`` hold constants of x (167 and 14 bits wide in the first, 107
   in the second), so those two parts run with ``golden_x: dont_care``, which
