@@ -143,11 +143,6 @@ Coverage limits
 Weaknesses found by reasoning
 =============================
 
-- The router warns, when it reads the fast-corner models of the RAM macros
-  and of the column abstract in ``make pnr-oq_top``, that a library of the
-  same name was read before, since each macro's library has one name at both
-  corners. Whether the fast corner of the ``oq_top`` layout times the column
-  pins with the column's fast model was not checked.
 - The equivalence checker's time on the same inputs varies from run to
   run. On this tree ``make equivalence-oq_column`` proved the routed column
   in 46 s at a low load, while a run on the same netlist at a load average
