@@ -123,25 +123,48 @@ module oq_framer_lane
   // ---------------------------------------------------------------------------
 
   logic [ENTRY_W-1:0] queue_r[DEPTH];
-  logic [ENTRY_W-1:0] head;
+  logic [ENTRY_W-1:0] write_entry;
+  logic [INDEX_W-1:0] write_index;
   logic [PTR_W-1:0]   used;
   logic               pop;
 
-  assign used    = write_ptr - read_ptr;
-  assign o_count = COUNT_W'(used);
-  assign o_full  = (write_ptr == (read_ptr ^ PTR_W'(DEPTH)));
-  assign head    = queue_r[read_ptr[INDEX_W-1:0]];
+  assign write_entry = {i_write_step, i_write_keyed, i_write_last, i_write_control, i_write_payload};
+  assign write_index = write_ptr[INDEX_W-1:0];
+  assign used        = write_ptr - read_ptr;
+  assign o_count     = COUNT_W'(used);
+  assign o_full      = (write_ptr == (read_ptr ^ PTR_W'(DEPTH)));
 
   assign write_ptr_nxt = write_ptr + PTR_W'(i_write);
   assign read_ptr_nxt  = read_ptr + PTR_W'(pop);
 
   always_ff @(posedge i_clk) begin
     if (i_write) begin
-      queue_r[write_ptr[INDEX_W-1:0]] <= {
-        i_write_step, i_write_keyed, i_write_last, i_write_control, i_write_payload
-      };
+      queue_r[write_index] <= write_entry;
     end
   end
+
+  // Head entry, read a cycle ahead
+  // The block choice and the scrambler start at this register rather than
+  // at the queue's read multiplexer behind the voted read pointer. It takes
+  // the entry after the head on a pop, and a block written into either place
+  // in the same cycle.
+  logic [INDEX_W-1:0] head_index;
+  logic [INDEX_W-1:0] after_index;
+  logic [ENTRY_W-1:0] head_stay;
+  logic [ENTRY_W-1:0] head_after;
+  logic [ENTRY_W-1:0] head_r;
+  logic [ENTRY_W-1:0] head;
+
+  assign head_index  = read_ptr[INDEX_W-1:0];
+  assign after_index = head_index + 1'b1;
+  assign head_stay   = (i_write && write_index == head_index) ? write_entry : queue_r[head_index];
+  assign head_after  = (i_write && write_index == after_index) ? write_entry : queue_r[after_index];
+
+  always_ff @(posedge i_clk) begin
+    head_r <= pop ? head_after : head_stay;
+  end
+
+  assign head = head_r;
 
   // ---------------------------------------------------------------------------
   // Next block, scrambled ahead of the gearbox
