@@ -32,41 +32,41 @@ Missed targets
   8 cores. It has not been run in full since these changes.
 - ``make coverage`` repeats the stimulus of the unit and 32 x 32 tests of
   ``make test`` in Verilator models of its own. ``make test`` runs those
-  testbenches in the simulator, and its only Verilator models are those of
-  the full-size builds, so none of its models or runs can serve coverage.
-  The coverage counters cost little: the model of ``cdc_fifo`` took 79 s of
-  CPU with them and 63 s without, that of the framer 120 s and 102 s. Most
-  unit runs take about a second of CPU, and the 32 x 32 runs took as much
-  as in the simulator or less (``top_fastcmd_align`` 45 s against 44 s,
-  ``top_smoke_m32`` 9 s against 18 s), but a run of ``seu`` took 80 to
-  90 s against 20 to 23 s. The models cost most. The 32 x 32 model of
-  ``oq_top`` and its column library took 512 s of CPU, and the
-  ``slowctrl`` model of the default build 880 to 1,062 s with the load of
-  the machine, most of it in the C++ compiler. Built without optimization,
-  the framer's model took 74 s instead of 120 s, but its runs took three to four times as long
+  testbenches in the simulator, and its only Verilator models are those of the
+  full-size builds, so none of its models or runs can serve coverage. The
+  coverage counters cost little: the model of ``cdc_fifo`` took 79 s of CPU
+  with them and 63 s without, that of the framer 120 s and 102 s. Most unit
+  runs take about a second of CPU, and the 32 x 32 runs took as much as in the
+  simulator or less (``top_fastcmd_align`` 45 s against 44 s,
+  ``top_smoke_m32`` 9 s against 18 s), but a run of ``seu`` took 80 to 90 s
+  against 20 to 23 s. The models cost most. The 32 x 32 model of ``oq_top``
+  and its column library took 512 s of CPU, and the ``slowctrl`` model of the
+  default build 880 to 1,062 s with the load of the machine, most of it in the
+  C++ compiler. Built without optimization, the framer's model took 74 s
+  instead of 120 s, but its runs took three to four times as long
   (``framer_random`` 3.3 s of CPU instead of 0.8 s), so the unit models stay
   at ``COVER_OPT``. The ``slowctrl`` model of the default build is the
-  exception (``COVER_O0_TESTS``). Timed at the same load, it took 424 s of
-  CPU without optimization and 880 s with it, and its runs 100 to 101 s
-  instead of 33 to 35 s, so its three seeds cost about 260 s of CPU less.
-  The model of ``slowctrl_sp2x4`` was not timed without optimization and
-  stays at ``COVER_OPT``. The clean runs of the mutants also repeat runs of
-  ``make test``.
-- ``make coverage`` reaches 100.00 % of lines (2,493) and 99.86 % of
-  branches (2,142 of 2,145) within ``make ci``, so it passes. The three
-  branches not reached lie where ``oq_framer`` clears its second-stage
-  flags. Two of them, an item and a release that leave the stage alone, are
-  now reached by ``framer_restart_first`` on its seeds (3, 4 and 8) in both
-  simulators, as counted by its testbench. The lone item, like the restart
-  that waits for a block on every lane, needs a release to reach the packer
-  within a few cycles of the previous restart, which happened on 16 of
-  seeds 1 to 24 in the simulator and on 16 in Verilator. The third, a dropped crossing or event that leaves the stage
-  while a labelled release in it waits, was reached by no test, and by
-  reasoning needs a crossing start that the history cannot label with a
-  release of the same or an earlier crossing that it can. ``make coverage``
-  was not run again after these tests and the lane bridges were added. The
-  lane's wait for a bridge that follows a new key was counted in no framer
-  test either.
+  exception (``COVER_O0_TESTS``). Timed at the same load, it took 424 s of CPU
+  without optimization and 880 s with it, and its runs 100 to 101 s instead of
+  33 to 35 s, so its three seeds cost about 260 s of CPU less. The model of
+  ``slowctrl_sp2x4`` was not timed without optimization and stays at
+  ``COVER_OPT``. The clean runs of the mutants also repeat runs of ``make
+  test``.
+- ``make coverage`` reaches 100.00 % of lines (2,493) and 99.86 % of branches
+  (2,142 of 2,145) within ``make ci``, so it passes. The three branches not
+  reached lie where ``oq_framer`` clears its second-stage flags. Two of them,
+  an item and a release that leave the stage alone, are now reached by
+  ``framer_restart_first`` on its seeds (3, 4 and 8) in both simulators, as
+  counted by its testbench. The lone item, like the restart that waits for a
+  block on every lane, needs a release to reach the packer within a few cycles
+  of the previous restart, which happened on 16 of seeds 1 to 24 in the
+  simulator and on 16 in Verilator. The third, a dropped crossing or event
+  that leaves the stage while a labelled release in it waits, was reached by
+  no test, and by reasoning needs a crossing start that the history cannot
+  label with a release of the same or an earlier crossing that it can. ``make
+  coverage`` was not run again after these tests and the lane bridges were
+  added. The lane's wait for a bridge that follows a new key was counted in no
+  framer test either.
 - The matcher with a loss queue of 2,048 entries, as in the window-64 build,
   meets 384 MHz in the layout estimate of ``make synth-unit`` with only
   3 ps to spare (+184 ps in its own timing), on a path from the event
@@ -350,23 +350,24 @@ Weaknesses found by reasoning
 - The periphery's upset popcount takes at most 256 inputs. A build with 256
   super-pixel columns would need a third stage. No shipped build reaches it.
 - The assertion sections that read ``$past``, sit under the periphery's
-  internal reset or run in the bx domain are held off at the first clock
-  edge by one verification-only module, ``oq_assert_start``, whose flop
-  starts from an initial value. The bx units take the registered bx reset,
-  which is unknown at the first edge, and Verilator evaluates a disable
-  condition with the values from before the edge. It is outside synthesis, and the only place that relies on
-  an initial value.
+  internal reset or run in the bx domain are held off at the first clock edge
+  by one verification-only module, ``oq_assert_start``, whose flop starts from
+  an initial value. The bx units take the registered bx reset, which is
+  unknown at the first edge, and Verilator evaluates a disable condition with
+  the values from before the edge. It is outside synthesis, and the only place
+  that relies on an initial value.
 - The testbench's lane merge starts a lane that starts, locks again or turns
-  from events back to crossings from the newest key of the merge, taking it
-  to lie between one epoch step behind and two ahead, as the interface
-  states. ``top_lane_epoch_start`` checks that range against the model's
-  epoch count for each lane that starts after power-up or a change of
-  ``LANES``, with ECRs every 171 crossings. Three lanes start 767 crossings
-  after the end of a hold on one lane that put the sorter stream up to 454
-  crossings behind. On seeds 1 to 3 its 11 lane starts lay 0 steps from the
-  newest key of the other lanes, so the ends of the range were not reached. No test checks the range for a lane that turns
-  from events back to crossings, or that restarts its merge of crossings
-  after ``MODE`` returns to 0. The framer testbench matches the key of an
-  IDLE block to the newest release with that key within three epoch steps
-  of the lane's last key, as a receiver counts it, or to the newest release
-  with that key when there is none, and the check of the bound then fails.
+  from events back to crossings from the newest key of the merge, taking it to
+  lie between one epoch step behind and two ahead, as the interface states.
+  ``top_lane_epoch_start`` checks that range against the model's epoch count
+  for each lane that starts after power-up or a change of ``LANES``, with ECRs
+  every 171 crossings. Three lanes start 767 crossings after the end of a hold
+  on one lane that put the sorter stream up to 454 crossings behind. On seeds
+  1 to 3 its 11 lane starts lay 0 steps from the newest key of the other
+  lanes, so the ends of the range were not reached. No test checks the range
+  for a lane that turns from events back to crossings, or that restarts its
+  merge of crossings after ``MODE`` returns to 0. The framer testbench matches
+  the key of an IDLE block to the newest release with that key within three
+  epoch steps of the lane's last key, as a receiver counts it, or to the
+  newest release with that key when there is none, and the check of the bound
+  then fails.
