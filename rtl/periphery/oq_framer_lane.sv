@@ -75,7 +75,7 @@ module oq_framer_lane
   logic [PTR_W-1:0] read_ptr_nxt;
   control_t         control;
   control_t         control_nxt;
-  logic [3:0]       mismatch;
+  logic [4:0]       mismatch;
 
   oq_tmr_reg #(
     .WIDTH       (PTR_W),
@@ -132,10 +132,37 @@ module oq_framer_lane
   assign write_index = write_ptr[INDEX_W-1:0];
   assign used        = write_ptr - read_ptr;
   assign o_count     = COUNT_W'(used);
-  assign o_full      = (write_ptr == (read_ptr ^ PTR_W'(DEPTH)));
 
   assign write_ptr_nxt = write_ptr + PTR_W'(i_write);
   assign read_ptr_nxt  = read_ptr + PTR_W'(pop);
+
+  // Queue flags, decoded from the next pointers so that the block choice
+  // and the packer's write start at a register
+  typedef struct packed {
+    logic queued;
+    logic full;
+  } queue_flags_t;
+
+  queue_flags_t queue_flags;
+  queue_flags_t queue_flags_nxt;
+
+  assign queue_flags_nxt.queued = (write_ptr_nxt != read_ptr_nxt);
+  assign queue_flags_nxt.full   = (write_ptr_nxt == (read_ptr_nxt ^ PTR_W'(DEPTH)));
+
+  oq_tmr_reg #(
+    .WIDTH       ($bits(queue_flags_t)),
+    .RESET_VALUE ('0),
+    .SELF_CORRECT(1'b1)
+  ) u_queue_flags (
+    .i_clk     (i_clk),
+    .i_rst_n   (i_rst_n),
+    .i_load    (1'b1),
+    .i_d       (queue_flags_nxt),
+    .o_q       (queue_flags),
+    .o_mismatch(mismatch[4])
+  );
+
+  assign o_full = queue_flags.full;
 
   always_ff @(posedge i_clk) begin
     if (i_write) begin
@@ -204,7 +231,7 @@ module oq_framer_lane
   assign refill     = running && !stage_valid_r && !bridge_wait;
   // A crossing starts out only once its last block is queued, or the queue is
   // full, because an idle block must never fall inside a crossing
-  assign from_queue = (used != '0) && (control.sending || control.ends != '0 || o_full);
+  assign from_queue = queue_flags.queued && (control.sending || control.ends != '0 || o_full);
   assign pop        = refill && from_queue && !bridge;
   assign o_idle     = refill && !from_queue && !control.sending && !bridge;
   assign o_start    = pop && head[PAYLOAD_W];
@@ -411,6 +438,16 @@ module oq_framer_lane
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(past_valid[0]))
     used <= PTR_W'(DEPTH))
   else $error("oq_framer_lane: pointer difference %0d", used);
+
+  a_queue_flags :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(past_valid[0]))
+    queue_flags.queued == (used != '0) && o_full == (used == PTR_W'(DEPTH)))
+  else $error("oq_framer_lane: queue flags %b, pointer difference %0d", queue_flags, used);
+
+  a_head_entry :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(past_valid[0]))
+    queue_flags.queued |-> head == queue_r[read_ptr[INDEX_W-1:0]])
+  else $error("oq_framer_lane: head register differs from the queue entry");
 
   a_write_when_open :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(past_valid[0]))
