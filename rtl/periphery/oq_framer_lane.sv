@@ -137,17 +137,20 @@ module oq_framer_lane
   assign read_ptr_nxt  = read_ptr + PTR_W'(pop);
 
   // Queue flags, decoded from the next pointers so that the block choice
-  // and the packer's write start at a register
+  // and the packer's write start at a register. The head register is stale
+  // for the one cycle after a pop.
   typedef struct packed {
     logic queued;
     logic full;
+    logic head_valid;
   } queue_flags_t;
 
   queue_flags_t queue_flags;
   queue_flags_t queue_flags_nxt;
 
-  assign queue_flags_nxt.queued = (write_ptr_nxt != read_ptr_nxt);
-  assign queue_flags_nxt.full   = (write_ptr_nxt == (read_ptr_nxt ^ PTR_W'(DEPTH)));
+  assign queue_flags_nxt.queued     = (write_ptr_nxt != read_ptr_nxt);
+  assign queue_flags_nxt.full       = (write_ptr_nxt == (read_ptr_nxt ^ PTR_W'(DEPTH)));
+  assign queue_flags_nxt.head_valid = queue_flags.queued ? !pop : i_write;
 
   oq_tmr_reg #(
     .WIDTH       ($bits(queue_flags_t)),
@@ -170,25 +173,20 @@ module oq_framer_lane
     end
   end
 
-  // Head entry, read a cycle ahead
-  // The block choice and the scrambler start at this register rather than
-  // at the queue's read multiplexer behind the voted read pointer. It takes
-  // the entry after the head on a pop, and a block written into either place
-  // in the same cycle.
-  logic [INDEX_W-1:0] head_index;
-  logic [INDEX_W-1:0] after_index;
-  logic [ENTRY_W-1:0] head_stay;
-  logic [ENTRY_W-1:0] head_after;
+  // Head entry, one cycle behind the read pointer
+  // The block choice starts at this register rather than at the queue's read
+  // multiplexer behind the voted pointer. After a pop it follows the pointer
+  // in the next cycle, before the stage can take another block, and a block
+  // written to an empty queue goes straight into it.
   logic [ENTRY_W-1:0] head_r;
   logic [ENTRY_W-1:0] head;
 
-  assign head_index  = read_ptr[INDEX_W-1:0];
-  assign after_index = head_index + 1'b1;
-  assign head_stay   = (i_write && write_index == head_index) ? write_entry : queue_r[head_index];
-  assign head_after  = (i_write && write_index == after_index) ? write_entry : queue_r[after_index];
-
   always_ff @(posedge i_clk) begin
-    head_r <= pop ? head_after : head_stay;
+    if (!queue_flags.queued && i_write) begin
+      head_r <= write_entry;
+    end else begin
+      head_r <= queue_r[read_ptr[INDEX_W-1:0]];
+    end
   end
 
   assign head = head_r;
@@ -231,7 +229,7 @@ module oq_framer_lane
   assign refill     = running && !stage_valid_r && !bridge_wait;
   // A crossing starts out only once its last block is queued, or the queue is
   // full, because an idle block must never fall inside a crossing
-  assign from_queue = queue_flags.queued && (control.sending || control.ends != '0 || o_full);
+  assign from_queue = queue_flags.head_valid && (control.sending || control.ends != '0 || o_full);
   assign pop        = refill && from_queue && !bridge;
   assign o_idle     = refill && !from_queue && !control.sending && !bridge;
   assign o_start    = pop && head[PAYLOAD_W];
@@ -446,7 +444,7 @@ module oq_framer_lane
 
   a_head_entry :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(past_valid[0]))
-    queue_flags.queued |-> head == queue_r[read_ptr[INDEX_W-1:0]])
+    queue_flags.head_valid |-> head == queue_r[read_ptr[INDEX_W-1:0]])
   else $error("oq_framer_lane: head register differs from the queue entry");
 
   a_write_when_open :
