@@ -30,6 +30,19 @@ Missed targets
   is still more than the 14,400 s that 8 cores give in half an hour, so
   ``make ci`` is expected to take about 2,350 s, the CPU time over
   8 cores. It has not been run in full since these changes.
+- ``make synth-top`` fails on this tree. The default build's ``oq_top``
+  (1,113,744 cells) misses 384 MHz by 26.4 ps in the timing of synthesis, on
+  two endpoints (total negative slack 45.5 ps), while its layout estimate
+  meets it with 8 ps to spare and 40 MHz is met with 1,569.4 ps to spare.
+  Both paths run in a framer lane from the voted full flag of the lane
+  queue, through the choice between a queued block and a bridging IDLE
+  block, to the count of crossing ends held in the queue, whose update adds
+  the written end and subtracts the popped one in one chain. Computing the
+  count with and without the popped end ahead of the choice, and selecting
+  one by the pop, would take the adder off that path. The same choice sets
+  the worst path of the layout build's synthesis (``make
+  pnr-synth-oq_top``), which misses by 4.6 ps in its own timing and meets
+  the layout estimate with 56 ps to spare.
 - ``make coverage`` repeats the stimulus of the unit and 32 x 32 tests of
   ``make test`` in Verilator models of its own. ``make test`` runs those
   testbenches in the simulator, and its only Verilator models are those of the
@@ -168,23 +181,25 @@ Weaknesses found by reasoning
 =============================
 
 - The equivalence checker's time on the same inputs varies from run to
-  run. On this tree ``make equivalence-oq_column`` proved the routed column
-  in 46 s at a low load, while a run on the same netlist at a load average
+  run. ``make equivalence-oq_column`` proved the routed column in 46 s at a
+  low load, while a run on the same netlist at a load average
   of about 20 ended without a proof when its budget of 1,800 s ran out, with
   one output (``o_lost_hits[9]``) not decided after 4,026 s of CPU. A run
   before the last merge, on the same netlist, took 112 s. A run that ends
   on the budget fails the target and must be repeated.
-- In ``make equivalence-oq_top`` the references of ``oq_trigger`` and
-  ``oq_sorter`` hold constants of x (167 and 14 bits wide in the first, 107
-  in the second), so those two parts run with ``golden_x: dont_care``, which
-  lets any value of the netlist pass at them. The others run with
-  ``golden_x: free``. Each x is the default input of a parallel
+- In ``make equivalence-oq_top`` on this tree the references of
+  ``oq_sorter`` and ``oq_framer`` hold constants of x, so those two parts
+  run with ``golden_x: dont_care``, which lets any value of the netlist pass
+  at them. The others run with ``golden_x: free``. The x of the sorter
+  (107 bits wide in an earlier run) is the default input of a parallel
   multiplexer that the reference writer builds from an ``if`` and ``else
-  if`` chain on a register (``out_r`` and ``freed_r`` of
-  ``oq_trigger_reader``, the output register of ``oq_sorter``), and a
-  multiplexer behind it holds the register when no arm is chosen, so by
-  reading of the references the x is never seen. No check was run to
-  confirm it.
+  if`` chain on its output register, and a multiplexer behind it holds the
+  register when no arm is chosen, so by reading of the reference the x is
+  never seen. No check was run to confirm it. The x of the framer appeared
+  with the lanes' bridges and head registers, and its source was not
+  traced. The matcher's reference held such constants too in earlier runs
+  (``out_r`` and ``freed_r`` of the event reader), and holds none on this
+  tree.
 
 - The time-base number is 2 bits wide, so four or more bx resets within the
   life of a record in the periphery, or between two crossing records that
