@@ -177,7 +177,6 @@ VERILATOR_FLAGS    = --timing --assert -Wno-fatal -Wno-lint -Wno-style \
 VERILATOR_COMPILE  = verilator --binary $(VERILATOR_FLAGS) -j $(VERILATOR_JOBS) \
                      -MAKEFLAGS OPT_FAST=$(VERILATOR_OPT) -MAKEFLAGS OPT_SLOW=$(SLOW_OPT)
 VERILATOR_RUN      = +verilator+rand+reset+2
-verilator_compile  = $(VERILATOR_COMPILE)
 
 # Models of oq_top on the full-size builds take every column from one
 # library, which Verilator builds from oq_column alone. The testbench is then
@@ -244,7 +243,7 @@ column_model = \
 
 # $(call flat_model,TEST,DIR): one verilation and build of any other model
 flat_model = \
-  $(call verilator_compile,$(1)) $(if $(and $(filter oq_top,$($(1)_DUT)),$(call verilator_hier,$(1))), \
+  $(VERILATOR_COMPILE) $(if $(and $(filter oq_top,$($(1)_DUT)),$(call verilator_hier,$(1))), \
     --hierarchical $(call verilator_hier,$(1))) \
     -Mdir $(2) -o sim -f rtl/builds/$(call test_build,$(1)).f \
     $(call test_files,$($(1)_FILES)) --top-module $($(1)_TOP)
@@ -477,21 +476,12 @@ COVER_RUNS       = $(call cover_runs,$(COVER_TOP) $(COVER_UNITS))
 # The run-time library and the constructors of a model run little, so they
 # are compiled without optimization. The rest is compiled at COVER_OPT.
 # Without optimization the model of cdc_fifo took 55 s of CPU instead of
-# 74 s and that of the framer 74 s instead of 120 s, but the framer's runs
-# took three to four times as long (framer_random 3.3 s of CPU instead of
-# 0.8 s), so the unit models stay at COVER_OPT.
-#
-# The tests of COVER_O0_TESTS, each the first test of its own model, are
-# compiled without optimization all the same. Timed at the same load, the
-# slowctrl model of the default build took 880 s of CPU at -O1 and 424 s at
-# -O0, and its runs 33 to 35 s and 100 to 101 s, so its three seeds cost
-# about 260 s less. The model of slowctrl_sp2x4 was not timed at -O0.
-COVER_OPT      ?= -O1
-COVER_O0_TESTS ?= slowctrl
-cover_opt       = $(if $(filter $(1),$(COVER_O0_TESTS)),-O0,$(COVER_OPT))
+# 74 s, but the runs of seu and slowctrl, 30 to 62 s of CPU each at -O1,
+# would slow down, and the balance was not measured.
+COVER_OPT ?= -O1
 ifneq ($(COVER),)
-verilator_compile = verilator --binary $(VERILATOR_FLAGS) -j $(VERILATOR_JOBS) \
-                    -MAKEFLAGS OPT_FAST=$(call cover_opt,$(1)) -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GLOBAL=-O0
+VERILATOR_COMPILE = verilator --binary $(VERILATOR_FLAGS) -j $(VERILATOR_JOBS) \
+                    -MAKEFLAGS OPT_FAST=$(COVER_OPT) -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GLOBAL=-O0
 endif
 
 # The runs of the 32 x 32 model of oq_top are the longest, so that model and
@@ -868,24 +858,28 @@ netlist-upset: $(NETLIST_TOP_COPY) FORCE
 # CI
 # -----------------------------------------------------------------------------
 
-# Every step of CI_STEPS runs in a make of its own, and all of them share
-# the jobserver of one make with CI_JOBS jobs, so that the jobs a step leaves
-# when it ends go to the steps that still have work. The unit models of make
-# coverage compile in that jobserver too, because Verilator passes no job
-# count to its make when it finds one, and the mutants take a job of it for
-# each copy that they run. CI_JOBS is TEST_JOBS, the cores plus one job for
-# each full-size model, column library and slot holder of the tests, since
-# each of those holds a job while it waits or compiles with jobs of its own.
-# The elaboration check keeps its own ELAB_JOBS for its memory and starts
-# after lint, so that their 512 x 512 runs (8 and 2 GB) never meet. The
-# steps other than the tests run at CI_NICE, below the models and runs of
-# the full-size builds, whose chains are the longest, but above the
-# simulator runs of the tests. Each step writes its own log, printed when
-# all have ended.
-CI_STEPS ?= test formal lint coverage mutants elab
-CI_AFTER ?=
-CI_JOBS  ?= $(TEST_JOBS)
-CI_NICE  ?= 5
+# The tests run beside the proofs, lint, coverage, the mutants and the
+# elaboration check, whose 512 x 512 build takes a memory slot of the tests.
+# The proofs and coverage go first, since the longest proofs take several
+# minutes each and the 32 x 32 runs of coverage form the longest chain of the
+# steps.
+CI_BESIDE_TEST ?= formal lint coverage mutants elab
+CI_AFTER_TEST  ?=
+
+# The steps of CI_BESIDE_TEST start with the tests, dealt in turn onto
+# CI_LANES lanes, each of which runs its steps in the order of the list. With
+# three lanes lint and the elaboration check share one, so that their
+# 512 x 512 runs (2 and 8 GB) never meet. The steps run at CI_NICE, below the models
+# and runs of the full-size builds, whose chains are the longest, but above
+# the simulator runs of the tests, because the longest proof (about 530 s)
+# and the mutants after it form a chain of their own. They run with
+# CI_STEP_JOBS jobs each, half as many lint and proof runs at once as with
+# JOBS, to leave memory to the model builds and runs. Lint of the 512 x 512
+# build took 2.1 GB and of the others 0.6 to 0.7 GB. Each step writes its own
+# log, printed when all have ended.
+CI_LANES     ?= 3
+CI_NICE      ?= 5
+CI_STEP_JOBS ?= 4
 
 # Times of single runs, each taken alone with 2 or 3 jobs on the shared
 # machine at load averages of 25 to 70, so that the CPU times rather than the
@@ -911,9 +905,9 @@ CI_NICE  ?= 5
 #   lint-m32                                         50         55
 #
 # From these, the default model is ready about 260 s into make test, and
-# top_peak ends near 900 s. All steps of make ci took about 19,000 s of CPU
-# in its last run, more than the 14,400 CPU-seconds of 8 cores in half an
-# hour, so CPU time, not the order of the steps, sets the length of make ci.
+# top_peak ends near 900 s. All steps of make ci take about 13,000 s of CPU,
+# close to the 14,400 CPU-seconds of 8 cores in half an hour, so CPU time,
+# not the order of the steps, now sets the length of make ci.
 
 # $(call ci_step,STEP,COMMAND): run one step into its log and status file
 ci_step = step=$$SECONDS; status=0; $(2) > $(BUILD)/ci/$(1).log 2>&1 || status=$$?; \
@@ -921,24 +915,27 @@ ci_step = step=$$SECONDS; status=0; $(2) > $(BUILD)/ci/$(1).log 2>&1 || status=$
 
 ci:
 	@start=$$SECONDS; failed=""; durations=""; rm -rf $(BUILD)/ci; mkdir -p $(BUILD)/ci; \
-	$(MAKE) -j$(CI_JOBS) $(addprefix ci-step-,$(CI_STEPS)) || failed=" ci-steps"; \
-	for target in $(CI_STEPS); do \
+	( $(call ci_step,test,$(MAKE) -j$(TEST_JOBS) test) ) & \
+	for lane in $$(seq $(CI_LANES)); do \
+	  ( index=0; \
+	    for target in $(CI_BESIDE_TEST); do \
+	      index=$$((index + 1)); test $$(( (index - 1) % $(CI_LANES) + 1 )) = $$lane || continue; \
+	      $(call ci_step,$$target,nice -n $(CI_NICE) $(MAKE) -j$(CI_STEP_JOBS) $$target); \
+	    done ) & \
+	done; \
+	wait; \
+	for target in $(CI_BESIDE_TEST) test; do \
 	  cat $(BUILD)/ci/$$target.log; set -- $$(cat $(BUILD)/ci/$$target.status); \
 	  test "$$1" = 0 || failed="$$failed $$target"; durations="$$durations $$target=$$2"; \
 	done; \
-	for target in $(CI_AFTER); do \
+	for target in $(CI_AFTER_TEST); do \
 	  step=$$SECONDS; $(MAKE) $$target || failed="$$failed $$target"; \
 	  durations="$$durations $$target=$$((SECONDS - step))"; \
 	done; \
 	for duration in $$durations; do echo "make ci step $${duration%%=*} took $${duration#*=} s"; done; \
-	echo "make ci took $$((SECONDS - start)) s with $(CI_JOBS) jobs"; \
+	echo "make ci took $$((SECONDS - start)) s with $(JOBS) jobs"; \
 	test -z "$$failed" || { echo "make ci failed:$$failed"; exit 1; }; \
 	echo "make ci passed"
-
-ci-step-%: FORCE
-	@$(call ci_step,$*,$(if $(filter-out test,$*),nice -n $(CI_NICE)) $(MAKE) $*)
-
-ci-step-elab: | $(filter ci-step-lint,$(addprefix ci-step-,$(CI_STEPS)))
 
 print-tools:
 	@echo $(TOOL_COMMANDS)

@@ -16,20 +16,23 @@ on it.
 Missed targets
 ==============
 
-- ``make ci`` takes longer than its aim of half an hour. Its last run, by
-  ``.ci/run`` on a fresh clone with coverage as a step, passed in 2,875 s on
-  8 cores, with a layout run of ``oq_top`` beside it for its first
-  12 minutes. The steps ran side by side: lint took 470 s, the proofs
-  482 s, the elaboration check 336 s, the mutants 1,359 s, the tests
-  2,224 s and coverage 2,874 s (5,898 s of CPU). Coverage set the length,
-  because it had four jobs of its own and still built its unit models with
-  them after the tests had ended, while other cores were idle. The steps
-  now share the jobserver of one make (``CI_JOBS``), and the mutants run
-  their clean runs side by side in it. The CPU time of all steps, about
-  19,000 s less the 260 s saved on the ``slowctrl`` coverage model below,
-  is still more than the 14,400 s that 8 cores give in half an hour, so
-  ``make ci`` is expected to take about 2,350 s, the CPU time over
-  8 cores. It has not been run in full since these changes.
+- ``make ci`` takes longer than its aim of half an hour. Its last passing
+  run, by ``.ci/run`` on a fresh clone, took 2,875 s on 8 cores, with a
+  layout run of ``oq_top`` beside it for its first 12 minutes. The steps ran
+  side by side: lint took 470 s, the proofs 482 s, the elaboration check
+  336 s, the mutants 1,359 s, the tests 2,224 s and coverage 2,874 s
+  (5,898 s of CPU). Coverage set the length, because it had four jobs of its
+  own and still built its unit models with them after the tests had ended,
+  while other cores were idle. The CPU time of all steps, about 19,000 s, is
+  more than the 14,400 s that 8 cores give in half an hour. A version in
+  which all steps shared the jobserver of one make, and the ``slowctrl``
+  coverage model was built without optimization, was run once by
+  ``.ci/run`` beside the layout, equivalence and netlist runs of ``oq_top``.
+  Its coverage step failed after 2,294 s, because five coverage runs of
+  ``seu`` and ``slowctrl``, at the lower priority of that step, reached the
+  wall-clock limit of 600 s with 50 to 72 s of CPU. The default model of the
+  test step was also ready only 29 minutes into the run. That version was
+  taken back, and ``make ci`` keeps its fixed lanes.
 - ``make synth-top`` fails on this tree. The default build's ``oq_top``
   (1,113,744 cells) misses 384 MHz by 26.4 ps in the timing of synthesis, on
   two endpoints (total negative slack 45.5 ps), while its layout estimate
@@ -57,29 +60,25 @@ Missed targets
   default build 880 to 1,062 s with the load of the machine, most of it in the
   C++ compiler. Built without optimization, the framer's model took 74 s
   instead of 120 s, but its runs took three to four times as long
-  (``framer_random`` 3.3 s of CPU instead of 0.8 s), so the unit models stay
-  at ``COVER_OPT``. The ``slowctrl`` model of the default build is the
-  exception (``COVER_O0_TESTS``). Timed at the same load, it took 424 s of CPU
-  without optimization and 880 s with it, and its runs 100 to 101 s instead of
-  33 to 35 s, so its three seeds cost about 260 s of CPU less. The model of
-  ``slowctrl_sp2x4`` was not timed without optimization and stays at
-  ``COVER_OPT``. The clean runs of the mutants also repeat runs of ``make
-  test``.
-- ``make coverage`` reaches 100.00 % of lines (2,493) and 99.86 % of branches
-  (2,142 of 2,145) within ``make ci``, so it passes. The three branches not
-  reached lie where ``oq_framer`` clears its second-stage flags. Two of them,
-  an item and a release that leave the stage alone, are now reached by
-  ``framer_restart_first`` on its seeds (3, 4 and 8) in both simulators, as
-  counted by its testbench. The lone item, like the restart that waits for a
-  block on every lane, needs a release to reach the packer within a few cycles
-  of the previous restart, which happened on 16 of seeds 1 to 24 in the
-  simulator and on 16 in Verilator. The third, a dropped crossing or event
-  that leaves the stage while a labelled release in it waits, was reached by
-  no test, and by reasoning needs a crossing start that the history cannot
-  label with a release of the same or an earlier crossing that it can. ``make
-  coverage`` was not run again after these tests and the lane bridges were
-  added. The lane's wait for a bridge that follows a new key was counted in no
-  framer test either.
+  (``framer_random`` 3.3 s of CPU instead of 0.8 s). The ``slowctrl`` model
+  of the default build took 424 s of CPU without optimization and 880 s with
+  it, timed at the same load, and its runs 100 to 101 s instead of 33 to
+  35 s. The clean runs of the mutants also repeat runs of ``make test``.
+- ``make coverage`` reached 100.00 % of lines (2,569 of 2,569) and 99.96 %
+  of branches (2,236 of 2,237) and hit all 91 cover bins in its last run on
+  this tree, within the ``.ci/run`` given under ``make ci`` above, but that
+  step failed, because five of its runs (``seu`` seeds 1 and 3,
+  ``slowctrl`` seeds 1 to 3) reached their wall-clock limit and their
+  coverage was left out. The last passing run, on the tree before this one,
+  reached 100.00 % of lines (2,493) and 99.86 % of branches (2,142 of 2,145).
+  The branch not reached on this tree lies where ``oq_framer`` clears its
+  second-stage flags: a dropped crossing or event that leaves the stage
+  while a labelled release in it waits. No test reached it, and by reasoning
+  it needs a crossing start that the history cannot label with a release of
+  the same or an earlier crossing that it can. The other two branches there,
+  an item and a release that leave the stage alone, are reached by
+  ``framer_restart_first`` on its seeds (3, 4 and 8). The lane's wait for a
+  bridge that follows a new key was counted in no framer test.
 - The matcher with a loss queue of 2,048 entries, as in the window-64 build,
   meets 384 MHz in the layout estimate of ``make synth-unit`` with only
   3 ps to spare (+184 ps in its own timing), on a path from the event

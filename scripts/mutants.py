@@ -12,8 +12,6 @@ import re
 import shutil
 import subprocess
 import sys
-import threading
-from contextlib import contextmanager
 from pathlib import Path
 
 TABLE = Path("mutants/mutants.tsv")
@@ -274,39 +272,6 @@ def run_test_on_copy(tree, test):
     return run_test(tree, test, 0)
 
 
-class JobSlots:
-    """Job slots of the make that started the script. The script holds one
-    of its own and reads each further one from make's jobserver, which it
-    gives back when the run ends, so that its copies share the cores with
-    the other steps of make ci. Without a jobserver every worker runs."""
-
-    def __init__(self):
-        match = re.search(r"--jobserver-auth=fifo:(\S+)", os.environ.get("MAKEFLAGS", ""))
-        self.fifo = os.open(match.group(1), os.O_RDWR) if match else None
-        self.own_free = True
-        self.lock = threading.Lock()
-
-    @contextmanager
-    def slot(self):
-        with self.lock:
-            own = self.own_free or self.fifo is None
-            self.own_free = False if own else self.own_free
-        token = b"" if own else os.read(self.fifo, 1)
-        try:
-            yield
-        finally:
-            if own:
-                with self.lock:
-                    self.own_free = True
-            else:
-                os.write(self.fifo, token)
-
-
-def in_slot(slots, function, *arguments):
-    with slots.slot():
-        return function(*arguments)
-
-
 def run(args):
     rows = read_table()
     if args.joined:
@@ -321,25 +286,21 @@ def run(args):
     # Each named test must pass on the unchanged tree, or a failure says
     # nothing. A mutant gets ten times the slowest clean run, so that a hang
     # ends early and is reported as a time-out.
-    slots = JobSlots()
-    jobs = args.jobs or os.cpu_count()
     baseline = {}
     limits = {}
-    with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
-        clean = {test: pool.submit(in_slot, slots, run_test_on_copy, WORK / f"baseline_{test}", test)
-                 for test in sorted({row["test"] for row in rows})}
-        for test, future in clean.items():
-            runs = future.result()
-            baseline[test] = bool(runs) and all(result == "passed" for result, _ in runs)
-            if baseline[test]:
-                limits[test] = max(60, int(10 * max(float(seconds) for _, seconds in runs)))
+    for test in sorted({row["test"] for row in rows}):
+        runs = run_test_on_copy(WORK / f"baseline_{test}", test)
+        baseline[test] = bool(runs) and all(result == "passed" for result, _ in runs)
+        if baseline[test]:
+            limits[test] = max(60, int(10 * max(float(seconds) for _, seconds in runs)))
 
+    jobs = args.jobs or os.cpu_count()
     with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
         futures = {}
         for row in rows:
             if baseline[row["test"]]:
                 timeout = args.timeout or limits[row["test"]]
-                futures[row["id"]] = pool.submit(in_slot, slots, run_row, row, timeout)
+                futures[row["id"]] = pool.submit(run_row, row, timeout)
         results = {key: future.result() for key, future in futures.items()}
 
     failures = 0
