@@ -553,14 +553,10 @@ module oq_framer
 
   // A bridge found for keys of the lane that have since moved on is used
   // only while it still lies between them
-  localparam int STEP_HALF = 1 << (STEP_W - 1);
-
   for (genvar i = 0; i < N_LANES; i++) begin : g_bridge
     assign bridge_payload[i] = idle_block(1'b1, 1'b0, oq_epoch_t'(bridge_step[i]), bridge_label[i]);
     assign bridge_valid[i]   = bridge_found[i]
-                            && oq_step_t'(bridge_step[i] - lane_sent[i] - 1'b1) < oq_step_t'(3)
-                            && oq_step_t'(lane_target[i] - bridge_step[i] - 1'b1)
-                               < oq_step_t'(STEP_HALF - 1);
+                            && bridges_steps(bridge_step[i], lane_sent[i], lane_target[i]);
   end
 
   // ---------------------------------------------------------------------------

@@ -471,8 +471,6 @@ module oq_label_queue
   // key it sent last and before the key it is to send. The compare and the
   // pick take a register stage each, so the lane checks the result against
   // its keys again when it uses it.
-  localparam int STEP_HALF = 1 << (STEP_W - 1);
-
   logic [DEPTH-1:0] bridge_hit_r[N_LANES];
 
   for (genvar l = 0; l < N_LANES; l++) begin : g_bridge
@@ -488,8 +486,7 @@ module oq_label_queue
       end else begin
         for (int i = 0; i < DEPTH; i++) begin
           bridge_hit_r[l][i] <= present[i]
-              && oq_step_t'(entry_r[i].step - i_bridge_from[l] - 1'b1) < oq_step_t'(3)
-              && oq_step_t'(i_bridge_to[l] - entry_r[i].step - 1'b1) < oq_step_t'(STEP_HALF - 1);
+              && bridges_steps(entry_r[i].step, i_bridge_from[l], i_bridge_to[l]);
         end
       end
     end

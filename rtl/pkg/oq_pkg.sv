@@ -84,6 +84,13 @@ package oq_pkg;
   // Epoch steps counted on past the 2-bit epoch, which is their low bits
   typedef logic [STEP_W-1:0] oq_step_t;
 
+  // A boundary can bridge a lane's keys when it lies one to three epoch steps
+  // after the key the lane sent last and before the key it is to send
+  function automatic logic bridges_steps(oq_step_t step, oq_step_t from, oq_step_t to);
+    return oq_step_t'(step - from - 1'b1) < oq_step_t'(3)
+        && oq_step_t'(to - step - 1'b1) < oq_step_t'((1 << (STEP_W - 1)) - 1);
+  endfunction
+
   // Time-base number, counting bx resets modulo 4
   typedef logic [TIME_BASE_W-1:0] oq_base_t;
 
