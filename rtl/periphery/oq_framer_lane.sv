@@ -336,9 +336,17 @@ module oq_framer_lane
 
   assign trained_out = (control.trained == TRAINING_W'(TRAINING_BLOCKS - 1));
 
+  // Crossing ends queued, with and without a popped end, so that the late
+  // pop only selects between them
+  logic [COUNT_W-1:0] ends_kept;
+  logic [COUNT_W-1:0] ends_popped;
+
+  assign ends_kept   = control.ends + COUNT_W'(i_write && i_write_last);
+  assign ends_popped = ends_kept - 1'b1;
+
   always_comb begin
     control_nxt = control;
-    control_nxt.ends = control.ends + COUNT_W'(i_write && i_write_last) - COUNT_W'(pop && head[LAST_BIT]);
+    control_nxt.ends = (pop && head[LAST_BIT]) ? ends_popped : ends_kept;
     if (pop) begin
       control_nxt.sending = !head[LAST_BIT];
     end
