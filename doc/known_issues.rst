@@ -11,8 +11,6 @@ No test of ``make test`` fails. A failing test stays in the suite and is
 listed here, and ``make test`` reports it as a known issue without failing
 on it.
 
-
-
 Missed targets
 ==============
 
@@ -79,126 +77,14 @@ Missed targets
   an item and a release that leave the stage alone, are reached by
   ``framer_restart_first`` on its seeds (3, 4 and 8). The lane's wait for a
   bridge that follows a new key was counted in no framer test.
-- The matcher with a loss queue of 2,048 entries, as in the window-64 build,
-  meets 384 MHz in the layout estimate of ``make synth-unit`` with only
-  3 ps to spare (+184 ps in its own timing), on a path from the event
-  reader's state to the truncation count. Before the change for review
-  case 32 the same path had 40 ps to spare. The 32 x 64 layout build has a
-  sort window of 64, so it holds the queue too. Its synthesis on this tree
-  (``make pnr-synth-oq_top``) met 384 MHz with 46 ps to spare in the layout
-  estimate, and its layout (``make pnr-oq_top``) met it with 735.7 ps at
-  the slow corner.
 
 Features not built yet
 ======================
 
-- The proof that nothing is lost or duplicated is unbounded from the
-  discriminators to the column bus (``make formal-chain_sp_column``, by
-  induction) and bounded beyond it. From the column bus to the merge output
-  it is bounded at 26 cycles in CI (``formal-chain``), where a followed
-  packet first leaves the merge at step 19, and at 34 cycles outside CI
-  (``formal-chain_deep``), where a drop at a full end-of-column buffer can
-  be reached. The last attempt of that run was stopped at frame 27 of 34,
-  where its solver time (156 s) roughly doubled with each frame. A PDR run
-  on a copy of that harness with free crossing times was stopped after 35
-  minutes at frame 12 without a result. From the discriminators to the merge
-  output (``formal-chain_sp``) it is bounded at 26 cycles and left out of CI
-  for its time, and its last run was stopped at frame 24 of 26 after 32
-  minutes beside other work, as was a run of ``formal-chain_drop_reach`` at
-  frame 31 of 34. With the two clocks of the end of column apart
-  (``formal-chain_split``) it is bounded at 24 steps, which ends before a
-  packet can leave the merge. The proofs use two active stations of an
-  eight-station 2 x 4 column, without configuration writes, test pulses or
-  upsets. A bounded time to the bus (48 crossings) and "every written packet
-  leaves" are checked in simulation only (``chain``).
-- Exact trigger matching is proved on a buffer of 4 entries and 2 pending
-  triggers, without mode changes or bx resets, and only as bounded proofs.
-  In CI (``formal-trigger_burst``) triggers, records and backpressure come
-  in the first 5 steps, and every event of them is followed to its end
-  within 23 cycles, a record copied into two overlapping events included.
-  Output backpressure while an event leaves, a released crossing that falls
-  further behind and longer input streams are proved only outside CI, at 14
-  and 16 cycles (``formal-trigger``, ``formal-trigger_deep``), where the
-  events of later triggers are not followed to their end. A proof by PDR
-  (``abc pdr`` on the harnesses of ``formal-trigger`` and
-  ``formal-trigger_overlap``) proved two of the nine assertions and was
-  stopped after 28 minutes at a load average of about 70, without a result
-  for the others. No induction with strengthened invariants was tried.
-- A Verilator model of ``oq_top`` on the 32 x 32 build that has a
-  hierarchical block cannot be built again in its folder: Verilator 5.052
-  calls itself through the folder's makefile until it stops with "re-entered
-  17 levels deep", and the runs become build errors. CI builds into an empty
-  folder. Removing the model's folder under ``build/model`` first avoids it.
-- The 32 x 32 Verilator model of ``oq_top`` does not use its hierarchical
-  block. Verilator 5.052 builds the library of ``oq_column`` with eight
-  stations, but keeps a whole copy of the column in the model and links no
-  library. A coverage model built that way held no symbol of the block, and
-  the column made 67.6 MB of its 91 MB of C++. ``make coverage`` therefore
-  takes the columns of that model from a column library, as the full-size
-  models do.
-
-Coverage limits
-===============
-
-- ``make coverage`` measures the unit tests and the 32 x 32 top-level tests.
-  The full-size builds are not run for it, and neither are
-  ``top_registers_100k`` and ``top_matrix_config`` (run time) or
-  ``top_upset``, ``top_trigger_upset`` and ``top_counter_resets`` (a second
-  model of ``oq_top``),
-  so code that only these reach counts as a hole.
-- The netlist upset test (``make netlist-upset``) forces one bit of each of
-  three bx-domain registers of column 2, the token position, an
-  end-of-column write pointer and a pixel configuration bit, with seed 1
-  only. Registers of the periphery domain take upsets in the RTL tests
-  (``top_upset``) but not in the netlist. The random start of the netlist
-  tests reaches every flop, while the RAM macro models start unknown.
-- The unit tests run every seed in ``make coverage``, and the 32 x 32
-  top-level tests their first seed only (``COVER_TOP_SEEDS``), so code that
-  only their other seeds reach counts as a hole.
-- The 32 x 32 top-level model of ``make coverage`` takes its columns from a
-  library built without coverage. ``oq_column``, ``oq_superpixel``,
-  ``oq_pixel`` and ``oq_token_ring`` therefore count the hits of their unit
-  tests alone (``column``, ``column8``, ``chain`` and the super-pixel
-  tests), and so do the cover groups bound into them (``cg_superpixel_full``,
-  ``cg_column_requests``).
-- Verilator places line points on procedural statements and branch points
-  on ``if``, ``case`` and the conditional operator. A continuous assignment
-  without a conditional operator has no point, so it is not measured.
-  A point also exists only in the models that elaborate its code, so code
-  that no model of ``make coverage`` elaborates, such as a generate branch
-  of another build, is not counted as a hole. Merged without the runs of
-  ``slowctrl``, for example, the same runs gave 1,950 branch points
-  instead of 2,108.
-- Verilator 5.052 counts no hit for an ``if`` branch of a function that ends
-  in ``return``, though the branch runs (seen on a small module as well). The
-  one such branch in the RTL, the head forwarded by the trigger queue in the
-  cycle its entry is written, is therefore in the exclusion list, and
-  ``trigger_sparse`` reaches it at every trigger, as a probe in the
-  simulator showed (19 of 19).
+Every unit and mode of the specification is built.
 
 Weaknesses found by reasoning
 =============================
-
-- The equivalence checker's time on the same inputs varies from run to
-  run. ``make equivalence-oq_column`` proved the routed column in 46 s at a
-  low load, while a run on the same netlist at a load average
-  of about 20 ended without a proof when its budget of 1,800 s ran out, with
-  one output (``o_lost_hits[9]``) not decided after 4,026 s of CPU. A run
-  before the last merge, on the same netlist, took 112 s. A run that ends
-  on the budget fails the target and must be repeated.
-- In ``make equivalence-oq_top`` on this tree the references of
-  ``oq_sorter`` and ``oq_framer`` hold constants of x, so those two parts
-  run with ``golden_x: dont_care``, which lets any value of the netlist pass
-  at them. The others run with ``golden_x: free``. The x of the sorter
-  (107 bits wide in an earlier run) is the default input of a parallel
-  multiplexer that the reference writer builds from an ``if`` and ``else
-  if`` chain on its output register, and a multiplexer behind it holds the
-  register when no arm is chosen, so by reading of the reference the x is
-  never seen. No check was run to confirm it. The x of the framer appeared
-  with the lanes' bridges and head registers, and its source was not
-  traced. The matcher's reference held such constants too in earlier runs
-  (``out_r`` and ``freed_r`` of the event reader), and holds none on this
-  tree.
 
 - The time-base number is 2 bits wide, so four or more bx resets within the
   life of a record in the periphery, or between two crossing records that
@@ -236,13 +122,6 @@ Weaknesses found by reasoning
   base into a gap that holds losses of a newer one, crossings of the two time
   bases are compared, so the label is that of one of the losses but not
   always the first. The counts are exact.
-- The end of column keeps its start queue, pending gap and flush walk through
-  a bx reset and clears them only when both resets are asserted together. The
-  chain proofs hold both resets for two cycles, so their harnesses assume
-  that the voted outputs of the periphery-reset synchronizers of the end of
-  column start in reset, as after the longer power-up reset. The upsets of
-  these synchronizers are proved by no formal run, and only the unit test
-  ``eoc`` forces them.
 - The fast-command decoder and every end of column take the periphery reset
   through synchronizers of their own, which can resolve an edge up to one
   bx cycle apart. The time-base number is therefore cleared only after three
@@ -257,12 +136,6 @@ Weaknesses found by reasoning
   time base is sent as late. It is labelled if the framer holds a boundary of
   that time base by then, and otherwise dropped and counted. This was found
   by reasoning and not seen in the tests.
-- The bx reset clears the bx-domain counters, so ``top_bx_reset_late``
-  bounds ``PER_LOST_HITS`` by the missing hits rather than balancing it
-  exactly. Its holds hit every super-pixel every eight crossings, so the
-  testbench's busy rules put those hits at risk, and the test checks every
-  delivered hit and the labels and epochs of the late records but not that
-  every hit of a hold arrives or is counted.
 - A gap record whose first loss is newer than the periphery's latest
   crossing record would be dropped and counted by the framer. It was not seen
   in the tests.
@@ -297,6 +170,95 @@ Weaknesses found by reasoning
   (not counted).
 - A periphery reset drops the packets the periphery held without a count, as
   the specification states.
+- The periphery's upset popcount takes at most 256 inputs. A build with 256
+  super-pixel columns would need a third stage. No shipped build reaches it.
+- The assertion sections that read ``$past``, sit under the periphery's
+  internal reset or run in the bx domain are held off at the first clock edge
+  by one verification-only module, ``oq_assert_start``, whose flop starts from
+  an initial value. The bx units take the registered bx reset, which is
+  unknown at the first edge, and Verilator evaluates a disable condition with
+  the values from before the edge. It is outside synthesis, and the only place
+  that relies on an initial value.
+- The matcher with a loss queue of 2,048 entries, as in the window-64 build,
+  meets 384 MHz in the layout estimate of ``make synth-unit`` with only
+  3 ps to spare (+184 ps in its own timing), on a path from the event
+  reader's state to the truncation count. Before the change for review
+  case 32 the same path had 40 ps to spare. The 32 x 64 layout build has a
+  sort window of 64, so it holds the queue too. Its synthesis on this tree
+  (``make pnr-synth-oq_top``) met 384 MHz with 46 ps to spare in the layout
+  estimate, and its layout (``make pnr-oq_top``) met it with 735.7 ps at
+  the slow corner.
+
+Limits of the proofs
+====================
+
+- The proof that nothing is lost or duplicated is unbounded from the
+  discriminators to the column bus (``make formal-chain_sp_column``, by
+  induction) and bounded beyond it. From the column bus to the merge output
+  it is bounded at 26 cycles in CI (``formal-chain``), where a followed
+  packet first leaves the merge at step 19, and at 34 cycles outside CI
+  (``formal-chain_deep``), where a drop at a full end-of-column buffer can
+  be reached. The last attempt of that run was stopped at frame 27 of 34,
+  where its solver time (156 s) roughly doubled with each frame. A PDR run
+  on a copy of that harness with free crossing times was stopped after 35
+  minutes at frame 12 without a result. From the discriminators to the merge
+  output (``formal-chain_sp``) it is bounded at 26 cycles and left out of CI
+  for its time, and its last run was stopped at frame 24 of 26 after 32
+  minutes beside other work, as was a run of ``formal-chain_drop_reach`` at
+  frame 31 of 34. With the two clocks of the end of column apart
+  (``formal-chain_split``) it is bounded at 24 steps, which ends before a
+  packet can leave the merge. The proofs use two active stations of an
+  eight-station 2 x 4 column, without configuration writes, test pulses or
+  upsets. A bounded time to the bus (48 crossings) and "every written packet
+  leaves" are checked in simulation only (``chain``).
+- Exact trigger matching is proved on a buffer of 4 entries and 2 pending
+  triggers, without mode changes or bx resets, and only as bounded proofs.
+  In CI (``formal-trigger_burst``) triggers, records and backpressure come
+  in the first 5 steps, and every event of them is followed to its end
+  within 23 cycles, a record copied into two overlapping events included.
+  Output backpressure while an event leaves, a released crossing that falls
+  further behind and longer input streams are proved only outside CI, at 14
+  and 16 cycles (``formal-trigger``, ``formal-trigger_deep``), where the
+  events of later triggers are not followed to their end. A proof by PDR
+  (``abc pdr`` on the harnesses of ``formal-trigger`` and
+  ``formal-trigger_overlap``) proved two of the nine assertions and was
+  stopped after 28 minutes at a load average of about 70, without a result
+  for the others. No induction with strengthened invariants was tried.
+- The sorted-order proof is bounded at 17 cycles in CI (``formal-sorter``)
+  and 18 outside it (``formal-sorter_deep``), and leaves out the restart
+  after a bx reset. A PDR run on its harness was stopped after 9 minutes at
+  frame 12 without a result. The FIFO upset proof uses one clock for both
+  sides, so clock ratios are covered by simulation only.
+- The end of column keeps its start queue, pending gap and flush walk through
+  a bx reset and clears them only when both resets are asserted together. The
+  chain proofs hold both resets for two cycles, so their harnesses assume
+  that the voted outputs of the periphery-reset synchronizers of the end of
+  column start in reset, as after the longer power-up reset. The upsets of
+  these synchronizers are proved by no formal run, and only the unit test
+  ``eoc`` forces them.
+
+Limits of the checks
+====================
+
+- In ``make equivalence-oq_top`` on this tree the references of
+  ``oq_sorter`` and ``oq_framer`` hold constants of x, so those two parts
+  run with ``golden_x: dont_care``, which lets any value of the netlist pass
+  at them. The others run with ``golden_x: free``. The x of the sorter
+  (107 bits wide in an earlier run) is the default input of a parallel
+  multiplexer that the reference writer builds from an ``if`` and ``else
+  if`` chain on its output register, and a multiplexer behind it holds the
+  register when no arm is chosen, so by reading of the reference the x is
+  never seen. No check was run to confirm it. The x of the framer appeared
+  with the lanes' bridges and head registers, and its source was not
+  traced. The matcher's reference held such constants too in earlier runs
+  (``out_r`` and ``freed_r`` of the event reader), and holds none on this
+  tree.
+- The bx reset clears the bx-domain counters, so ``top_bx_reset_late``
+  bounds ``PER_LOST_HITS`` by the missing hits rather than balancing it
+  exactly. Its holds hit every super-pixel every eight crossings, so the
+  testbench's busy rules put those hits at risk, and the test checks every
+  delivered hit and the labels and epochs of the late records but not that
+  every hit of a hold arrives or is counted.
 - Random traffic in ``top_per_reset_alone``, ``top_per_reset_after_bcr`` and
   ``top_counter_resets`` pauses from 111 crossings before each periphery
   reset (32 x 32 build) until the periphery is ready again, so that the groups
@@ -310,15 +272,6 @@ Weaknesses found by reasoning
 - The faulty line of mutant M31 (a free pool taking a push and a pop in one
   cycle) cannot be reached from the sorter, so only ``sorter_pool`` covers
   it.
-- The sorted-order proof is bounded at 17 cycles in CI (``formal-sorter``)
-  and 18 outside it (``formal-sorter_deep``), and leaves out the restart
-  after a bx reset. A PDR run on its harness was stopped after 9 minutes at
-  frame 12 without a result. The FIFO upset proof uses one clock for both
-  sides, so clock ratios are covered by simulation only.
-- The column library of the Verilator models is verilated with
-  ``-fno-gate``, for which Verilator warns that ordering problems may
-  follow. The column has one clock, and the library's outputs matched those
-  without the flag on the same 1,500-bx stimulus.
 - Verilator lints ``oq_top`` whole on the 32 x 32 build only, because the
   larger builds exceed the machine's memory. On the others it lints every
   module that ``oq_top`` instantiates, and slang reads the whole design.
@@ -361,15 +314,6 @@ Weaknesses found by reasoning
 - The matcher's unit test of mode changes (``trigger_mode_change``) runs
   without triggers, so events around a mode change are left to the top-level
   test ``top_trigger_mode_change``.
-- The periphery's upset popcount takes at most 256 inputs. A build with 256
-  super-pixel columns would need a third stage. No shipped build reaches it.
-- The assertion sections that read ``$past``, sit under the periphery's
-  internal reset or run in the bx domain are held off at the first clock edge
-  by one verification-only module, ``oq_assert_start``, whose flop starts from
-  an initial value. The bx units take the registered bx reset, which is
-  unknown at the first edge, and Verilator evaluates a disable condition with
-  the values from before the edge. It is outside synthesis, and the only place
-  that relies on an initial value.
 - The testbench's lane merge starts a lane that starts, locks again or turns
   from events back to crossings from the newest key of the merge, taking it to
   lie between one epoch step behind and two ahead, as the interface states.
@@ -385,3 +329,69 @@ Weaknesses found by reasoning
   epoch steps of the lane's last key, as a receiver counts it, or to the
   newest release with that key when there is none, and the check of the bound
   then fails.
+- The netlist upset test (``make netlist-upset``) forces one bit of each of
+  three bx-domain registers of column 2, the token position, an
+  end-of-column write pointer and a pixel configuration bit, with seed 1
+  only. Registers of the periphery domain take upsets in the RTL tests
+  (``top_upset``) but not in the netlist. The random start of the netlist
+  tests reaches every flop, while the RAM macro models start unknown.
+
+Coverage limits
+===============
+
+- ``make coverage`` measures the unit tests and the 32 x 32 top-level tests.
+  The full-size builds are not run for it, and neither are
+  ``top_registers_100k`` and ``top_matrix_config`` (run time) or
+  ``top_upset``, ``top_trigger_upset`` and ``top_counter_resets`` (a second
+  model of ``oq_top``),
+  so code that only these reach counts as a hole.
+- The unit tests run every seed in ``make coverage``, and the 32 x 32
+  top-level tests their first seed only (``COVER_TOP_SEEDS``), so code that
+  only their other seeds reach counts as a hole.
+- The 32 x 32 top-level model of ``make coverage`` takes its columns from a
+  library built without coverage. ``oq_column``, ``oq_superpixel``,
+  ``oq_pixel`` and ``oq_token_ring`` therefore count the hits of their unit
+  tests alone (``column``, ``column8``, ``chain`` and the super-pixel
+  tests), and so do the cover groups bound into them (``cg_superpixel_full``,
+  ``cg_column_requests``).
+- Verilator places line points on procedural statements and branch points
+  on ``if``, ``case`` and the conditional operator. A continuous assignment
+  without a conditional operator has no point, so it is not measured.
+  A point also exists only in the models that elaborate its code, so code
+  that no model of ``make coverage`` elaborates, such as a generate branch
+  of another build, is not counted as a hole. Merged without the runs of
+  ``slowctrl``, for example, the same runs gave 1,950 branch points
+  instead of 2,108.
+- Verilator 5.052 counts no hit for an ``if`` branch of a function that ends
+  in ``return``, though the branch runs (seen on a small module as well). The
+  one such branch in the RTL, the head forwarded by the trigger queue in the
+  cycle its entry is written, is therefore in the exclusion list, and
+  ``trigger_sparse`` reaches it at every trigger, as a probe in the
+  simulator showed (19 of 19).
+
+Tool limitations
+================
+
+- The equivalence checker's time on the same inputs varies from run to
+  run. ``make equivalence-oq_column`` proved the routed column in 46 s at a
+  low load, while a run on the same netlist at a load average
+  of about 20 ended without a proof when its budget of 1,800 s ran out, with
+  one output (``o_lost_hits[9]``) not decided after 4,026 s of CPU. A run
+  before the last merge, on the same netlist, took 112 s. A run that ends
+  on the budget fails the target and must be repeated.
+- The column library of the Verilator models is verilated with
+  ``-fno-gate``, for which Verilator warns that ordering problems may
+  follow. The column has one clock, and the library's outputs matched those
+  without the flag on the same 1,500-bx stimulus.
+- A Verilator model of ``oq_top`` on the 32 x 32 build that has a
+  hierarchical block cannot be built again in its folder: Verilator 5.052
+  calls itself through the folder's makefile until it stops with "re-entered
+  17 levels deep", and the runs become build errors. CI builds into an empty
+  folder. Removing the model's folder under ``build/model`` first avoids it.
+- The 32 x 32 Verilator model of ``oq_top`` does not use its hierarchical
+  block. Verilator 5.052 builds the library of ``oq_column`` with eight
+  stations, but keeps a whole copy of the column in the model and links no
+  library. A coverage model built that way held no symbol of the block, and
+  the column made 67.6 MB of its 91 MB of C++. ``make coverage`` therefore
+  takes the columns of that model from a column library, as the full-size
+  models do.
