@@ -38,7 +38,8 @@ Ports
 =====
 
 All matrix-side ports are synchronous to ``i_bx_clk`` and all periphery ports
-to ``i_per_clk``. The I2C inputs are asynchronous.
+to ``i_per_clk``. The I2C inputs are asynchronous. The ports of ``oq_top``
+are listed below.
 
 ===================== ====== ======================= ===============================================
 Port                  Dir    Width                   Description
@@ -348,15 +349,15 @@ unmapped addresses are acknowledged and ignored.
 Address Name                Access Reset        Fields
 ======= =================== ====== ============ =============================================
 0x0000  CHIP_INFO           RO     --           [15:8] version 0x01, [3:0] ``i_chip_id``
-0x0001  MODE                RW     0            [0] trigger-matched mode (not built yet)
-0x0002  LANES               RW     ``N_LANES``  [2:0] enabled lanes; 0 acts as 1 and values
-                                                above ``N_LANES`` act as ``N_LANES``
+0x0001  MODE                RW     0            [0] trigger-matched mode
+0x0002  LANES               RW     ``N_LANES``  [2:0] enabled lanes (0 acts as 1, and values
+                                                above ``N_LANES`` act as ``N_LANES``)
 0x0003  BCR_VALUE           RW     0            [13:0] label set by BCR
 0x0004  AGE_LIMIT           RW     128          [9:0] merge age priority in crossings
 0x0005  LOCK_COUNT          RW     4            [7:0] SYNCs to lock
 0x0006  UNLOCK_COUNT        RW     4            [7:0] uncorrectable symbols to unlock
-0x0007  TRIGGER_LATENCY     RW     400          [8:0] trigger latency (not built yet)
-0x0008  TRIGGER_WINDOW      RW     3            [3:0] trigger window (not built yet)
+0x0007  TRIGGER_LATENCY     RW     400          [8:0] trigger latency
+0x0008  TRIGGER_WINDOW      RW     3            [3:0] trigger window
 0x0010  STATUS              RO     --           [0] fast commands locked, [1] periphery ready
 0x0020  CORRECTED_LO        RO     0            alias of ``FAST_CORRECTED`` low half (0x3002)
 0x0021  CORRECTED_HI        RO     0            alias of ``FAST_CORRECTED`` high half (0x3003)
@@ -384,9 +385,10 @@ again once the periphery has applied the first complete register image after
 that reset.
 
 Reading the low half of a 32-bit counter latches its high half, so the pair
-is read atomically when the low half is read first. The address ranges 0x0100
-to 0x01FF (trigger) and 0x2000 to 0x3FFF (counters) are reserved. Addresses of
-the test-pulse and matrix ranges that are not listed read 0 and ignore writes.
+is read atomically when the low half is read first. The address range 0x0100
+to 0x01FF (trigger) is reserved and holds no register, and the counter range
+0x2000 to 0x3FFF is given in `Counters and upsets`_. Addresses of the
+test-pulse and matrix ranges that are not listed read 0 and ignore writes.
 
 The periphery registers (MODE, LANES, AGE_LIMIT, TRIGGER_LATENCY and
 TRIGGER_WINDOW) are copied into the periphery as a complete image after every
@@ -1257,7 +1259,9 @@ Losses
 ======
 
 Every lost hit is counted where it is lost, in the counters of `Counters and
-upsets`_.
+upsets`_. The exception is a periphery reset, which drops the records held in
+the periphery without a count (see `Periphery reset alone`_). The conditions
+that lose or correct data and the action taken on each are listed below.
 
 ================================================ ===============================
 Condition                                        Action
