@@ -242,9 +242,10 @@ Limits of the checks
 
 - In ``make equivalence-oq_top`` on this tree the references of
   ``oq_sorter`` and ``oq_framer`` hold constants of x, so those two parts
-  run with ``golden_x: dont_care``, which lets any value of the netlist pass
-  at them. The others run with ``golden_x: free``. The x of the sorter
-  (107 bits wide in an earlier run) is the default input of a parallel
+  run with an x of the reference taken as don't-care, which lets any value of
+  the netlist pass at them. The others take such an x as a free value. The x
+  of the sorter (107 bits wide in an earlier run) is the default input of a
+  parallel
   multiplexer that the reference writer builds from an ``if`` and ``else
   if`` chain on its output register, and a multiplexer behind it holds the
   register when no arm is chosen, so by reading of the reference the x is
