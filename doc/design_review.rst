@@ -377,8 +377,8 @@ fixed in the RTL, and the table names the test that covers it.
        stations (``oq_station_checks``), and the column library is verilated
        with the passes that kept per-station names switched off.
      - ``superpixel``, ``column``, ``column8``, ``chain`` in both
-       simulators; ``top_peak`` and ``top_matrix_config_sample`` run times
-       in ``make test``
+       simulators, and the run times of ``top_peak`` and
+       ``top_matrix_config_sample`` in ``make test``
    * - 22
      - Verilator inlined every task of the top-level testbench into one
        function of 400,000 lines, which gcc took minutes to compile for every
@@ -391,8 +391,8 @@ fixed in the RTL, and the table names the test that covers it.
      - The late-record tests did not make a late record certain, so a seed
        could leave the check with nothing to check.
      - moderate
-     - Two holds of full packets on one lane: the first makes late records
-       before the bx reset, the second keeps the sorter input stalled up to
+     - Two holds of full packets on one lane. The first makes late records
+       before the bx reset, and the second keeps the sorter input stalled up to
        it. The test requires both kinds.
      - ``top_bx_reset_late``, ``top_bx_reset_late_twice``, seeds 1 to 3 in
        both simulators

@@ -1290,7 +1290,7 @@ the periphery, and both are read over I2C in the counter range 0x2000 to
 Counting rules
 --------------
 
-Every counter is 32 bits wide, unsigned and saturating: it stops at
+Every counter is 32 bits wide, unsigned and saturating. It stops at
 0xFFFFFFFF and ignores later increments. All increments that reach one counter
 in the same clock cycle are added together, so no increment is lost when two
 sources or two events meet. Only increments, a clear and the reset of its

@@ -48,7 +48,7 @@ Missed targets
   ``make test`` in Verilator models of its own. ``make test`` runs those
   testbenches in the simulator, and its only Verilator models are those of the
   full-size builds, so none of its models or runs can serve coverage. The
-  coverage counters cost little: the model of ``cdc_fifo`` took 79 s of CPU
+  coverage counters cost little. The model of ``cdc_fifo`` took 79 s of CPU
   with them and 63 s without, that of the framer 120 s and 102 s. Most unit
   runs take about a second of CPU, and the 32 x 32 runs took as much as in the
   simulator or less (``top_fastcmd_align`` 45 s against 44 s,
@@ -70,8 +70,8 @@ Missed targets
   coverage was left out. The last passing run, on the tree before this one,
   reached 100.00 % of lines (2,493) and 99.86 % of branches (2,142 of 2,145).
   The branch not reached on this tree lies where ``oq_framer`` clears its
-  second-stage flags: a dropped crossing or event that leaves the stage
-  while a labelled release in it waits. No test reached it, and by reasoning
+  second-stage flags when a dropped crossing or event leaves the stage while
+  a labelled release in it waits. No test reached it, and by reasoning
   it needs a crossing start that the history cannot label with a release of
   the same or an earlier crossing that it can. The other two branches there,
   an item and a release that leave the stage alone, are reached by
@@ -308,7 +308,7 @@ Limits of the checks
   them were lost. The trigger tests balance ``TOTAL_HITS``,
   ``TOTAL_LOST_HITS`` and ``TOTAL_OVERFLOW_HITS`` exactly against the hits
   sent, but match the in-window hits that a busy pixel excuses against the
-  counted losses as a bound: they must not exceed them, and the pixel losses
+  counted losses as a bound. They must not exceed them, and the pixel losses
   must not exceed the hits with a busy cause that reached no event.
 - The matcher's unit test of mode changes (``trigger_mode_change``) runs
   without triggers, so events around a mode change are left to the top-level
@@ -383,7 +383,7 @@ Tool limitations
   follow. The column has one clock, and the library's outputs matched those
   without the flag on the same 1,500-bx stimulus.
 - A Verilator model of ``oq_top`` on the 32 x 32 build that has a
-  hierarchical block cannot be built again in its folder: Verilator 5.052
+  hierarchical block cannot be built again in its folder. Verilator 5.052
   calls itself through the folder's makefile until it stops with "re-entered
   17 levels deep", and the runs become build errors. CI builds into an empty
   folder. Removing the model's folder under ``build/model`` first avoids it.
