@@ -77,6 +77,12 @@ Missed targets
   an item and a release that leave the stage alone, are reached by
   ``framer_restart_first`` on its seeds (3, 4 and 8). The lane's wait for a
   bridge that follows a new key was counted in no framer test.
+- The trigger-mode target of ``make test`` (``top_trigger_target``) asks
+  for every hit in a window to be delivered, and its last run delivered
+  5,109 of 5,110 copies of hits in windows. The missing copy fell on a pixel
+  that an earlier hit could have kept busy, and no other event holds that
+  hit. The counters cannot tell hits in windows from hits outside them, so
+  the test accepts such a hit when it lies within the counted losses.
 
 Features not built yet
 ======================
