@@ -31,19 +31,6 @@ Missed targets
   wall-clock limit of 600 s with 50 to 72 s of CPU. The default model of the
   test step was also ready only 29 minutes into the run. That version was
   taken back, and ``make ci`` keeps its fixed lanes.
-- ``make synth-top`` fails on this tree. The default build's ``oq_top``
-  (1,113,744 cells) misses 384 MHz by 26.4 ps in the timing of synthesis, on
-  two endpoints (total negative slack 45.5 ps), while its layout estimate
-  meets it with 8 ps to spare and 40 MHz is met with 1,569.4 ps to spare.
-  Both paths run in a framer lane from the voted full flag of the lane
-  queue, through the choice between a queued block and a bridging IDLE
-  block, to the count of crossing ends held in the queue, whose update adds
-  the written end and subtracts the popped one in one chain. Computing the
-  count with and without the popped end ahead of the choice, and selecting
-  one by the pop, would take the adder off that path. The same choice sets
-  the worst path of the layout build's synthesis (``make
-  pnr-synth-oq_top``), which misses by 4.6 ps in its own timing and meets
-  the layout estimate with 56 ps to spare.
 - ``make coverage`` repeats the stimulus of the unit and 32 x 32 tests of
   ``make test`` in Verilator models of its own. ``make test`` runs those
   testbenches in the simulator, and its only Verilator models are those of the
@@ -77,6 +64,19 @@ Missed targets
   an item and a release that leave the stage alone, are reached by
   ``framer_restart_first`` on its seeds (3, 4 and 8). The lane's wait for a
   bridge that follows a new key was counted in no framer test.
+- ``make synth-top`` fails on this tree. The default build's ``oq_top``
+  (1,113,744 cells) misses 384 MHz by 26.4 ps in the timing of synthesis, on
+  two endpoints (total negative slack 45.5 ps), while its layout estimate
+  meets it with 8 ps to spare and 40 MHz is met with 1,569.4 ps to spare.
+  Both paths run in a framer lane from the voted full flag of the lane
+  queue, through the choice between a queued block and a bridging IDLE
+  block, to the count of crossing ends held in the queue, whose update adds
+  the written end and subtracts the popped one in one chain. Computing the
+  count with and without the popped end ahead of the choice, and selecting
+  one by the pop, would take the adder off that path. The same choice sets
+  the worst path of the layout build's synthesis (``make
+  pnr-synth-oq_top``), which misses by 4.6 ps in its own timing and meets
+  the layout estimate with 56 ps to spare.
 - The trigger-mode target of ``make test`` (``top_trigger_target``) asks
   for every hit in a window to be delivered, and its last run delivered
   5,109 of 5,110 copies of hits in windows. The missing copy fell on a pixel
