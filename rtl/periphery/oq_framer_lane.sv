@@ -51,14 +51,15 @@ module oq_framer_lane
   localparam int STATE_W        = 58;
 
   // The active and open flags repeat the state decoded, so that the packer's
-  // ready starts at a register
+  // ready starts at a register. The crossing ends held in the queue are a
+  // thermometer code, so that the late pop only steers a shift.
   typedef struct packed {
     oq_lane_state_e          state;
     logic                    active;
     logic                    open;
     logic [TRAINING_W-1:0]   trained;
     logic                    sending;
-    logic [COUNT_W-1:0]      ends;
+    logic [DEPTH-1:0]        ends;
     logic                    sent_known;
     oq_step_t                sent_step;
   } control_t;
@@ -229,7 +230,7 @@ module oq_framer_lane
   assign refill     = running && !stage_valid_r && !bridge_wait;
   // A crossing starts out only once its last block is queued, or the queue is
   // full, because an idle block must never fall inside a crossing
-  assign from_queue = queue_flags.head_valid && (control.sending || control.ends != '0 || o_full);
+  assign from_queue = queue_flags.head_valid && (control.sending || control.ends[0] || o_full);
   assign pop        = refill && from_queue && !bridge;
   assign o_idle     = refill && !from_queue && !control.sending && !bridge;
   assign o_start    = pop && head[PAYLOAD_W];
@@ -336,17 +337,20 @@ module oq_framer_lane
 
   assign trained_out = (control.trained == TRAINING_W'(TRAINING_BLOCKS - 1));
 
-  // Crossing ends queued, with and without a popped end, so that the late
-  // pop only selects between them
-  logic [COUNT_W-1:0] ends_kept;
-  logic [COUNT_W-1:0] ends_popped;
+  // Crossing ends queued, with and without a popped end
+  logic             end_written;
+  logic             end_popped;
+  logic [DEPTH-1:0] ends_kept;
+  logic [DEPTH-1:0] ends_popped;
 
-  assign ends_kept   = control.ends + COUNT_W'(i_write && i_write_last);
-  assign ends_popped = ends_kept - 1'b1;
+  assign end_written = i_write && i_write_last;
+  assign end_popped  = pop && head[LAST_BIT];
+  assign ends_kept   = end_written ? {control.ends[DEPTH-2:0], 1'b1} : control.ends;
+  assign ends_popped = end_written ? control.ends : {1'b0, control.ends[DEPTH-1:1]};
 
   always_comb begin
     control_nxt = control;
-    control_nxt.ends = (pop && head[LAST_BIT]) ? ends_popped : ends_kept;
+    control_nxt.ends = end_popped ? ends_popped : ends_kept;
     if (pop) begin
       control_nxt.sending = !head[LAST_BIT];
     end
@@ -454,6 +458,11 @@ module oq_framer_lane
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(past_valid[0]))
     queue_flags.head_valid |-> head == queue_r[read_ptr[INDEX_W-1:0]])
   else $error("oq_framer_lane: head register differs from the queue entry");
+
+  a_ends_code :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(past_valid[0]))
+    (control.ends & (control.ends + 1'b1)) == '0)
+  else $error("oq_framer_lane: crossing ends %b not a thermometer code", control.ends);
 
   a_write_when_open :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(past_valid[0]))

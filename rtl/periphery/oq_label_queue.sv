@@ -333,12 +333,16 @@ module oq_label_queue
   endfunction
 
   // The entries are an argument so that a continuous assignment also follows
-  // their changes in simulation
+  // their changes in simulation. Each bit is a reduction OR, which synthesis
+  // builds as a balanced tree rather than a chain along the entries.
   function automatic boundary_t select_of(logic [DEPTH-1:0] one, boundary_t entries[DEPTH]);
-    boundary_t chosen;
-    chosen = '0;
-    for (int i = 0; i < DEPTH; i++) begin
-      chosen = chosen | (one[i] ? entries[i] : '0);
+    boundary_t        chosen;
+    logic [DEPTH-1:0] column;
+    for (int b = 0; b < $bits(boundary_t); b++) begin
+      for (int i = 0; i < DEPTH; i++) begin
+        column[i] = one[i] && entries[i][b];
+      end
+      chosen[b] = |column;
     end
     return chosen;
   endfunction
