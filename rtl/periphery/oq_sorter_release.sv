@@ -149,7 +149,7 @@ module oq_sorter_release #(
   /* verilator lint_on UNUSEDSIGNAL */
   logic                     return_valid;
   logic      [PACKET_W-1:0] return_payload_r;
-  address_t                 return_link;
+  address_t                 return_link_r;
   logic                     link_single_r;
   logic                     link_double_r;
   logic      [  HITS_W-1:0] return_hits_r;
@@ -157,7 +157,7 @@ module oq_sorter_release #(
 
   always_ff @(posedge i_clk) begin
     return_payload_r <= arrive_word[PACKET_W-1:0];
-    return_link      <= arrive_link;
+    return_link_r    <= arrive_link;
     link_single_r    <= arrive_single;
     link_double_r    <= arrive_double;
     return_hits_r    <= hit_count(arrive_word[TOT_W+:HITMAP_W]);
@@ -207,7 +207,7 @@ module oq_sorter_release #(
     end
   end
 
-  assign o_read_address = use_return ? return_link : chased_link;
+  assign o_read_address = use_return ? return_link_r : chased_link;
 
   assign credit         = (int'(state_r.fifo_count) + $countones(state_r.read_busy)) < FIFO_DEPTH;
   assign issue          = current_valid && credit && !i_hold && !link_fatal && !i_discard;
@@ -224,7 +224,7 @@ module oq_sorter_release #(
       tag_r[i] <= tag_r[i-1];
     end
     if (return_valid) begin
-      link_r[return_tag.list] <= return_link;
+      link_r[return_tag.list] <= return_link_r;
     end
   end
 
