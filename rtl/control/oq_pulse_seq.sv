@@ -43,7 +43,7 @@ module oq_pulse_seq
   // Triplicated state
   // ---------------------------------------------------------------------------
 
-  seq_t seq_q;
+  seq_t seq_r;
   seq_t seq_nxt;
 
   oq_tmr_reg #(
@@ -55,7 +55,7 @@ module oq_pulse_seq
       .i_rst_n   (i_rst_n),
       .i_load    (1'b1),
       .i_d       (seq_nxt),
-      .o_q       (seq_q),
+      .o_q       (seq_r),
       .o_mismatch(o_mismatch)
   );
 
@@ -81,13 +81,13 @@ module oq_pulse_seq
   logic             period_done;
 
   assign start       = (i_cal || i_start) && !i_stop && (i_count != '0);
-  assign phase_next  = {1'b0, seq_q.timer} + (TIMER_W + 1)'(1);
-  assign period_done = (phase_next == {1'b0, seq_q.period});
+  assign phase_next  = {1'b0, seq_r.timer} + (TIMER_W + 1)'(1);
+  assign period_done = (phase_next == {1'b0, seq_r.period});
 
   always_comb begin
-    seq_nxt = seq_q;
+    seq_nxt = seq_r;
 
-    case (seq_q.state)
+    case (seq_r.state)
       SEQ_IDLE: begin
         seq_nxt.pulse = 1'b0;
         if (start) begin
@@ -108,11 +108,11 @@ module oq_pulse_seq
       SEQ_DELAY: begin
         if (i_stop) begin
           seq_nxt.state = SEQ_IDLE;
-        end else if (seq_q.timer == '0) begin
+        end else if (seq_r.timer == '0) begin
           seq_nxt.state = SEQ_RUN;
           seq_nxt.pulse = 1'b1;
         end else begin
-          seq_nxt.timer = seq_q.timer - TIMER_W'(1);
+          seq_nxt.timer = seq_r.timer - TIMER_W'(1);
         end
       end
 
@@ -122,16 +122,16 @@ module oq_pulse_seq
           seq_nxt.pulse = 1'b0;
         end else if (period_done) begin
           seq_nxt.timer = '0;
-          if (seq_q.left == PULSE_COUNT_W'(1)) begin
+          if (seq_r.left == PULSE_COUNT_W'(1)) begin
             seq_nxt.state = SEQ_IDLE;
             seq_nxt.pulse = 1'b0;
           end else begin
-            seq_nxt.left  = seq_q.left - PULSE_COUNT_W'(1);
+            seq_nxt.left  = seq_r.left - PULSE_COUNT_W'(1);
             seq_nxt.pulse = 1'b1;
           end
         end else begin
           seq_nxt.timer = phase_next[TIMER_W-1:0];
-          seq_nxt.pulse = (phase_next < (TIMER_W + 1)'(seq_q.width));
+          seq_nxt.pulse = (phase_next < (TIMER_W + 1)'(seq_r.width));
         end
       end
 
@@ -141,8 +141,8 @@ module oq_pulse_seq
     endcase
   end
 
-  assign o_test_pulse = seq_q.pulse;
-  assign o_busy       = (seq_q.state != SEQ_IDLE);
+  assign o_test_pulse = seq_r.pulse;
+  assign o_busy       = (seq_r.state != SEQ_IDLE);
 
   // ---------------------------------------------------------------------------
   // Assertions
@@ -159,29 +159,29 @@ module oq_pulse_seq
 
   a_pulse_only_running :
   assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n) || !i_rst_n || !$sampled(past_valid))
-    o_test_pulse |-> (seq_q.state == SEQ_RUN))
+    o_test_pulse |-> (seq_r.state == SEQ_RUN))
   else $error("oq_pulse_seq: pulse outside a running sequence");
 
   a_state_legal :
   assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n) || !i_rst_n || !$sampled(past_valid))
-    seq_q.state inside {SEQ_IDLE, SEQ_DELAY, SEQ_RUN})
+    seq_r.state inside {SEQ_IDLE, SEQ_DELAY, SEQ_RUN})
   else $error("oq_pulse_seq: illegal state");
 
   a_period_covers_width :
   assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n) || !i_rst_n || !$sampled(past_valid))
-    (seq_q.state != SEQ_IDLE) |-> (seq_q.period > PULSE_COUNT_W'(seq_q.width))
-                                  && (seq_q.width != '0) && (seq_q.left != '0))
+    (seq_r.state != SEQ_IDLE) |-> (seq_r.period > PULSE_COUNT_W'(seq_r.width))
+                                  && (seq_r.width != '0) && (seq_r.left != '0))
   else
     $error(
         "oq_pulse_seq: period %0d, width %0d, %0d pulses left",
-        seq_q.period,
-        seq_q.width,
-        seq_q.left
+        seq_r.period,
+        seq_r.width,
+        seq_r.left
     );
 
   a_pulse_width :
   assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n) || !i_rst_n || !$sampled(past_valid))
-    o_test_pulse |-> (seq_q.timer < TIMER_W'(seq_q.width)))
+    o_test_pulse |-> (seq_r.timer < TIMER_W'(seq_r.width)))
   else $error("oq_pulse_seq: pulse beyond its width");
 
   a_stop_ends :
