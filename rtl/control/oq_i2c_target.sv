@@ -97,7 +97,7 @@ module oq_i2c_target
   // Triplicated state
   // ---------------------------------------------------------------------------
 
-  target_t target_q;
+  target_t target_r;
   target_t target_nxt;
 
   oq_tmr_reg #(
@@ -109,7 +109,7 @@ module oq_i2c_target
       .i_rst_n   (i_rst_n),
       .i_load    (1'b1),
       .i_d       (target_nxt),
-      .o_q       (target_q),
+      .o_q       (target_r),
       .o_mismatch(o_mismatch)
   );
 
@@ -144,10 +144,10 @@ module oq_i2c_target
   // Glitch filters and bus events
   // ---------------------------------------------------------------------------
 
-  logic                scl_next;
-  logic                sda_next;
-  logic [FILTER_W-1:0] scl_count_next;
-  logic [FILTER_W-1:0] sda_count_next;
+  logic                scl_nxt;
+  logic                sda_nxt;
+  logic [FILTER_W-1:0] scl_count_nxt;
+  logic [FILTER_W-1:0] sda_count_nxt;
   logic                scl_rise;
   logic                scl_fall;
   logic                start_seen;
@@ -158,31 +158,31 @@ module oq_i2c_target
   // the middle of a transfer can also look like a START, but the state machine
   // then counts eight whole bits before it can acknowledge anything.
   always_comb begin
-    scl_next       = target_q.scl;
-    scl_count_next = '0;
-    if (scl_sync != target_q.scl) begin
-      if (target_q.scl_count == FILTER_W'(SCL_FILTER - 1)) begin
-        scl_next = scl_sync;
+    scl_nxt       = target_r.scl;
+    scl_count_nxt = '0;
+    if (scl_sync != target_r.scl) begin
+      if (target_r.scl_count == FILTER_W'(SCL_FILTER - 1)) begin
+        scl_nxt = scl_sync;
       end else begin
-        scl_count_next = target_q.scl_count + FILTER_W'(1);
+        scl_count_nxt = target_r.scl_count + FILTER_W'(1);
       end
     end
 
-    sda_next       = target_q.sda;
-    sda_count_next = '0;
-    if (sda_sync != target_q.sda) begin
-      if (target_q.sda_count == FILTER_W'(SDA_FILTER - 1)) begin
-        sda_next = sda_sync;
+    sda_nxt       = target_r.sda;
+    sda_count_nxt = '0;
+    if (sda_sync != target_r.sda) begin
+      if (target_r.sda_count == FILTER_W'(SDA_FILTER - 1)) begin
+        sda_nxt = sda_sync;
       end else begin
-        sda_count_next = target_q.sda_count + FILTER_W'(1);
+        sda_count_nxt = target_r.sda_count + FILTER_W'(1);
       end
     end
   end
 
-  assign scl_rise   = !target_q.scl && scl_next;
-  assign scl_fall   = target_q.scl && !scl_next;
-  assign start_seen = target_q.scl && scl_next && target_q.sda && !sda_next;
-  assign stop_seen  = target_q.scl && scl_next && !target_q.sda && sda_next;
+  assign scl_rise   = !target_r.scl && scl_nxt;
+  assign scl_fall   = target_r.scl && !scl_nxt;
+  assign start_seen = target_r.scl && scl_nxt && target_r.sda && !sda_nxt;
+  assign stop_seen  = target_r.scl && scl_nxt && !target_r.sda && sda_nxt;
 
   // ---------------------------------------------------------------------------
   // Protocol
@@ -199,16 +199,16 @@ module oq_i2c_target
   oq_reg_addr_t              addr_plus_one;
 
   assign own_address   = {I2C_ADDR_HIGH, i_chip_id};
-  assign tx_byte       = (target_q.phase == PH_DATA_HI) ? tx_word_r[15:8] : tx_word_r[7:0];
-  assign tx_bit        = 3'(BYTE_W - 1) - target_q.bit_count[2:0];
-  assign addr_plus_one = target_q.reg_addr + oq_reg_addr_t'(1);
+  assign tx_byte       = (target_r.phase == PH_DATA_HI) ? tx_word_r[15:8] : tx_word_r[7:0];
+  assign tx_bit        = 3'(BYTE_W - 1) - target_r.bit_count[2:0];
+  assign addr_plus_one = target_r.reg_addr + oq_reg_addr_t'(1);
 
   always_comb begin
-    target_nxt           = target_q;
-    target_nxt.scl       = scl_next;
-    target_nxt.sda       = sda_next;
-    target_nxt.scl_count = scl_count_next;
-    target_nxt.sda_count = sda_count_next;
+    target_nxt           = target_r;
+    target_nxt.scl       = scl_nxt;
+    target_nxt.sda       = sda_nxt;
+    target_nxt.scl_count = scl_count_nxt;
+    target_nxt.sda_count = sda_count_nxt;
 
     shift_nxt            = shift_r;
     high_nxt             = high_r;
@@ -216,7 +216,7 @@ module oq_i2c_target
     acked_nxt            = acked_r;
     o_wr_en              = 1'b0;
     o_rd_en              = 1'b0;
-    o_addr               = target_q.reg_addr;
+    o_addr               = target_r.reg_addr;
     o_wdata              = {high_r, shift_r};
 
     if (i_rd_valid) begin
@@ -230,17 +230,17 @@ module oq_i2c_target
     end else if (stop_seen) begin
       target_nxt.state = ST_IDLE;
     end else if (scl_rise) begin
-      case (target_q.state)
+      case (target_r.state)
         ST_ADDRESS, ST_WRITE: begin
-          shift_nxt            = {shift_r[BYTE_W-2:0], sda_next};
-          target_nxt.bit_count = target_q.bit_count + BIT_COUNT_W'(1);
+          shift_nxt            = {shift_r[BYTE_W-2:0], sda_nxt};
+          target_nxt.bit_count = target_r.bit_count + BIT_COUNT_W'(1);
         end
         ST_READ: begin
-          target_nxt.bit_count = target_q.bit_count + BIT_COUNT_W'(1);
+          target_nxt.bit_count = target_r.bit_count + BIT_COUNT_W'(1);
         end
         ST_READ_ACK: begin
-          acked_nxt = !sda_next;
-          if (!sda_next && (target_q.phase == PH_DATA_LO)) begin
+          acked_nxt = !sda_nxt;
+          if (!sda_nxt && (target_r.phase == PH_DATA_LO)) begin
             o_rd_en               = 1'b1;
             o_addr                = addr_plus_one;
             target_nxt.word_ready = 1'b0;
@@ -249,9 +249,9 @@ module oq_i2c_target
         default: ;
       endcase
     end else if (scl_fall) begin
-      case (target_q.state)
+      case (target_r.state)
         ST_ADDRESS: begin
-          if (target_q.bit_count == BIT_COUNT_W'(BYTE_W)) begin
+          if (target_r.bit_count == BIT_COUNT_W'(BYTE_W)) begin
             if (shift_r[7:1] == own_address) begin
               target_nxt.state   = ST_ADDRESS_ACK;
               target_nxt.read    = shift_r[0];
@@ -268,10 +268,10 @@ module oq_i2c_target
 
         ST_ADDRESS_ACK: begin
           target_nxt.bit_count = '0;
-          if (target_q.read) begin
+          if (target_r.read) begin
             target_nxt.state   = ST_READ;
             target_nxt.phase   = PH_DATA_HI;
-            target_nxt.sda_low = target_q.word_ready && !tx_word_r[15];
+            target_nxt.sda_low = target_r.word_ready && !tx_word_r[15];
           end else begin
             target_nxt.state   = ST_WRITE;
             target_nxt.phase   = PH_ADDR_HI;
@@ -280,10 +280,10 @@ module oq_i2c_target
         end
 
         ST_WRITE: begin
-          if (target_q.bit_count == BIT_COUNT_W'(BYTE_W)) begin
+          if (target_r.bit_count == BIT_COUNT_W'(BYTE_W)) begin
             target_nxt.state   = ST_WRITE_ACK;
             target_nxt.sda_low = 1'b1;
-            case (target_q.phase)
+            case (target_r.phase)
               PH_ADDR_HI: begin
                 high_nxt         = shift_r;
                 target_nxt.phase = PH_ADDR_LO;
@@ -312,7 +312,7 @@ module oq_i2c_target
         end
 
         ST_READ: begin
-          if (target_q.bit_count == BIT_COUNT_W'(BYTE_W)) begin
+          if (target_r.bit_count == BIT_COUNT_W'(BYTE_W)) begin
             target_nxt.state   = ST_READ_ACK;
             target_nxt.sda_low = 1'b0;
           end else begin
@@ -322,32 +322,32 @@ module oq_i2c_target
 
         ST_READ_ACK: begin
           target_nxt.bit_count = '0;
-          if (target_q.phase == PH_DATA_LO) begin
+          if (target_r.phase == PH_DATA_LO) begin
             target_nxt.reg_addr = addr_plus_one;
           end
           if (!acked_r) begin
             target_nxt.state = ST_IDLE;
-          end else if (target_q.phase == PH_DATA_HI) begin
+          end else if (target_r.phase == PH_DATA_HI) begin
             target_nxt.state   = ST_READ;
             target_nxt.phase   = PH_DATA_LO;
             target_nxt.sda_low = !tx_word_r[7];
           end else begin
             target_nxt.state   = ST_READ;
             target_nxt.phase   = PH_DATA_HI;
-            target_nxt.sda_low = target_q.word_ready && !tx_word_r[15];
+            target_nxt.sda_low = target_r.word_ready && !tx_word_r[15];
           end
         end
 
         default: ;
       endcase
-    end else if ((target_q.state == ST_READ) && (target_q.phase == PH_DATA_HI)
-                 && (target_q.bit_count == '0) && !target_q.scl && target_q.word_ready) begin
+    end else if ((target_r.state == ST_READ) && (target_r.phase == PH_DATA_HI)
+                 && (target_r.bit_count == '0) && !target_r.scl && target_r.word_ready) begin
       // First bit of a word that was answered after the SCL fall
       target_nxt.sda_low = !tx_word_r[15];
     end
   end
 
-  assign o_sda_low = target_q.sda_low;
+  assign o_sda_low = target_r.sda_low;
 
   // ---------------------------------------------------------------------------
   // Assertions
@@ -364,7 +364,7 @@ module oq_i2c_target
 
   property p_sda_changes_with_scl_low;
     @(posedge i_clk) disable iff (!$sampled(i_rst_n) || !i_rst_n || !$sampled(past_valid))
-      (target_nxt.sda_low != target_q.sda_low) |-> scl_fall || (!target_q.scl && !scl_next);
+      (target_nxt.sda_low != target_r.sda_low) |-> scl_fall || (!target_r.scl && !scl_nxt);
   endproperty
   a_sda_changes_with_scl_low :
   assert property (p_sda_changes_with_scl_low)
@@ -378,14 +378,14 @@ module oq_i2c_target
   else $error("oq_i2c_target: read and write in one cycle");
 
   property p_bit_count_range;
-    @(posedge i_clk) disable iff (!$sampled(i_rst_n) || !i_rst_n || !$sampled(past_valid)) target_q.bit_count <= BIT_COUNT_W'(BYTE_W);
+    @(posedge i_clk) disable iff (!$sampled(i_rst_n) || !i_rst_n || !$sampled(past_valid)) target_r.bit_count <= BIT_COUNT_W'(BYTE_W);
   endproperty
   a_bit_count_range :
   assert property (p_bit_count_range)
   else $error("oq_i2c_target: bit count beyond a byte");
 
   property p_idle_released;
-    @(posedge i_clk) disable iff (!$sampled(i_rst_n) || !i_rst_n || !$sampled(past_valid)) (target_q.state == ST_IDLE) |-> !target_q.sda_low;
+    @(posedge i_clk) disable iff (!$sampled(i_rst_n) || !i_rst_n || !$sampled(past_valid)) (target_r.state == ST_IDLE) |-> !target_r.sda_low;
   endproperty
   a_idle_released :
   assert property (p_idle_released)
@@ -393,8 +393,8 @@ module oq_i2c_target
 
   property p_word_in_time;
     @(posedge i_clk) disable iff (!$sampled(i_rst_n) || !i_rst_n || !$sampled(past_valid))
-      scl_rise && (target_q.state == ST_READ) && (target_q.phase == PH_DATA_HI)
-      && (target_q.bit_count == '0) |-> target_q.word_ready;
+      scl_rise && (target_r.state == ST_READ) && (target_r.phase == PH_DATA_HI)
+      && (target_r.bit_count == '0) |-> target_r.word_ready;
   endproperty
   a_word_in_time :
   assert property (p_word_in_time)
