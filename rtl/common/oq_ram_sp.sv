@@ -255,6 +255,10 @@ module oq_ram_sp #(
   assign upset_out = (READ_LATENCY == 2) ? upset_retime_r : upset_read_r;
 `endif
 
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+
 `ifndef SYNTHESIS
   initial begin
     assert (READ_LATENCY == 1 || READ_LATENCY == 2)

@@ -30,6 +30,10 @@ module oq_macro_model #(
     end
   end
 
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+
 `ifndef SYNTHESIS
   a_known_controls :
   assert property (@(posedge i_clk) !$isunknown(i_ce) && (!i_ce || !$isunknown({i_we, i_addr})))
