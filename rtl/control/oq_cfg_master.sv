@@ -86,8 +86,8 @@ module oq_cfg_master
     for (int b = 0; b < N_BANKS; b++) begin
       bank_nxt[b] = '0;
       for (int i = 0; i < GROUP_COLS; i++) begin
-        bank_nxt[b] = bank_nxt[b]
-                    | (i_cfg_rdata[b*GROUP_COLS+i] & {STATION_CFG_W{column_select[b*GROUP_COLS+i]}});
+        bank_nxt[b] = bank_nxt[b] | (i_cfg_rdata[b*GROUP_COLS+i]
+                                     & {STATION_CFG_W{column_select[b*GROUP_COLS+i]}});
       end
     end
 

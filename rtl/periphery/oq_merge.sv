@@ -151,7 +151,8 @@ module oq_merge
 
   for (genvar i = 0; i < N_INPUTS; i++) begin : g_input
     always_ff @(posedge i_clk) begin
-      input_aged_r[i] <= (i_record[i].kind == REC_GAP) || reached(aged_bound_r, i_record[i].crossing);
+      input_aged_r[i] <= (i_record[i].kind == REC_GAP)
+                      || reached(aged_bound_r, i_record[i].crossing);
       if (!i_rst_n) begin
         input_waiting_r[i] <= 1'b0;
       end else begin

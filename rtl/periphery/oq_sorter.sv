@@ -401,7 +401,8 @@ module oq_sorter #(
       upset_backlog_r <= '0;
     end else begin
       o_upset_inc     <= upset_out;
-      upset_backlog_r <= (upset_total - (BACKLOG_W + 1)'(upset_out) > (BACKLOG_W + 1)'({BACKLOG_W{1'b1}}))
+      upset_backlog_r <= (upset_total - (BACKLOG_W + 1)'(upset_out)
+                          > (BACKLOG_W + 1)'({BACKLOG_W{1'b1}}))
                        ? '1 : BACKLOG_W'(upset_total - (BACKLOG_W + 1)'(upset_out));
     end
   end

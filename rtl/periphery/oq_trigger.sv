@@ -274,12 +274,13 @@ module oq_trigger
 
   // Full when the pointers differ in the wrap bit alone, which needs no
   // subtractor on the way to the input's ready
-  assign full = state_r.write == (free_pointer ^ pointer_t'(DEPTH));
-  assign write = state_r.class_valid && (state_r.class_action == ACTION_BUFFER) && !full;
+  assign full          = state_r.write == (free_pointer ^ pointer_t'(DEPTH));
+  assign write         = state_r.class_valid && (state_r.class_action == ACTION_BUFFER) && !full;
   assign write_waiting = state_r.class_valid && (state_r.class_action == ACTION_BUFFER) && full;
-  assign bypass_push   = state_r.class_valid && (state_r.class_action == ACTION_BYPASS) && bypass_room;
-  assign class_count = state_r.class_valid && (state_r.class_action == ACTION_DISCARD);
-  assign class_move = write || bypass_push || class_count;
+  assign bypass_push   = state_r.class_valid && (state_r.class_action == ACTION_BYPASS)
+                         && bypass_room;
+  assign class_count   = state_r.class_valid && (state_r.class_action == ACTION_DISCARD);
+  assign class_move    = write || bypass_push || class_count;
 
   oq_trigger_buffer #(
       .WIDTH       (ENTRY_W),
@@ -591,7 +592,8 @@ module oq_trigger
       default: begin
         if (i_trigger_mode) begin
           state_nxt.mode = MODE_TRIGGER;
-        end else if (!input_open && !state_r.input_valid && !state_r.class_valid && reader_idle) begin
+        end else if (!input_open && !state_r.input_valid && !state_r.class_valid
+                     && reader_idle) begin
           state_nxt.mode = MODE_PASS;
         end
       end

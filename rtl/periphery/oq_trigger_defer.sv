@@ -246,7 +246,8 @@ module oq_trigger_defer
   assign o_pop           = head_valid && head_due && !set_r && i_pop_ready;
   assign o_pop_column    = head.column;
   assign o_pop_truncated = head.lost
-                        || ((head.base == i_base) && map_r[head.crossing[MAP_W-1:3]][head.crossing[2:0]]);
+                        || ((head.base == i_base)
+                            && map_r[head.crossing[MAP_W-1:3]][head.crossing[2:0]]);
 
   // ---------------------------------------------------------------------------
   // Next state

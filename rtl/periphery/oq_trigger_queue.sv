@@ -190,12 +190,14 @@ module oq_trigger_queue
 
   // Crossing at or after the window start, in one carry-save step and one
   // adder
-  function automatic logic not_before(oq_time_t crossing, oq_time_t trigger_crossing, oq_time_t latency);
+  function automatic logic not_before(oq_time_t crossing, oq_time_t trigger_crossing,
+                                      oq_time_t latency);
     oq_time_t sum;
     oq_time_t carry;
     oq_time_t difference;
     sum        = crossing ^ ~trigger_crossing ^ latency;
-    carry      = ((crossing & ~trigger_crossing) | (crossing & latency) | (~trigger_crossing & latency)) << 1;
+    carry      = ((crossing & ~trigger_crossing) | (crossing & latency)
+                  | (~trigger_crossing & latency)) << 1;
     difference = sum + carry + 1'b1;
     return !difference[TIME_W-1];
   endfunction
@@ -225,7 +227,8 @@ module oq_trigger_queue
   always_ff @(posedge i_clk) begin
     mark_index_r        <= tail[INDEX_W-1:0];
     mark_discard_r      <= i_discard;
-    mark_held_lost_r    <= i_lost_valid && not_before(i_lost, i_xing.crossing, oq_time_t'(i_latency));
+    mark_held_lost_r    <= i_lost_valid
+                           && not_before(i_lost, i_xing.crossing, oq_time_t'(i_latency));
     mark_discard_lost_r <= not_before(i_check_crossing, i_xing.crossing, oq_time_t'(i_latency));
     if (mark_r) begin
       entry_lost_r[mark_index_r] <= mark_lost;
@@ -265,7 +268,8 @@ module oq_trigger_queue
       covers[index] = queued_from(INDEX_W'(index), state_r.retire, state_r.tail)
                    && window_holds(entry_r[index].start, entry_r[index].width, i_check_crossing);
       drop_covers[index] = queued_from(INDEX_W'(index), state_r.serve, state_r.tail)
-                        && window_holds(entry_r[index].start, entry_r[index].width, i_drop_crossing);
+                        && window_holds(entry_r[index].start, entry_r[index].width,
+                                        i_drop_crossing);
     end
   end
 
@@ -307,7 +311,8 @@ module oq_trigger_queue
   // in the cycle before
   always_ff @(posedge i_clk) begin
     head_new_r  <= accept && (tail[INDEX_W-1:0] == serve_index);
-    head_lost_r <= (mark_r && (mark_index_r == serve_index)) ? mark_lost : entry_lost_r[serve_index];
+    head_lost_r <= (mark_r && (mark_index_r == serve_index)) ? mark_lost
+                 : entry_lost_r[serve_index];
   end
 
   assign o_head_valid = state_r.serve != state_r.tail;

@@ -402,9 +402,7 @@ module oq_trigger_reader
     end else if (end_event && state_r.mark_moved && !old_event) begin
       freed_r <= mark_crossing_r;
     end
-    if (end_event && !old_event && (!state_r.end_valid || precedes(
-            end_r, head_end
-        ))) begin
+    if (end_event && !old_event && (!state_r.end_valid || precedes(end_r, head_end))) begin
       end_r      <= head_end;
       end_base_r <= i_base;
     end
@@ -475,7 +473,8 @@ module oq_trigger_reader
     // Kept crossings
     if (i_floor_load) begin
       state_nxt.freed_valid = i_floor_valid;
-    end else if ((free_entry && !old_entry) || truncate || (end_event && state_r.mark_moved && !old_event)) begin
+    end else if ((free_entry && !old_entry) || truncate
+                 || (end_event && state_r.mark_moved && !old_event)) begin
       state_nxt.freed_valid = 1'b1;
     end else if (forgotten(i_now, freed_r)) begin
       state_nxt.freed_valid = 1'b0;

@@ -307,7 +307,8 @@ module oq_seu_per_bank
     for (int c = 0; c < GROUPS * MUX_WAYS; c++) begin
       column_value[c] = '0;
       if (c < N_COLUMNS) begin
-        column_value[c] = request_r.unmatched ? unmatched_count[c%N_COLUMNS] : late_count[c%N_COLUMNS];
+        column_value[c] = request_r.unmatched ? unmatched_count[c%N_COLUMNS]
+                        : late_count[c%N_COLUMNS];
       end
     end
   end
