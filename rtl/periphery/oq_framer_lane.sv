@@ -308,19 +308,27 @@ module oq_framer_lane
       stage_valid_r  <= 1'b0;
       stage_queued_r <= 1'b0;
       stage_block_r  <= '0;
-      scrambler_r    <= '0;
     end else if (!running) begin
       stage_valid_r  <= 1'b0;
       stage_queued_r <= 1'b0;
-      scrambler_r    <= '0;
     end else if (refill) begin
       stage_valid_r  <= 1'b1;
       stage_queued_r <= pop;
       stage_block_r  <= {scrambled, next_control ? SYNC_CONTROL : SYNC_DATA};
-      scrambler_r    <= scrambler_nxt;
     end else if (take) begin
       stage_valid_r  <= 1'b0;
       stage_queued_r <= 1'b0;
+    end
+  end
+
+  // The scrambler has a block of its own with a single load arm. As two arms
+  // of the stage's chain, its clear and refill left an x in the equivalence
+  // reference where the register holds, which weakens the framer's check.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !running) begin
+      scrambler_r <= '0;
+    end else if (refill) begin
+      scrambler_r <= scrambler_nxt;
     end
   end
 
