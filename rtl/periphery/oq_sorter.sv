@@ -475,9 +475,10 @@ module oq_sorter #(
   // Output register
   // ---------------------------------------------------------------------------
 
-  logic out_load;
-  logic take_bypass;
-  logic take_sorted;
+  logic       out_load;
+  logic       take_bypass;
+  logic       take_sorted;
+  oq_sorted_t sorted_out;
 
   assign out_load     = !state_r.out_valid || i_ready;
   assign take_bypass  = out_load && !state_r.in_crossing && (state_r.bypass_count != '0);
@@ -485,22 +486,27 @@ module oq_sorter #(
   assign sorted_ready = take_sorted;
   assign bypass_pop   = take_bypass;
 
+  always_comb begin
+    sorted_out.record = '{
+        kind: REC_PACKET,
+        base: state_r.release_base,
+        column: sorted_payload.column,
+        station: sorted_payload.station,
+        crossing: sorted_crossing,
+        hitmap: sorted_payload.hitmap,
+        tot: sorted_payload.tot
+    };
+    sorted_out.crossing_start = sorted_start;
+    sorted_out.crossing_end   = sorted_end;
+    sorted_out.late           = 1'b0;
+  end
+
+  // The register has one load arm with the choice made ahead of it. With two
+  // load arms the equivalence reference held an x where the register holds,
+  // which weakens the sorter's check.
   always_ff @(posedge i_clk) begin
-    if (take_bypass) begin
-      o_data <= bypass_r[state_r.bypass_head];
-    end else if (take_sorted) begin
-      o_data.record <= '{
-          kind: REC_PACKET,
-          base: state_r.release_base,
-          column: sorted_payload.column,
-          station: sorted_payload.station,
-          crossing: sorted_crossing,
-          hitmap: sorted_payload.hitmap,
-          tot: sorted_payload.tot
-      };
-      o_data.crossing_start <= sorted_start;
-      o_data.crossing_end <= sorted_end;
-      o_data.late <= 1'b0;
+    if (take_bypass || take_sorted) begin
+      o_data <= take_bypass ? bypass_r[state_r.bypass_head] : sorted_out;
     end
   end
 
