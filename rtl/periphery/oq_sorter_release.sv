@@ -81,7 +81,6 @@ module oq_sorter_release #(
     logic [PACKET_W-1:0] payload;
     oq_time_t            crossing;
     logic                start;
-    logic                last;
   } sorted_t;
 
   // ---------------------------------------------------------------------------
@@ -116,6 +115,7 @@ module oq_sorter_release #(
   crossing_t               queue_r      [QUEUE_DEPTH];
   read_tag_t               tag_r        [ READ_DELAY];
   sorted_t                 fifo_r       [ FIFO_DEPTH];
+  logic                    fifo_last_r  [ FIFO_DEPTH];
   address_t                link_r       [          2];
 
   // ---------------------------------------------------------------------------
@@ -260,35 +260,40 @@ module oq_sorter_release #(
   logic                     pop;
   logic                     truncate;
   sorted_t                  fifo_head_entry;
+  logic                     fifo_head_last;
 
   assign fifo_tail = state_r.fifo_head + state_r.fifo_count[FIFO_PTR_W-1:0];
   assign fifo_newest = fifo_tail - FIFO_PTR_W'(1);
   assign fifo_head_entry = fifo_r[state_r.fifo_head];
+  assign fifo_head_last = fifo_last_r[state_r.fifo_head];
 
   // Hold the newest record of a crossing back until its successor or its end
   // is known, so that a discard can still mark the crossing end
   assign o_valid    = (state_r.fifo_count != '0)
-                   && (fifo_head_entry.last || (state_r.fifo_count >= (FIFO_PTR_W + 1)'(2)));
+                   && (fifo_head_last || (state_r.fifo_count >= (FIFO_PTR_W + 1)'(2)));
   assign o_payload = fifo_head_entry.payload;
   assign o_crossing = fifo_head_entry.crossing;
   assign o_start = fifo_head_entry.start;
-  assign o_end = fifo_head_entry.last;
+  assign o_end = fifo_head_last;
   assign pop = o_valid && i_ready;
 
   // A discard in the middle of a crossing ends it at the newest record queued
   assign truncate = i_discard && current_valid && (state_r.issue_index != '0);
 
+  // The end flags sit apart from the entries, so that a truncate writes a
+  // whole word. A write of the one field left an x in the equivalence
+  // reference, which weakens the sorter's check.
   always_ff @(posedge i_clk) begin
     if (return_valid) begin
       fifo_r[fifo_tail] <= '{
           payload: return_payload_r,
           crossing: return_tag.crossing,
-          start: return_tag.start,
-          last: return_tag.last
+          start: return_tag.start
       };
+      fifo_last_r[fifo_tail] <= return_tag.last;
     end
     if (truncate) begin
-      fifo_r[fifo_newest].last <= 1'b1;
+      fifo_last_r[fifo_newest] <= 1'b1;
     end
   end
 
@@ -356,7 +361,7 @@ module oq_sorter_release #(
 
   a_truncate_target :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(past_valid))
-    truncate |-> (state_r.fifo_count != '0) && !fifo_r[fifo_newest].last)
+    truncate |-> (state_r.fifo_count != '0) && !fifo_last_r[fifo_newest])
   else $error("oq_sorter_release: no open record to end a truncated crossing");
 
   a_output_stable :
