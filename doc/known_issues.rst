@@ -186,19 +186,28 @@ Weaknesses found by reasoning
   one output (``o_lost_hits[9]``) not decided after 4,026 s of CPU. A run
   before the last merge, on the same netlist, took 112 s. A run that ends
   on the budget fails the target and must be repeated.
-- In ``make equivalence-oq_top`` on this tree the references of
-  ``oq_sorter`` and ``oq_framer`` hold constants of x, so those two parts
-  run with ``golden_x: dont_care``, which lets any value of the netlist pass
-  at them. The others run with ``golden_x: free``. The x of the sorter
-  (107 bits wide in an earlier run) is the default input of a parallel
-  multiplexer that the reference writer builds from an ``if`` and ``else
-  if`` chain on its output register, and a multiplexer behind it holds the
-  register when no arm is chosen, so by reading of the reference the x is
-  never seen. No check was run to confirm it. The x of the framer appeared
-  with the lanes' bridges and head registers, and its source was not
-  traced. The matcher's reference held such constants too in earlier runs
-  (``out_r`` and ``freed_r`` of the event reader), and holds none on this
-  tree.
+- ``make equivalence-oq_top`` runs a part with ``golden_x: dont_care``
+  where the findings of its reference name an x, and such an x lets any
+  value of the netlist pass. The target prints the finding and goes on, so
+  an x in a reference weakens its part without failing it. In the framer
+  and the sorter the reference writer gave an x in two forms. The first is
+  the hold of a register with two load arms, written as the default of a
+  multiplexer in front of the hold: each lane's scrambler register in the
+  framer (58 bits, four lanes) and the sorter's output register (107
+  bits). Other registers with two load arms, such as a lane's bridge wait
+  count, gave none, so the form alone does not tell. The second is the
+  other bits of a word written at one field of an array entry, the end
+  flag of the release's sorted queue. All three were rewritten without a
+  change of behaviour, and on this tree none of the parts' references
+  names an x. The framer and sorter parts were proved with
+  ``golden_x: free`` against the synthesized netlist of
+  ``make pnr-synth-oq_top``, which was made before the rewrite, in 5 s and
+  68 s. The references from before the rewrite were also proved with
+  ``golden_x: free`` against that netlist, in 4 s and 50 s, so their x
+  never reached a register or output. Under ``golden_x: free`` the checker
+  gave no proof for a copy of the old framer reference in which a
+  scrambler register's hold read an x, which ``golden_x: dont_care``
+  passed. No other part was run with the rewritten RTL.
 
 - The time-base number is 2 bits wide, so four or more bx resets within the
   life of a record in the periphery, or between two crossing records that
