@@ -631,13 +631,14 @@ bit, so that each restart gives exactly one mark on every active lane.
 Fill blocks
 -----------
 
-A crossing starts out on its lane once its last block is in the lane queue,
-or once the queue is full. A crossing larger than the queue can then find the
-queue empty before its last block, when its records arrive slowly. The lane
-then sends a FILL block in place of the next block of the crossing. FILL
-blocks occur only between the first and the last block of a crossing or an
-event, and a receiver skips them. They carry no tokens, so PAD nibbles never
-follow them.
+A crossing starts out on its lane once its last block is in the lane queue, or
+once the queue is full. The lane queue holds 16 blocks, so a crossing or an
+event of 16 blocks or fewer never holds a FILL block. A crossing larger than
+the queue can then find the queue empty before its last block, when its
+records arrive slowly. The lane then sends a FILL block in place of the next
+block of the crossing. FILL blocks occur only between the first and the last
+block of a crossing or an event, and a receiver skips them. They carry no
+tokens, so PAD nibbles never follow them.
 
 Events on the lanes
 -------------------

@@ -15,6 +15,7 @@ package oq_lane_pkg;
   localparam int RX_UNLOCK_WINDOW = 64;
   localparam int RX_LABEL_MOD     = 1 << 14;
   localparam int RX_EPOCH_MOD     = 4;
+  localparam int RX_QUEUE_BLOCKS  = 16;
 
   localparam bit [1:0] RX_SYNC_DATA    = 2'b10;
   localparam bit [1:0] RX_SYNC_CONTROL = 2'b01;
@@ -181,6 +182,10 @@ package oq_lane_pkg;
     oq_rx_key keys[$];
     bit       key_start;
 
+    // Blocks and fill blocks of the open crossing or event
+    int       unit_blocks;
+    int       unit_fills;
+
     // Counters
     longint blocks;
     longint idle_blocks;
@@ -329,6 +334,7 @@ package oq_lane_pkg;
           return;
         end
         after_end = 1'b0;
+        unit_blocks++;
         for (int i = 0; i < 16; i++) begin
           take_nibble(int'(payload[4*i+:4]));
         end
@@ -371,6 +377,7 @@ package oq_lane_pkg;
       data_and_control_blocks++;
       if (kind == RX_BLOCK_FILL) begin
         fill_blocks++;
+        unit_fills++;
         if (!open) format_error("fill block outside a crossing or event");
         for (int i = 0; i < 14; i++) begin
           if (nibble[i] != 0) format_error("fill block nibbles not zero");
@@ -407,6 +414,8 @@ package oq_lane_pkg;
       current.index = crossings;
       open          = 1'b1;
       after_end     = 1'b0;
+      unit_blocks   = 1;
+      unit_fills    = 0;
       token.delete();
       token_need    = 0;
       offset        = -1;
@@ -517,6 +526,12 @@ package oq_lane_pkg;
     function void close_crossing();
       open      = 1'b0;
       after_end = 1'b1;
+      // A crossing starts out only with its last block queued or the queue
+      // full, so one that fits the lane queue never waits on a fill block
+      if (unit_fills != 0 && unit_blocks <= RX_QUEUE_BLOCKS) begin
+        format_error($sformatf("%0d fill blocks in a crossing or event of %0d blocks",
+                               unit_fills, unit_blocks));
+      end
       if (token.size() != 0) begin
         format_error("end token inside a token");
         return;

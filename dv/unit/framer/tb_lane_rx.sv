@@ -172,24 +172,27 @@ module tb_lane_rx;
       expected_packets.push_back(packets);
     end
 
-    // events after the crossings, one of them empty and some with a fill block
+    // events after the crossings, one of them empty and some with a fill
+    // block, which only an event larger than the lane queue can hold
     for (int e = 0; e < EVENTS; e++) begin
       int offsets;
+      bit with_fill;
       lane = (tx[0].stream.size() <= tx[1].stream.size()) ? 0 : 1;
       offsets = 0;
+      with_fill = (e % 3 == 0) && (e % 7 != 3);
       for (int offset = 0; offset < 8 && e % 7 != 3; offset++) begin
-        if ($urandom_range(0, 1) == 0) continue;
+        if (!with_fill && $urandom_range(0, 1) == 0) continue;
         offsets++;
         tx[lane].nibbles.push_back(3);
         tx[lane].nibbles.push_back(offset);
-        packets = 1 + $urandom_range(0, 3);
+        packets = with_fill ? 4 + $urandom_range(0, 3) : 1 + $urandom_range(0, 3);
         for (int p = 0; p < packets; p++) begin
           expected_hits += tx[lane].packet(p, e % 64);
           event_offsets.push_back(offset);
         end
       end
       event_sizes.push_back(offsets);
-      tx[lane].event_start(epoch, label, e, e % 5, e % 4 == 1, e % 3 == 0);
+      tx[lane].event_start(epoch, label, e, e % 5, e % 4 == 1, with_fill);
       for (int i = 0; i < LANES; i++) begin
         tx[i].tx_epoch = epoch;
         tx[i].tx_label = label;
