@@ -100,10 +100,9 @@ comma := ,
 # $(call eq_job,JOB,TOP,CLOCKS,BUDGET_S,GOLDEN_X,GOLDEN_KIND,HINTS): a job on
 # in/ref.v and in/net.v, to be run from the folder of JOB. With two clocks the
 # pulse and crossing rule is off, so the crossings are left to the
-# constraints and the tests. GOLDEN_X is free, or dont_care where the
-# reference's findings name an x. GOLDEN_KIND is rtl for a reference of
-# gatesyn ref and gates for a gate netlist. HINTS is a folder of synthesis
-# stages below the job's folder, or empty.
+# constraints and the tests. GOLDEN_X is EQ_X_FREE. GOLDEN_KIND is rtl for a
+# reference of gatesyn ref and gates for a gate netlist. HINTS is a folder of
+# synthesis stages below the job's folder, or empty.
 define eq_job
 	printf '%s\n' \
 	  "input_paths:" \
@@ -125,7 +124,10 @@ endef
 # $(call eq_run,DIR,JOB): exit code 0 only for a proof
 eq_run = cd $(1) && eqcheck --config $(2)
 
-# $(call eq_x_findings,FINDINGS): the findings that need golden_x: dont_care
+# $(call eq_x_findings,FINDINGS): the findings of a reference that would
+# need golden_x: dont_care. The targets fail a reference that has any, and
+# run every check with EQ_X_FREE.
 eq_x_findings = grep -E '^(x|undriven|full_case|parallel_case) ' $(1) || true
+EQ_X_FREE    := free
 
 EQ_VERSION := eqcheck --version
