@@ -703,6 +703,9 @@ eq_clocks    = $(if $(filter oq_top,$(1)),i_bx_clk i_per_clk,i_clk)
 
 equivalence: $(addprefix equivalence-,$(PNR_UNITS))
 
+# A reference that holds an x fails its check before the run, because the
+# x would let any value of the netlist pass at its bits
+
 equivalence-%: FORCE
 	@test -f $(call pnr_results,$*)/6_final.v || { echo "no routed netlist of $*"; exit 1; }
 	@rm -rf $(call eq_dir,$*) && mkdir -p $(call eq_dir,$*)/in
@@ -711,9 +714,8 @@ equivalence-%: FORCE
 	cp $(call pnr_results,$*)/6_final.v $(call eq_dir,$*)/in/net.v
 	cp -r $(call pnr_synth_dir,$*)/stages $(call eq_dir,$*)/in/stages
 	@x_findings="$$($(call eq_x_findings,$(call eq_dir,$*)/in/ref.v.findings))"; \
-	test -z "$$x_findings" || echo "$$x_findings" | sed 's/^/reference holds an x: /'; \
-	golden_x=$$(test -z "$$x_findings" && echo free || echo dont_care); \
-	$(call eq_job,$(call eq_dir,$*)/job.yaml,$*,$(call eq_clocks,$*),$(EQ_BUDGET_S),$$golden_x,rtl,in/stages)
+	test -z "$$x_findings" || { echo "$$x_findings" | sed 's/^/reference holds an x: /'; exit 1; }
+	$(call eq_job,$(call eq_dir,$*)/job.yaml,$*,$(call eq_clocks,$*),$(EQ_BUDGET_S),$(EQ_X_FREE),rtl,in/stages)
 	@status=0; ($(call eq_run,$(call eq_dir,$*),job.yaml)) > $(call eq_dir,$*)/eq.log 2>&1 || status=$$?; \
 	grep -i "verdict" $(call eq_dir,$*)/eq.log | tail -1; \
 	echo "equivalence $*: exit code $$status"; exit $$status
@@ -769,10 +771,10 @@ equivalence-part: EQ_PART_DIR = $(eq_top_parts)/$(EQ_PART)
 equivalence-part:
 	@rm -f $(EQ_PART_DIR)/status
 	@x_findings="$$(test ! -f $(EQ_PART_DIR)/in/ref.v.findings || $(call eq_x_findings,$(EQ_PART_DIR)/in/ref.v.findings))"; \
-	test -z "$$x_findings" || echo "$$x_findings" | sed 's/^/$(EQ_PART): reference holds an x: /'; \
-	golden_x=$$(test -z "$$x_findings" && echo free || echo dont_care); \
+	test -z "$$x_findings" || { echo "$$x_findings" | sed 's/^/$(EQ_PART): reference holds an x: /'; \
+	  echo 1 > $(EQ_PART_DIR)/status; exit 1; }
 	$(call eq_job,$(EQ_PART_DIR)/job.yaml,$(shell cat $(EQ_PART_DIR)/top),$(shell cat $(EQ_PART_DIR)/clocks), \
-	  $(EQ_BUDGET_S),$$golden_x,$(if $(filter layout,$(EQ_PART)),gates,rtl))
+	  $(EQ_BUDGET_S),$(EQ_X_FREE),$(if $(filter layout,$(EQ_PART)),gates,rtl))
 	@start=$$SECONDS; status=0; ($(call eq_run,$(EQ_PART_DIR),job.yaml)) > $(EQ_PART_DIR)/eq.log 2>&1 || status=$$?; \
 	echo "$$((SECONDS - start)) s" > $(EQ_PART_DIR)/time; echo $$status > $(EQ_PART_DIR)/status; \
 	echo "equivalence oq_top $(EQ_PART): exit code $$status in $$((SECONDS - start)) s"; exit $$status

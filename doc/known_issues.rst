@@ -246,18 +246,6 @@ Limits of the proofs
 Limits of the checks
 ====================
 
-- In ``make equivalence-oq_top`` on this tree the references of ``oq_sorter``
-  and ``oq_framer`` hold constants of x, so those two parts run with an x of
-  the reference taken as don't-care, which lets any value of the netlist pass
-  at them. The others take such an x as a free value. The x of the sorter (107
-  bits wide in an earlier run) is the default input of a parallel multiplexer
-  that the reference writer builds from an ``if`` and ``else if`` chain on its
-  output register, and a multiplexer behind it holds the register when no arm
-  is chosen, so by reading of the reference the x is never seen. No check was
-  run to confirm it. The x of the framer appeared with the lanes' bridges and
-  head registers, and its source was not traced. The matcher's reference held
-  such constants too in earlier runs (``out_r`` and ``freed_r`` of the event
-  reader), and holds none on this tree.
 - The bx reset clears the bx-domain counters, so ``top_bx_reset_late``
   bounds ``PER_LOST_HITS`` by the missing hits rather than balancing it
   exactly. Its holds hit every super-pixel every eight crossings, so the
