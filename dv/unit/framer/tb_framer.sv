@@ -65,6 +65,13 @@ module tb_framer;
   int    reset_start;
   int    first_after_reset;
 
+  // Crossings sent ahead of their own crossing record, and a stall's backlog
+  // that is empty but for a crossing of medium size every few crossings
+  int    early_at[$];
+  int    sparse_after   = -1;
+  int    medium_every   = 0;
+  int    medium_packets = 0;
+
   // Further lane counts written between crossings, lane 1 disabled for one
   // cycle during its training, and lane 1 off for a few cycles once active
   int    lanes_steps_at[$];
@@ -688,6 +695,62 @@ module tb_framer;
     end
   end
 
+  // ---------------------------------------------------------------------------
+  // Crossings ahead of now
+  // ---------------------------------------------------------------------------
+
+  // The sorter never sends a crossing before its own crossing record, so the
+  // framer cannot label one that comes earlier. Each attempt sends two such
+  // crossings in a row once the stream has caught up with now. The first is
+  // dropped and opens a restart. The second comes with a release that the
+  // history can label, and both reach the second stage while the restart
+  // holds the release there. Even attempts release the crossing before the
+  // pair together with the second start, odd ones release the first
+  // crossing of the pair once its record is in.
+  localparam int EARLY_LEAD = 24;
+
+  function automatic int early_index(int n);
+    foreach (early_at[i]) if (early_at[i] == n) return i;
+    return -1;
+  endfunction
+
+  function automatic bit early_catch_up(int n);
+    foreach (early_at[i]) if (n >= early_at[i] - EARLY_LEAD && n < early_at[i]) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  // The crossing before an even attempt keeps its release for the attempt
+  function automatic bit early_holds_release(int n);
+    return early_index(n + 1) >= 0 && early_index(n + 1) % 2 == 0;
+  endfunction
+
+  // The first start arrives 1 to 3 cycles ahead of its record
+  task automatic send_early(int n, int attempt);
+    int lead;
+    int start;
+    lead = 1 + (attempt / 2) % 3;
+    while (now_index <= n && !(now_index == n && since_xing == xing_period - 1 - lead)) begin
+      @(negedge clk);
+    end
+    if (now_index != n) begin
+      fail($sformatf("crossing %0d not ready before its own record", n));
+      return;
+    end
+    start = cycles;
+    send_dropped_crossing(n, 1);
+    if (attempt % 2 == 1) begin
+      while (cycles < start + lead + 1) @(negedge clk);
+      released       <= oq_time_t'(xing_time[n]);
+      released_valid <= 1'b1;
+      note_release(n, xing_epoch[n], xing_label[n]);
+    end else begin
+      released       <= oq_time_t'(xing_time[n-1]);
+      released_valid <= 1'b1;
+      note_release(n - 1, xing_epoch[n-1], xing_label[n-1]);
+    end
+    send_dropped_crossing(n + 1, 1);
+  endtask
+
   task automatic run_sorter();
     int boundary_index;
     int previous_boundary;
@@ -704,9 +767,15 @@ module tb_framer;
       end
 
       // the old time base drains at once after a restart
-      while (now_index < n + WINDOW && !(restart_at > n && now_index > restart_at)) begin
+      while (now_index < n + WINDOW && !(restart_at > n && now_index > restart_at)
+             && !(early_catch_up(n) && now_index > n) && early_index(n) < 0) begin
         @(negedge clk);
       end
+      if (early_index(n) >= 0) begin
+        send_early(n, early_index(n));
+        continue;
+      end
+      if (early_index(n - 1) >= 0) continue;
       // Records of the time base that two quick bx resets skipped, sent while
       // the old base still drains
       if (n == restart_at - 5) begin
@@ -763,6 +832,10 @@ module tb_framer;
                      : (light_after >= 0 && n >= light_after) ? $urandom_range(0, 2)
                      : $urandom_range(0, 2 * mean_packets);
       if (hold_last_until >= 0 && n == big_at + 1) count = 4;
+      if (early_index(n + 1) >= 0) count = 1;
+      if (sparse_after >= 0 && n > sparse_after) begin
+        count = ((n - sparse_after - 1) % medium_every == 0) ? medium_packets : 0;
+      end
       for (int i = 0; i < count; i++) begin
         crossing.packets.push_back(random_packet((n == big_at) || ($urandom_range(0, 99) < full_percent)));
       end
@@ -774,9 +847,11 @@ module tb_framer;
         previous_boundary = xing_restart[n] ? n : boundary_index;
         boundary_index    = n;
       end
-      released       <= oq_time_t'(xing_time[n]);
-      released_valid <= 1'b1;
-      note_release(n, xing_epoch[n], xing_label[n]);
+      if (!early_holds_release(n)) begin
+        released       <= oq_time_t'(xing_time[n]);
+        released_valid <= 1'b1;
+        note_release(n, xing_epoch[n], xing_label[n]);
+      end
       if (!release_with_next) @(negedge clk);
     end
   endtask
@@ -1338,6 +1413,36 @@ module tb_framer;
         boundary_every    = 6;
         release_with_next = (scenario == "stall_steps_close");
       end
+      // Pairs of crossings sent ahead of their own records, dropped and
+      // counted, with a labelled release beside the second start in the
+      // framer's second stage. Each pair opens a restart on every lane. The
+      // stream never stalls, so that every start arrives in its planned cycle.
+      "restart_early": begin
+        crossings     = 400;
+        mean_packets  = 2;
+        stall_percent = 0;
+        early_at      = '{80, 130, 180, 230, 280, 330};
+        bcr_at        = '{60, 200};
+        ecr_at        = '{150, 250};
+      end
+      // The large crossing of stall_steps, with a backlog behind it that is
+      // empty but for a crossing of 16 packets every 20 crossings. The
+      // released-through crossing runs ahead while the lanes send those
+      // crossings, so idle lanes bridge keys that move every cycle. With one
+      // lane the next crossing of the backlog queues behind the one before,
+      // four epoch steps after it. The boundaries are ECRs only, so that no
+      // key repeats: the lane order check takes an idle key equal to the
+      // lane's last one as unchanged, even with a crossing in between.
+      "stall_backlog": begin
+        crossings      = 400;
+        mean_packets   = 2;
+        big_at         = 100;
+        big_packets    = 60;
+        sparse_after   = 100;
+        for (int n = 6; n < MAX_XINGS; n += 6) ecr_at.push_back(n);
+        medium_every   = 20;
+        medium_packets = 16;
+      end
       // The large crossing, labelled at its start, ends only once the label
       // history has lost its boundary, so its release cannot be labelled
       // while the next crossing, at a boundary, can. The release opens a
@@ -1563,6 +1668,30 @@ module tb_framer;
         $display("at most %0d epoch steps between two crossings in a row on one lane", steps_max);
         if (steps_max < 4) fail("no lane had four or more epoch steps between two of its crossings");
       end
+      "restart_early": begin
+        if (dropped_specials != 2 * early_at.size()) begin
+          fail($sformatf("%0d crossings dropped ahead of now, expected %0d", dropped_specials,
+                         2 * early_at.size()));
+        end
+        for (int i = 0; i < N_LANES; i++) begin
+          if (rx[i].restarts < early_at.size() || rx[i].restarts != rx[0].restarts) begin
+            fail($sformatf("lane %0d sent %0d restart marks, lane 0 %0d, for %0d attempts", i,
+                           rx[i].restarts, rx[0].restarts, early_at.size()));
+          end
+        end
+        if (stage_drop_alone == 0) fail("no dropped crossing left its stage while a release waited");
+      end
+      "stall_backlog": begin
+        int steps_max;
+        steps_max = 0;
+        for (int i = 0; i < N_LANES; i++) begin
+          if (lane_xing_steps_max[i] > steps_max) steps_max = lane_xing_steps_max[i];
+          if (rx[i].restarts != 0) fail($sformatf("lane %0d sent a restart mark", i));
+        end
+        $display("at most %0d epoch steps between two crossings in a row on one lane", steps_max);
+        if (steps_max < 4) fail("no lane had four or more epoch steps between two of its crossings");
+        if (total_of(lane_bridges) == 0) fail("no lane sent a bridge");
+      end
       "restart_first": begin
         if (releases_first == 0) fail("no release opened a restart ahead of a crossing start");
         if (fresh_holds == 0) fail("no restart waited for a block on every lane since the last");
@@ -1644,6 +1773,12 @@ module tb_framer;
       if (!u_dut.s2_free && u_dut.drop_take) stage_drop_alone++;
     end
   end
+
+  // Cycles since the last crossing record, for the crossings sent ahead of
+  // their own record
+  int since_xing = 0;
+
+  always @(posedge clk) since_xing <= xing_valid ? 0 : since_xing + 1;
 
   for (genvar i = 0; i < N_LANES; i++) begin : g_bridge_count
     always @(posedge clk) begin

@@ -59,3 +59,9 @@ $(foreach case,$(FRAMER_LANE_CASES),$(eval $(call framer_case,$(word 1,$(subst :
 # simulators. On about a third of the seeds the lanes are first, and the case
 # fails on the paths it did not reach.
 framer_restart_first_SEEDS = 3 4 8
+
+# Pairs of crossings that start ahead of their own crossing records with a
+# labelled release close behind, and a stall's backlog of empty crossings
+# with one of 16 packets every 20
+FRAMER_REACH_CASES := restart_early:default stall_backlog:default stall_backlog:lane1
+$(foreach case,$(FRAMER_REACH_CASES),$(eval $(call framer_case,$(word 1,$(subst :, ,$(case))),$(word 2,$(subst :, ,$(case))))))
