@@ -65,20 +65,34 @@ Missed targets
   it, timed at the same load, and its runs 100 to 101 s instead of 33 to
   35 s. The clean runs of the mutants also repeat runs of ``make test``.
 - ``make coverage`` reached 100.00 % of lines (2,569 of 2,569) and 99.96 %
-  of branches (2,236 of 2,237) and hit all 91 cover bins in its last run on
-  this tree, within the ``.ci/run`` given under ``make ci`` above, but that
+  of branches (2,236 of 2,237) and hit all 91 cover bins in its last run,
+  on this tree before ``framer_restart_early`` and ``framer_stall_backlog``
+  were added, within the ``.ci/run`` given under ``make ci`` above, but that
   step failed, because five of its runs (``seu`` seeds 1 and 3,
   ``slowctrl`` seeds 1 to 3) reached their wall-clock limit and their
   coverage was left out. The last passing run, on the tree before this one,
   reached 100.00 % of lines (2,493) and 99.86 % of branches (2,142 of 2,145).
-  The branch not reached on this tree lies where ``oq_framer`` clears its
+  The branch not reached in that run lies where ``oq_framer`` clears its
   second-stage flags: a dropped crossing or event that leaves the stage
-  while a labelled release in it waits. No test reached it, and by reasoning
-  it needs a crossing start that the history cannot label with a release of
-  the same or an earlier crossing that it can. The other two branches there,
-  an item and a release that leave the stage alone, are reached by
-  ``framer_restart_first`` on its seeds (3, 4 and 8). The lane's wait for a
-  bridge that follows a new key was counted in no framer test.
+  while a labelled release in it waits. ``framer_restart_early`` reaches it.
+  Each of its six attempts sends two crossings whose starts arrive ahead of
+  their own crossing records. The first is dropped and opens a restart, and
+  the second is dropped beside a labelled release that the restart holds in
+  the stage. The sorter never sends a crossing ahead of its record, so no
+  test reaches the branch with a stream that the sorter could send.
+  ``make coverage`` with ``COVER_TESTS`` set to the 45 framer cases (141
+  runs) counted 36 hits of the branch, all from ``framer_restart_early``
+  seeds 1 to 3, twice its 6 attempts per seed because the testbench's twin
+  of the framer counts as well. That run reached 639 of 641 lines and 362
+  of 364 branches of the framer's files, every branch of ``oq_framer``
+  (48 of 48) among them. The two missing lines and branches are the lane's
+  wait for a bridge that follows a new key, which no framer case counts.
+  ``framer_stall_backlog`` sent 3 to 5 bridges per run on seeds 1 to 10 in
+  both simulators, on idle lanes while the released-through crossing ran
+  ahead and, on the one-lane build, between two queued crossings four epoch
+  steps apart, and waited for none. The other two branches where the
+  second-stage flags clear, an item and a release that leave the stage
+  alone, are reached by ``framer_restart_first`` on its seeds (3, 4 and 8).
 - The matcher with a loss queue of 2,048 entries, as in the window-64 build,
   meets 384 MHz in the layout estimate of ``make synth-unit`` with only
   3 ps to spare (+184 ps in its own timing), on a path from the event
@@ -266,6 +280,16 @@ Weaknesses found by reasoning
 - A gap record whose first loss is newer than the periphery's latest
   crossing record would be dropped and counted by the framer. It was not seen
   in the tests.
+- The framer testbench takes an IDLE key equal to the last IDLE key of its
+  lane as unchanged, even when the lane sent a crossing in between. A bridge
+  whose key repeats one four epoch steps back is then not checked, and the
+  crossing after it is compared with the crossing before the bridge. With
+  BCRs and ECRs alternating every 6 crossings, as in ``framer_stall_steps``,
+  keys repeat every 24 crossings. A version of ``framer_stall_backlog`` with
+  those boundaries failed in the simulator on the one-lane build on seeds 1
+  to 10, with a crossing four epoch steps after the crossing before it. A
+  trace of seed 1 showed the right bridge between them, so the case uses
+  ECRs alone.
 - A lane bridges a run of epoch steps only with boundaries that the
   framer's label history still holds (16). A lane whose last key lies more
   than that many boundaries behind, after a stall of the sorter stream that
