@@ -1334,6 +1334,14 @@ module tb_framer;
         slow_cycles = 40;
         lanes_start = 1;
       end
+      // a crossing of 7 packets, which fits the lane queue, fed one record
+      // every 40 cycles
+      "small_slow": begin
+        crossings   = 120;
+        big_at      = 60;
+        big_packets = 7;
+        slow_cycles = 40;
+      end
       // crossings, then events from crossing 200 to 399, then crossings again
       "mode_change": begin
         events            = 1'b1;

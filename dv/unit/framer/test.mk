@@ -12,7 +12,7 @@ FRAMER_CASES := tokens:default tokens4:default big:default lanes12:default lanes
                 bcr:default restart:default restart_skip:default per_reset:default random:default \
                 tokens:lane1 big:lane1 bcr:lane1 restart:lane1 restart_skip:lane1 per_reset:lane1 bcr_overload:lane1 \
                 tokens4:sp2x4 big:sp2x4 bcr:sp2x4 \
-                late_far:default late_far:lane1 late_long:default overload_loss:lane1 big_slow:lane1 big_slow:default \
+                late_far:default late_far:lane1 late_long:default overload_loss:lane1 big_slow:lane1 big_slow:default small_slow:default \
                 events:default events:lane1 events:sp2x4 \
                 mode_change:default mode_change:lane1
 
