@@ -7,9 +7,16 @@ Known issues
 Failing tests
 =============
 
-No test of ``make test`` fails. A failing test stays in the suite and is
-listed here, and ``make test`` reports it as a known issue without failing
-on it.
+A failing test stays in the suite and is listed here, and ``make test``
+reports it as a known issue without failing on it.
+
+- ``framer_stall_far`` fails on every seed. A crossing of 200 full packets
+  holds the stream over more than 16 boundaries, and the release that
+  follows names a recent crossing at once. Every lane then sends its next
+  key without a bridge, and ``a_bridge_found`` reports it (see the weakness
+  of the bridges below).
+- ``framer_stall_far_lane1`` fails on every seed in the same way, with the
+  next crossing queued on the lane behind the large one.
 
 
 

@@ -64,6 +64,11 @@ module tb_framer;
   int    reset_at;
   int    reset_start;
   int    first_after_reset;
+  // the release after the large crossing names a recent crossing at once, and
+  // the crossings skipped on the way hold no packets
+  bit    jump_after_big;
+  int    jump_from;
+  int    jump_to;
 
   // Further lane counts written between crossings, lane 1 disabled for one
   // cycle during its training, and lane 1 off for a few cycles once active
@@ -774,6 +779,11 @@ module tb_framer;
         previous_boundary = xing_restart[n] ? n : boundary_index;
         boundary_index    = n;
       end
+      if (jump_after_big && n == big_at) begin
+        jump_from = n;
+        jump_to   = now_index - WINDOW - 1;
+        n         = jump_to;
+      end
       released       <= oq_time_t'(xing_time[n]);
       released_valid <= 1'b1;
       note_release(n, xing_epoch[n], xing_label[n]);
@@ -1106,6 +1116,9 @@ module tb_framer;
     start_time      = $urandom_range(0, TIME_MOD - 1);
     restart_at      = -1;
     hold_last_until = -1;
+    jump_after_big  = 1'b0;
+    jump_from       = -1;
+    jump_to         = -1;
     restart_step    = 1;
     old_after_release = 0;
     skipped_records   = 0;
@@ -1338,6 +1351,20 @@ module tb_framer;
         boundary_every    = 6;
         release_with_next = (scenario == "stall_steps_close");
       end
+      // A crossing of 200 full packets holds the stream for well over 16
+      // boundaries, with only empty crossings behind it, so no crossing is
+      // dropped. The release then names a recent crossing at once, many epoch
+      // steps past the last key of every lane, and the boundaries just after
+      // those keys have left the label history.
+      "stall_far": begin
+        crossings      = 400;
+        mean_packets   = 2;
+        big_at         = 100;
+        big_packets    = 200;
+        light_after    = 101;
+        boundary_every = 6;
+        jump_after_big = 1'b1;
+      end
       // The large crossing, labelled at its start, ends only once the label
       // history has lost its boundary, so its release cannot be labelled
       // while the next crossing, at a boundary, can. The release opens a
@@ -1562,6 +1589,18 @@ module tb_framer;
         end
         $display("at most %0d epoch steps between two crossings in a row on one lane", steps_max);
         if (steps_max < 4) fail("no lane had four or more epoch steps between two of its crossings");
+      end
+      "stall_far": begin
+        int behind;
+        behind = 0;
+        for (int k = jump_from + 1; k <= jump_to; k++) begin
+          if (is_history_boundary(k)) behind++;
+        end
+        $display("release jumped from crossing %0d to %0d over %0d boundaries", jump_from, jump_to,
+                 behind);
+        if (behind <= HISTORY_DEPTH) begin
+          fail($sformatf("only %0d boundaries behind the release jump", behind));
+        end
       end
       "restart_first": begin
         if (releases_first == 0) fail("no release opened a restart ahead of a crossing start");

@@ -54,6 +54,10 @@ FRAMER_LANE_CASES := lanes_clamp:default lanes_clamp:lane1 lane_retrain:default 
                      stall_steps_close:default restart_first:default
 $(foreach case,$(FRAMER_LANE_CASES),$(eval $(call framer_case,$(word 1,$(subst :, ,$(case))),$(word 2,$(subst :, ,$(case))))))
 
+# A stall of the stream over more than the label history's boundaries, with
+# only empty crossings behind it, then a release many epoch steps on
+$(foreach case,stall_far:default stall_far:lane1,$(eval $(call framer_case,$(word 1,$(subst :, ,$(case))),$(word 2,$(subst :, ,$(case))))))
+
 # Seeds on which the release of the crossing after the restart reaches the
 # packer before every lane has sent a block since the restart, in both
 # simulators. On about a third of the seeds the lanes are first, and the case
