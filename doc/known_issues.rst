@@ -7,16 +7,9 @@ Known issues
 Failing tests
 =============
 
-A failing test stays in the suite and is listed here, and ``make test``
-reports it as a known issue without failing on it.
-
-- ``framer_stall_far`` fails on every seed. A crossing of 200 full packets
-  holds the stream over more than 16 boundaries, and the release that
-  follows names a recent crossing at once. Every lane then sends its next
-  key without a bridge, and ``a_bridge_found`` reports it (see the weakness
-  of the bridges below).
-- ``framer_stall_far_lane1`` fails on every seed in the same way, with the
-  next crossing queued on the lane behind the large one.
+No test of ``make test`` fails. A failing test stays in the suite and is
+listed here, and ``make test`` reports it as a known issue without failing
+on it.
 
 
 
@@ -273,14 +266,23 @@ Weaknesses found by reasoning
 - A gap record whose first loss is newer than the periphery's latest
   crossing record would be dropped and counted by the framer. It was not seen
   in the tests.
-- A lane bridges a run of epoch steps only with boundaries that the
-  framer's label history still holds (16). A lane whose last key lies more
-  than that many boundaries behind, after a stall of the sorter stream that
-  drops no crossing, would send its next key without a bridge, and the
-  framer lane's assertion ``a_bridge_found`` reports it. This needs a stall
-  longer than the label history with only empty crossings behind the large
-  one, and was found by reasoning. ``framer_stall_steps`` bridges up to 11
-  epoch steps between two crossings of one lane.
+- A lane found behind the label history still sends the crossings queued
+  for it before its restart mark, and bridges them from boundaries that were
+  among the 12 newest when the lane was checked. Four or more boundaries
+  within the time a lane takes to send its queue (16 blocks and their
+  bridges, estimated at 130 cycles) would remove such a boundary first. With
+  one crossing record per bunch crossing and fewer than four epoch steps in
+  a sort window, only label jumps in quick succession could bring that many.
+  This was found by reasoning and not seen in the tests.
+- A crossing whose records arrive slowly waits in its lane queue until its
+  last block is queued or the queue is full, and the lane bridges to its key
+  only when it starts out. When its key lies three or more epoch steps after
+  the released-through crossing that the lane named before it, and the
+  boundaries in between leave the history during that wait, it goes out
+  without a bridge, and ``a_bridge_found`` reports it. This was found by
+  reasoning and not seen in the tests. ``framer_stall_far`` (default and
+  ``lane1`` builds) leaves every lane more than 16 boundaries behind with
+  the next crossing not yet placed, and checks every lane's keys.
 - The trigger matcher keeps its own count of restart records rather than the
   records' time-base number, so after four or more bx resets while the sorter
   still drains (beyond the specified horizon) it can take an old entry for a

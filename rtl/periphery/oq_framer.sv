@@ -185,6 +185,9 @@ module oq_framer
   oq_label_t  bridge_label[N_LANES];
   oq_step_t   bridge_step[N_LANES];
   logic       bridge_found[N_LANES];
+  logic       lane_known[N_LANES];
+  oq_step_t   newest_step;
+  logic       lanes_behind;
 
   assign lookup_time = (s0_data_r.kind == OUT_EVENT_START) ? s0_data_r.head.trigger_crossing
                                                            : s0_data_r.sorted.record.crossing;
@@ -220,6 +223,9 @@ module oq_framer
     .o_bridge_label    (bridge_label),
     .o_bridge_step     (bridge_step),
     .o_bridge_found    (bridge_found),
+    .i_lane_known      (lane_known),
+    .i_newest_step     (newest_step),
+    .o_behind          (lanes_behind),
     .o_mismatch        (label_mismatch)
   );
 
@@ -430,6 +436,37 @@ module oq_framer
   end
 
   // ---------------------------------------------------------------------------
+  // Newest key on its way to the lanes
+  // ---------------------------------------------------------------------------
+
+  // Taken from stage 1, so that a lane found behind for a key holds the
+  // packer before that key reaches it
+  function automatic logic step_after(oq_step_t key, oq_step_t last);
+    oq_step_t ahead;
+    ahead = oq_step_t'(key - last);
+    return ahead != '0 && !ahead[STEP_W-1];
+  endfunction
+
+  oq_step_t newest_step_r;
+  oq_step_t newest_item;
+  logic     s1_keyed;
+
+  assign s1_keyed    = s1_record_r && unit_start && s1_known_r && ordered;
+  assign newest_item = (s1_keyed && step_after(s1_step_r, newest_step_r)) ? s1_step_r
+                                                                          : newest_step_r;
+  assign newest_step = (s1_release_r && s1_release_known_r
+                        && step_after(s1_release_step_r, newest_item)) ? s1_release_step_r
+                                                                       : newest_item;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      newest_step_r <= '0;
+    end else begin
+      newest_step_r <= newest_step;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Packer and lane choice
   // ---------------------------------------------------------------------------
 
@@ -510,6 +547,7 @@ module oq_framer
     .i_lane_idle     (lane_idle),
     .i_lane_start    (lane_start),
     .i_lanes_change  (lanes_change),
+    .i_behind        (lanes_behind),
     .o_write         (lane_write),
     .o_write_control (write_control),
     .o_write_last    (write_last),
@@ -586,6 +624,7 @@ module oq_framer
       .i_bridge_valid (bridge_valid[i]),
       .i_bridge_step  (bridge_step[i]),
       .o_sent_step    (lane_sent[i]),
+      .o_sent_known   (lane_known[i]),
       .o_target_step  (lane_target[i]),
       .o_idle         (lane_idle[i]),
       .o_start        (lane_start[i]),

@@ -27,6 +27,7 @@ module oq_framer_lane
   input  logic                 i_bridge_valid,
   input  oq_step_t             i_bridge_step,
   output oq_step_t             o_sent_step,
+  output logic                 o_sent_known,
   output oq_step_t             o_target_step,
   output logic                 o_idle,
   output logic                 o_start,
@@ -224,6 +225,7 @@ module oq_framer_lane
   logic                 bridge_wait;
   logic [1:0]           bridge_waited_r;
   logic                 bridge_missing;
+  logic                 hold;
 
   assign running    = (control.state != LANE_OFF);
   assign refill     = running && !stage_valid_r && !bridge_wait;
@@ -256,11 +258,18 @@ module oq_framer_lane
   assign idle_far       = !from_queue && !control.sending && i_idle_keyed && control.sent_known
                        && far_ahead(i_idle_step, control.sent_step, oq_step_t'(FAR_STEPS));
   assign o_sent_step    = control.sent_step;
+  assign o_sent_known   = control.sent_known;
   assign o_target_step  = head_keyed ? head[STEP_LSB+:STEP_W] : i_idle_step;
   assign need_bridge    = head_far || idle_far;
   assign bridge         = need_bridge && i_bridge_valid;
-  assign bridge_missing = refill && need_bridge && !i_bridge_valid
-                       && far_ahead(o_target_step, control.sent_step, oq_step_t'(FAR_STEPS));
+  assign bridge_missing = refill && head_keyed && !bridge && control.sent_known
+                       && far_ahead(head[STEP_LSB+:STEP_W], control.sent_step,
+                                    oq_step_t'(FAR_STEPS));
+
+  // An idle key too far on with no bridge in the history is not sent. The
+  // lane repeats its last key instead, until the restart that the label
+  // history opens for it marks the lane.
+  assign hold = idle_far && !i_bridge_valid;
 
   // The bridge follows the lane's keys two cycles late. The stage can wait
   // that long for it, since the gearbox takes a block every four cycles at
@@ -278,6 +287,36 @@ module oq_framer_lane
     end
   end
 
+  // Last key sent, as label nibbles and epoch, which sit at the same bits of
+  // crossing, event and idle blocks
+  localparam int LABEL_LSB     = 12;
+  localparam int LABEL_FIELD_W = 16;
+  localparam int EPOCH_LSB     = 8;
+
+  logic [LABEL_FIELD_W-1:0] held_label_r;
+  oq_epoch_t                held_epoch_r;
+  logic [PAYLOAD_W-1:0]     held_payload;
+  logic                     key_sent;
+
+  assign key_sent = refill && (bridge || (pop && head_keyed) || (o_idle && i_idle_keyed && !hold));
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      held_label_r <= '0;
+      held_epoch_r <= '0;
+    end else if (key_sent) begin
+      held_label_r <= next_payload[LABEL_LSB+:LABEL_FIELD_W];
+      held_epoch_r <= next_payload[EPOCH_LSB+:EPOCH_W];
+    end
+  end
+
+  always_comb begin
+    held_payload                             = '0;
+    held_payload[7:0]                        = BLOCK_IDLE;
+    held_payload[11:8]                       = {1'b1, 1'b0, held_epoch_r};
+    held_payload[LABEL_LSB+:LABEL_FIELD_W]   = held_label_r;
+  end
+
   // A crossing already on the line that finds the queue empty is held open
   // with fill blocks, which receivers skip
   always_comb begin
@@ -292,7 +331,7 @@ module oq_framer_lane
       next_payload = PAYLOAD_W'(BLOCK_FILL);
     end else begin
       next_control = 1'b1;
-      next_payload = i_idle_payload;
+      next_payload = hold ? held_payload : i_idle_payload;
     end
   end
 
@@ -359,7 +398,7 @@ module oq_framer_lane
       control_nxt.sent_step  = head[STEP_LSB+:STEP_W];
     end else if (o_idle && i_idle_mark) begin
       control_nxt.sent_known = 1'b0;
-    end else if (o_idle && i_idle_keyed) begin
+    end else if (o_idle && i_idle_keyed && !hold) begin
       control_nxt.sent_known = 1'b1;
       control_nxt.sent_step  = i_idle_step;
     end
@@ -483,8 +522,9 @@ module oq_framer_lane
     && control.open == (control.state inside {LANE_TRAINING, LANE_ACTIVE}))
   else $error("oq_framer_lane: state flags disagree with state %s", control.state.name());
 
-  // The label history keeps a boundary for every run of four or more epoch
-  // steps that a lane has to bridge
+  // A crossing or event never goes out four or more epoch steps after the
+  // lane's last key, because the label history keeps a boundary for it or
+  // the lane is marked first
   a_bridge_found :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(past_valid[0]))
     !bridge_missing)

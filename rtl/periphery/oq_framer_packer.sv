@@ -36,6 +36,7 @@ module oq_framer_packer
   input  logic                  i_lane_idle[N_LANES],
   input  logic                  i_lane_start[N_LANES],
   input  logic                  i_lanes_change,
+  input  logic                  i_behind,
   output logic                  o_write[N_LANES],
   output logic                  o_write_control,
   output logic                  o_write_last,
@@ -255,7 +256,7 @@ module oq_framer_packer
 
   assign room       = (packer.fill <= FILL_W'(ACC_NIBBLES - ITEM_NIBBLES));
   assign lane_ready = !i_item_start || (best_active && !i_lanes_change && !restart.restarting
-                                        && !release_first);
+                                        && !release_first && !i_behind);
   assign accept     = i_item_valid && room && lane_ready;
   assign item_lane  = i_item_start ? best_lane_r : packer.lane;
   assign fill_sum   = (FILL_W + 1)'(packer.fill) + (FILL_W + 1)'(i_item_length);
@@ -359,6 +360,7 @@ module oq_framer_packer
   logic                drop_begin;
   logic                mark_now;
   logic                restart_begin;
+  logic                behind_begin;
   logic                restart_done;
   logic                fresh_all;
   logic                marked_all;
@@ -453,7 +455,11 @@ module oq_framer_packer
   assign drop_begin    = drop_take && restart.known && !restart.restarting;
   assign release_open  = (restart.restarting || drop_begin) ? !i_release_known
                        : (i_release_known || !restart.known || fresh_all);
-  assign restart_begin = drop_begin || (take_release && !i_release_known && restart.known);
+  // A lane that has fallen behind the label history is marked like a
+  // dropped run, and no crossing or event is placed meanwhile
+  assign behind_begin  = i_behind && !restart.restarting && fresh_all;
+  assign restart_begin = drop_begin || (take_release && !i_release_known && restart.known)
+                      || behind_begin;
   assign mark_now      = restart.restarting && !restart.mark && !release_r && !waiting_r
                       && !packer.open && (packer.fill == '0);
   assign restart_done  = restart.mark && marked_all;

@@ -36,6 +36,9 @@ module oq_label_queue
   output oq_label_t o_bridge_label[N_LANES],
   output oq_step_t  o_bridge_step[N_LANES],
   output logic      o_bridge_found[N_LANES],
+  input  logic      i_lane_known[N_LANES],
+  input  oq_step_t  i_newest_step,
+  output logic      o_behind,
   output logic      o_mismatch
 );
 
@@ -45,6 +48,8 @@ module oq_label_queue
   localparam int PSEUDO_W     = 10;
   localparam int HORIZON      = 4096;
   localparam int EXPIRE_AGE   = 6144;
+  localparam int SAFE_NEWEST  = DEPTH - 4;
+  localparam int FAR_LAG      = 28;
 
   typedef struct packed {
     oq_time_t  crossing;
@@ -506,6 +511,69 @@ module oq_label_queue
       end
     end
   end
+
+  // ---------------------------------------------------------------------------
+  // Lanes behind the history
+  // ---------------------------------------------------------------------------
+
+  // A lane is behind when a key on its way needs a bridge from the lane's
+  // last key and every boundary within three steps of that key may leave the
+  // history before the lane has sent it. Such a boundary is safe among the
+  // newest DEPTH - 4 entries, younger than the label horizon and not in a
+  // time base that the next restart release drops. The four entries of
+  // margin cover the pushes while a lane sends the crossings already queued
+  // for it. A lane 28 or more steps behind now is behind in any case, so that
+  // its step count cannot wrap.
+  function automatic logic steps_ahead(oq_step_t key, oq_step_t last, int steps);
+    oq_step_t ahead;
+    ahead = oq_step_t'(key - last);
+    return int'(ahead) >= steps && !ahead[STEP_W-1];
+  endfunction
+
+  logic [DEPTH-1:0]   newest_few;
+  logic [DEPTH-1:0]   young;
+  logic [DEPTH-1:0]   safe_r;
+  logic [N_LANES-1:0] behind_r;
+
+  always_comb begin
+    for (int i = 0; i < DEPTH; i++) begin
+      newest_few[i] = int'(INDEX_W'(write_ptr[INDEX_W-1:0] - INDEX_W'(i) - 1'b1)) < SAFE_NEWEST;
+      young[i]      = int'(age_of(now, entry_r[i].crossing)) < HORIZON;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      safe_r <= '0;
+    end else begin
+      safe_r <= present & newest_few & young & ~(restart_ahead ? usable : '0);
+    end
+  end
+
+  for (genvar l = 0; l < N_LANES; l++) begin : g_behind
+    logic [DEPTH-1:0] reach;
+    logic             need;
+
+    always_comb begin
+      for (int i = 0; i < DEPTH; i++) begin
+        reach[i] = present[i]
+                && oq_step_t'(entry_r[i].step - i_bridge_from[l] - 1'b1) < oq_step_t'(3);
+      end
+    end
+
+    assign need = steps_ahead(i_newest_step, i_bridge_from[l], 3) && !(|(reach & safe_r));
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        behind_r[l] <= 1'b0;
+      end else begin
+        behind_r[l] <= i_lane_known[l]
+                    && (need || steps_ahead(tail.step, i_bridge_from[l], FAR_LAG));
+      end
+    end
+  end
+
+  assign o_behind = |behind_r;
 
   // ---------------------------------------------------------------------------
   // Removal of old boundaries
