@@ -601,6 +601,27 @@ before it on its lane by at most two epoch steps, unless a single boundary
 steps the epoch by three (three bx resets between two crossing records), and
 any other key by at most three.
 
+A lane can be bridged only from boundaries that the history still holds. A
+lane that sends a crossing for a long time, or waits behind a long stall of
+the sorter stream, can fall further behind than that. The framer checks every
+lane in each cycle, and finds it behind the history when either of the
+following holds:
+
+* a crossing, event or released-through crossing that has been labelled is
+  three or more epoch steps after the last key of the lane, and no boundary
+  one to three steps after that key is safe,
+* the last key of the lane is 28 or more epoch steps before the newest
+  boundary.
+
+A boundary is safe when it is among the 12 newest in the history, less than
+4,096 crossings before now, and not of a time base whose boundaries the next
+restart release removes. While a lane is behind, no further crossing or
+event is placed, and the framer marks a restart (see `Restart marks`_). The
+margin of four boundaries covers those that arrive while a lane sends the
+crossings already queued for it. A lane whose IDLE key would
+need a bridge that the history no longer holds repeats its last key instead,
+with the released valid bit set, until its restart mark.
+
 Restart marks
 -------------
 
@@ -608,8 +629,10 @@ When the framer drops a crossing or an event of the lane order, or cannot
 label the released-through crossing, after a crossing, event or
 released-through crossing that it could label, it has dropped a run (see
 `Labels of older crossings`_), and the epoch steps within the run never reach
-the lanes. The framer then marks a restart on every lane. Late and gap
-crossings that are dropped start no restart. Once every block of the crossings
+the lanes. The framer then marks a restart on every lane. It marks one in
+the same way, with nothing dropped, when a lane has fallen behind the label
+history (see `Crossings on the lanes`_). Late and gap crossings that are
+dropped start no restart. Once every block of the crossings
 and events before the run is in its lane queue, the lanes send their IDLE
 blocks with the restart bit set and the released valid bit clear. No further
 crossing or event is placed, and no labelled released-through crossing is
