@@ -78,7 +78,11 @@ Missed targets
   the same or an earlier crossing that it can. The other two branches there,
   an item and a release that leave the stage alone, are reached by
   ``framer_restart_first`` on its seeds (3, 4 and 8). The lane's wait for a
-  bridge that follows a new key was counted in no framer test.
+  bridge that follows a new key was counted in no framer test. Nor was the
+  lane's repeat of its last key in place of an IDLE key that no boundary can
+  bridge, counted by a probe over every framer case and seed in the
+  simulator, because the restart for a lane behind the history began before
+  any such key was published.
 - The matcher with a loss queue of 2,048 entries, as in the window-64 build,
   meets 384 MHz in the layout estimate of ``make synth-unit`` with only
   3 ps to spare (+184 ps in its own timing), on a path from the event
