@@ -220,6 +220,7 @@ module oq_framer_lane
   logic                 head_keyed;
   logic                 head_far;
   logic                 idle_far;
+  logic                 idle_key_far;
   logic                 need_bridge;
   logic                 bridge;
   logic                 bridge_wait;
@@ -255,8 +256,9 @@ module oq_framer_lane
   assign head_far       = head_keyed && control.sent_known
                        && far_ahead(head[STEP_LSB+:STEP_W], control.sent_step,
                                     oq_step_t'(FAR_AFTER_IDLE));
-  assign idle_far       = !from_queue && !control.sending && i_idle_keyed && control.sent_known
+  assign idle_key_far   = i_idle_keyed && control.sent_known
                        && far_ahead(i_idle_step, control.sent_step, oq_step_t'(FAR_STEPS));
+  assign idle_far       = !from_queue && !control.sending && idle_key_far;
   assign o_sent_step    = control.sent_step;
   assign o_sent_known   = control.sent_known;
   assign o_target_step  = head_keyed ? head[STEP_LSB+:STEP_W] : i_idle_step;
@@ -268,8 +270,9 @@ module oq_framer_lane
 
   // An idle key too far on with no bridge in the history is not sent. The
   // lane repeats its last key instead, until the restart that the label
-  // history opens for it marks the lane.
-  assign hold = idle_far && !i_bridge_valid;
+  // history opens for it marks the lane. The select leaves out the queue
+  // state, which the idle block's place in the block choice already covers.
+  assign hold = idle_key_far && !i_bridge_valid;
 
   // The bridge follows the lane's keys two cycles late. The stage can wait
   // that long for it, since the gearbox takes a block every four cycles at
