@@ -441,22 +441,16 @@ module oq_framer
 
   // Taken from stage 1, so that a lane found behind for a key holds the
   // packer before that key reaches it
-  function automatic logic step_after(oq_step_t key, oq_step_t last);
-    oq_step_t ahead;
-    ahead = oq_step_t'(key - last);
-    return ahead != '0 && !ahead[STEP_W-1];
-  endfunction
-
   oq_step_t newest_step_r;
   oq_step_t newest_item;
   logic     s1_keyed;
 
   assign s1_keyed    = s1_record_r && unit_start && s1_known_r && ordered;
-  assign newest_item = (s1_keyed && step_after(s1_step_r, newest_step_r)) ? s1_step_r
-                                                                          : newest_step_r;
+  assign newest_item = (s1_keyed && steps_ahead(s1_step_r, newest_step_r, oq_step_t'(1)))
+                     ? s1_step_r : newest_step_r;
   assign newest_step = (s1_release_r && s1_release_known_r
-                        && step_after(s1_release_step_r, newest_item)) ? s1_release_step_r
-                                                                       : newest_item;
+                        && steps_ahead(s1_release_step_r, newest_item, oq_step_t'(1)))
+                     ? s1_release_step_r : newest_item;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin

@@ -246,18 +246,12 @@ module oq_framer_lane
   // out first. A crossing goes out no more than two steps after the last
   // key, because receivers compare it with the idle key before it over two
   // steps. Keys behind the last one, as after a change of mode, need none.
-  function automatic logic far_ahead(oq_step_t key, oq_step_t last, oq_step_t steps);
-    oq_step_t ahead;
-    ahead = oq_step_t'(key - last);
-    return ahead >= steps && !ahead[STEP_W-1];
-  endfunction
-
   assign head_keyed     = from_queue && !control.sending && head[KEYED_BIT];
   assign head_far       = head_keyed && control.sent_known
-                       && far_ahead(head[STEP_LSB+:STEP_W], control.sent_step,
-                                    oq_step_t'(FAR_AFTER_IDLE));
+                       && steps_ahead(head[STEP_LSB+:STEP_W], control.sent_step,
+                                      oq_step_t'(FAR_AFTER_IDLE));
   assign idle_key_far   = i_idle_keyed && control.sent_known
-                       && far_ahead(i_idle_step, control.sent_step, oq_step_t'(FAR_STEPS));
+                       && steps_ahead(i_idle_step, control.sent_step, oq_step_t'(FAR_STEPS));
   assign idle_far       = !from_queue && !control.sending && idle_key_far;
   assign o_sent_step    = control.sent_step;
   assign o_sent_known   = control.sent_known;
@@ -265,8 +259,8 @@ module oq_framer_lane
   assign need_bridge    = head_far || idle_far;
   assign bridge         = need_bridge && i_bridge_valid;
   assign bridge_missing = refill && head_keyed && !bridge && control.sent_known
-                       && far_ahead(head[STEP_LSB+:STEP_W], control.sent_step,
-                                    oq_step_t'(FAR_STEPS));
+                       && steps_ahead(head[STEP_LSB+:STEP_W], control.sent_step,
+                                      oq_step_t'(FAR_STEPS));
 
   // An idle key too far on with no bridge in the history is not sent. The
   // lane repeats its last key instead, until the restart that the label

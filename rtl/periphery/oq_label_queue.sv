@@ -517,19 +517,12 @@ module oq_label_queue
   // ---------------------------------------------------------------------------
 
   // A lane is behind when a key on its way needs a bridge from the lane's
-  // last key and every boundary within three steps of that key may leave the
-  // history before the lane has sent it. Such a boundary is safe among the
-  // newest DEPTH - 4 entries, younger than the label horizon and not in a
-  // time base that the next restart release drops. The four entries of
-  // margin cover the pushes while a lane sends the crossings already queued
-  // for it. A lane 28 or more steps behind now is behind in any case, so that
-  // its step count cannot wrap.
-  function automatic logic steps_ahead(oq_step_t key, oq_step_t last, int steps);
-    oq_step_t ahead;
-    ahead = oq_step_t'(key - last);
-    return int'(ahead) >= steps && !ahead[STEP_W-1];
-  endfunction
-
+  // last key and no boundary within three steps of that key is safe: among
+  // the newest DEPTH - 4 entries, younger than the label horizon and not of
+  // a time base that the next restart release drops. The four entries cover
+  // the pushes while a lane sends what is already queued for it. A lane 28
+  // or more steps behind now is behind in any case, before its step count
+  // wraps.
   logic [DEPTH-1:0]   newest_few;
   logic [DEPTH-1:0]   young;
   logic [DEPTH-1:0]   safe_r;
@@ -561,14 +554,15 @@ module oq_label_queue
       end
     end
 
-    assign need = steps_ahead(i_newest_step, i_bridge_from[l], 3) && !(|(reach & safe_r));
+    assign need = steps_ahead(i_newest_step, i_bridge_from[l], oq_step_t'(3))
+               && !(|(reach & safe_r));
 
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
         behind_r[l] <= 1'b0;
       end else begin
         behind_r[l] <= i_lane_known[l]
-                    && (need || steps_ahead(tail.step, i_bridge_from[l], FAR_LAG));
+                    && (need || steps_ahead(tail.step, i_bridge_from[l], oq_step_t'(FAR_LAG)));
       end
     end
   end

@@ -84,6 +84,14 @@ package oq_pkg;
   // Epoch steps counted on past the 2-bit epoch, which is their low bits
   typedef logic [STEP_W-1:0] oq_step_t;
 
+  // A key lies the given number of epoch steps or more after the last one,
+  // and not behind it
+  function automatic logic steps_ahead(oq_step_t key, oq_step_t last, oq_step_t steps);
+    oq_step_t ahead;
+    ahead = oq_step_t'(key - last);
+    return ahead >= steps && !ahead[STEP_W-1];
+  endfunction
+
   // A boundary can bridge a lane's keys when it lies one to three epoch steps
   // after the key the lane sent last and before the key it is to send
   function automatic logic bridges_steps(oq_step_t step, oq_step_t from, oq_step_t to);
