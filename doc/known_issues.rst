@@ -78,6 +78,10 @@ Missed targets
   steps apart, and waited for none. The other two branches where the
   second-stage flags clear, an item and a release that leave the stage
   alone, are reached by ``framer_restart_first`` on its seeds (3, 4 and 8).
+  No framer case counts the lane's repeat of its last key in place of an
+  IDLE key that no boundary can bridge either, as a probe over every
+  framer case and seed in the simulator showed, because the restart for a
+  lane behind the history began before any such key was published.
 - ``make synth-top`` fails on this tree. The default build's ``oq_top``
   (1,113,744 cells) misses 384 MHz by 26.4 ps in the timing of synthesis, on
   two endpoints (total negative slack 45.5 ps), while its layout estimate
@@ -169,14 +173,23 @@ Weaknesses found by reasoning
   to 10, with a crossing four epoch steps after the crossing before it. A
   trace of seed 1 showed the right bridge between them, so the case uses
   ECRs alone.
-- A lane bridges a run of epoch steps only with boundaries that the
-  framer's label history still holds (16). A lane whose last key lies more
-  than that many boundaries behind, after a stall of the sorter stream that
-  drops no crossing, would send its next key without a bridge, and the
-  framer lane's assertion ``a_bridge_found`` reports it. This needs a stall
-  longer than the label history with only empty crossings behind the large
-  one, and was found by reasoning. ``framer_stall_steps`` bridges up to 11
-  epoch steps between two crossings of one lane.
+- A lane found behind the label history still sends the crossings queued
+  for it before its restart mark, and bridges them from boundaries that were
+  among the 12 newest when the lane was checked. Four or more boundaries
+  within the time a lane takes to send its queue (16 blocks and their
+  bridges, estimated at 130 cycles) would remove such a boundary first. With
+  one crossing record per bunch crossing and fewer than four epoch steps in
+  a sort window, only label jumps in quick succession could bring that many.
+  This was found by reasoning and not seen in the tests.
+- A crossing whose records arrive slowly waits in its lane queue until its
+  last block is queued or the queue is full, and the lane bridges to its key
+  only when it starts out. When its key lies three or more epoch steps after
+  the released-through crossing that the lane named before it, and the
+  boundaries in between leave the history during that wait, it goes out
+  without a bridge, and ``a_bridge_found`` reports it. This was found by
+  reasoning and not seen in the tests. ``framer_stall_far`` (default and
+  ``lane1`` builds) leaves every lane more than 16 boundaries behind with
+  the next crossing not yet placed, and checks every lane's keys.
 - The trigger matcher keeps its own count of restart records rather than the
   records' time-base number, so after four or more bx resets while the sorter
   still drains (beyond the specified horizon) it can take an old entry for a
