@@ -359,6 +359,17 @@ Limits of the checks
   epoch steps of the lane's last key, as a receiver counts it, or to the
   newest release with that key when there is none, and the check of the bound
   then fails.
+- ``framer_stall_backlog`` accepts a restart mark only when a lane can have
+  fallen behind the label history in some cycle since the previous restart.
+  The testbench cannot see the cycle in which the framer checks its lanes, so
+  it takes the key last received on each lane, which is never newer than the
+  framer's own, and the crossing record now driven, which is never older
+  than the newest boundary that the framer holds. The check is therefore a
+  bound. It cannot catch a restart opened late, nor a lane that was behind
+  and got no restart. No other framer case checks a restart against this
+  rule. In ``make test`` on seeds 1 to 10, the one-lane build restarted on
+  6 seeds in each simulator, with 15 to 18 boundaries after the last key of
+  the lane at each restart, and the default build made no restart.
 - The netlist upset test (``make netlist-upset``) forces one bit of each of
   three bx-domain registers of column 2, the token position, an
   end-of-column write pointer and a pixel configuration bit, with seed 1

@@ -76,6 +76,8 @@ module tb_framer;
   int    sparse_after   = -1;
   int    medium_every   = 0;
   int    medium_packets = 0;
+  // a restart is checked against the rule for lanes behind the label history
+  bit    follow_behind  = 1'b0;
 
   // Further lane counts written between crossings, lane 1 disabled for one
   // cycle during its training, and lane 1 off for a few cycles once active
@@ -1453,8 +1455,12 @@ module tb_framer;
       // lane the next crossing of the backlog queues behind the one before,
       // four epoch steps after it. The boundaries are ECRs only, so that no
       // key repeats: the lane order check takes an idle key equal to the
-      // lane's last one as unchanged, even with a crossing in between.
+      // lane's last one as unchanged, even with a crossing in between. A lane
+      // can fall more than 12 boundaries behind while it sends the large
+      // crossing, so a restart is checked against the rule for lanes behind
+      // the label history.
       "stall_backlog": begin
+        follow_behind  = 1'b1;
         crossings      = 400;
         mean_packets   = 2;
         big_at         = 100;
@@ -1539,6 +1545,7 @@ module tb_framer;
     clear_lane_order();
     set_scenario();
     build_timeline();
+    index_history();
     $display("scenario %s: %0d crossings, %0d lanes", scenario, crossings, lanes_start);
     u_upsets.start("tb_framer");
 
@@ -1721,11 +1728,11 @@ module tb_framer;
         steps_max = 0;
         for (int i = 0; i < N_LANES; i++) begin
           if (lane_xing_steps_max[i] > steps_max) steps_max = lane_xing_steps_max[i];
-          if (rx[i].restarts != 0) fail($sformatf("lane %0d sent a restart mark", i));
         end
         $display("at most %0d epoch steps between two crossings in a row on one lane", steps_max);
         if (steps_max < 4) fail("no lane had four or more epoch steps between two of its crossings");
         if (total_of(lane_bridges) == 0) fail("no lane sent a bridge");
+        report_behind();
       end
       "stall_far": begin
         int behind;
@@ -1835,6 +1842,140 @@ module tb_framer;
       end
     end
   end
+
+  // ---------------------------------------------------------------------------
+  // Lanes behind the label history
+  // ---------------------------------------------------------------------------
+
+  localparam int SAFE_BOUNDARIES = 12;
+  localparam int BEHIND_STEPS    = 28;
+
+  // History boundaries up to each crossing, the newest of them, and the first
+  // crossing at or past each count of epoch steps
+  int history_count[MAX_XINGS];
+  int history_last[MAX_XINGS];
+  int step_first[MAX_XINGS];
+
+  function automatic void index_history();
+    for (int s = 0; s < MAX_XINGS; s++) step_first[s] = MAX_XINGS;
+    for (int n = 0; n < MAX_XINGS; n++) begin
+      history_count[n] = ((n == 0) ? 0 : history_count[n-1]) + (is_history_boundary(n) ? 1 : 0);
+      history_last[n]  = (n == 0 || is_history_boundary(n)) ? n : history_last[n-1];
+      if (xing_steps[n] < MAX_XINGS && step_first[xing_steps[n]] == MAX_XINGS) begin
+        step_first[xing_steps[n]] = n;
+      end
+    end
+    for (int s = MAX_XINGS - 2; s >= 0; s--) begin
+      if (step_first[s] == MAX_XINGS) step_first[s] = step_first[s+1];
+    end
+  endfunction
+
+  // Whether the framer can find a lane behind the history, from a key of the
+  // lane no newer than its own and the newest crossing record it can hold.
+  // An older key and a newer record only make the rule easier to meet.
+  function automatic bit can_be_behind(int key, int newest);
+    int last_within;
+    int candidate;
+    if (xing_steps[history_last[newest]] - xing_steps[key] >= BEHIND_STEPS) return 1'b1;
+    if (xing_steps[newest] - xing_steps[key] < 3) return 1'b0;
+
+    // newest boundary one to three steps after the key
+    last_within = step_first[xing_steps[key] + 4] - 1;
+    if (last_within > newest) last_within = newest;
+    candidate = history_last[last_within];
+    if (xing_steps[candidate] <= xing_steps[key]) return 1'b1;
+    return (history_count[newest] - history_count[candidate] >= SAFE_BOUNDARIES) ||
+           (newest - candidate >= HORIZON);
+  endfunction
+
+  // The framer's decision precedes the first mark of its restart on the
+  // lanes, so each restart is checked against every cycle since the one
+  // before. A receiver sees a key only after the framer has sent it, and the
+  // crossing record now driven is the newest that the framer can hold.
+  int  behind_round        = 0;
+  int  behind_lag[N_LANES] = '{default: 0};
+  bit  behind_possible     = 1'b0;
+  bit  behind_release_lost = 1'b0;
+  longint behind_lost      = 0;
+  int  restart_lags[$];
+  int  key_age_max         = 0;
+
+  function automatic void check_restart(int round);
+    int    lag;
+    string lags;
+    lag = 0;
+    foreach (behind_lag[i]) if (behind_lag[i] > lag) lag = behind_lag[i];
+    restart_lags.push_back(lag);
+    lags = "";
+    foreach (behind_lag[i]) lags = {lags, $sformatf(" %0d", behind_lag[i])};
+    if (behind_possible) lags = {lags, ", a lane can be behind"};
+    if (behind_release_lost) lags = {lags, ", a release can be unlabelled"};
+    $display("restart %0d at cycle %0d: boundaries after each lane's last key%s", round, cycles,
+             lags);
+    if (!behind_possible && !behind_release_lost && seen_lost_packets == behind_lost) begin
+      fail($sformatf("restart %0d with nothing dropped while no lane was behind (%0d boundaries)",
+                     round, lag));
+    end
+    foreach (behind_lag[i]) behind_lag[i] = 0;
+    behind_possible     = 1'b0;
+    behind_release_lost = 1'b0;
+    behind_lost         = seen_lost_packets;
+  endfunction
+
+  always @(posedge clk) begin
+    int newest;
+    int key;
+    int round;
+    int last_release;
+    if (follow_behind && rst_n === 1'b1 && rx.size() == N_LANES) begin
+      newest = now_index;
+      round  = 0;
+      for (int i = 0; i < N_LANES; i++) begin
+        if (rx[i].restarts > round) round = rx[i].restarts;
+        key = lane_key_sent[i];
+        if (lane_state[i] == LANE_ACTIVE && key >= 0 &&
+            rx[i].restarts == lane_key_restarts[i]) begin
+          if (history_count[newest] - history_count[key] > behind_lag[i]) begin
+            behind_lag[i] = history_count[newest] - history_count[key];
+          end
+          if (newest - key > key_age_max) key_age_max = newest - key;
+          if (can_be_behind(key, newest)) behind_possible = 1'b1;
+        end
+      end
+
+      // a release whose boundary has left the history also opens a restart
+      if (release_order.size() != 0) begin
+        last_release = release_order[release_order.size()-1].sent;
+        if (last_release >= 0 &&
+            history_count[newest] - history_count[last_release] >= HISTORY_DEPTH) begin
+          behind_release_lost = 1'b1;
+        end
+      end
+
+      while (behind_round < round) begin
+        behind_round++;
+        check_restart(behind_round);
+      end
+    end
+  end
+
+  function automatic void report_behind();
+    int smallest;
+    smallest = -1;
+    foreach (restart_lags[i]) begin
+      if (smallest < 0 || restart_lags[i] < smallest) smallest = restart_lags[i];
+    end
+    if (smallest < 0) begin
+      $display("0 restarts, oldest key %0d crossings old", key_age_max);
+    end else begin
+      $display("%0d restarts, smallest lag %0d boundaries, oldest key %0d crossings old",
+               restart_lags.size(), smallest, key_age_max);
+    end
+    if (key_age_max >= HORIZON) begin
+      fail($sformatf("a lane's last key lay %0d crossings before now, past the %0d assumed",
+                     key_age_max, HORIZON));
+    end
+  endfunction
 
   // ---------------------------------------------------------------------------
   // Lane count clamp and retraining
