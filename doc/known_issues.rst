@@ -82,19 +82,6 @@ Missed targets
   IDLE key that no boundary can bridge either, as a probe over every
   framer case and seed in the simulator showed, because the restart for a
   lane behind the history began before any such key was published.
-- ``make synth-top`` fails on this tree. The default build's ``oq_top``
-  (1,113,744 cells) misses 384 MHz by 26.4 ps in the timing of synthesis, on
-  two endpoints (total negative slack 45.5 ps), while its layout estimate
-  meets it with 8 ps to spare and 40 MHz is met with 1,569.4 ps to spare.
-  Both paths run in a framer lane from the voted full flag of the lane
-  queue, through the choice between a queued block and a bridging IDLE
-  block, to the count of crossing ends held in the queue, whose update adds
-  the written end and subtracts the popped one in one chain. Computing the
-  count with and without the popped end ahead of the choice, and selecting
-  one by the pop, would take the adder off that path. The same choice sets
-  the worst path of the layout build's synthesis (``make
-  pnr-synth-oq_top``), which misses by 4.6 ps in its own timing and meets
-  the layout estimate with 56 ps to spare.
 - The trigger-mode target of ``make test`` (``top_trigger_target``) asks
   for every hit in a window to be delivered, and its last run delivered
   5,109 of 5,110 copies of hits in windows. The missing copy fell on a pixel
@@ -228,9 +215,9 @@ Weaknesses found by reasoning
   reader's state to the truncation count. Before the change for review
   case 32 the same path had 40 ps to spare. The 32 x 64 layout build has a
   sort window of 64, so it holds the queue too. Its synthesis on this tree
-  (``make pnr-synth-oq_top``) met 384 MHz with 46 ps to spare in the layout
-  estimate, and its layout (``make pnr-oq_top``) met it with 735.7 ps at
-  the slow corner.
+  (``make pnr-synth-oq_top``) met 384 MHz with 93.3 ps to spare in its own
+  timing and 32 ps in the layout estimate, and its layout (``make
+  pnr-oq_top``) met it with 672.4 ps at the slow corner.
 
 Limits of the proofs
 ====================
