@@ -85,7 +85,8 @@ lint-%: FORCE
 #   NAME_DUT      module that starts from a random state drawn from the seed
 #   NAME_BUILD    build of rtl/builds (default)
 #   NAME_ARGS     plusargs of every run
-#   NAME_TIMEOUT  wall-clock limit of one run in seconds (TEST_TIMEOUT)
+#   NAME_TIMEOUT  CPU-time limit of one run in seconds (TEST_TIMEOUT), and
+#                 five times that of wall time
 #   NAME_SLOTS    memory slots that one run holds (optional)
 #   NAME_SIM      simulator or verilator (optional, see below)
 #   NAME_VERILATOR_HIER  hierarchical blocks of its Verilator model of oq_top

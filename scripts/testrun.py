@@ -15,6 +15,10 @@ import time
 from pathlib import Path
 
 SKIPPED = {".git", "build"}
+# The limit of a run counts the simulator's CPU time, so that a loaded
+# machine does not end a run early. The wall clock stops a run only at this
+# multiple of the limit.
+WALL_FACTOR = 5
 KNOWN_ENTRY = re.compile(r"^\s*[-*+]\s+``([A-Za-z0-9_]+)(?::([0-9]+))?``")
 
 
@@ -24,7 +28,7 @@ KNOWN_ENTRY = re.compile(r"^\s*[-*+]\s+``([A-Za-z0-9_]+)(?::([0-9]+))?``")
 
 def verdict(log_text, returncode, status_words, refused_word, timed_out):
     if timed_out:
-        return "timeout", "wall-clock limit reached"
+        return "timeout", timed_out
     if status_words[:1] == [refused_word]:
         return "build error", "the sources did not compile"
     if returncode < 0:
@@ -110,7 +114,12 @@ def run(args):
     command = command_of(args)
     start = time.monotonic()
     cpu_start = children_cpu()
-    timed_out = False
+    timed_out = ""
+    cpu_limit = max(1, int(args.timeout))
+
+    def start_process():
+        os.setpgrp()
+        resource.setrlimit(resource.RLIMIT_CPU, (cpu_limit, cpu_limit + 10))
     # The simulator gets a process group of its own but stays in the
     # session of make. A session of its own would also give it a scheduling
     # group of its own under the kernel's autogroups, where it would take a
@@ -119,7 +128,7 @@ def run(args):
     with open(run_dir / "sim.log", "w") as log:
         process = subprocess.Popen(command, cwd=run_dir, stdout=log,
                                    stderr=subprocess.STDOUT,
-                                   preexec_fn=os.setpgrp)
+                                   preexec_fn=start_process)
 
         # The simulator has its own process group, so it must be ended here
         # when make is interrupted
@@ -130,15 +139,22 @@ def run(args):
         signal.signal(signal.SIGINT, stop)
 
         try:
-            returncode = process.wait(timeout=args.timeout)
+            returncode = process.wait(timeout=WALL_FACTOR * args.timeout)
         except subprocess.TimeoutExpired:
             os.killpg(process.pid, signal.SIGKILL)
             returncode = process.wait()
-            timed_out = True
+            timed_out = "wall-clock limit reached"
     seconds = time.monotonic() - start
     cpu = children_cpu() - cpu_start
 
+    # A process past its CPU limit gets SIGXCPU, and SIGKILL past the hard
+    # limit. A wrapper around the simulator would pass on an exit code
+    # instead, so a run without a verdict of the testbench that used up its
+    # CPU time is taken as a timeout too.
     log_text = (run_dir / "sim.log").read_text(errors="replace")
+    decided = re.search(r"^\s*TEST (PASSED|FAILED)", log_text, re.MULTILINE)
+    if not timed_out and (returncode == -signal.SIGXCPU or (cpu >= cpu_limit and not decided)):
+        timed_out = "CPU-time limit reached"
     status_file = run_dir / "status.txt"
     status_words = status_file.read_text().split() if status_file.exists() else []
     result, reason = verdict(log_text, returncode, status_words,
