@@ -346,8 +346,9 @@ Limits of the checks
   epoch steps of the lane's last key, as a receiver counts it, or to the
   newest release with that key when there is none, and the check of the bound
   then fails.
-- ``framer_stall_backlog`` accepts a restart mark only when a lane can have
-  fallen behind the label history in some cycle since the previous restart.
+- The case ``framer_stall_backlog`` accepts a restart mark only when a lane
+  can have fallen behind the label history in some cycle since the previous
+  restart.
   The testbench cannot see the cycle in which the framer checks its lanes, so
   it takes the key last received on each lane, which is never newer than the
   framer's own, and the crossing record now driven, which is never older
