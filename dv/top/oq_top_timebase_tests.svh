@@ -1557,6 +1557,264 @@ task automatic tb_lane_epoch_start(string what);
 endtask
 
 // =============================================================================
+// Lanes far behind on epoch steps
+// =============================================================================
+
+// Epoch steps come in threes on consecutive crossings, each three a sort
+// window and one crossing after the one before, as dense as the interface
+// allows. The middle step of every second three is a BCR, whose labels stay
+// clear of the labels before the first BCR.
+localparam int          TB_FAR_EVERY     = TEST_WINDOW + 1;
+localparam logic [15:0] TB_FAR_BCR_VALUE = 16'd10240;
+
+// Hold of one sort window with a ToT of 1, so that each super-pixel takes a
+// group every TB_FAR_PERIOD crossings
+localparam int TB_FAR_HOLD   = TEST_WINDOW;
+localparam int TB_FAR_TOT    = 1;
+localparam int TB_FAR_PERIOD = TB_FAR_TOT + TB_GROUP_SPACE;
+
+// Boundaries that the framer's label history holds
+localparam int TB_FAR_HISTORY = 16;
+
+// Reach of the stimulus: epoch steps from the last large crossing to the
+// lane's next keys, and the boundaries between them that these steps imply
+localparam int TB_FAR_STEPS      = 6;
+localparam int TB_FAR_BOUNDARIES = 9;
+
+// Crossings after the lane's next key in which its catch-up is counted, and
+// the limit of the wait for that key
+localparam int TB_FAR_CATCH_UP = 16;
+localparam int TB_FAR_WAIT     = 20000;
+
+bit tb_far_running;
+int tb_far_threes;
+int tb_far_first;
+int tb_far_key_time[$];
+int tb_far_key_crossing[$];
+bit tb_far_key_idle[$];
+
+// Threes of epoch steps, the first sent at the given internal crossing
+task automatic tb_far_commands(int first_send);
+  wait_bx(first_send - model.next_internal);
+  while (tb_far_running) begin
+    for (int i = 0; i < 3; i++) fastcmd.send((i == 1 && tb_far_threes % 2 == 1) ? FC_BCR : FC_ECR);
+    tb_far_threes++;
+    wait_bx(TB_FAR_EVERY);
+  end
+endtask
+
+// Crossing at which each key of the lane arrived, and the crossing it names
+// at that time
+task automatic tb_far_watch(int lane);
+  oq_rx_key key;
+  while (tb_far_running) begin
+    wait_bx(1);
+    while (tb_far_key_time.size() < rx[lane].keys.size()) begin
+      key = rx[lane].keys[tb_far_key_time.size()];
+      tb_far_key_time.push_back(model.next_crossing);
+      tb_far_key_crossing.push_back(model.crossing_of(key.epoch, key.label, 0));
+      tb_far_key_idle.push_back(key.idle);
+    end
+  end
+endtask
+
+// Stops the commands and checks that each acted where it was due
+task automatic tb_far_stop(string what);
+  int acted[$];
+  int due;
+  tb_far_running = 0;
+  wait_bx(TB_FAR_EVERY + 8);
+  for (int i = tb_far_first; i < test_acted.size(); i++) begin
+    if (test_acted[i] == int'(FC_ECR) || test_acted[i] == int'(FC_BCR)) acted.push_back(test_acted_at[i]);
+  end
+  $display("%s: %0d threes of epoch steps sent %0d crossings apart, %0d steps acted", what, tb_far_threes,
+           TB_FAR_EVERY, acted.size());
+  if (acted.size() != 3 * tb_far_threes)
+    test_fail($sformatf("%s: %0d epoch steps acted in the decoder model, %0d sent", what, acted.size(),
+                        3 * tb_far_threes));
+  for (int i = 1; i < acted.size(); i++) begin
+    due = acted[0] + (i / 3) * TB_FAR_EVERY + i % 3;
+    if (acted[i] != due)
+      test_fail($sformatf("%s: epoch step %0d acted at crossing %0d, due at %0d", what, i, acted[i], due));
+  end
+  for (int i = 3; i < acted.size(); i++) begin
+    if (acted[i] - acted[i-3] < TEST_WINDOW)
+      test_fail($sformatf("stimulus: four epoch steps within %0d crossings, a sort window is %0d",
+                          acted[i] - acted[i-3] + 1, TEST_WINDOW));
+  end
+endtask
+
+// Lane crossings that one lane needs for one crossing of the hold, on average
+function automatic real tb_far_rate();
+  int packets;
+  int nibbles;
+  int blocks;
+  blocks = 0;
+  for (int k = 0; k < TB_FAR_PERIOD; k++) begin
+    packets = 0;
+    for (int column = 0; column < TEST_SP_COLUMNS; column++) begin
+      if ((k + 5 * column) % TB_FAR_PERIOD < TEST_STATIONS) packets++;
+    end
+    nibbles = packets * TB_FULL_PACKET + 1;
+    blocks += 1 + ((nibbles > 9) ? (nibbles - 9 + 15) / 16 : 0);
+  end
+  return real'(blocks) / real'(TB_FAR_PERIOD) / TB_LANE_BLOCKS;
+endfunction
+
+// One lane, with epoch steps as dense as allowed. A hold of one sort window
+// puts the sorter stream about a sort window behind now, and a large
+// crossing with a full packet from every super-pixel follows it. Only empty
+// crossings come after that one, so the released-through crossing runs
+// ahead of the lane's last key while the lane sends it. The large crossing
+// ends 8 crossings before a multiple of 1,024, and a three of steps starts
+// right after it, so the released-through crossing passes two threes (six
+// epoch steps) and about 11 boundaries pass before the lane's next key. The
+// lane must bridge with boundaries from its label history, and every key
+// must follow the one before it by fewer than four steps. Single groups
+// follow once the lane has caught up. The balance is exact.
+task automatic tb_lane_epoch_far(string what);
+  longint keys[$];
+  longint key;
+  int     hold;
+  int     threes;
+  int     first_three;
+  int     last_large;
+  int     hold_first;
+  int     light_first;
+  int     station;
+  int     last_global;
+  int     count_last;
+  int     index_last;
+  int     next_time;
+  int     scanned;
+  int     waited;
+  int     boundaries;
+  int     steps;
+  int     step;
+  int     bridges;
+  int     caught_up;
+  int     single_first;
+  int     restarts;
+  string  line;
+
+  hold = TB_FAR_HOLD;
+  void'($value$plusargs("FAR_HOLD=%d", hold));
+  test_start();
+  scoreboard.check_epochs = 1;
+  test_write(TEST_ADDR_LANES, 16'd1);
+  test_write(TEST_ADDR_BCR_VALUE, TB_FAR_BCR_VALUE);
+
+  // A command acts a few crossings after its send, so the hold is placed
+  // from the crossing at which the first three acted
+  last_large = model.next_internal + 2 * TB_FAR_EVERY + TB_WARM_UP + TB_PHASE_GAP + hold + TB_FAR_PERIOD;
+  last_large = (last_large / 1024 + 1) * 1024 - 8;
+  threes     = (last_large + 1 - model.next_internal - 16) / TB_FAR_EVERY;
+  tb_far_first   = test_acted.size();
+  tb_far_running = 1;
+  tb_far_threes  = 0;
+  fork
+    tb_far_commands(last_large + 1 - threes * TB_FAR_EVERY);
+    tb_far_watch(0);
+  join_none
+  first_three = -1;
+  for (int waited_bx = 0; waited_bx < TB_FAR_EVERY && first_three < 0; waited_bx++) begin
+    wait_bx(1);
+    if (test_acted.size() > tb_far_first) first_three = test_acted_at[tb_far_first];
+  end
+  if (first_three < 0) begin
+    test_fail("stimulus: the first ECR did not act in the decoder model");
+    return;
+  end
+  last_large  = first_three + threes * TB_FAR_EVERY - 1;
+  hold_first  = last_large - TB_FAR_PERIOD - hold;
+  light_first = hold_first - TB_PHASE_GAP - TB_WARM_UP;
+  last_global = tb_global(last_large);
+  $display("%s: 1 lane, hold of %0d crossings from %0d (%.2f crossings of one lane each), large crossing %0d, threes of epoch steps from %0d",
+           what, hold, tb_global(hold_first), tb_far_rate(), last_global, tb_global(first_three));
+
+  // Light traffic, hold and large crossing
+  tb_light(light_first, TB_WARM_UP, keys);
+  for (int k = 0; k < hold; k++) begin
+    for (int column = 0; column < TEST_SP_COLUMNS; column++) begin
+      station = (k + 5 * column) % TB_FAR_PERIOD;
+      if (station < TEST_STATIONS) tb_group(column, station, hold_first + k, MTX_PIXEL_BITS, 1, TB_FAR_TOT, key);
+    end
+  end
+  for (int column = 0; column < TEST_SP_COLUMNS; column++) begin
+    for (station = 0; station < TEST_STATIONS; station++) begin
+      tb_group(column, station, last_large, MTX_PIXEL_BITS, 1, TB_FAR_TOT, key);
+    end
+  end
+
+  // Lane's first key after the large crossing
+  index_last = -1;
+  scanned    = 0;
+  waited     = 0;
+  while (waited < TB_FAR_WAIT) begin
+    for (; index_last < 0 && scanned < tb_far_key_time.size(); scanned++) begin
+      if (!tb_far_key_idle[scanned] && tb_far_key_crossing[scanned] == last_global) index_last = scanned;
+    end
+    if (index_last >= 0 && tb_far_key_time.size() > index_last + 1) break;
+    wait_bx(1);
+    waited++;
+  end
+  wait_bx(TB_FAR_CATCH_UP);
+
+  // Single groups
+  single_first = model.next_internal + TB_PHASE_GAP;
+  for (int i = 0; i < 12; i++) begin
+    tb_group(i % TEST_SP_COLUMNS, (i / TEST_SP_COLUMNS) % TEST_STATIONS, single_first + i * (TB_FAR_EVERY / 3),
+             tb_few_pixels(), 1, TB_HOLD_TOT, key);
+  end
+  wait_bx(single_first + 11 * (TB_FAR_EVERY / 3) + TB_SETTLE - model.next_internal);
+  tb_far_stop(what);
+  test_finish(what);
+  test_balance(what, 0, 1);
+
+  restarts = 0;
+  foreach (rx[lane]) restarts += rx[lane].restarts;
+  if (restarts != 0) test_fail($sformatf("stimulus: %0d restart marks, the hold outran the label history", restarts));
+  if (index_last < 0 || tb_far_key_time.size() <= index_last + 1) begin
+    test_fail($sformatf("stimulus: the large crossing %0d, or a key after it, did not reach lane 0", last_global));
+    return;
+  end
+
+  // Reach
+  next_time  = tb_far_key_time[index_last + 1];
+  count_last = model.info[last_global].epoch_count;
+  boundaries = 0;
+  foreach (model.history.boundaries[i]) begin
+    if (model.history.boundaries[i] > last_global && model.history.boundaries[i] <= next_time) boundaries++;
+  end
+  steps     = 0;
+  bridges   = 0;
+  caught_up = 0;
+  line      = "";
+  for (int i = index_last + 1; i < tb_far_key_time.size() && tb_far_key_time[i] <= next_time + TB_FAR_CATCH_UP; i++) begin
+    if (tb_far_key_crossing[i] == NO_CROSSING) continue;
+    step = model.info[tb_far_key_crossing[i]].epoch_count - count_last;
+    if (step > steps) steps = step;
+    if (step < EPOCH_MOD && caught_up == 0) bridges++;
+    else caught_up++;
+    if (bridges + caught_up <= 8) line = {line, $sformatf(" %0d (+%0d)", tb_far_key_crossing[i], step)};
+  end
+  $display("%s: large crossing %0d left lane 0 at crossing %0d, %0d crossings past a sort window",
+           what, last_global, scoreboard.received_at[last_global],
+           scoreboard.received_at[last_global] - last_global - TEST_WINDOW);
+  $display("%s: the lane's next key came at crossing %0d, %0d boundaries after the large crossing, with a history of %0d",
+           what, next_time, boundaries, TB_FAR_HISTORY);
+  $display("%s: lane keys from then, with their epoch steps after the large crossing:%s ...", what, line);
+  $display("%s: the lane caught up %0d epoch steps; keys fewer than %0d steps ahead before that: %0d", what, steps,
+           EPOCH_MOD, bridges);
+  if (steps < TB_FAR_STEPS)
+    test_fail($sformatf("stimulus: the lane caught up %0d epoch steps after the large crossing, %0d intended",
+                        steps, TB_FAR_STEPS));
+  if (boundaries < TB_FAR_BOUNDARIES)
+    test_fail($sformatf("stimulus: %0d boundaries between the large crossing and the lane's next key, %0d intended",
+                        boundaries, TB_FAR_BOUNDARIES));
+endtask
+
+// =============================================================================
 // Dispatch
 // =============================================================================
 
@@ -1586,6 +1844,10 @@ class timebase_tests;
 
   static task automatic lane_epoch_start(string what);
     tb_lane_epoch_start(what);
+  endtask
+
+  static task automatic lane_epoch_far(string what);
+    tb_lane_epoch_far(what);
   endtask
 
   static task automatic per_reset_labels(string what);
@@ -1619,6 +1881,7 @@ task automatic run_timebase_test(input string name, output bit known);
     "bx_reset_eoc_held":    timebase_tests::bx_reset_eoc_held("bx_reset_eoc_held");
     "lane_epoch_stall":     timebase_tests::lane_epoch_stall("lane_epoch_stall");
     "lane_epoch_start":     timebase_tests::lane_epoch_start("lane_epoch_start");
+    "lane_epoch_far":       timebase_tests::lane_epoch_far("lane_epoch_far");
     "per_reset_labels":     timebase_tests::per_reset_labels("per_reset_labels");
     "bx_then_per_reset":    timebase_tests::bx_then_per_reset("bx_then_per_reset");
     default:                known = 0;

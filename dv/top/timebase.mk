@@ -14,7 +14,8 @@ TIMEBASE_TESTS := \
   per_reset_labels:200000 \
   bx_then_per_reset:200000 \
   lane_epoch_stall:100000 \
-  lane_epoch_start:100000
+  lane_epoch_start:100000 \
+  lane_epoch_far:100000
 
 define top_timebase_test
 TESTS += top_$(1)
