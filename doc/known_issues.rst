@@ -7,9 +7,32 @@ Known issues
 Failing tests
 =============
 
-No test of ``make test`` fails. A failing test stays in the suite and is
+One test of ``make test`` fails. A failing test stays in the suite and is
 listed here, and ``make test`` reports it as a known issue without failing
 on it.
+
+- ``top_lane_epoch_far_default`` fails on seeds 1 to 3, in Verilator and in
+  the simulator. It runs the stimulus of ``top_lane_epoch_far`` on the default
+  build with one lane enabled. Epoch steps come in threes on consecutive
+  crossings, 513 crossings apart, with a BCR in the middle of every fifth
+  three. Light traffic and a hold of 340 crossings (5,729 to 6,068) use
+  columns 0 to 7, each hold column taking a full packet with a ToT of 1 in
+  every crossing. Crossing 6,138 holds a full packet from stations 0 to 27 of
+  columns 8 to 63, and only empty crossings follow it. A three of steps acts
+  at crossings 6,139 to 6,141, and crossing 6,144 is a multiple of 1,024. The
+  interface expects lane 0 to follow its key of crossing 6,138 with bridging
+  IDLE blocks, each key fewer than four epoch steps after the one before. In
+  the simulator (seed 1) crossing 6,138 left the lane at crossing 8,887, 2,237
+  crossings past a sort window, with 20 boundaries between it and the lane's
+  next key, so the history of 16 no longer held any boundary one to three
+  steps after it. The framer lane's assertion ``a_bridge_found`` failed, and
+  the lane's next key was an IDLE block of crossing 8,370, 15 epoch steps
+  after crossing 6,138. The testbench's lane merge then counted the epoch of
+  the 12 single groups that followed 12 steps short. In Verilator the run
+  stops at the assertion, at about crossing 8,890 on each seed. A hold of 250
+  or 280 crossings in an earlier form of the stimulus (seed 1, Verilator) put
+  17 boundaries between the two keys, and the lane bridged with those still
+  held.
 
 
 
@@ -385,3 +408,27 @@ Weaknesses found by reasoning
   epoch steps of the lane's last key, as a receiver counts it, or to the
   newest release with that key when there is none, and the check of the bound
   then fails.
+- On the 32 x 32 build a lane does not fall far enough behind at the top level
+  for its bridge to leave the label history. ``top_lane_epoch_far`` enables
+  one lane and sends epoch steps in threes on consecutive crossings, each
+  three a sort window and one crossing after the one before, with a BCR in
+  every fifth three. A hold of one sort window is followed by a crossing with
+  a full packet from every super-pixel and then by empty crossings only. That
+  crossing lies 6 crossings before a multiple of 1,024, and a three of steps
+  follows it at once. On seeds 1 to 3 in the simulator and in Verilator, and
+  seeds 4 to 9 in the simulator with the BCR in every second three, the
+  crossing left the lane 513 to 526 crossings past a sort window, and the
+  lane's next key came 11 boundaries after it, when the released-through
+  crossing was six epoch steps ahead. The lane sent one bridging IDLE block
+  three steps ahead and then the released-through crossing. A lane loses its
+  bridge only when every boundary one to three steps after its last key has
+  left the history of 16, which takes at least 19 boundaries after that key
+  when each boundary steps the epoch once at most. With steps and multiples of
+  1,024 placed as in this test, that needs about 2,500 crossings between the
+  key and the next one, against about 1,050 reached. The lag is bounded by
+  what the sorter and the ends of column hold. On seed 1, 1,441 of the 2,585
+  packets of the hold and the large crossing were dropped at full ends of
+  column and reported in gap crossings, and with a hold of 640 crossings the
+  large crossing itself was dropped (seeds 1 and 2 in the simulator). The
+  default build holds far more, and ``top_lane_epoch_far_default`` reaches the
+  case there (see `Failing tests`_).

@@ -1562,8 +1562,9 @@ endtask
 
 // Epoch steps come in threes on consecutive crossings, each three a sort
 // window and one crossing after the one before, as dense as the interface
-// allows. The middle step of every second three is a BCR, whose labels stay
-// clear of the labels before the first BCR.
+// allows. The middle step of every fifth three is a BCR. A key then comes
+// back only 20 threes later, farther than any lag of the test, and the BCR
+// labels stay clear of the labels before the first BCR.
 localparam int          TB_FAR_EVERY     = TEST_WINDOW + 1;
 localparam logic [15:0] TB_FAR_BCR_VALUE = 16'd10240;
 
@@ -1576,8 +1577,9 @@ localparam int TB_FAR_PERIOD = TB_FAR_TOT + TB_GROUP_SPACE;
 // Boundaries that the framer's label history holds
 localparam int TB_FAR_HISTORY = 16;
 
-// Reach of the stimulus: epoch steps from the last large crossing to the
-// lane's next keys, and the boundaries between them that these steps imply
+// Reach of the stimulus on the 32 x 32 build: epoch steps from the large
+// crossing to the lane's next keys, and the boundaries between them that
+// these steps imply. Other builds give theirs by plusargs.
 localparam int TB_FAR_STEPS      = 6;
 localparam int TB_FAR_BOUNDARIES = 9;
 
@@ -1597,7 +1599,7 @@ bit tb_far_key_idle[$];
 task automatic tb_far_commands(int first_send);
   wait_bx(first_send - model.next_internal);
   while (tb_far_running) begin
-    for (int i = 0; i < 3; i++) fastcmd.send((i == 1 && tb_far_threes % 2 == 1) ? FC_BCR : FC_ECR);
+    for (int i = 0; i < 3; i++) fastcmd.send((i == 1 && tb_far_threes % 5 == 2) ? FC_BCR : FC_ECR);
     tb_far_threes++;
     wait_bx(TB_FAR_EVERY);
   end
@@ -1644,15 +1646,16 @@ task automatic tb_far_stop(string what);
   end
 endtask
 
-// Lane crossings that one lane needs for one crossing of the hold, on average
-function automatic real tb_far_rate();
+// Lane crossings that one lane needs for one crossing of the hold on the
+// given columns, on average
+function automatic real tb_far_rate(int columns);
   int packets;
   int nibbles;
   int blocks;
   blocks = 0;
   for (int k = 0; k < TB_FAR_PERIOD; k++) begin
     packets = 0;
-    for (int column = 0; column < TEST_SP_COLUMNS; column++) begin
+    for (int column = 0; column < columns; column++) begin
       if ((k + 5 * column) % TB_FAR_PERIOD < TEST_STATIONS) packets++;
     end
     nibbles = packets * TB_FULL_PACKET + 1;
@@ -1661,19 +1664,23 @@ function automatic real tb_far_rate();
   return real'(blocks) / real'(TB_FAR_PERIOD) / TB_LANE_BLOCKS;
 endfunction
 
-// One lane, with epoch steps as dense as allowed. A hold of one sort window
-// puts the sorter stream about a sort window behind now, and a large
-// crossing with a full packet from every super-pixel follows it. Only empty
-// crossings come after that one, so the released-through crossing runs
-// ahead of the lane's last key while the lane sends it. The large crossing
-// ends 8 crossings before a multiple of 1,024, and a three of steps starts
-// right after it, so the released-through crossing passes two threes (six
-// epoch steps) and about 11 boundaries pass before the lane's next key. The
-// lane must bridge with boundaries from its label history, and every key
-// must follow the one before it by fewer than four steps. Single groups
-// follow once the lane has caught up. The balance is exact.
+// One lane, with epoch steps as dense as allowed. A hold puts the sorter
+// stream far behind now, and a large crossing with a full packet from many
+// super-pixels follows it. Only empty crossings come after that one, so the
+// released-through crossing runs ahead of the lane's last key while the
+// lane sends it. The large crossing lies 6 crossings before a multiple of
+// 1,024, and a three of steps starts right after it. The lane must bridge
+// with boundaries from its label history, and every key must follow the one
+// before it by fewer than four steps. Single groups follow once the lane
+// has caught up, and the balance is exact.
+//
+// On the 32 x 32 build the hold lasts one sort window on every column, and
+// the released-through crossing passes two threes (six epoch steps) and
+// about 11 boundaries pass before the lane's next key. Plusargs give the
+// columns of the light traffic and of the hold, the first column and the
+// stations of the large crossing, and the intended reach, so that a larger
+// build can put more boundaries between the two keys than the history holds.
 task automatic tb_lane_epoch_far(string what);
-  longint keys[$];
   longint key;
   int     hold;
   int     threes;
@@ -1687,6 +1694,12 @@ task automatic tb_lane_epoch_far(string what);
   int     index_last;
   int     next_time;
   int     scanned;
+  int     light_columns;
+  int     hold_columns;
+  int     large_first;
+  int     large_stations;
+  int     reach_steps;
+  int     reach_boundaries;
   int     waited;
   int     boundaries;
   int     steps;
@@ -1699,13 +1712,26 @@ task automatic tb_lane_epoch_far(string what);
 
   hold = TB_FAR_HOLD;
   void'($value$plusargs("FAR_HOLD=%d", hold));
+  light_columns  = TEST_SP_COLUMNS;
+  hold_columns   = TEST_SP_COLUMNS;
+  large_first    = 0;
+  large_stations = TEST_STATIONS;
+  void'($value$plusargs("FAR_LIGHT_COLUMNS=%d", light_columns));
+  void'($value$plusargs("FAR_HOLD_COLUMNS=%d", hold_columns));
+  void'($value$plusargs("FAR_LARGE_FIRST=%d", large_first));
+  void'($value$plusargs("FAR_LARGE_STATIONS=%d", large_stations));
+  reach_steps      = TB_FAR_STEPS;
+  reach_boundaries = TB_FAR_BOUNDARIES;
+  void'($value$plusargs("FAR_STEPS=%d", reach_steps));
+  void'($value$plusargs("FAR_BOUNDARIES=%d", reach_boundaries));
   test_start();
   scoreboard.check_epochs = 1;
   test_write(TEST_ADDR_LANES, 16'd1);
   test_write(TEST_ADDR_BCR_VALUE, TB_FAR_BCR_VALUE);
 
-  // A command acts a few crossings after its send, so the hold is placed
-  // from the crossing at which the first three acted
+  // A command acts two crossings after its send, which puts the large
+  // crossing 6 crossings before a multiple of 1,024. The hold is placed from
+  // the crossing at which the first three acted.
   last_large = model.next_internal + 2 * TB_FAR_EVERY + TB_WARM_UP + TB_PHASE_GAP + hold + TB_FAR_PERIOD;
   last_large = (last_large / 1024 + 1) * 1024 - 8;
   threes     = (last_large + 1 - model.next_internal - 16) / TB_FAR_EVERY;
@@ -1730,18 +1756,24 @@ task automatic tb_lane_epoch_far(string what);
   light_first = hold_first - TB_PHASE_GAP - TB_WARM_UP;
   last_global = tb_global(last_large);
   $display("%s: 1 lane, hold of %0d crossings from %0d (%.2f crossings of one lane each), large crossing %0d, threes of epoch steps from %0d",
-           what, hold, tb_global(hold_first), tb_far_rate(), last_global, tb_global(first_three));
+           what, hold, tb_global(hold_first), tb_far_rate(hold_columns), last_global, tb_global(first_three));
 
   // Light traffic, hold and large crossing
-  tb_light(light_first, TB_WARM_UP, keys);
+  for (int k = 0; k < TB_WARM_UP; k++) begin
+    for (int column = 0; column < light_columns; column++) begin
+      if ((k + column) % TB_LIGHT_EVERY != 0) continue;
+      tb_group(column, ((k + column) / TB_LIGHT_EVERY + column) % TEST_STATIONS, light_first + k, tb_few_pixels(), 1,
+               TOT_MAX, key);
+    end
+  end
   for (int k = 0; k < hold; k++) begin
-    for (int column = 0; column < TEST_SP_COLUMNS; column++) begin
+    for (int column = 0; column < hold_columns; column++) begin
       station = (k + 5 * column) % TB_FAR_PERIOD;
       if (station < TEST_STATIONS) tb_group(column, station, hold_first + k, MTX_PIXEL_BITS, 1, TB_FAR_TOT, key);
     end
   end
-  for (int column = 0; column < TEST_SP_COLUMNS; column++) begin
-    for (station = 0; station < TEST_STATIONS; station++) begin
+  for (int column = large_first; column < TEST_SP_COLUMNS; column++) begin
+    for (station = 0; station < large_stations; station++) begin
       tb_group(column, station, last_large, MTX_PIXEL_BITS, 1, TB_FAR_TOT, key);
     end
   end
@@ -1773,7 +1805,8 @@ task automatic tb_lane_epoch_far(string what);
 
   restarts = 0;
   foreach (rx[lane]) restarts += rx[lane].restarts;
-  if (restarts != 0) test_fail($sformatf("stimulus: %0d restart marks, the hold outran the label history", restarts));
+  if (restarts != 0)
+    test_fail($sformatf("%s: %0d restart marks, although no crossing needs to be dropped", what, restarts));
   if (index_last < 0 || tb_far_key_time.size() <= index_last + 1) begin
     test_fail($sformatf("stimulus: the large crossing %0d, or a key after it, did not reach lane 0", last_global));
     return;
@@ -1790,7 +1823,9 @@ task automatic tb_lane_epoch_far(string what);
   bridges   = 0;
   caught_up = 0;
   line      = "";
-  for (int i = index_last + 1; i < tb_far_key_time.size() && tb_far_key_time[i] <= next_time + TB_FAR_CATCH_UP; i++) begin
+  for (int i = index_last + 1;
+       i < tb_far_key_time.size() && tb_far_key_time[i] <= next_time + TB_FAR_CATCH_UP;
+       i++) begin
     if (tb_far_key_crossing[i] == NO_CROSSING) continue;
     step = model.info[tb_far_key_crossing[i]].epoch_count - count_last;
     if (step > steps) steps = step;
@@ -1806,12 +1841,12 @@ task automatic tb_lane_epoch_far(string what);
   $display("%s: lane keys from then, with their epoch steps after the large crossing:%s ...", what, line);
   $display("%s: the lane caught up %0d epoch steps; keys fewer than %0d steps ahead before that: %0d", what, steps,
            EPOCH_MOD, bridges);
-  if (steps < TB_FAR_STEPS)
+  if (steps < reach_steps)
     test_fail($sformatf("stimulus: the lane caught up %0d epoch steps after the large crossing, %0d intended",
-                        steps, TB_FAR_STEPS));
-  if (boundaries < TB_FAR_BOUNDARIES)
+                        steps, reach_steps));
+  if (boundaries < reach_boundaries)
     test_fail($sformatf("stimulus: %0d boundaries between the large crossing and the lane's next key, %0d intended",
-                        boundaries, TB_FAR_BOUNDARIES));
+                        boundaries, reach_boundaries));
 endtask
 
 // =============================================================================

@@ -32,3 +32,18 @@ $(foreach entry,$(TIMEBASE_TESTS),$(eval $(call top_timebase_test,$(word 1,$(sub
 
 # The second bx reset falls while the old time base still drains
 top_bx_reset_late_twice_ARGS += +SECOND_RESET=20
+
+# On the default build one lane falls behind every boundary that could bridge
+# its last key: a hold on 8 columns puts the sorter stream about 1,200
+# crossings past a sort window behind, and a large crossing of 56 columns and
+# 28 stations keeps the lane on its key for about 1,000 crossings more
+TESTS += top_lane_epoch_far_default
+top_lane_epoch_far_default_FILES   := rtl/pkg/pkg.f rtl/oq.f dv/top/tb_top.f
+top_lane_epoch_far_default_TOP     := tb_top
+top_lane_epoch_far_default_SEEDS   := 1 2 3
+top_lane_epoch_far_default_DUT     := oq_top
+top_lane_epoch_far_default_BUILD   := default
+top_lane_epoch_far_default_ARGS    := +TEST=lane_epoch_far +WATCHDOG=200000 +FAR_HOLD=340 +FAR_LIGHT_COLUMNS=8 \
+                                      +FAR_HOLD_COLUMNS=8 +FAR_LARGE_FIRST=8 +FAR_LARGE_STATIONS=28 \
+                                      +FAR_STEPS=12 +FAR_BOUNDARIES=20
+top_lane_epoch_far_default_TIMEOUT := 3600
