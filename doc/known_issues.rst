@@ -22,17 +22,18 @@ on it.
   at crossings 6,139 to 6,141, and crossing 6,144 is a multiple of 1,024. The
   interface expects lane 0 to follow its key of crossing 6,138 with bridging
   IDLE blocks, each key fewer than four epoch steps after the one before. In
-  the simulator (seed 1) crossing 6,138 left the lane at crossing 8,887, 2,237
-  crossings past a sort window, with 20 boundaries between it and the lane's
-  next key, so the history of 16 no longer held any boundary one to three
-  steps after it. The framer lane's assertion ``a_bridge_found`` failed, and
-  the lane's next key was an IDLE block of crossing 8,370, 15 epoch steps
-  after crossing 6,138. The testbench's lane merge then counted the epoch of
-  the 12 single groups that followed 12 steps short. In Verilator the run
-  stops at the assertion, at about crossing 8,890 on each seed. A hold of 250
-  or 280 crossings in an earlier form of the stimulus (seed 1, Verilator) put
-  17 boundaries between the two keys, and the lane bridged with those still
-  held.
+  the simulator, alike on seeds 1 to 3, crossing 6,138 left the lane at
+  crossing 8,887, 2,237 crossings past a sort window, with 20 boundaries
+  between it and the lane's next key, so the history of 16 no longer held any
+  boundary one to three steps after it. The framer lane's assertion
+  ``a_bridge_found`` failed, and the lane's next key was an IDLE block of
+  crossing 8,370, 15 epoch steps after crossing 6,138. The ends of column
+  dropped 402 packets into gap crossings, and the hit balance is exact. The
+  testbench's lane merge counted the epoch of the 12 single groups that
+  followed 12 steps short. In Verilator the run stops at the assertion, at
+  about crossing 8,890 on each seed. A hold of 250 or 280 crossings in an
+  earlier form of the stimulus (seed 1, Verilator) put 17 boundaries between
+  the two keys, and the lane bridged with those still held.
 
 
 
