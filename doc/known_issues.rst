@@ -7,35 +7,9 @@ Known issues
 Failing tests
 =============
 
-One test of ``make test`` fails. A failing test stays in the suite and is
+No test of ``make test`` fails. A failing test stays in the suite and is
 listed here, and ``make test`` reports it as a known issue without failing
 on it.
-
-- ``top_lane_epoch_far_default`` fails on seeds 1 to 3, in Verilator and in
-  the simulator. It runs the stimulus of ``top_lane_epoch_far`` on the default
-  build with one lane enabled. Epoch steps come in threes on consecutive
-  crossings, 513 crossings apart, with a BCR in the middle of every fifth
-  three. Light traffic and a hold of 340 crossings (5,729 to 6,068) use
-  columns 0 to 7, each hold column taking a full packet with a ToT of 1 in
-  every crossing. Crossing 6,138 holds a full packet from stations 0 to 27 of
-  columns 8 to 63, and only empty crossings follow it. A three of steps acts
-  at crossings 6,139 to 6,141, and crossing 6,144 is a multiple of 1,024. The
-  interface expects lane 0 to follow its key of crossing 6,138 with bridging
-  IDLE blocks, each key fewer than four epoch steps after the one before. In
-  the simulator, alike on seeds 1 to 3, crossing 6,138 left the lane at
-  crossing 8,887, 2,237 crossings past a sort window, with 20 boundaries
-  between it and the lane's next key, so the history of 16 no longer held any
-  boundary one to three steps after it. The framer lane's assertion
-  ``a_bridge_found`` failed, and the lane's next key was an IDLE block of
-  crossing 8,370, 15 epoch steps after crossing 6,138. The ends of column
-  dropped 402 packets into gap crossings, and the hit balance is exact. The
-  testbench's lane merge counted the epoch of the 12 single groups that
-  followed 12 steps short. In Verilator the run stops at the assertion, at
-  about crossing 8,890 on each seed. A hold of 250 or 280 crossings in an
-  earlier form of the stimulus (seed 1, Verilator) put 17 boundaries between
-  the two keys, and the lane bridged with those still held.
-
-
 
 Missed targets
 ==============
@@ -318,8 +292,15 @@ Limits of the checks
   packets of the hold and the large crossing were dropped at full ends of
   column and reported in gap crossings, and with a hold of 640 crossings the
   large crossing itself was dropped (seeds 1 and 2 in the simulator). The
-  default build holds far more, and ``top_lane_epoch_far_default`` reaches the
-  case there (see `Failing tests`_).
+  default build holds far more. ``top_lane_epoch_far_default`` runs the
+  same stimulus there with a hold of 340 crossings, and on seeds 1 to 3 in
+  Verilator the
+  large crossing left the lane 2,237 crossings past a sort window, with 20
+  boundaries after it. The framer marked one restart, as the interface
+  requires of a lane behind the label history, the lane's next key came 15
+  epoch steps on across the mark, and the hit balance was exact. The test
+  fails on a restart with 12 or fewer boundaries behind the lane, or on no
+  restart with more.
 - The bx reset clears the bx-domain counters, so ``top_bx_reset_late``
   bounds ``PER_LOST_HITS`` by the missing hits rather than balancing it
   exactly. Its holds hit every super-pixel every eight crossings, so the

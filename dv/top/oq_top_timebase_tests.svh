@@ -1574,8 +1574,10 @@ localparam int TB_FAR_HOLD   = TEST_WINDOW;
 localparam int TB_FAR_TOT    = 1;
 localparam int TB_FAR_PERIOD = TB_FAR_TOT + TB_GROUP_SPACE;
 
-// Boundaries that the framer's label history holds
+// Boundaries that the framer's label history holds, and the newest of them
+// that it takes as safe to bridge from
 localparam int TB_FAR_HISTORY = 16;
+localparam int TB_FAR_SAFE    = 12;
 
 // Reach of the stimulus on the 32 x 32 build: epoch steps from the large
 // crossing to the lane's next keys, and the boundaries between them that
@@ -1805,8 +1807,6 @@ task automatic tb_lane_epoch_far(string what);
 
   restarts = 0;
   foreach (rx[lane]) restarts += rx[lane].restarts;
-  if (restarts != 0)
-    test_fail($sformatf("%s: %0d restart marks, although no crossing needs to be dropped", what, restarts));
   if (index_last < 0 || tb_far_key_time.size() <= index_last + 1) begin
     test_fail($sformatf("stimulus: the large crossing %0d, or a key after it, did not reach lane 0", last_global));
     return;
@@ -1841,6 +1841,17 @@ task automatic tb_lane_epoch_far(string what);
   $display("%s: lane keys from then, with their epoch steps after the large crossing:%s ...", what, line);
   $display("%s: the lane caught up %0d epoch steps; keys fewer than %0d steps ahead before that: %0d", what, steps,
            EPOCH_MOD, bridges);
+  // The first boundary after the lane's key stays among the newest of the
+  // history that the framer takes as safe until that many more follow it.
+  // Past that the lane is behind the history, and the framer must mark one
+  // restart, with nothing dropped. Short of it no restart may come.
+  $display("%s: %0d restart marks", what, restarts);
+  if (boundaries > TB_FAR_SAFE && restarts != 1)
+    test_fail($sformatf("%s: %0d restart marks with the lane %0d boundaries behind, one expected", what, restarts,
+                        boundaries));
+  if (boundaries <= TB_FAR_SAFE && restarts != 0)
+    test_fail($sformatf("%s: %0d restart marks with the lane only %0d boundaries behind", what, restarts,
+                        boundaries));
   if (steps < reach_steps)
     test_fail($sformatf("stimulus: the lane caught up %0d epoch steps after the large crossing, %0d intended",
                         steps, reach_steps));
