@@ -270,37 +270,34 @@ Limits of the proofs
 Limits of the checks
 ====================
 
-- On the 32 x 32 build a lane does not fall far enough behind at the top level
-  for its bridge to leave the label history. ``top_lane_epoch_far`` enables
-  one lane and sends epoch steps in threes on consecutive crossings, each
-  three a sort window and one crossing after the one before, with a BCR in
-  every fifth three. A hold of one sort window is followed by a crossing with
-  a full packet from every super-pixel and then by empty crossings only. That
-  crossing lies 6 crossings before a multiple of 1,024, and a three of steps
-  follows it at once. On seeds 1 to 3 in the simulator and in Verilator, and
-  seeds 4 to 9 in the simulator with the BCR in every second three, the
-  crossing left the lane 513 to 526 crossings past a sort window, and the
-  lane's next key came 11 boundaries after it, when the released-through
-  crossing was six epoch steps ahead. The lane sent one bridging IDLE block
-  three steps ahead and then the released-through crossing. A lane loses its
-  bridge only when every boundary one to three steps after its last key has
-  left the history of 16, which takes at least 19 boundaries after that key
-  when each boundary steps the epoch once at most. With steps and multiples of
-  1,024 placed as in this test, that needs about 2,500 crossings between the
-  key and the next one, against about 1,050 reached. The lag is bounded by
-  what the sorter and the ends of column hold. On seed 1, 1,441 of the 2,585
-  packets of the hold and the large crossing were dropped at full ends of
-  column and reported in gap crossings, and with a hold of 640 crossings the
-  large crossing itself was dropped (seeds 1 and 2 in the simulator). The
-  default build holds far more. ``top_lane_epoch_far_default`` runs the
-  same stimulus there with a hold of 340 crossings, and on seeds 1 to 3 in
-  Verilator the
-  large crossing left the lane 2,237 crossings past a sort window, with 20
-  boundaries after it. The framer marked one restart, as the interface
-  requires of a lane behind the label history, the lane's next key came 15
-  epoch steps on across the mark, and the hit balance was exact. The test
-  fails on a restart with 12 or fewer boundaries behind the lane, or on no
-  restart with more.
+- On the 32 x 32 build a lane does not fall far enough behind at the top
+  level for its bridge to leave the label history. ``top_lane_epoch_far``
+  enables one lane and sends epoch steps in threes on consecutive crossings,
+  each three a sort window and one crossing after the one before, with a BCR
+  in every fifth three. A hold of one sort window is followed by a crossing
+  with a full packet from every super-pixel and then by empty crossings
+  only. That crossing lies 6 crossings before a multiple of 1,024, and a
+  three of steps follows it at once. On seeds 1 to 3 in the simulator and in
+  Verilator, and seeds 4 to 9 in the simulator with the BCR in every second
+  three, the crossing left the lane 513 to 526 crossings past a sort window,
+  and the lane's next key came 11 boundaries after it, when the released-
+  through crossing was six epoch steps ahead. The lane sent one bridging
+  IDLE block three steps ahead and then the released-through crossing. The
+  framer finds a lane behind the label history only once the first boundary
+  after its last key has left the 12 newest, so at least 13 boundaries must
+  follow that key, against the 11 reached. The lag is bounded by what the
+  sorter and the ends of column hold. On seed 1, 1,441 of the 2,585 packets
+  of the hold and the large crossing were dropped at full ends of column and
+  reported in gap crossings, and with a hold of 640 crossings the large
+  crossing itself was dropped (seeds 1 and 2 in the simulator). The default
+  build holds far more. ``top_lane_epoch_far_default`` runs the same
+  stimulus there with a hold of 340 crossings, and on seeds 1 to 3 in
+  Verilator the large crossing left the lane 2,237 crossings past a sort
+  window, with 20 boundaries after it. The framer marked one restart, as the
+  interface requires of a lane behind the label history, the lane's next key
+  came 15 epoch steps on across the mark, and the hit balance was exact. The
+  test fails on a restart with 12 or fewer boundaries behind the lane, or on
+  no restart with more.
 - The bx reset clears the bx-domain counters, so ``top_bx_reset_late``
   bounds ``PER_LOST_HITS`` by the missing hits rather than balancing it
   exactly. Its holds hit every super-pixel every eight crossings, so the
