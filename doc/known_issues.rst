@@ -14,74 +14,6 @@ on it.
 Missed targets
 ==============
 
-- ``make ci`` takes longer than its aim of half an hour. Its last passing
-  run, by ``.ci/run`` on a fresh clone, took 2,875 s on 8 cores, with a
-  layout run of ``oq_top`` beside it for its first 12 minutes. The steps ran
-  side by side: lint took 470 s, the proofs 482 s, the elaboration check
-  336 s, the mutants 1,359 s, the tests 2,224 s and coverage 2,874 s
-  (5,898 s of CPU). Coverage set the length, because it had four jobs of its
-  own and still built its unit models with them after the tests had ended,
-  while other cores were idle. The CPU time of all steps, about 19,000 s, is
-  more than the 14,400 s that 8 cores give in half an hour. A version in
-  which all steps shared the jobserver of one make, and the ``slowctrl``
-  coverage model was built without optimization, was run once by
-  ``.ci/run`` beside the layout, equivalence and netlist runs of ``oq_top``.
-  Its coverage step failed after 2,294 s, because five coverage runs of
-  ``seu`` and ``slowctrl``, at the lower priority of that step, reached the
-  wall-clock limit of 600 s with 50 to 72 s of CPU. The default model of the
-  test step was also ready only 29 minutes into the run. That version was
-  taken back, and ``make ci`` keeps its fixed lanes.
-- ``make coverage`` repeats the stimulus of the unit and 32 x 32 tests of
-  ``make test`` in Verilator models of its own. ``make test`` runs those
-  testbenches in the simulator, and its only Verilator models are those of the
-  full-size builds, so none of its models or runs can serve coverage. The
-  coverage counters cost little. The model of ``cdc_fifo`` took 79 s of CPU
-  with them and 63 s without, that of the framer 120 s and 102 s. Most unit
-  runs take about a second of CPU, and the 32 x 32 runs took as much as in the
-  simulator or less (``top_fastcmd_align`` 45 s against 44 s,
-  ``top_smoke_m32`` 9 s against 18 s), but a run of ``seu`` took 80 to 90 s
-  against 20 to 23 s. The models cost most. The 32 x 32 model of ``oq_top``
-  and its column library took 512 s of CPU, and the ``slowctrl`` model of the
-  default build 880 to 1,062 s with the load of the machine, most of it in the
-  C++ compiler. Built without optimization, the framer's model took 74 s
-  instead of 120 s, but its runs took three to four times as long
-  (``framer_random`` 3.3 s of CPU instead of 0.8 s). The ``slowctrl`` model
-  of the default build took 424 s of CPU without optimization and 880 s with
-  it, timed at the same load, and its runs 100 to 101 s instead of 33 to
-  35 s. The clean runs of the mutants also repeat runs of ``make test``.
-- ``make coverage`` reached 100.00 % of lines (2,569 of 2,569) and 99.96 %
-  of branches (2,236 of 2,237) and hit all 91 cover bins in its last run,
-  on this tree before ``framer_restart_early`` and ``framer_stall_backlog``
-  were added, within the ``.ci/run`` given under ``make ci`` above, but that
-  step failed, because five of its runs (``seu`` seeds 1 and 3,
-  ``slowctrl`` seeds 1 to 3) reached their wall-clock limit and their
-  coverage was left out. The last passing run, on the tree before this one,
-  reached 100.00 % of lines (2,493) and 99.86 % of branches (2,142 of 2,145).
-  The branch not reached in that run lies where ``oq_framer`` clears its
-  second-stage flags: a dropped crossing or event that leaves the stage
-  while a labelled release in it waits. ``framer_restart_early`` reaches it.
-  Each of its six attempts sends two crossings whose starts arrive ahead of
-  their own crossing records. The first is dropped and opens a restart, and
-  the second is dropped beside a labelled release that the restart holds in
-  the stage. The sorter never sends a crossing ahead of its record, so no
-  test reaches the branch with a stream that the sorter could send.
-  ``make coverage`` with ``COVER_TESTS`` set to the 45 framer cases (141
-  runs) counted 36 hits of the branch, all from ``framer_restart_early``
-  seeds 1 to 3, twice its 6 attempts per seed because the testbench's twin
-  of the framer counts as well. That run reached 639 of 641 lines and 362
-  of 364 branches of the framer's files, every branch of ``oq_framer``
-  (48 of 48) among them. The two missing lines and branches are the lane's
-  wait for a bridge that follows a new key, which no framer case counts.
-  ``framer_stall_backlog`` sent 3 to 5 bridges per run on seeds 1 to 10 in
-  both simulators, on idle lanes while the released-through crossing ran
-  ahead and, on the one-lane build, between two queued crossings four epoch
-  steps apart, and waited for none. The other two branches where the
-  second-stage flags clear, an item and a release that leave the stage
-  alone, are reached by ``framer_restart_first`` on its seeds (3, 4 and 8).
-  No framer case counts the lane's repeat of its last key in place of an
-  IDLE key that no boundary can bridge either, as a probe over every
-  framer case and seed in the simulator showed, because the restart for a
-  lane behind the history began before any such key was published.
 - The trigger-mode target of ``make test`` (``top_trigger_target``) asks
   for every hit in a window to be delivered, and its last run delivered
   5,109 of 5,110 copies of hits in windows. The missing copy fell on a pixel
@@ -396,6 +328,32 @@ Limits of the checks
 Coverage limits
 ===============
 
+- ``make coverage`` repeats the stimulus of the unit and 32 x 32 tests of
+  ``make test`` in Verilator models of its own. ``make test`` runs those
+  testbenches in the simulator, and its only Verilator models are those of the
+  full-size builds, so none of its models or runs can serve coverage. The
+  coverage counters cost little. The model of ``cdc_fifo`` took 79 s of CPU
+  with them and 63 s without, that of the framer 120 s and 102 s. Most unit
+  runs take about a second of CPU, and the 32 x 32 runs took as much as in the
+  simulator or less (``top_fastcmd_align`` 45 s against 44 s,
+  ``top_smoke_m32`` 9 s against 18 s), but a run of ``seu`` took 80 to 90 s
+  against 20 to 23 s. The models cost most. The 32 x 32 model of ``oq_top``
+  and its column library took 512 s of CPU, and the ``slowctrl`` model of the
+  default build 880 to 1,062 s with the load of the machine, most of it in the
+  C++ compiler. Built without optimization, the framer's model took 74 s
+  instead of 120 s, but its runs took three to four times as long
+  (``framer_random`` 3.3 s of CPU instead of 0.8 s). The ``slowctrl`` model
+  of the default build took 424 s of CPU without optimization and 880 s with
+  it, timed at the same load, and its runs 100 to 101 s instead of 33 to
+  35 s. The clean runs of the mutants also repeat runs of ``make test``.
+- The branch where ``oq_framer`` clears its second-stage flags, when a
+  dropped crossing or event leaves the stage while a labelled release in it
+  waits, is reached only by ``framer_restart_early``. Each of its six
+  attempts sends two crossings whose starts arrive ahead of their own
+  crossing records. The first is dropped and opens a restart, and the second
+  is dropped beside a labelled release that the restart holds in the stage.
+  The sorter never sends a crossing ahead of its record, so no test reaches
+  the branch with a stream that the sorter could send.
 - ``make coverage`` measures the unit tests and the 32 x 32 top-level tests.
   The full-size builds are not run for it, and neither are
   ``top_registers_100k`` and ``top_matrix_config`` (run time) or
