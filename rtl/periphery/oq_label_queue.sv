@@ -553,8 +553,7 @@ module oq_label_queue
 
     always_comb begin
       for (int i = 0; i < DEPTH; i++) begin
-        reach[i] = present[i]
-                && oq_step_t'(entry_r[i].step - i_bridge_from[l] - 1'b1) < oq_step_t'(3);
+        reach[i] = present[i] && bridge_after(entry_r[i].step, i_bridge_from[l]);
       end
     end
 

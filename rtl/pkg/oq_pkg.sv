@@ -92,10 +92,15 @@ package oq_pkg;
     return ahead >= steps && !ahead[STEP_W-1];
   endfunction
 
+  // A boundary lies one to three epoch steps after the key a lane sent last
+  function automatic logic bridge_after(oq_step_t step, oq_step_t from);
+    return oq_step_t'(step - from - 1'b1) < oq_step_t'(3);
+  endfunction
+
   // A boundary can bridge a lane's keys when it lies one to three epoch steps
   // after the key the lane sent last and before the key it is to send
   function automatic logic bridges_steps(oq_step_t step, oq_step_t from, oq_step_t to);
-    return oq_step_t'(step - from - 1'b1) < oq_step_t'(3)
+    return bridge_after(step, from)
         && oq_step_t'(to - step - 1'b1) < oq_step_t'((1 << (STEP_W - 1)) - 1);
   endfunction
 
