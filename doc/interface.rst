@@ -50,6 +50,9 @@ Port                  Dir    Width                   Description
 ``i_per_rst_n``       in     1                       periphery reset, active low, synchronous
 ``i_discriminator``   in     ``N_ROWS * N_COLS``     discriminator of pixel (row R, column C) at
                                                      bit ``R * N_COLS + C``
+``i_fine_time``       in     ``N_ROWS * N_COLS * 4`` fine time of pixel (row R, column C) at bits
+                                                     ``4P+3 .. 4P``, ``P = R * N_COLS + C``, from
+                                                     the pixel's TDC (see `Fine time`_)
 ``i_fastcmd``         in     8                       one unaligned word of the fast-command stream
                                                      per crossing, bit 0 first
 ``i_chip_id``         in     4                       static, low bits of the I2C address
@@ -140,6 +143,22 @@ the crossing in which the pixel is released. After a bx reset a pixel is
 not armed until it has seen its discriminator low, so a discriminator that is
 high at crossing 0 gives no hit.
 
+Fine time
+---------
+
+Every pixel has a TDC outside the block. The fine time of a hit of crossing T
+is the time from the rising edge of the discriminator to the clock edge that
+sampled it high, in sixteenths of a crossing (0 to 15). The TDC presents it on
+the pixel's ``i_fine_time`` bits during crossing T+1, and the pixel takes the
+value sampled at that crossing, whatever the port holds at other crossings.
+
+The pixel takes a fine time only for a hit it accepts. A rising edge on a busy
+pixel, or in the crossing in which the pixel is released, is a lost hit and
+leaves the fine time of the pending hit unchanged. A hit made by the test
+pulse alone, with the pixel's own discriminator low at crossing T, has fine
+time 0, because the TDC saw no edge. When the discriminator rises at T
+together with the test pulse, the hit keeps the value presented at T+1.
+
 The pixel (row R, column C) belongs to super-pixel column ``C / SP_COLS`` and
 station ``R / 4``. Its index inside the super-pixel is
 ``p = (R mod 4) * SP_COLS + (C mod SP_COLS)``.
@@ -149,7 +168,8 @@ Packets
 
 The hits of one crossing in one super-pixel form a group, which leaves as one
 packet. A packet holds the super-pixel column, the station, the crossing, the
-hitmap (bit p set for each hit pixel) and the ToT of each hit pixel.
+hitmap (bit p set for each hit pixel) and the ToT and fine time of each hit
+pixel.
 
 Each super-pixel holds two packets. A group that finds both held waits in its
 pixels with its crossing kept, and it leaves with that crossing once a packet
@@ -358,6 +378,7 @@ Address Name                Access Reset        Fields
 0x0006  UNLOCK_COUNT        RW     4            [7:0] uncorrectable symbols to unlock
 0x0007  TRIGGER_LATENCY     RW     400          [8:0] trigger latency
 0x0008  TRIGGER_WINDOW      RW     3            [3:0] trigger window
+0x0009  FORMAT              RW     0            [0] FINE_TIME, packets carry fine time
 0x0010  STATUS              RO     --           [0] fast commands locked, [1] periphery ready
 0x0020  CORRECTED_LO        RO     0            alias of ``FAST_CORRECTED`` low half (0x3002)
 0x0021  CORRECTED_HI        RO     0            alias of ``FAST_CORRECTED`` high half (0x3003)
@@ -390,10 +411,10 @@ to 0x01FF (trigger) is reserved and holds no register, and the counter range
 0x2000 to 0x3FFF is given in `Counters and upsets`_. Addresses of the
 test-pulse and matrix ranges that are not listed read 0 and ignore writes.
 
-The periphery registers (MODE, LANES, AGE_LIMIT, TRIGGER_LATENCY and
-TRIGGER_WINDOW) are copied into the periphery as a complete image after every
-change. The periphery applies a new image at once, and the framer applies a
-new lane count at the next crossing boundary.
+The periphery registers (MODE, LANES, AGE_LIMIT, TRIGGER_LATENCY,
+TRIGGER_WINDOW and FORMAT) are copied into the periphery as a complete image
+after every change. The periphery applies a new image at once, and the framer
+applies a new lane count and a new FINE_TIME at the next crossing boundary.
 
 Matrix configuration
 --------------------
@@ -533,16 +554,23 @@ after the END token up to the end of its block are PAD nibbles, and the next
 crossing starts with a new CROSSING block. Multi-nibble fields are sent most
 significant nibble first. The tokens are listed below.
 
-====== ======= ====================================================================
-Token  Tag     Nibbles after the tag
-====== ======= ====================================================================
-PACKET 0x1     column (2), station (2), hitmap (``SP_COLS``), then one ToT nibble
-               per hit pixel in ascending pixel index
-GAP    0x2     column (2), lost packets (4), lost hits (4)
-OFFSET 0x3     crossing offset in the trigger window (1), 0 to 7
-END    0xF     none
-PAD    0x0     fills the rest of the block after END
-====== ======= ====================================================================
+========= ===== ====================================================================
+Token     Tag   Nibbles after the tag
+========= ===== ====================================================================
+PACKET    0x1   column (2), station (2), hitmap (``SP_COLS``), then one ToT nibble
+                per hit pixel in ascending pixel index
+PACKET_FT 0x4   column (2), station (2), hitmap (``SP_COLS``), then for each hit
+                pixel in ascending pixel index its ToT nibble followed by its
+                fine-time nibble
+GAP       0x2   column (2), lost packets (4), lost hits (4)
+OFFSET    0x3   crossing offset in the trigger window (1), 0 to 7
+END       0xF   none
+PAD       0x0   fills the rest of the block after END
+========= ===== ====================================================================
+
+A packet leaves as a PACKET token while FINE_TIME is clear and as a
+PACKET_FT token while it is set (see `Mode and register changes`_), so the
+tag alone tells a receiver whether a packet carries fine time.
 
 The hitmap takes 4 nibbles for the 4 x 4 super-pixel and 2 for the 2 x 4 one.
 
@@ -997,6 +1025,16 @@ being marked.
 * TRIGGER_LATENCY and TRIGGER_WINDOW: a new value applies to the triggers
   of the crossing records taken after it and to the final rule. A pending
   trigger keeps its window.
+
+The framer takes FINE_TIME at a crossing or event boundary. The value in use
+when the framer takes the first record of a crossing, or the start of an
+event, holds for every packet of that crossing or event, so a crossing or
+event never mixes PACKET and PACKET_FT tokens. A late record and a gap record
+each travel as a crossing of their own and take the value in use when they
+reach the framer. Every crossing or event that the framer starts after a
+change takes the new value, so in the order of the sorted stream the format
+changes once for each change, at a boundary. Gap, offset, END and control blocks do not
+depend on FINE_TIME, and with FINE_TIME clear the lanes carry no fine time.
 
 Released-through crossing
 -------------------------

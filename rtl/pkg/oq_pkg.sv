@@ -28,8 +28,10 @@ package oq_pkg;
   localparam int TIME_W      = 14;
   localparam int TOT_BITS    = 4;
   localparam int TOT_MAX     = 15;
+  localparam int FINE_BITS   = 4;
+  localparam int HIT_BITS    = TOT_BITS + FINE_BITS;
   localparam int HITMAP_W    = SP_PIXELS;
-  localparam int TOT_W       = TOT_BITS * SP_PIXELS;
+  localparam int HIT_DATA_W  = HIT_BITS * SP_PIXELS;
   localparam int HITS_W      = $clog2(SP_PIXELS + 1);
   localparam int COL_W       = (N_SP_COLS > 1) ? $clog2(N_SP_COLS) : 1;
   localparam int STATION_W   = (N_STATIONS > 1) ? $clog2(N_STATIONS) : 1;
@@ -113,6 +115,20 @@ package oq_pkg;
   endfunction
 
   // ---------------------------------------------------------------------------
+  // Hit data of a packet
+  // ---------------------------------------------------------------------------
+
+  // ToT and fine time of one hit pixel
+  typedef struct packed {
+    logic [FINE_BITS-1:0] fine;
+    logic [TOT_BITS-1:0]  tot;
+  } oq_hit_t;
+
+  // Entry k holds the k-th hit pixel in ascending pixel index, and entries
+  // past the hit count are zero
+  typedef oq_hit_t [SP_PIXELS-1:0] oq_hit_data_t;
+
+  // ---------------------------------------------------------------------------
   // Column bus packet (super-pixel to EOC)
   // ---------------------------------------------------------------------------
 
@@ -120,7 +136,7 @@ package oq_pkg;
     logic [STATION_W-1:0] station;
     oq_time_t             crossing;
     logic [HITMAP_W-1:0]  hitmap;
-    logic [TOT_W-1:0]     tot;
+    oq_hit_data_t         hit_data;
   } oq_bus_packet_t;
 
   // ---------------------------------------------------------------------------
@@ -139,7 +155,7 @@ package oq_pkg;
     logic [STATION_W-1:0] station;
     oq_time_t             crossing;
     logic [HITMAP_W-1:0]  hitmap;
-    logic [TOT_W-1:0]     tot;
+    oq_hit_data_t         hit_data;
   } oq_record_t;
 
   localparam int RECORD_W = $bits(oq_record_t);
@@ -149,24 +165,43 @@ package oq_pkg;
     logic [COL_W-1:0]     column;
     logic [STATION_W-1:0] station;
     logic [HITMAP_W-1:0]  hitmap;
-    logic [TOT_W-1:0]     tot;
+    oq_hit_data_t         hit_data;
   } oq_payload_t;
 
-  // Gap record fields sit in the ToT field
-  localparam int GAP_PACKETS_LSB = 0;
-  localparam int GAP_HITS_LSB    = GAP_COUNT_W;
+  // Gap record counts sit in the low bits of the hit data, lost packets
+  // first, and the bits above them are zero
+  typedef struct packed {
+    logic [HIT_DATA_W-2*GAP_COUNT_W-1:0] unused;
+    logic [GAP_COUNT_W-1:0]              hits;
+    logic [GAP_COUNT_W-1:0]              packets;
+  } oq_gap_counts_t;
 
   function automatic oq_record_t make_gap(logic [COL_W-1:0] column, oq_time_t first_loss,
                                           logic [GAP_COUNT_W-1:0] packets,
                                           logic [GAP_COUNT_W-1:0] hits);
-    oq_record_t rec;
-    rec          = '0;
-    rec.kind     = REC_GAP;
-    rec.column   = column;
-    rec.crossing = first_loss;
-    rec.tot[GAP_PACKETS_LSB+:GAP_COUNT_W] = packets;
-    rec.tot[GAP_HITS_LSB+:GAP_COUNT_W]    = hits;
+    oq_record_t     rec;
+    oq_gap_counts_t counts;
+    counts         = '0;
+    counts.packets = packets;
+    counts.hits    = hits;
+    rec            = '0;
+    rec.kind       = REC_GAP;
+    rec.column     = column;
+    rec.crossing   = first_loss;
+    rec.hit_data   = oq_hit_data_t'(counts);
     return rec;
+  endfunction
+
+  function automatic logic [GAP_COUNT_W-1:0] gap_packets(oq_hit_data_t hit_data);
+    oq_gap_counts_t counts;
+    counts = oq_gap_counts_t'(hit_data);
+    return counts.packets;
+  endfunction
+
+  function automatic logic [GAP_COUNT_W-1:0] gap_hits(oq_hit_data_t hit_data);
+    oq_gap_counts_t counts;
+    counts = oq_gap_counts_t'(hit_data);
+    return counts.hits;
   endfunction
 
   function automatic logic [HITS_W-1:0] hit_count(logic [HITMAP_W-1:0] hitmap);
@@ -293,6 +328,7 @@ package oq_pkg;
   localparam int WINDOW_W    = 4;
 
   typedef struct packed {
+    logic                   fine_time;
     logic                   trigger_mode;
     logic [LANES_W-1:0]     lanes;
     logic [AGE_LIMIT_W-1:0] age_limit;
@@ -319,6 +355,7 @@ package oq_pkg;
   localparam oq_reg_addr_t REG_UNLOCK_COUNT    = 16'h0006;
   localparam oq_reg_addr_t REG_TRIGGER_LATENCY = 16'h0007;
   localparam oq_reg_addr_t REG_TRIGGER_WINDOW  = 16'h0008;
+  localparam oq_reg_addr_t REG_FORMAT          = 16'h0009;
   localparam oq_reg_addr_t REG_STATUS          = 16'h0010;
   localparam oq_reg_addr_t REG_CORRECTED_LO    = 16'h0020;
   localparam oq_reg_addr_t REG_CORRECTED_HI    = 16'h0021;
@@ -367,6 +404,8 @@ package oq_pkg;
   localparam logic [LATENCY_W-1:0]   LATENCY_RESET      = 9'd400;
   localparam logic [WINDOW_W-1:0]    WINDOW_RESET       = 4'd3;
 
+  localparam int FORMAT_FINE_TIME_BIT = 0;
+
   localparam int STATUS_LOCKED_BIT   = 0;
   localparam int STATUS_PER_READY_BIT = 1;
 
@@ -395,6 +434,7 @@ package oq_pkg;
   localparam logic [3:0] TOKEN_PACKET      = 4'h1;
   localparam logic [3:0] TOKEN_GAP         = 4'h2;
   localparam logic [3:0] TOKEN_OFFSET      = 4'h3;
+  localparam logic [3:0] TOKEN_PACKET_FT   = 4'h4;
   localparam logic [3:0] TOKEN_END         = 4'hF;
 
   localparam int TRAINING_BLOCKS = 128;
