@@ -159,6 +159,22 @@ def shuf(keys, count, pool_name):
     return result.stdout.split()
 
 
+def changed_lines(base):
+    """Lines of rtl/ added or changed since the revision base, by file and number"""
+    result = subprocess.run(["git", "diff", "--unified=0", "--no-color", base, "--", "rtl"],
+                            check=True, capture_output=True, text=True)
+    changed = set()
+    path = None
+    for line in result.stdout.splitlines():
+        if line.startswith("+++ "):
+            path = line[6:] if line.startswith("+++ b/") else None
+        elif line.startswith("@@") and path:
+            match = re.match(r"@@ -\S+ \+(\d+)(?:,(\d+))? @@", line)
+            first, count = int(match.group(1)), int(match.group(2) or 1)
+            changed.update((path, str(number)) for number in range(first, first + count))
+    return changed
+
+
 def draw(args):
     if TABLE.is_file() and not args.add:
         raise SystemExit(f"mutants.py: {TABLE} exists; later draws only add rows (--add N)")
@@ -168,15 +184,20 @@ def draw(args):
     if args.unit and args.unit not in {unit for _, unit, _, _ in units}:
         raise SystemExit(f"mutants.py: {args.unit} is no unit of {UNITS}")
 
+    since = changed_lines(args.since) if args.since else None
     lines = {}
     for path in sorted(Path("rtl").rglob("*.sv")):
         if path.parts[1] == "pkg":
+            continue
+        if since is not None and not any(file == str(path) for file, _ in since):
             continue
         unit, _, _ = unit_of(str(path), units)
         if args.unit and unit != args.unit:
             continue
         for number, raw, operators in candidate_lines(path):
-            if (str(path), str(number)) not in used:
+            if (str(path), str(number)) in used:
+                continue
+            if since is None or (str(path), str(number)) in since:
                 lines[f"{path}:{number}"] = (raw, operators)
 
     control = sorted(key for key, (raw, _) in lines.items() if line_kind(raw) == "control")
@@ -198,6 +219,29 @@ def draw(args):
     write_table(rows)
     print(f"{len(picked)} rows drawn into {TABLE} ({len(control)} control and "
           f"{len(data)} data lines to draw from)")
+
+
+def move(args):
+    """Give each row the line that now holds its text, the nearest one where the
+    text stands more than once, and report the rows whose text is gone"""
+    rows = read_table()
+    gone = 0
+    for row in rows:
+        path = Path(row["file"])
+        texts = [raw.strip() for raw in path.read_text().splitlines()] if path.is_file() else []
+        number = int(row["line"])
+        if number <= len(texts) and texts[number - 1] == row["old"]:
+            continue
+        places = [index + 1 for index, text in enumerate(texts) if text == row["old"]]
+        if not places:
+            print(f"{row['id']}: text gone from {row['file']}")
+            gone += 1
+            continue
+        place = min(places, key=lambda candidate: abs(candidate - number))
+        print(f"{row['id']}: {row['file']} line {number} -> {place}")
+        row["line"] = str(place)
+    write_table(rows)
+    return 1 if gone else 0
 
 
 def seed(args):
@@ -336,6 +380,9 @@ def main():
     draw_parser.add_argument("--count", type=int, default=30)
     draw_parser.add_argument("--add", type=int, default=0)
     draw_parser.add_argument("--unit", default="")
+    draw_parser.add_argument("--since", default="",
+                             help="draw only from lines of rtl/ changed since this revision")
+    commands.add_parser("move")
     commands.add_parser("seed")
     run_parser = commands.add_parser("run")
     run_parser.add_argument("--joined", action="store_true")
@@ -344,7 +391,7 @@ def main():
     run_parser.add_argument("ids", nargs="*")
     args = parser.parse_args()
     TABLE, WORK = Path(args.table), Path(args.work)
-    return {"draw": draw, "seed": seed, "run": run}[args.action](args) or 0
+    return {"draw": draw, "move": move, "seed": seed, "run": run}[args.action](args) or 0
 
 
 if __name__ == "__main__":
