@@ -112,7 +112,7 @@ module oq_eoc
   logic               fifo_mismatch;
   logic               control_mismatch;
 
-  // Station, column and the upper ToT bits are not needed to count a flush
+  // Station, column and the upper hit data are not needed to count a flush
   /* verilator lint_off UNUSEDSIGNAL */
   oq_record_t         walk_record;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -228,8 +228,8 @@ module oq_eoc
   // The flushed entries are still in the buffer array, where the bx side
   // reads them back one per cycle before any new write
   assign walk_is_gap  = (walk_record.kind == REC_GAP);
-  assign walk_packets = walk_is_gap ? walk_record.tot[GAP_PACKETS_LSB+:GAP_COUNT_W] : count_t'(1);
-  assign walk_hits    = walk_is_gap ? walk_record.tot[GAP_HITS_LSB+:GAP_COUNT_W]
+  assign walk_packets = walk_is_gap ? gap_packets(walk_record.hit_data) : count_t'(1);
+  assign walk_hits    = walk_is_gap ? gap_hits(walk_record.hit_data)
                                     : count_t'(hit_count(walk_record.hitmap));
 
   // Gap including a packet dropped this cycle
@@ -394,7 +394,7 @@ module oq_eoc
     packet_record.station  = packet.station;
     packet_record.crossing = packet.crossing;
     packet_record.hitmap   = packet.hitmap;
-    packet_record.tot      = packet.tot;
+    packet_record.hit_data = packet.hit_data;
   end
 
   always_comb begin

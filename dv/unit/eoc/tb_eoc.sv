@@ -117,17 +117,18 @@ module tb_eoc;
 
   function automatic oq_bus_packet_t random_packet();
     oq_bus_packet_t packet;
-    int             nibble;
+    int             entry;
     packet          = '0;
     packet.station  = STATION_W'($urandom);
     packet.crossing = oq_time_t'(crossing);
     packet.hitmap   = HITMAP_W'($urandom);
     if (packet.hitmap == '0) packet.hitmap[$urandom_range(HITMAP_W - 1)] = 1'b1;
-    nibble = 0;
+    entry = 0;
     for (int i = 0; i < HITMAP_W; i++) begin
       if (packet.hitmap[i]) begin
-        packet.tot[nibble*TOT_BITS+:TOT_BITS] = TOT_BITS'($urandom_range(TOT_MAX, 1));
-        nibble++;
+        packet.hit_data[entry].tot  = TOT_BITS'($urandom_range(TOT_MAX, 1));
+        packet.hit_data[entry].fine = FINE_BITS'($urandom);
+        entry++;
       end
     end
     return packet;
@@ -215,7 +216,8 @@ module tb_eoc;
         foreach (sent[i]) begin
           if (position < 0 && sent[i].packet.station == record.station
               && sent[i].packet.crossing == record.crossing
-              && sent[i].packet.hitmap == record.hitmap && sent[i].packet.tot == record.tot) begin
+              && sent[i].packet.hitmap == record.hitmap
+              && sent[i].packet.hit_data == record.hit_data) begin
             position = i;
           end
         end
@@ -238,13 +240,18 @@ module tb_eoc;
         end
         after_restart = 1'b0;
       end else begin
-        int packets;
-        int hits;
-        int covered_hits;
+        int         packets;
+        int         hits;
+        int         covered_hits;
+        oq_record_t gap_counts;
         covered_hits = 0;
-        packets = int'(record.tot[GAP_PACKETS_LSB+:GAP_COUNT_W]);
-        hits    = int'(record.tot[GAP_HITS_LSB+:GAP_COUNT_W]);
+        packets = int'(gap_packets(record.hit_data));
+        hits    = int'(gap_hits(record.hit_data));
         total_gaps++;
+        gap_counts = make_gap('0, '0, GAP_COUNT_W'(packets), GAP_COUNT_W'(hits));
+        if (record.hit_data != gap_counts.hit_data) begin
+          fail("gap record with hit data beside its counts");
+        end
         // A saturated packet count covers every outstanding packet, because
         // the saturation run drains as soon as it stops dropping
         if (packets == GAP_MAX && sent.size() >= GAP_MAX) begin
