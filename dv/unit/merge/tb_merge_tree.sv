@@ -138,17 +138,32 @@ module tb_merge_tree
       .i_phase     ((cycle % 2) == UPSET_PHASE)
   );
 
+  // The low bits of the hit data carry the sequence number, the input and
+  // two flags, and the bits above them are random, so that the whole record
+  // can be compared with the one sent
+  localparam int AGED_PACKET_BIT = SEQ_W + 8;
+  localparam int AGED_BIT = SEQ_W + 9;
+
+  typedef logic [HIT_DATA_W-1:0] hit_bits_t;
+
+  oq_record_t sent_record[int];
+
   function automatic oq_record_t make_record(int source, int seq, bit aged, bit gap);
     oq_record_t rec;
-    rec                = '0;
-    rec.kind           = gap ? REC_GAP : REC_PACKET;
-    rec.column         = COL_W'(source);
-    rec.station        = STATION_W'(seq);
-    rec.crossing       = aged ? oq_time_t'(now - oq_time_t'(AGE_LIMIT) - 14'd3) : now;
-    rec.tot[SEQ_W-1:0] = SEQ_W'(seq);
-    rec.tot[SEQ_W+:8]  = 8'(source);
-    rec.tot[SEQ_W+8]   = aged && !gap;
-    rec.tot[SEQ_W+9]   = aged;
+    hit_bits_t  bits;
+    for (int i = 0; i < HIT_DATA_W; i += 32) begin
+      bits[i+:32] = $urandom;
+    end
+    bits[SEQ_W-1:0]       = SEQ_W'(seq);
+    bits[SEQ_W+:8]        = 8'(source);
+    bits[AGED_PACKET_BIT] = aged && !gap;
+    bits[AGED_BIT]        = aged;
+    rec          = '0;
+    rec.kind     = gap ? REC_GAP : REC_PACKET;
+    rec.column   = COL_W'(source);
+    rec.station  = STATION_W'(seq);
+    rec.crossing = aged ? oq_time_t'(now - oq_time_t'(AGE_LIMIT) - 14'd3) : now;
+    rec.hit_data = oq_hit_data_t'(bits);
     return rec;
   endfunction
 
@@ -158,10 +173,12 @@ module tb_merge_tree
 
   always @(posedge clk) begin
     if (rst_n && out_valid && out_ready) begin
-      int source;
-      int seq;
-      source = int'(out_record.tot[SEQ_W+:8]);
-      seq    = int'(out_record.tot[SEQ_W-1:0]);
+      int        source;
+      int        seq;
+      hit_bits_t bits;
+      bits   = hit_bits_t'(out_record.hit_data);
+      source = int'(bits[SEQ_W+:8]);
+      seq    = int'(bits[SEQ_W-1:0]);
       if (source >= N) begin
         $error("tb_merge: %0d inputs, record from unknown input %0d", N, source);
         errors++;
@@ -170,6 +187,12 @@ module tb_merge_tree
         errors++;
       end else begin
         seen[source][seq] = 1'b1;
+        if (out_record !== sent_record[source*MAX_SEQ+seq]) begin
+          $error("tb_merge: %0d inputs, record %0d of input %0d changed on its way", N, seq,
+                 source);
+          errors++;
+        end
+        sent_record.delete(source * MAX_SEQ + seq);
         if (seq != received[source]) begin
           $error("tb_merge: %0d inputs, input %0d gave record %0d, expected %0d", N, source, seq,
                  received[source]);
@@ -179,7 +202,7 @@ module tb_merge_tree
         if (cycle >= FAIR_START && cycle < FAIR_END) begin
           fair_count[source]++;
         end
-        if (out_record.tot[SEQ_W+9]) begin
+        if (bits[AGED_BIT]) begin
           int key;
           int others;
           int latency;
@@ -239,8 +262,11 @@ module tb_merge_tree
                && ((cycle < AGING_END) || ($urandom_range(0, 3) != 0));
           aged = (cycle >= FAIR_END) && (cycle < AGING_END) && ($urandom_range(0, N - 1) == 0);
           if (start) begin
+            oq_record_t rec;
+            rec = make_record(i, sent[i], aged, aged && ($urandom_range(0, 1) == 0));
+            sent_record[i*MAX_SEQ+sent[i]] = rec;
             in_valid[i]  <= 1'b1;
-            in_record[i] <= make_record(i, sent[i], aged, aged && ($urandom_range(0, 1) == 0));
+            in_record[i] <= rec;
             presented[i] <= cycle + 1;
             if (aged) begin
               aged_sent++;
