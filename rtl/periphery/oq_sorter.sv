@@ -495,7 +495,7 @@ module oq_sorter #(
         station: sorted_payload.station,
         crossing: sorted_crossing,
         hitmap: sorted_payload.hitmap,
-        tot: sorted_payload.tot
+        hit_data: sorted_payload.hit_data
     };
     sorted_out.crossing_start = sorted_start;
     sorted_out.crossing_end   = sorted_end;

@@ -160,7 +160,7 @@ module oq_sorter_release #(
     return_link_r    <= arrive_link;
     link_single_r    <= arrive_single;
     link_double_r    <= arrive_double;
-    return_hits_r    <= hit_count(arrive_word[TOT_W+:HITMAP_W]);
+    return_hits_r    <= hit_count(arrive_word[HIT_DATA_W+:HITMAP_W]);
   end
 
   assign return_tag   = tag_r[READ_DELAY-1];

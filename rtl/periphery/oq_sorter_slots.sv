@@ -254,7 +254,7 @@ module oq_sorter_slots #(
           column: in_record_r.column,
           station: in_record_r.station,
           hitmap: in_record_r.hitmap,
-          tot: in_record_r.tot
+          hit_data: in_record_r.hit_data
       };
       insert_slot_r <= in_slot;
       insert_hits_r <= hit_count(in_record_r.hitmap);

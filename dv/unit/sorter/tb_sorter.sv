@@ -23,7 +23,7 @@ module tb_sorter;
   localparam int ADDR_W = $clog2(DEPTH);
   localparam int COUNT_W = ADDR_W + 1;
   localparam int SLOT_DATA_W = 2 * ADDR_W + COUNT_W;
-  localparam int PACKET_W = COL_W + STATION_W + HITMAP_W + TOT_W;
+  localparam int PACKET_W = COL_W + STATION_W + HITMAP_W + HIT_DATA_W;
   localparam int LINK_CODE_W = secded_code_w(ADDR_W);
   localparam int STORE_W = LINK_CODE_W + PACKET_W;
   localparam int INDEX_W = ADDR_W - 2;
@@ -247,8 +247,25 @@ module tb_sorter;
   // Input driver
   // ---------------------------------------------------------------------------
 
+  // Records carry their id and the mark of a sent gap in the raw bits of the
+  // hit data
+  typedef logic [HIT_DATA_W-1:0] hit_bits_t;
+
+  function automatic int record_id(oq_record_t rec);
+    hit_bits_t bits;
+    bits = hit_bits_t'(rec.hit_data);
+    return int'(bits[ID_W-1:0]);
+  endfunction
+
+  function automatic bit sent_gap(oq_record_t rec);
+    hit_bits_t bits;
+    bits = hit_bits_t'(rec.hit_data);
+    return bits[TB_GAP_BIT];
+  endfunction
+
   function automatic oq_record_t new_record(int id, bit gap, bit late);
     oq_record_t rec;
+    hit_bits_t  bits;
     int         record_age;
     rec         = '0;
     rec.kind    = gap ? REC_GAP : REC_PACKET;
@@ -269,13 +286,18 @@ module tb_sorter;
     if (!late && time_base > 0 && record_age > int'(age(restart_first_now))) begin
       record_age = int'(age(restart_first_now));
     end
-    rec.crossing      = oq_time_t'(now - oq_time_t'(record_age));
-    rec.tot           = TOT_W'({$urandom, $urandom});
-    rec.tot[ID_W-1:0] = ID_W'(id);
-    if (gap) begin
-      rec.column = COL_W'($urandom_range(1, N_SP_COLS - 1));
-      rec.tot[TB_GAP_BIT] = 1'b1;
+    rec.crossing = oq_time_t'(now - oq_time_t'(record_age));
+
+    // Random ToT and fine time in every entry, with the id in the low bits
+    for (int i = 0; i < HIT_DATA_W; i += 32) begin
+      bits[i+:32] = $urandom;
     end
+    bits[ID_W-1:0] = ID_W'(id);
+    if (gap) begin
+      rec.column       = COL_W'($urandom_range(1, N_SP_COLS - 1));
+      bits[TB_GAP_BIT] = 1'b1;
+    end
+    rec.hit_data = oq_hit_data_t'(bits);
     return rec;
   endfunction
 
@@ -285,12 +307,12 @@ module tb_sorter;
     end else begin
       if (in_valid && in_ready) begin
         expect_t entry;
-        entry.record                            = in_record;
-        entry.accept_age                        = age(in_record.crossing);
-        entry.epoch                             = in_time_base;
-        entry.other_base                        = in_other_base;
-        entry.seen                              = 1'b0;
-        expected[int'(in_record.tot[ID_W-1:0])] = entry;
+        entry.record                   = in_record;
+        entry.accept_age               = age(in_record.crossing);
+        entry.epoch                    = in_time_base;
+        entry.other_base               = in_other_base;
+        entry.seen                     = 1'b0;
+        expected[record_id(in_record)] = entry;
         accepted++;
         other_base_accepted += int'(in_other_base && in_record.kind == REC_PACKET);
       end
@@ -406,20 +428,26 @@ module tb_sorter;
 
       if (out_valid && out_ready) begin
         oq_record_t rec;
+        oq_record_t discard_gap;
         int         id;
         rec = out_data.record;
-        id  = int'(rec.tot[ID_W-1:0]);
+        id  = record_id(rec);
 
-        if (rec.kind == REC_GAP && !rec.tot[TB_GAP_BIT]) begin
+        if (rec.kind == REC_GAP && !sent_gap(rec)) begin
           // Discard gap
           discard_gaps++;
           if (!out_data.crossing_start || !out_data.crossing_end || out_data.late
               || rec.column != '0) begin
             fail("discard gap record framed wrongly");
           end
-          if (int'(rec.tot[GAP_PACKETS_LSB+:GAP_COUNT_W]) != loss_packet_total
-              || int'(rec.tot[GAP_HITS_LSB+:GAP_COUNT_W]) != loss_hit_total) begin
+          if (int'(gap_packets(rec.hit_data)) != loss_packet_total
+              || int'(gap_hits(rec.hit_data)) != loss_hit_total) begin
             fail("discard gap counts differ from the loss outputs");
+          end
+          discard_gap = make_gap('0, rec.crossing, gap_packets(rec.hit_data),
+                                 gap_hits(rec.hit_data));
+          if (rec.hit_data != discard_gap.hit_data) begin
+            fail("discard gap with hit data beside its counts");
           end
           if (in_group) begin
             fail("gap record inside a crossing");
