@@ -7,7 +7,7 @@
 module oq_secded_enc #(
     parameter int DATA_W = 16,
     localparam int CHECK_W = oq_pkg::secded_check_w(DATA_W),
-    localparam int CODE_W = DATA_W + CHECK_W + 1
+    localparam int CODE_W = oq_pkg::secded_code_w(DATA_W)
 ) (
     input  logic [DATA_W-1:0] i_data,
     output logic [CODE_W-1:0] o_code
