@@ -31,8 +31,12 @@ module oq_ram_sp #(
   // Macro shapes
   // ---------------------------------------------------------------------------
 
-  // Areas in units of 0.001 um2, from the macros' Liberty files
   localparam int SHAPES = 5;
+
+  // Placement keeps this clear ring (nm) around every macro of the
+  // periphery. Shapes are compared with their rings, because a tiling of many
+  // small macros that wins on bare area loses the gain to their halos.
+  localparam longint HALO = 8000;
 
   typedef enum int {
     SHAPE_2048X39  = 0,
@@ -59,14 +63,27 @@ module oq_ram_sp #(
     endcase
   endfunction
 
-  function automatic int shape_area(int shape);
+  // Outlines in nm, from the macros' LEF files
+  function automatic longint shape_outline_x(int shape);
     case (shape)
-      SHAPE_2048X39: return 3353857;
-      SHAPE_256X256: return 2751883;
-      SHAPE_64X256:  return 1517411;
-      SHAPE_256X128: return 1375941;
-      default:       return 687971;
+      SHAPE_2048X39: return 20330;
+      SHAPE_256X256: return 33250;
+      SHAPE_64X256:  return 33250;
+      default:       return 16720;
     endcase
+  endfunction
+
+  function automatic longint shape_outline_y(int shape);
+    case (shape)
+      SHAPE_2048X39: return 166600;
+      SHAPE_64X256:  return 46800;
+      SHAPE_256X64:  return 42000;
+      default:       return 84000;
+    endcase
+  endfunction
+
+  function automatic longint shape_area(int shape);
+    return (shape_outline_x(shape) + 2 * HALO) * (shape_outline_y(shape) + 2 * HALO);
   endfunction
 
   function automatic int tile_count(int shape);
@@ -74,15 +91,15 @@ module oq_ram_sp #(
          * ((WIDTH + shape_width(shape) - 1) / shape_width(shape));
   endfunction
 
-  // Smallest total area, and the fewest macros between equal areas
+  // Smallest total area with halos, and the fewest macros between equal areas
   function automatic int best_shape();
     longint best_area;
     longint area;
     int     best;
     best      = 0;
-    best_area = longint'(tile_count(0)) * longint'(shape_area(0));
+    best_area = longint'(tile_count(0)) * shape_area(0);
     for (int shape = 1; shape < SHAPES; shape++) begin
-      area = longint'(tile_count(shape)) * longint'(shape_area(shape));
+      area = longint'(tile_count(shape)) * shape_area(shape);
       if (area < best_area || (area == best_area && tile_count(shape) < tile_count(best))) begin
         best      = shape;
         best_area = area;
