@@ -653,9 +653,7 @@ module tb_trigger;
     rec.station  = STATION_W'($urandom);
     rec.crossing = model.time_of(n);
     rec.hitmap   = HITMAP_W'($urandom) | HITMAP_W'(1);
-    rec.tot      = TOT_W'({$urandom, $urandom});
-    rec.tot[ID_W-1:0] = ID_W'(next_id);
-    rec.tot[GAP_MARK_BIT] = 1'b0;
+    rec.hit_data = tagged_hit_data(next_id, 1'b0);
     next_id++;
     return rec;
   endfunction
@@ -697,10 +695,8 @@ module tb_trigger;
   function automatic void offer_gap(int n);
     oq_sorted_t item;
     item        = '0;
-    item.record = make_gap(COL_W'($urandom_range(0, N_SP_COLS - 1)), model.time_of(n),
-                           GAP_COUNT_W'($urandom_range(1, 40)), GAP_COUNT_W'($urandom_range(1, 90)));
-    item.record.tot[GAP_MARK_BIT] = 1'b1;
-    item.record.tot[ID_W-1:0]     = ID_W'(next_id);
+    item.record = make_gap(COL_W'($urandom_range(0, N_SP_COLS - 1)), model.time_of(n), '0, '0);
+    item.record.hit_data = tagged_hit_data(next_id, 1'b1);
     next_id++;
     item.crossing_start = 1'b1;
     item.crossing_end   = 1'b1;

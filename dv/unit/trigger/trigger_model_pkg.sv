@@ -8,12 +8,28 @@ package trigger_model_pkg;
   localparam int TIME_MOD = 1 << TIME_W;
   localparam int ID_W     = 24;
 
-  // Gap records carry this bit in their ToT field so that the testbench can
-  // tell them from packets with the same id
+  // Records carry their id in the low raw bits of the hit data, and gap
+  // records this bit as well, so that the testbench can tell them from
+  // packets with the same id
   localparam int GAP_MARK_BIT = 40;
 
+  typedef logic [HIT_DATA_W-1:0] hit_bits_t;
+
   function automatic int record_id(oq_record_t rec);
-    return int'(rec.tot[ID_W-1:0]);
+    hit_bits_t bits;
+    bits = hit_bits_t'(rec.hit_data);
+    return int'(bits[ID_W-1:0]);
+  endfunction
+
+  // Random ToT and fine time in every entry, with the id and the gap mark
+  function automatic oq_hit_data_t tagged_hit_data(int id, bit gap);
+    hit_bits_t bits;
+    for (int i = 0; i < HIT_DATA_W; i += 32) begin
+      bits[i+:32] = $urandom;
+    end
+    bits[ID_W-1:0]     = ID_W'(id);
+    bits[GAP_MARK_BIT] = gap;
+    return oq_hit_data_t'(bits);
   endfunction
 
   // ===========================================================================
