@@ -5,7 +5,9 @@
 // The crossing records, the released crossing and the sorted records are
 // built here from a few free inputs, so that the solver only chooses what
 // matters to matching: triggers, the crossings of the records, the steps of
-// the released crossing, the latency, the window and the backpressure.
+// the released crossing, the latency, the window and the backpressure. The
+// hit data of a packet is free as well, and the watched record must leave
+// with all of it.
 module fv_trigger
   import oq_pkg::*;
 #(
@@ -16,19 +18,20 @@ module fv_trigger
     parameter int       STALL      = 5,
     parameter int       LEAVE_STEP = 22
 ) (
-    input logic       i_clk,
-    input logic       i_rst_n,
-    input logic [1:0] i_latency,
-    input logic [1:0] i_window,
-    input logic       i_trigger,
-    input logic       i_valid,
-    input logic       i_gap,
-    input logic [3:0] i_back,
-    input logic [3:0] i_lag,
-    input logic       i_release_step,
-    input logic       i_ready,
-    input logic [2:0] i_watch_record,
-    input logic [1:0] i_watch_trigger
+    input logic               i_clk,
+    input logic               i_rst_n,
+    input logic         [1:0] i_latency,
+    input logic         [1:0] i_window,
+    input logic               i_trigger,
+    input logic               i_valid,
+    input logic               i_gap,
+    input logic         [3:0] i_back,
+    input oq_hit_data_t       i_hit_data,
+    input logic         [3:0] i_lag,
+    input logic               i_release_step,
+    input logic               i_ready,
+    input logic         [2:0] i_watch_record,
+    input logic         [1:0] i_watch_trigger
 );
 
   localparam int COUNT_W = $clog2(PENDING + 1);
@@ -48,6 +51,7 @@ module fv_trigger
   logic                   held_r;
   oq_time_t               held_crossing_r;
   logic                   held_gap_r;
+  oq_hit_data_t           held_hit_data_r;
   logic                   last_valid_r;
   oq_time_t               last_r;
   logic     [       15:0] in_count_r;
@@ -131,6 +135,7 @@ module fv_trigger
     data.record.kind     = gap ? REC_GAP : REC_PACKET;
     data.record.crossing = now_r - 1'b1 - oq_time_t'(i_back);
     data.record.hitmap   = HITMAP_W'(!gap && (in_count_r == 16'(watch_record_r)));
+    data.record.hit_data = gap ? '0 : i_hit_data;
     data.crossing_start  = 1'b1;
     data.crossing_end    = 1'b1;
   end
@@ -244,6 +249,7 @@ module fv_trigger
       held_r           <= 1'b0;
       held_crossing_r  <= '0;
       held_gap_r       <= 1'b0;
+      held_hit_data_r  <= '0;
       last_valid_r     <= 1'b0;
       last_r           <= '0;
       in_count_r       <= '0;
@@ -261,6 +267,7 @@ module fv_trigger
       held_r           <= i_valid && !ready;
       held_crossing_r  <= data.record.crossing;
       held_gap_r       <= gap;
+      held_hit_data_r  <= data.record.hit_data;
       if (i_valid && ready) begin
         in_count_r <= in_count_r + 1'b1;
         if (!gap) begin
@@ -294,7 +301,8 @@ module fv_trigger
       end
     end
     if (held_r) begin
-      assume (i_valid && (data.record.crossing == held_crossing_r) && (gap == held_gap_r));
+      assume (i_valid && (data.record.crossing == held_crossing_r) && (gap == held_gap_r)
+              && (data.record.hit_data == held_hit_data_r));
     end
 
     // Drain after the burst
