@@ -27,6 +27,7 @@
 #define OQ_REG_UNLOCK_COUNT     0x0006u
 #define OQ_REG_TRIGGER_LATENCY  0x0007u
 #define OQ_REG_TRIGGER_WINDOW   0x0008u
+#define OQ_REG_FORMAT           0x0009u
 #define OQ_REG_STATUS           0x0010u
 
 // Aliases of OQ_CNT_FAST_CORRECTED and OQ_CNT_FAST_DROPPED
@@ -77,6 +78,7 @@
 #define OQ_UNLOCK_COUNT_MASK          0x00FFu
 #define OQ_TRIGGER_LATENCY_MASK       0x01FFu
 #define OQ_TRIGGER_WINDOW_MASK        0x000Fu
+#define OQ_FORMAT_FINE_TIME_MASK      0x0001u
 
 #define OQ_STATUS_LOCKED_MASK         0x0001u
 #define OQ_STATUS_PER_READY_MASK      0x0002u
@@ -116,6 +118,7 @@
 #define OQ_UNLOCK_COUNT_RESET         4u
 #define OQ_TRIGGER_LATENCY_RESET      400u
 #define OQ_TRIGGER_WINDOW_RESET       3u
+#define OQ_FORMAT_RESET               0x0000u
 #define OQ_PULSE_DELAY_RESET          0u
 #define OQ_PULSE_COUNT_RESET          1u
 #define OQ_PULSE_WIDTH_RESET          4u

@@ -24,6 +24,7 @@ module oq_bridge
   localparam int CFG_W = $bits(oq_per_cfg_t);
 
   localparam oq_per_cfg_t CFG_RESET = '{
+      fine_time: 1'b0,
       trigger_mode: 1'b0,
       lanes: LANES_RESET,
       age_limit: AGE_LIMIT_RESET,

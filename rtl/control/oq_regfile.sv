@@ -36,7 +36,7 @@ module oq_regfile
   // ---------------------------------------------------------------------------
 
   localparam int COUNT_W = 8;
-  localparam int N_REGS = 14;
+  localparam int N_REGS = 15;
 
   typedef enum int {
     R_MODE            = 0,
@@ -47,12 +47,13 @@ module oq_regfile
     R_UNLOCK_COUNT    = 5,
     R_TRIGGER_LATENCY = 6,
     R_TRIGGER_WINDOW  = 7,
-    R_PULSE_DELAY     = 8,
-    R_PULSE_COUNT     = 9,
-    R_PULSE_WIDTH     = 10,
-    R_PULSE_PERIOD    = 11,
-    R_MATRIX_COLUMN   = 12,
-    R_MATRIX_STATION  = 13
+    R_FORMAT          = 8,
+    R_PULSE_DELAY     = 9,
+    R_PULSE_COUNT     = 10,
+    R_PULSE_WIDTH     = 11,
+    R_PULSE_PERIOD    = 12,
+    R_MATRIX_COLUMN   = 13,
+    R_MATRIX_STATION  = 14
   } reg_index_e;
 
   localparam oq_reg_addr_t REG_ADDRESS[N_REGS] = '{
@@ -64,6 +65,7 @@ module oq_regfile
       REG_UNLOCK_COUNT,
       REG_TRIGGER_LATENCY,
       REG_TRIGGER_WINDOW,
+      REG_FORMAT,
       REG_PULSE_DELAY,
       REG_PULSE_COUNT,
       REG_PULSE_WIDTH,
@@ -81,6 +83,7 @@ module oq_regfile
       COUNT_W,
       LATENCY_W,
       WINDOW_W,
+      1,
       PULSE_COUNT_W,
       PULSE_COUNT_W,
       PULSE_WIDTH_W,
@@ -98,6 +101,7 @@ module oq_regfile
       REG_DATA_W'(UNLOCK_COUNT_RESET),
       REG_DATA_W'(LATENCY_RESET),
       REG_DATA_W'(WINDOW_RESET),
+      '0,
       REG_DATA_W'(PULSE_DELAY_RESET),
       REG_DATA_W'(PULSE_COUNT_RESET),
       REG_DATA_W'(PULSE_WIDTH_RESET),
@@ -152,6 +156,7 @@ module oq_regfile
       REG_UNLOCK_COUNT:    o_rdata = value[R_UNLOCK_COUNT];
       REG_TRIGGER_LATENCY: o_rdata = value[R_TRIGGER_LATENCY];
       REG_TRIGGER_WINDOW:  o_rdata = value[R_TRIGGER_WINDOW];
+      REG_FORMAT:          o_rdata = value[R_FORMAT];
       REG_STATUS: begin
         o_rdata[STATUS_LOCKED_BIT]    = i_locked;
         o_rdata[STATUS_PER_READY_BIT] = i_per_ready;
@@ -180,6 +185,7 @@ module oq_regfile
   assign o_per_cfg.age_limit = value[R_AGE_LIMIT][AGE_LIMIT_W-1:0];
   assign o_per_cfg.trigger_latency = value[R_TRIGGER_LATENCY][LATENCY_W-1:0];
   assign o_per_cfg.trigger_window = value[R_TRIGGER_WINDOW][WINDOW_W-1:0];
+  assign o_per_cfg.fine_time = value[R_FORMAT][FORMAT_FINE_TIME_BIT];
 
   assign o_pulse_delay = value[R_PULSE_DELAY][PULSE_COUNT_W-1:0];
   assign o_pulse_count = value[R_PULSE_COUNT][PULSE_COUNT_W-1:0];
