@@ -20,6 +20,7 @@ module tb_bridge;
   localparam int WATCHDOG = 400000;
 
   localparam oq_per_cfg_t CFG_RESET = '{
+      fine_time: 1'b0,
       trigger_mode: 1'b0,
       lanes: LANES_RESET,
       age_limit: AGE_LIMIT_RESET,
@@ -263,7 +264,7 @@ module tb_bridge;
   endfunction
 
   // The register file returns to its reset values with the bx reset
-  task automatic bx_reset(int length);
+  task automatic bx_reset(int length, bit early_change = 1'b1);
     @(negedge bx_clk);
     bx_rst_n = 1'b0;
     offer(CFG_RESET);
@@ -272,7 +273,7 @@ module tb_bridge;
     bx_rst_n = 1'b1;
 
     // Sometimes a register change in the first cycle after the reset
-    if ($urandom_range(0, 1) == 1) begin
+    if (early_change && $urandom_range(0, 1) == 1) begin
       @(posedge bx_clk);
       #1;
       offer(random_cfg());
@@ -339,6 +340,51 @@ module tb_bridge;
     @(negedge bx_clk);
     offer(random_cfg());
     check_converged("change after image");
+  endtask
+
+  // FINE_TIME changed alone must reach the periphery, and the image sent
+  // again after a reset of either domain must carry the register file's value
+  int fine_time_checks[2];
+
+  function automatic oq_per_cfg_t with_fine_time(oq_per_cfg_t value, logic fine_time);
+    value.fine_time = fine_time;
+    return value;
+  endfunction
+
+  task automatic check_fine_time(logic expected, string where);
+    check_converged(where);
+    if (per_cfg.fine_time !== expected) begin
+      fail($sformatf("%s: periphery FINE_TIME %b, expected %b", where, per_cfg.fine_time, expected));
+    end
+    fine_time_checks[expected]++;
+  endtask
+
+  task automatic set_fine_time(logic value);
+    @(negedge bx_clk);
+    offer(with_fine_time(cfg, value));
+  endtask
+
+  task automatic fine_time_episode();
+    set_fine_time(!cfg.fine_time);
+    check_fine_time(cfg.fine_time, "FINE_TIME changed alone");
+    set_fine_time(!cfg.fine_time);
+    check_fine_time(cfg.fine_time, "FINE_TIME changed back");
+
+    set_fine_time(1'b1);
+    check_fine_time(1'b1, "FINE_TIME set");
+    per_reset(reset_length());
+    check_fine_time(1'b1, "FINE_TIME after a periphery reset");
+
+    bx_reset(reset_length(), 1'b0);
+    check_fine_time(1'b0, "FINE_TIME after a bx reset");
+    set_fine_time(1'b1);
+    check_fine_time(1'b1, "FINE_TIME set after a bx reset");
+
+    fork
+      bx_reset(reset_length(), 1'b0);
+      per_reset(reset_length());
+    join
+    check_fine_time(1'b0, "FINE_TIME after both resets");
   endtask
 
   // One copy of a triplicated register flipped until the next edge of its
@@ -496,19 +542,28 @@ module tb_bridge;
     join
     find_targets();
     check_converged("after power-up");
+    fine_time_episode();
 
     for (int i = 0; i < EPISODES; i++) begin
       episode();
+      if (i % 100 == 50) begin
+        fine_time_episode();
+      end
     end
     check_converged("end");
 
     upsets_injected = u_bx_upsets.injected + u_per_upsets.injected;
     $display("images applied %0d, valid rises %0d, convergence checks %0d, upsets %0d",
              images_applied, valid_rises, convergence_checks, upsets_injected);
+    $display("FINE_TIME checks with the bit clear %0d, set %0d", fine_time_checks[0],
+             fine_time_checks[1]);
     u_bx_upsets.report(0);
     u_per_upsets.report(0);
     if (images_applied < EPISODES / 4 || valid_rises < EPISODES / 10 || upsets_injected == 0) begin
       fail("too few images delivered");
+    end
+    if (fine_time_checks[0] == 0 || fine_time_checks[1] == 0) begin
+      fail("FINE_TIME not checked both ways");
     end
     errors += u_bx_upsets.errors + u_per_upsets.errors;
     if (errors == 0) begin

@@ -14,8 +14,8 @@ module tb_slowctrl;
   localparam real CLK_PERIOD = 25.0;
   localparam logic [3:0] CHIP_ID = 4'hA;
   localparam int WATCHDOG = 8000000;
-  localparam int N_RW = 14;
-  localparam int N_GLOBAL = 8;
+  localparam int N_RW = 15;
+  localparam int N_GLOBAL = 9;
   localparam int CNT_WORDS = 1 << CNT_ADDR_W;
   localparam int CNT_LATENCY_MAX = 8;
   localparam real SDA_DELAY_MAX = 250.0;
@@ -586,6 +586,7 @@ module tb_slowctrl;
       REG_UNLOCK_COUNT,
       REG_TRIGGER_LATENCY,
       REG_TRIGGER_WINDOW,
+      REG_FORMAT,
       16'h0200,
       16'h0201,
       16'h0202,
@@ -602,6 +603,7 @@ module tb_slowctrl;
       16'h00FF,
       16'h01FF,
       16'h000F,
+      16'h0001,
       16'hFFFF,
       16'hFFFF,
       16'h00FF,
@@ -619,6 +621,7 @@ module tb_slowctrl;
       16'd400,
       16'd3,
       16'd0,
+      16'd0,
       16'd1,
       16'd4,
       16'd128,
@@ -626,12 +629,13 @@ module tb_slowctrl;
       16'd0
   };
 
-  localparam int RW_DELAY = 8;
-  localparam int RW_COUNT = 9;
-  localparam int RW_WIDTH = 10;
-  localparam int RW_PERIOD = 11;
-  localparam int RW_COLUMN = 12;
-  localparam int RW_STATION = 13;
+  localparam int RW_FORMAT = 8;
+  localparam int RW_DELAY = 9;
+  localparam int RW_COUNT = 10;
+  localparam int RW_WIDTH = 11;
+  localparam int RW_PERIOD = 12;
+  localparam int RW_COLUMN = 13;
+  localparam int RW_STATION = 14;
 
 
   oq_reg_data_t model_rw[N_RW];
@@ -733,7 +737,8 @@ module tb_slowctrl;
         bcr_value !== model_rw[2][13:0] || per_cfg.trigger_mode !== model_rw[0][0] ||
         per_cfg.lanes !== model_rw[1][2:0] || per_cfg.age_limit !== model_rw[3][9:0] ||
         per_cfg.trigger_latency !== model_rw[6][8:0] ||
-        per_cfg.trigger_window !== model_rw[7][3:0]) begin
+        per_cfg.trigger_window !== model_rw[7][3:0] ||
+        per_cfg.fine_time !== model_rw[RW_FORMAT][FORMAT_FINE_TIME_BIT]) begin
       fail($sformatf("%s: register outputs differ from the model", where));
     end
   endtask
@@ -1117,6 +1122,56 @@ module tb_slowctrl;
     check_matrix("after window accesses");
   endtask
 
+  // FORMAT keeps FINE_TIME alone, the image output follows every write, and a
+  // bx reset clears it
+  int format_set_writes;
+  int format_clear_writes;
+
+  task automatic format_access(int khz);
+    oq_reg_data_t data   [$];
+    oq_reg_data_t values [$];
+
+    set_rate(khz);
+    values = '{16'h0001, 16'hFFFE, 16'h8001, 16'h0000, 16'hFFFF};
+    foreach (values[i]) begin
+      reg_write({I2C_ADDR_HIGH, CHIP_ID}, REG_FORMAT, '{values[i]});
+      if (per_cfg.fine_time !== values[i][FORMAT_FINE_TIME_BIT]) begin
+        fail($sformatf("FORMAT 0x%04h written, image FINE_TIME %b", values[i], per_cfg.fine_time));
+      end
+      check_outputs("FORMAT write");
+      reg_read(REG_FORMAT, 1, data);
+      if (data[0] !== {15'b0, values[i][FORMAT_FINE_TIME_BIT]}) begin
+        fail($sformatf("FORMAT 0x%04h written, read 0x%04h", values[i], data[0]));
+      end
+      check_read(REG_FORMAT, data, "FORMAT read back");
+      if (values[i][FORMAT_FINE_TIME_BIT]) begin
+        format_set_writes++;
+      end else begin
+        format_clear_writes++;
+      end
+    end
+
+    // Read across its neighbours
+    reg_read(REG_TRIGGER_WINDOW, 3, data);
+    check_read(REG_TRIGGER_WINDOW, data, "FORMAT and its neighbours");
+
+    // Set when the bx reset comes
+    @(negedge clk);
+    rst_n = 1'b0;
+    repeat (3) @(negedge clk);
+    model_reset();
+    rst_n = 1'b1;
+    repeat (2) @(negedge clk);
+    if (per_cfg.fine_time !== 1'b0) begin
+      fail("FINE_TIME still set in the image after a bx reset");
+    end
+    check_outputs("FORMAT after a bx reset");
+    reg_read(REG_FORMAT, 1, data);
+    if (data[0] !== 16'h0000) begin
+      fail($sformatf("FORMAT reads 0x%04h after a bx reset", data[0]));
+    end
+  endtask
+
   // Reads and writes of the counter range through the counter bank, bursts
   // across both ends of the range included
   task automatic counter_access(int khz);
@@ -1459,6 +1514,7 @@ module tb_slowctrl;
     end
     window_access(1000, 40);
     window_access(100, 4);
+    format_access(400);
     counter_access(1000);
     counter_access(400);
     pulse_sequences(1000);
@@ -1503,13 +1559,16 @@ module tb_slowctrl;
              window_writes_timed, cnt_requests, cnt_slowest);
     $display("sequences %0d, starts ignored %0d, stops %0d, pulse crossings %0d",
              sequences_started, starts_ignored, stops_applied, pulse_crossings);
+    $display("FORMAT writes with FINE_TIME set %0d, cleared %0d", format_set_writes,
+             format_clear_writes);
     $display("latest SDA change after an SCL fall %0.1f ns", sda_delay_max);
     $display("writes taken at edge %0d to %0d at or after the SCL fall", write_edge_least,
              write_edge_most);
     if (spikes_injected == 0 || alias_reads == 0 || upsets_injected == 0 ||
         window_writes_timed == 0 || cnt_slowest != CNT_LATENCY_MAX || sequences_started == 0 ||
         starts_ignored == 0 || stops_applied == 0 || pulse_crossings == 0 ||
-        flight_upsets[FLIGHT_STAGES-1] == 0) begin
+        flight_upsets[FLIGHT_STAGES-1] == 0 || format_set_writes == 0 ||
+        format_clear_writes == 0) begin
       fail("a scenario was not reached");
     end
     if (errors == 0) begin
