@@ -187,8 +187,8 @@ endmodule
 bind oq_fastcmd oq_cover_fastcmd u_cover (
   .i_clk    (i_clk),
   .i_rst_n  (i_rst_n),
-  .i_locked (align_q.locked),
-  .i_offset (align_q.candidate),
+  .i_locked (align_r.locked),
+  .i_offset (align_r.candidate),
   .i_trigger(act_trigger),
   .i_bcr    (act_bcr),
   .i_ecr    (act_ecr),
@@ -207,7 +207,7 @@ bind oq_cfg_master oq_cover_cfg u_cover (
   .i_rst_n    (i_rst_n),
   .i_write    (i_wr_en),
   .i_read_back(o_rd_valid),
-  .i_tp_word  (o_rd_valid ? cfg_q.tp_word : i_tp_word)
+  .i_tp_word  (o_rd_valid ? cfg_r.tp_word : i_tp_word)
 );
 
 bind oq_pulse_seq oq_cover_pulse u_cover (

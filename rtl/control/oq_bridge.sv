@@ -105,7 +105,7 @@ module oq_bridge
   logic        bx_per_rst_req_s;
   logic        bx_per_peer_ack_s;
   logic        bx_per_valid_s;
-  bx_state_t   bx_q;
+  bx_state_t   bx_r;
   bx_state_t   bx_nxt;
   logic        bx_load;
   logic        bx_state_mismatch;
@@ -131,7 +131,7 @@ module oq_bridge
       .i_rst_n   (i_bx_rst_n),
       .i_load    (1'b1),
       .i_d       (bx_nxt),
-      .o_q       (bx_q),
+      .o_q       (bx_r),
       .o_mismatch(bx_state_mismatch)
   );
 
@@ -148,34 +148,34 @@ module oq_bridge
       .o_mismatch(bx_snapshot_mismatch)
   );
 
-  assign bx_open = (bx_q.link == LINK_OPEN) && !bx_q.peer_ack && !bx_per_rst_req_s;
-  assign bx_load = (bx_q.xfer == XFER_IDLE) && bx_nxt.xfer == XFER_LOAD;
+  assign bx_open = (bx_r.link == LINK_OPEN) && !bx_r.peer_ack && !bx_per_rst_req_s;
+  assign bx_load = (bx_r.xfer == XFER_IDLE) && bx_nxt.xfer == XFER_LOAD;
 
   always_comb begin
-    bx_nxt = bx_q;
+    bx_nxt = bx_r;
 
     // Own reset request
-    case (bx_q.link)
+    case (bx_r.link)
       LINK_REQUEST: if (bx_per_peer_ack_s) bx_nxt.link = LINK_RELEASE;
       LINK_RELEASE: if (!bx_per_peer_ack_s) bx_nxt.link = LINK_OPEN;
       default:      bx_nxt.link = LINK_OPEN;
     endcase
 
     // A periphery reset aborts the transfer and asks for a new image
-    if (bx_per_rst_req_s && !bx_q.peer_ack) begin
+    if (bx_per_rst_req_s && !bx_r.peer_ack) begin
       bx_nxt.peer_ack  = 1'b1;
       bx_nxt.pending   = 1'b1;
       bx_nxt.delivered = 1'b0;
-    end else if (!bx_per_rst_req_s && bx_q.peer_ack) begin
+    end else if (!bx_per_rst_req_s && bx_r.peer_ack) begin
       bx_nxt.peer_ack = 1'b0;
     end
 
     if (!bx_open) begin
       bx_nxt.xfer = XFER_IDLE;
     end else begin
-      case (bx_q.xfer)
+      case (bx_r.xfer)
         XFER_IDLE: begin
-          if (!bx_ack_s && (bx_q.pending || i_cfg != bx_snapshot)) begin
+          if (!bx_ack_s && (bx_r.pending || i_cfg != bx_snapshot)) begin
             bx_nxt.xfer    = XFER_LOAD;
             bx_nxt.pending = 1'b0;
           end
@@ -197,12 +197,12 @@ module oq_bridge
 
   // The kind flag turns to end of image while the request is low, one bx cycle
   // before the request that carries it, like the snapshot in XFER_LOAD
-  assign bx_req = (bx_q.xfer == XFER_DATA_REQ) || (bx_q.xfer == XFER_EOI_REQ);
-  assign bx_eoi         = (bx_q.xfer == XFER_DATA_END) || (bx_q.xfer == XFER_EOI_REQ)
-                        || (bx_q.xfer == XFER_EOI_END);
-  assign bx_rst_req = (bx_q.link == LINK_REQUEST);
-  assign bx_peer_ack = bx_q.peer_ack;
-  assign o_bx_per_ready = bx_q.delivered && bx_per_valid_s;
+  assign bx_req = (bx_r.xfer == XFER_DATA_REQ) || (bx_r.xfer == XFER_EOI_REQ);
+  assign bx_eoi         = (bx_r.xfer == XFER_DATA_END) || (bx_r.xfer == XFER_EOI_REQ)
+                        || (bx_r.xfer == XFER_EOI_END);
+  assign bx_rst_req = (bx_r.link == LINK_REQUEST);
+  assign bx_peer_ack = bx_r.peer_ack;
+  assign o_bx_per_ready = bx_r.delivered && bx_per_valid_s;
 
   // ---------------------------------------------------------------------------
   // Periphery side
@@ -211,7 +211,7 @@ module oq_bridge
   logic        per_req_s;
   logic        per_bx_rst_req_s;
   logic        per_bx_peer_ack_s;
-  per_state_t  per_q;
+  per_state_t  per_r;
   per_state_t  per_nxt;
   logic        per_open;
   logic        per_capture;
@@ -240,7 +240,7 @@ module oq_bridge
       .i_rst_n   (i_per_rst_n),
       .i_load    (1'b1),
       .i_d       (per_nxt),
-      .o_q       (per_q),
+      .o_q       (per_r),
       .o_mismatch(per_state_mismatch)
   );
 
@@ -272,27 +272,27 @@ module oq_bridge
       .o_mismatch(per_cfg_mismatch)
   );
 
-  assign per_open    = (per_q.link == LINK_OPEN) && !per_q.peer_ack && !per_bx_rst_req_s;
-  assign per_capture = per_open && per_req_s && !per_q.ack;
-  assign per_apply   = per_capture && bx_eoi && per_q.shadow_full;
+  assign per_open    = (per_r.link == LINK_OPEN) && !per_r.peer_ack && !per_bx_rst_req_s;
+  assign per_capture = per_open && per_req_s && !per_r.ack;
+  assign per_apply   = per_capture && bx_eoi && per_r.shadow_full;
 
   always_comb begin
-    per_nxt = per_q;
+    per_nxt = per_r;
 
     // Own reset request
-    case (per_q.link)
+    case (per_r.link)
       LINK_REQUEST: if (per_bx_peer_ack_s) per_nxt.link = LINK_RELEASE;
       LINK_RELEASE: if (!per_bx_peer_ack_s) per_nxt.link = LINK_OPEN;
       default:      per_nxt.link = LINK_OPEN;
     endcase
 
     // A bx reset discards a partial image and the validity of the last one
-    if (per_bx_rst_req_s && !per_q.peer_ack) begin
+    if (per_bx_rst_req_s && !per_r.peer_ack) begin
       per_nxt.peer_ack    = 1'b1;
       per_nxt.ack         = 1'b0;
       per_nxt.shadow_full = 1'b0;
       per_nxt.valid       = 1'b0;
-    end else if (!per_bx_rst_req_s && per_q.peer_ack) begin
+    end else if (!per_bx_rst_req_s && per_r.peer_ack) begin
       per_nxt.peer_ack = 1'b0;
     end
 
@@ -302,16 +302,16 @@ module oq_bridge
       if (per_apply) begin
         per_nxt.valid = 1'b1;
       end
-    end else if (per_q.ack && !per_req_s) begin
+    end else if (per_r.ack && !per_req_s) begin
       per_nxt.ack = 1'b0;
     end
   end
 
-  assign per_ack         = per_q.ack;
-  assign per_rst_req     = (per_q.link == LINK_REQUEST);
-  assign per_peer_ack    = per_q.peer_ack;
-  assign per_valid       = per_q.valid;
-  assign o_per_cfg_valid = per_q.valid;
+  assign per_ack         = per_r.ack;
+  assign per_rst_req     = (per_r.link == LINK_REQUEST);
+  assign per_peer_ack    = per_r.peer_ack;
+  assign per_valid       = per_r.valid;
+  assign o_per_cfg_valid = per_r.valid;
 
   // ---------------------------------------------------------------------------
   // Upsets, one flag per domain
@@ -363,7 +363,7 @@ module oq_bridge
 
   property p_bx_snapshot_stable;
     @(posedge i_bx_clk) disable iff (!$sampled(i_bx_rst_n) || !i_bx_rst_n)
-      bx_past_valid && (bx_q.xfer != XFER_IDLE) && (bx_q.xfer != XFER_LOAD) |-> $stable(
+      bx_past_valid && (bx_r.xfer != XFER_IDLE) && (bx_r.xfer != XFER_LOAD) |-> $stable(
         bx_snapshot
     );
   endproperty
@@ -384,7 +384,7 @@ module oq_bridge
 
   property p_per_ack_needs_request;
     @(posedge i_per_clk) disable iff (!$sampled(i_per_rst_n) || !i_per_rst_n) per_past_valid && $rose(
-        per_q.ack
+        per_r.ack
     ) |-> $past(
         per_req_s
     );
@@ -408,7 +408,7 @@ module oq_bridge
 
   property p_per_closed_in_handshake;
     @(posedge i_per_clk) disable iff (!$sampled(i_per_rst_n) || !i_per_rst_n)
-      (per_q.link != LINK_OPEN) |-> !per_q.ack && !per_q.valid;
+      (per_r.link != LINK_OPEN) |-> !per_r.ack && !per_r.valid;
   endproperty
   a_per_closed_in_handshake :
   assert property (p_per_closed_in_handshake)

@@ -76,9 +76,9 @@ module oq_cfg_master
   // one register stage each, because the bus spans the whole matrix width.
   // Both stages feed the merge of a write, so they are voted.
   logic [      N_BANKS-1:0][STATION_CFG_W-1:0] bank_nxt;
-  logic [      N_BANKS-1:0][STATION_CFG_W-1:0] bank_q;
+  logic [      N_BANKS-1:0][STATION_CFG_W-1:0] bank_r;
   logic [STATION_CFG_W-1:0]                    readback_nxt;
-  logic [STATION_CFG_W-1:0]                    readback_q;
+  logic [STATION_CFG_W-1:0]                    readback_r;
   logic                                        bank_mismatch;
   logic                                        readback_mismatch;
 
@@ -93,7 +93,7 @@ module oq_cfg_master
 
     readback_nxt = '0;
     for (int b = 0; b < N_BANKS; b++) begin
-      readback_nxt = readback_nxt | bank_q[b];
+      readback_nxt = readback_nxt | bank_r[b];
     end
   end
 
@@ -106,7 +106,7 @@ module oq_cfg_master
       .i_rst_n   (i_rst_n),
       .i_load    (1'b1),
       .i_d       (bank_nxt),
-      .o_q       (bank_q),
+      .o_q       (bank_r),
       .o_mismatch(bank_mismatch)
   );
 
@@ -119,7 +119,7 @@ module oq_cfg_master
       .i_rst_n   (i_rst_n),
       .i_load    (1'b1),
       .i_d       (readback_nxt),
-      .o_q       (readback_q),
+      .o_q       (readback_r),
       .o_mismatch(readback_mismatch)
   );
 
@@ -127,7 +127,7 @@ module oq_cfg_master
   // Triplicated state
   // ---------------------------------------------------------------------------
 
-  cfg_t cfg_q;
+  cfg_t cfg_r;
   cfg_t cfg_nxt;
   logic state_mismatch;
 
@@ -140,7 +140,7 @@ module oq_cfg_master
       .i_rst_n   (i_rst_n),
       .i_load    (1'b1),
       .i_d       (cfg_nxt),
-      .o_q       (cfg_q),
+      .o_q       (cfg_r),
       .o_mismatch(state_mismatch)
   );
 
@@ -148,7 +148,7 @@ module oq_cfg_master
   // Window access
   // ---------------------------------------------------------------------------
 
-  logic [    SP_PIXELS-1:0] wdata_q;
+  logic [    SP_PIXELS-1:0] wdata_r;
   logic [    SP_PIXELS-1:0] mask_now;
   logic [    SP_PIXELS-1:0] tp_now;
   logic [STATION_CFG_W-1:0] merged;
@@ -156,19 +156,19 @@ module oq_cfg_master
 
   always_comb begin
     for (int p = 0; p < SP_PIXELS; p++) begin
-      mask_now[p] = readback_q[2*p];
-      tp_now[p] = readback_q[2*p+1];
-      merged[2*p] = cfg_q.tp_word ? mask_now[p] : wdata_q[p];
-      merged[2*p+1] = cfg_q.tp_word ? wdata_q[p] : tp_now[p];
+      mask_now[p] = readback_r[2*p];
+      tp_now[p] = readback_r[2*p+1];
+      merged[2*p] = cfg_r.tp_word ? mask_now[p] : wdata_r[p];
+      merged[2*p+1] = cfg_r.tp_word ? wdata_r[p] : tp_now[p];
     end
   end
 
-  assign fetched = (cfg_q.state == CFG_FETCH) && (cfg_q.wait_count == READBACK_DONE);
+  assign fetched = (cfg_r.state == CFG_FETCH) && (cfg_r.wait_count == READBACK_DONE);
 
   always_comb begin
-    cfg_nxt = cfg_q;
+    cfg_nxt = cfg_r;
 
-    case (cfg_q.state)
+    case (cfg_r.state)
       CFG_IDLE: begin
         if (i_wr_en || i_rd_en) begin
           cfg_nxt.state      = CFG_FETCH;
@@ -180,8 +180,8 @@ module oq_cfg_master
 
       CFG_FETCH: begin
         if (!fetched) begin
-          cfg_nxt.wait_count = cfg_q.wait_count + WAIT_W'(1);
-        end else if (cfg_q.write) begin
+          cfg_nxt.wait_count = cfg_r.wait_count + WAIT_W'(1);
+        end else if (cfg_r.write) begin
           cfg_nxt.state = CFG_WRITE;
         end else begin
           cfg_nxt.state = CFG_IDLE;
@@ -211,9 +211,9 @@ module oq_cfg_master
   ) u_write_data (
       .i_clk     (i_clk),
       .i_rst_n   (i_rst_n),
-      .i_load    ((cfg_q.state == CFG_IDLE) && i_wr_en),
+      .i_load    ((cfg_r.state == CFG_IDLE) && i_wr_en),
       .i_d       (i_wdata[SP_PIXELS-1:0]),
-      .o_q       (wdata_q),
+      .o_q       (wdata_r),
       .o_mismatch(write_data_mismatch)
   );
 
@@ -224,7 +224,7 @@ module oq_cfg_master
   ) u_station_data (
       .i_clk     (i_clk),
       .i_rst_n   (i_rst_n),
-      .i_load    (fetched && cfg_q.write),
+      .i_load    (fetched && cfg_r.write),
       .i_d       (merged),
       .o_q       (o_cfg_data),
       .o_mismatch(station_data_mismatch)
@@ -242,13 +242,13 @@ module oq_cfg_master
       o_rd_valid <= 1'b0;
       o_rdata    <= '0;
     end else begin
-      o_rd_valid <= fetched && !cfg_q.write;
-      o_rdata    <= REG_DATA_W'(cfg_q.tp_word ? tp_now : mask_now);
+      o_rd_valid <= fetched && !cfg_r.write;
+      o_rdata    <= REG_DATA_W'(cfg_r.tp_word ? tp_now : mask_now);
     end
   end
 
   // A write enable comes only from the voted state, so an upset cannot write
-  assign o_cfg_we = (cfg_q.state == CFG_WRITE) ? column_select : '0;
+  assign o_cfg_we = (cfg_r.state == CFG_WRITE) ? column_select : '0;
 
   // ---------------------------------------------------------------------------
   // Assertions
@@ -270,7 +270,7 @@ module oq_cfg_master
 
   a_request_when_idle :
   assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n) || !i_rst_n || !$sampled(past_valid))
-    (i_wr_en || i_rd_en) |-> (cfg_q.state == CFG_IDLE))
+    (i_wr_en || i_rd_en) |-> (cfg_r.state == CFG_IDLE))
   else $error("oq_cfg_master: window access while one is in progress");
 
   a_one_request :
@@ -283,12 +283,12 @@ module oq_cfg_master
 
   a_state_legal :
   assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n) || !i_rst_n || !$sampled(past_valid))
-    cfg_q.state inside {CFG_IDLE, CFG_FETCH, CFG_WRITE})
+    cfg_r.state inside {CFG_IDLE, CFG_FETCH, CFG_WRITE})
   else $error("oq_cfg_master: illegal state");
 
   a_write_lands :
   assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n) || !i_rst_n || !$sampled(past_valid))
-    i_wr_en |-> ##4 (cfg_q.state == CFG_WRITE))
+    i_wr_en |-> ##4 (cfg_r.state == CFG_WRITE))
   else $error("oq_cfg_master: write not on the bus four cycles after its request");
 `endif
 

@@ -92,11 +92,11 @@ module oq_fastcmd
   // Triplicated state
   // ---------------------------------------------------------------------------
 
-  oq_time_t  crossing_q;
+  oq_time_t  crossing_r;
   oq_time_t  crossing_nxt;
-  align_t    align_q;
+  align_t    align_r;
   align_t    align_nxt;
-  sequence_t sequence_q;
+  sequence_t sequence_r;
   sequence_t sequence_nxt;
   logic      crossing_mismatch;
   logic      align_mismatch;
@@ -111,7 +111,7 @@ module oq_fastcmd
       .i_rst_n   (i_rst_n),
       .i_load    (1'b1),
       .i_d       (crossing_nxt),
-      .o_q       (crossing_q),
+      .o_q       (crossing_r),
       .o_mismatch(crossing_mismatch)
   );
 
@@ -124,7 +124,7 @@ module oq_fastcmd
       .i_rst_n   (i_rst_n),
       .i_load    (1'b1),
       .i_d       (align_nxt),
-      .o_q       (align_q),
+      .o_q       (align_r),
       .o_mismatch(align_mismatch)
   );
 
@@ -137,11 +137,11 @@ module oq_fastcmd
       .i_rst_n   (i_rst_n),
       .i_load    (1'b1),
       .i_d       (sequence_nxt),
-      .o_q       (sequence_q),
+      .o_q       (sequence_r),
       .o_mismatch(sequence_mismatch)
   );
 
-  assign crossing_nxt = crossing_q + oq_time_t'(1);
+  assign crossing_nxt = crossing_r + oq_time_t'(1);
 
   // ---------------------------------------------------------------------------
   // Input words
@@ -194,7 +194,7 @@ module oq_fastcmd
   decoded_t                decoded;
   logic                    is_command;
 
-  assign symbol  = window[{1'b0, align_q.candidate}+:SYMBOL_W];
+  assign symbol  = window[{1'b0, align_r.candidate}+:SYMBOL_W];
   assign decoded = secded_decode(symbol);
 
   always_comb begin
@@ -215,14 +215,14 @@ module oq_fastcmd
 
   assign lock_target    = (i_lock_count == '0) ? (RUN_W + 1)'(1) : {1'b0, i_lock_count};
   assign unlock_target  = (i_unlock_count == '0) ? (RUN_W + 1)'(1) : {1'b0, i_unlock_count};
-  assign lock_run_inc   = {1'b0, align_q.lock_run} + (RUN_W + 1)'(1);
-  assign unlock_run_inc = {1'b0, align_q.unlock_run} + (RUN_W + 1)'(1);
+  assign lock_run_inc   = {1'b0, align_r.lock_run} + (RUN_W + 1)'(1);
+  assign unlock_run_inc = {1'b0, align_r.unlock_run} + (RUN_W + 1)'(1);
 
   always_comb begin
-    align_nxt = align_q;
+    align_nxt = align_r;
 
-    if (!align_q.locked) begin
-      if (sync_hit[align_q.candidate]) begin
+    if (!align_r.locked) begin
+      if (sync_hit[align_r.candidate]) begin
         if (lock_run_inc >= lock_target) begin
           align_nxt.locked     = 1'b1;
           align_nxt.lock_run   = '0;
@@ -263,12 +263,12 @@ module oq_fastcmd
   // The FIFO drops the records offered before its reset handshake ends, some
   // bx cycles after a bx reset. The decoder counts itself locked only once the
   // FIFO has been ready, so that a command before then is counted as dropped.
-  logic path_open_q;
+  logic path_open_r;
   logic path_open_nxt;
   logic path_mismatch;
   logic locked;
 
-  assign path_open_nxt = path_open_q || i_xing_ready;
+  assign path_open_nxt = path_open_r || i_xing_ready;
 
   oq_tmr_reg #(
       .WIDTH       (1),
@@ -279,11 +279,11 @@ module oq_fastcmd
       .i_rst_n   (i_rst_n),
       .i_load    (1'b1),
       .i_d       (path_open_nxt),
-      .o_q       (path_open_q),
+      .o_q       (path_open_r),
       .o_mismatch(path_mismatch)
   );
 
-  assign locked = align_q.locked && path_open_q;
+  assign locked = align_r.locked && path_open_r;
 
   // ---------------------------------------------------------------------------
   // Command of this crossing
@@ -302,11 +302,11 @@ module oq_fastcmd
   assign act_ecr = locked && is_command && (decoded.data == CMD_ECR);
   assign act_cal = locked && is_command && (decoded.data == CMD_CAL);
 
-  assign count_corrected = sequence_q.started && locked && decoded.corrected;
-  assign count_dropped = sequence_q.started && (locked ? decoded.uncorrectable : is_command);
+  assign count_corrected = sequence_r.started && locked && decoded.corrected;
+  assign count_dropped = sequence_r.started && (locked ? decoded.uncorrectable : is_command);
 
   // The window was sampled one edge ago, so its crossing is one behind the counter
-  assign window_crossing = crossing_q - oq_time_t'(1);
+  assign window_crossing = crossing_r - oq_time_t'(1);
 
   // ---------------------------------------------------------------------------
   // Label and event number
@@ -316,13 +316,13 @@ module oq_fastcmd
   logic      [EVENT_W-1:0] event_number;
 
   always_comb begin
-    sequence_nxt         = sequence_q;
+    sequence_nxt         = sequence_r;
     sequence_nxt.started = 1'b1;
 
-    label                = act_bcr ? i_bcr_value : sequence_q.label;
-    event_number         = act_ecr ? '0 : sequence_q.event_number;
+    label                = act_bcr ? i_bcr_value : sequence_r.label;
+    event_number         = act_ecr ? '0 : sequence_r.event_number;
 
-    if (sequence_q.started) begin
+    if (sequence_r.started) begin
       sequence_nxt.restart      = 1'b0;
       sequence_nxt.label        = label + oq_label_t'(1);
       sequence_nxt.event_number = act_trigger ? event_number + EVENT_W'(1) : event_number;
@@ -347,7 +347,7 @@ module oq_fastcmd
   logic                     both_reset;
   logic [CLEAR_OVERLAP-2:0] overlap_r;
   logic                     base_rst_n;
-  base_state_t              base_q;
+  base_state_t              base_r;
   base_state_t              base_nxt;
   logic                     base_mismatch;
 
@@ -371,10 +371,10 @@ module oq_fastcmd
 
   // Steps in the first cycle of every bx reset
   always_comb begin
-    base_nxt         = base_q;
+    base_nxt         = base_r;
     base_nxt.running = i_rst_n;
-    if (!i_rst_n && base_q.running) begin
-      base_nxt.base = base_q.base + 1'b1;
+    if (!i_rst_n && base_r.running) begin
+      base_nxt.base = base_r.base + 1'b1;
     end
   end
 
@@ -387,11 +387,11 @@ module oq_fastcmd
       .i_rst_n   (base_rst_n),
       .i_load    (1'b1),
       .i_d       (base_nxt),
-      .o_q       (base_q),
+      .o_q       (base_r),
       .o_mismatch(base_mismatch)
   );
 
-  assign o_base = base_q.base;
+  assign o_base = base_r.base;
 
   // ---------------------------------------------------------------------------
   // Record and count increments
@@ -411,16 +411,16 @@ module oq_fastcmd
   } record_t;
 
   record_t record_nxt;
-  record_t record_q;
+  record_t record_r;
   logic    record_mismatch;
   logic    cal_mismatch;
 
   always_comb begin
-    record_nxt.valid        = sequence_q.started;
+    record_nxt.valid        = sequence_r.started;
     record_nxt.crossing     = window_crossing;
     record_nxt.label        = label;
     record_nxt.event_number = event_number;
-    record_nxt.restart      = sequence_q.restart;
+    record_nxt.restart      = sequence_r.restart;
     record_nxt.trigger      = act_trigger;
     record_nxt.bcr          = act_bcr;
     record_nxt.ecr          = act_ecr;
@@ -435,11 +435,11 @@ module oq_fastcmd
       .i_rst_n   (i_rst_n),
       .i_load    (1'b1),
       .i_d       (record_nxt),
-      .o_q       (record_q),
+      .o_q       (record_r),
       .o_mismatch(record_mismatch)
   );
 
-  assign o_xing_valid = record_q.valid;
+  assign o_xing_valid = record_r.valid;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -465,10 +465,10 @@ module oq_fastcmd
       .o_mismatch(cal_mismatch)
   );
 
-  assign o_trigger_inc = record_q.valid && record_q.trigger;
-  assign o_bcr_inc     = record_q.valid && record_q.bcr;
-  assign o_ecr_inc     = record_q.valid && record_q.ecr;
-  assign o_crossing    = crossing_q;
+  assign o_trigger_inc = record_r.valid && record_r.trigger;
+  assign o_bcr_inc     = record_r.valid && record_r.bcr;
+  assign o_ecr_inc     = record_r.valid && record_r.ecr;
+  assign o_crossing    = crossing_r;
   assign o_locked      = locked;
 
   // ---------------------------------------------------------------------------
@@ -478,11 +478,11 @@ module oq_fastcmd
   // The flag is held until a record is actually written, because the FIFO can
   // still be closed by its reset handshake when the first record after a bx
   // reset is offered
-  logic restart_pending_q;
+  logic restart_pending_r;
   logic restart_pending_nxt;
   logic restart_mismatch;
 
-  assign restart_pending_nxt = restart_pending_q && !(o_xing_valid && i_xing_ready);
+  assign restart_pending_nxt = restart_pending_r && !(o_xing_valid && i_xing_ready);
 
   oq_tmr_reg #(
       .WIDTH       (1),
@@ -493,19 +493,19 @@ module oq_fastcmd
       .i_rst_n   (i_rst_n),
       .i_load    (1'b1),
       .i_d       (restart_pending_nxt),
-      .o_q       (restart_pending_q),
+      .o_q       (restart_pending_r),
       .o_mismatch(restart_mismatch)
   );
 
   always_comb begin
-    o_xing.crossing     = record_q.crossing;
-    o_xing.label        = record_q.label;
-    o_xing.base         = base_q.base;
-    o_xing.event_number = record_q.event_number;
-    o_xing.restart      = record_q.restart || restart_pending_q;
-    o_xing.trigger      = record_q.trigger;
-    o_xing.bcr          = record_q.bcr;
-    o_xing.ecr          = record_q.ecr;
+    o_xing.crossing     = record_r.crossing;
+    o_xing.label        = record_r.label;
+    o_xing.base         = base_r.base;
+    o_xing.event_number = record_r.event_number;
+    o_xing.restart      = record_r.restart || restart_pending_r;
+    o_xing.trigger      = record_r.trigger;
+    o_xing.bcr          = record_r.bcr;
+    o_xing.ecr          = record_r.ecr;
   end
 
   // ---------------------------------------------------------------------------
@@ -556,7 +556,7 @@ module oq_fastcmd
 
   property p_fixed_latency;
     @(posedge i_clk) disable iff (!$sampled(i_rst_n) || !i_rst_n || !$sampled(past_valid))
-      o_xing_valid |-> (o_xing.crossing == crossing_q - oq_time_t'(2));
+      o_xing_valid |-> (o_xing.crossing == crossing_r - oq_time_t'(2));
   endproperty
   a_fixed_latency :
   assert property (p_fixed_latency)
@@ -582,7 +582,7 @@ module oq_fastcmd
 
   property p_commands_only_locked;
     @(posedge i_clk) disable iff (!$sampled(i_rst_n) || !i_rst_n || !$sampled(past_valid))
-      (act_trigger || act_bcr || act_ecr || act_cal) |-> align_q.locked && path_open_q;
+      (act_trigger || act_bcr || act_ecr || act_cal) |-> align_r.locked && path_open_r;
   endproperty
   a_commands_only_locked :
   assert property (p_commands_only_locked)

@@ -77,12 +77,12 @@ module oq_pulse_seq
   // ---------------------------------------------------------------------------
 
   logic             start;
-  logic [TIMER_W:0] phase_next;
+  logic [TIMER_W:0] phase_nxt;
   logic             period_done;
 
   assign start       = (i_cal || i_start) && !i_stop && (i_count != '0);
-  assign phase_next  = {1'b0, seq_r.timer} + (TIMER_W + 1)'(1);
-  assign period_done = (phase_next == {1'b0, seq_r.period});
+  assign phase_nxt   = {1'b0, seq_r.timer} + (TIMER_W + 1)'(1);
+  assign period_done = (phase_nxt == {1'b0, seq_r.period});
 
   always_comb begin
     seq_nxt = seq_r;
@@ -130,8 +130,8 @@ module oq_pulse_seq
             seq_nxt.pulse = 1'b1;
           end
         end else begin
-          seq_nxt.timer = phase_next[TIMER_W-1:0];
-          seq_nxt.pulse = (phase_next < (TIMER_W + 1)'(seq_r.width));
+          seq_nxt.timer = phase_nxt[TIMER_W-1:0];
+          seq_nxt.pulse = (phase_nxt < (TIMER_W + 1)'(seq_r.width));
         end
       end
 

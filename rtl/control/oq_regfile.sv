@@ -120,7 +120,7 @@ module oq_regfile
   for (genvar r = 0; r < N_REGS; r++) begin : g_reg
     localparam int WIDTH = REG_WIDTH[r];
 
-    logic [WIDTH-1:0] q;
+    logic [WIDTH-1:0] field_r;
 
     oq_tmr_reg #(
         .WIDTH       (WIDTH),
@@ -131,11 +131,11 @@ module oq_regfile
         .i_rst_n   (i_rst_n),
         .i_load    (i_wr_en && (i_addr == REG_ADDRESS[r])),
         .i_d       (i_wdata[WIDTH-1:0]),
-        .o_q       (q),
+        .o_q       (field_r),
         .o_mismatch(mismatch[r])
     );
 
-    assign value[r] = REG_DATA_W'(q);
+    assign value[r] = REG_DATA_W'(field_r);
   end
 
   assign o_mismatch = |mismatch;

@@ -103,9 +103,9 @@ module oq_periphery
 
   logic     xing_take;
   flags_t   flags_nxt;
-  flags_t   flags_q;
-  now_t     now_q;
-  oq_xing_t xing_q;
+  flags_t   flags_r;
+  now_t     now_r;
+  oq_xing_t xing_r;
   oq_time_t now;
   logic     now_valid;
   logic     restart;
@@ -133,7 +133,7 @@ module oq_periphery
     .i_rst_n   (run_rst_n),
     .i_load    (1'b1),
     .i_d       (flags_nxt),
-    .o_q       (flags_q),
+    .o_q       (flags_r),
     .o_mismatch(flags_mismatch)
   );
 
@@ -146,7 +146,7 @@ module oq_periphery
     .i_rst_n   (run_rst_n),
     .i_load    (xing_take),
     .i_d       (i_xing),
-    .o_q       (xing_q),
+    .o_q       (xing_r),
     .o_mismatch(xing_mismatch)
   );
 
@@ -158,15 +158,15 @@ module oq_periphery
     .i_clk     (i_clk),
     .i_rst_n   (run_rst_n),
     .i_load    (xing_valid),
-    .i_d       ({xing_q.crossing, 1'b1}),
-    .o_q       (now_q),
+    .i_d       ({xing_r.crossing, 1'b1}),
+    .o_q       (now_r),
     .o_mismatch(now_mismatch)
   );
 
-  assign xing_valid = flags_q.xing_valid;
-  assign restart    = flags_q.restart;
-  assign now        = now_q.now;
-  assign now_valid  = now_q.now_valid;
+  assign xing_valid = flags_r.xing_valid;
+  assign restart    = flags_r.restart;
+  assign now        = now_r.now;
+  assign now_valid  = now_r.now_valid;
 
   // ---------------------------------------------------------------------------
   // Upsets
@@ -234,7 +234,7 @@ module oq_periphery
     .i_now             (now),
     .i_now_valid       (now_valid),
     .i_restart         (restart),
-    .i_base            (xing_q.base),
+    .i_base            (xing_r.base),
     .i_trigger_mode    (i_cfg.trigger_mode),
     .i_valid           (merge_valid),
     .i_record          (merge_record),
@@ -274,7 +274,7 @@ module oq_periphery
     .i_latency         (i_cfg.trigger_latency),
     .i_window          (i_cfg.trigger_window),
     .i_xing_valid      (xing_valid),
-    .i_xing            (xing_q),
+    .i_xing            (xing_r),
     .i_valid           (sorted_valid),
     .i_data            (sorted_data),
     .o_ready           (sorted_ready),
@@ -314,7 +314,7 @@ module oq_periphery
     .i_released_valid  (out_released_valid),
     .i_released_restart(out_released_restart),
     .i_xing_valid      (xing_valid),
-    .i_xing            (xing_q),
+    .i_xing            (xing_r),
     .o_loss_inc        (o_frame_loss_inc),
     .o_loss_packets    (o_frame_loss_packets),
     .o_loss_hits       (o_frame_loss_hits),
@@ -347,12 +347,12 @@ module oq_periphery
 
   a_now_steps :
   assert property (@(posedge i_clk) disable iff (!run_rst_n || !$sampled(past_valid))
-    xing_valid && now_valid && !xing_q.restart |-> xing_q.crossing == oq_time_t'(now + 1'b1))
+    xing_valid && now_valid && !xing_r.restart |-> xing_r.crossing == oq_time_t'(now + 1'b1))
   else $error("oq_periphery: crossing records out of sequence");
 
   a_restart_old_now :
   assert property (@(posedge i_clk) disable iff (!run_rst_n || !$sampled(past_valid))
-    restart |-> xing_valid && now_valid && xing_q.restart)
+    restart |-> xing_valid && now_valid && xing_r.restart)
   else $error("oq_periphery: restart flag apart from its record");
 `endif
 

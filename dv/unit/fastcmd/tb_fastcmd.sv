@@ -846,8 +846,8 @@ module tb_fastcmd;
     expect_trigger(first_trigger, 1'b1, "locked trigger");
     expect_trigger(lost_trigger, 1'b0, "trigger while unlocked");
     expect_trigger(last_trigger, 1'b1, "trigger after relock");
-    if (u_dut.align_q.candidate !== 3'(3 + 5)) begin
-      fail($sformatf("relocked at offset %0d, expected %0d", u_dut.align_q.candidate, 3'(3 + 5)));
+    if (u_dut.align_r.candidate !== 3'(3 + 5)) begin
+      fail($sformatf("relocked at offset %0d, expected %0d", u_dut.align_r.candidate, 3'(3 + 5)));
     end
   endtask
 
@@ -938,7 +938,7 @@ module tb_fastcmd;
 
         // One copy of the open flag of the crossing path
         repeat (UPSET_WINDOW + 4) @(negedge clk);
-        if (u_dut.path_open_q !== 1'b1) begin
+        if (u_dut.path_open_r !== 1'b1) begin
           fail("record upsets: crossing path not open when its flag is flipped");
         end
         flip_path();
