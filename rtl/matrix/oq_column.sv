@@ -5,25 +5,27 @@
 module oq_column #(
     parameter  int N_STATIONS = oq_pkg::N_STATIONS,
     localparam int SP_PIXELS  = oq_pkg::SP_PIXELS,
+    localparam int FINE_BITS  = oq_pkg::FINE_BITS,
     localparam int STATION_W  = oq_pkg::STATION_W,
     localparam int POS_W      = $clog2(N_STATIONS),
     localparam int LOST_W     = $clog2(2 * N_STATIONS * SP_PIXELS + 1),
     localparam int UPSET_W    = $clog2(N_STATIONS + 2)
 ) (
-    input  logic                                              i_clk,
-    input  logic                                              i_rst_n,
-    input  oq_pkg::oq_time_t                                  i_crossing,
-    input  logic                   [N_STATIONS*SP_PIXELS-1:0] i_discriminator,
-    input  logic                                              i_test_pulse,
-    input  logic                                              i_cfg_we,
-    input  logic                   [           STATION_W-1:0] i_cfg_station,
-    input  logic                   [         2*SP_PIXELS-1:0] i_cfg_data,
-    output logic                   [         2*SP_PIXELS-1:0] o_cfg_rdata,
-    input  logic                   [           STATION_W-1:0] i_scrub_station,
-    output logic                                              o_bus_valid,
-    output oq_pkg::oq_bus_packet_t                            o_bus_packet,
-    output logic                   [              LOST_W-1:0] o_lost_hits,
-    output logic                   [             UPSET_W-1:0] o_upset_inc
+    input  logic                                                        i_clk,
+    input  logic                                                        i_rst_n,
+    input  oq_pkg::oq_time_t                                            i_crossing,
+    input  logic                   [          N_STATIONS*SP_PIXELS-1:0] i_discriminator,
+    input  logic                   [N_STATIONS*SP_PIXELS*FINE_BITS-1:0] i_fine_time,
+    input  logic                                                        i_test_pulse,
+    input  logic                                                        i_cfg_we,
+    input  logic                   [                     STATION_W-1:0] i_cfg_station,
+    input  logic                   [                   2*SP_PIXELS-1:0] i_cfg_data,
+    output logic                   [                   2*SP_PIXELS-1:0] o_cfg_rdata,
+    input  logic                   [                     STATION_W-1:0] i_scrub_station,
+    output logic                                                        o_bus_valid,
+    output oq_pkg::oq_bus_packet_t                                      o_bus_packet,
+    output logic                   [                        LOST_W-1:0] o_lost_hits,
+    output logic                   [                       UPSET_W-1:0] o_upset_inc
 );
 
   import oq_pkg::HITS_W;
@@ -53,6 +55,7 @@ module oq_column #(
         .i_rst_n         (i_rst_n),
         .i_crossing      (i_crossing),
         .i_discriminator (i_discriminator[s*SP_PIXELS+:SP_PIXELS]),
+        .i_fine_time     (i_fine_time[s*SP_PIXELS*FINE_BITS+:SP_PIXELS*FINE_BITS]),
         .i_test_pulse    (i_test_pulse),
         .i_cfg_we        (station_cfg_we[s]),
         .i_cfg_data      (station_cfg_wdata[s]),
@@ -217,6 +220,8 @@ module oq_column #(
   logic [N_STATIONS-1:0][SP_PIXELS-1:0]                done;
   logic [N_STATIONS-1:0][SP_PIXELS-1:0]                release_pixel;
   logic [N_STATIONS-1:0][SP_PIXELS-1:0][ TOT_BITS-1:0] tot;
+  logic [N_STATIONS-1:0][SP_PIXELS-1:0][FINE_BITS-1:0] fine;
+  logic [N_STATIONS-1:0][SP_PIXELS-1:0]                busy;
   logic [N_STATIONS-1:0][SP_PIXELS-1:0]                state_legal;
 
   for (genvar s = 0; s < N_STATIONS; s++) begin : g_probe
@@ -233,8 +238,10 @@ module oq_column #(
     assign done[s]           = g_station[s].u_superpixel.done;
     assign release_pixel[s]  = g_station[s].u_superpixel.release_pixel;
     assign tot[s]            = g_station[s].u_superpixel.pixel_tot;
+    assign fine[s]           = g_station[s].u_superpixel.pixel_fine;
     for (genvar p = 0; p < SP_PIXELS; p++) begin : g_pixel
       assign state_legal[s][p] = g_station[s].u_superpixel.g_pixel[p].u_pixel.state_legal;
+      assign busy[s][p]        = g_station[s].u_superpixel.g_pixel[p].u_pixel.busy;
     end
   end
 
@@ -259,6 +266,8 @@ module oq_column #(
       .i_done          (done),
       .i_release       (release_pixel),
       .i_tot           (tot),
+      .i_fine          (fine),
+      .i_busy          (busy),
       .i_state_legal   (state_legal)
   );
 `endif

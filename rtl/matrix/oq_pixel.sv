@@ -5,22 +5,24 @@
 module oq_pixel
   import oq_pkg::*;
 (
-    input  logic                i_clk,
-    input  logic                i_rst_n,
-    input  logic                i_discriminator,
-    input  logic                i_test_pulse,
-    input  logic                i_cfg_we,
-    input  logic                i_cfg_mask,
-    input  logic                i_cfg_tp_enable,
-    output logic                o_cfg_mask,
-    output logic                o_cfg_tp_enable,
-    output logic                o_cfg_mismatch,
-    output logic                o_state_mismatch,
-    output logic                o_hit,
-    output logic                o_done,
-    output logic [TOT_BITS-1:0] o_tot,
-    input  logic                i_release,
-    output logic                o_lost
+    input  logic                 i_clk,
+    input  logic                 i_rst_n,
+    input  logic                 i_discriminator,
+    input  logic [FINE_BITS-1:0] i_fine_time,
+    input  logic                 i_test_pulse,
+    input  logic                 i_cfg_we,
+    input  logic                 i_cfg_mask,
+    input  logic                 i_cfg_tp_enable,
+    output logic                 o_cfg_mask,
+    output logic                 o_cfg_tp_enable,
+    output logic                 o_cfg_mismatch,
+    output logic                 o_state_mismatch,
+    output logic                 o_hit,
+    output logic                 o_done,
+    output logic [ TOT_BITS-1:0] o_tot,
+    output logic [FINE_BITS-1:0] o_fine_time,
+    input  logic                 i_release,
+    output logic                 o_lost
 );
 
   typedef enum logic [1:0] {
@@ -72,17 +74,23 @@ module oq_pixel
   // registered samples, so that an input changing near the clock edge cannot be
   // seen two ways. Both samples reset high, which keeps a pixel unarmed until it
   // has seen its discriminator low.
+  //
+  // The discriminator is also kept without the test pulse, which tells a
+  // pulse-only hit, whose TDC saw no edge, from a real one.
   logic sample_r;
   logic previous_r;
+  logic discriminator_r;
   logic rise;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      sample_r   <= 1'b1;
-      previous_r <= 1'b1;
+      sample_r        <= 1'b1;
+      previous_r      <= 1'b1;
+      discriminator_r <= 1'b0;
     end else begin
-      sample_r   <= i_discriminator | (i_test_pulse & o_cfg_tp_enable);
-      previous_r <= sample_r;
+      sample_r        <= i_discriminator | (i_test_pulse & o_cfg_tp_enable);
+      previous_r      <= sample_r;
+      discriminator_r <= i_discriminator;
     end
   end
 
@@ -92,11 +100,13 @@ module oq_pixel
   // State and time over threshold
   // ---------------------------------------------------------------------------
 
-  pixel_state_e                state;
-  pixel_state_e                state_nxt;
-  logic         [ STATE_W-1:0] state_q;
-  logic         [TOT_BITS-1:0] tot_r;
-  logic         [TOT_BITS-1:0] tot_nxt;
+  pixel_state_e                 state;
+  pixel_state_e                 state_nxt;
+  logic         [  STATE_W-1:0] state_q;
+  logic         [ TOT_BITS-1:0] tot_r;
+  logic         [ TOT_BITS-1:0] tot_nxt;
+  logic         [FINE_BITS-1:0] fine_r;
+  logic         [FINE_BITS-1:0] fine_nxt;
 
   oq_tmr_reg #(
       .WIDTH       (STATE_W),
@@ -116,13 +126,17 @@ module oq_pixel
   always_comb begin
     state_nxt = state;
     tot_nxt   = tot_r;
+    fine_nxt  = fine_r;
 
     case (state)
       PIX_IDLE: begin
-        // A hit released in its own cycle belongs to a lost group
+        // A hit released in its own cycle belongs to a lost group. The edge
+        // that accepts a hit of crossing T samples crossing T+1, in which the
+        // TDC presents the hit's fine time.
         if (rise && !i_release) begin
           state_nxt = PIX_COUNT;
           tot_nxt   = TOT_BITS'(1);
+          fine_nxt  = discriminator_r ? i_fine_time : '0;
         end
       end
 
@@ -149,11 +163,14 @@ module oq_pixel
     endcase
   end
 
+  // Data flops, not triplicated
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      tot_r <= '0;
+      tot_r  <= '0;
+      fine_r <= '0;
     end else begin
-      tot_r <= tot_nxt;
+      tot_r  <= tot_nxt;
+      fine_r <= fine_nxt;
     end
   end
 
@@ -161,10 +178,11 @@ module oq_pixel
   // Outputs
   // ---------------------------------------------------------------------------
 
-  assign o_hit  = rise && (state == PIX_IDLE);
-  assign o_lost = rise && (state != PIX_IDLE);
-  assign o_done = (state == PIX_DONE);
-  assign o_tot  = tot_r;
+  assign o_hit       = rise && (state == PIX_IDLE);
+  assign o_lost      = rise && (state != PIX_IDLE);
+  assign o_done      = (state == PIX_DONE);
+  assign o_tot       = tot_r;
+  assign o_fine_time = fine_r;
 
   // ---------------------------------------------------------------------------
   // Assertions
@@ -174,8 +192,10 @@ module oq_pixel
   // (oq_station_checks), from the ports and this decode
 `ifndef SYNTHESIS
   logic state_legal;
+  logic busy;
 
   assign state_legal = state inside {PIX_IDLE, PIX_COUNT, PIX_DONE};
+  assign busy        = (state != PIX_IDLE);
 `endif
 
 endmodule

@@ -12,26 +12,29 @@ module oq_station_checks #(
     parameter  int SLOT_TIMEOUT = oq_pkg::TOT_MAX + 4,
     localparam int SP_PIXELS    = oq_pkg::SP_PIXELS,
     localparam int HITMAP_W     = oq_pkg::HITMAP_W,
-    localparam int TOT_BITS     = oq_pkg::TOT_BITS
+    localparam int TOT_BITS     = oq_pkg::TOT_BITS,
+    localparam int FINE_BITS    = oq_pkg::FINE_BITS
 ) (
-    input logic                                               i_clk,
-    input logic                                               i_rst_n,
-    input logic [N_STATIONS-1:0]                              i_request,
-    input logic [N_STATIONS-1:0]                              i_grant,
-    input logic [N_STATIONS-1:0][ HITMAP_W-1:0]               i_packet_hitmap,
-    input logic [N_STATIONS-1:0][  N_SLOTS-1:0]               i_slot_free,
-    input logic [N_STATIONS-1:0][  N_SLOTS-1:0]               i_slot_filling,
-    input logic [N_STATIONS-1:0][  N_SLOTS-1:0]               i_slot_ready,
-    input logic [N_STATIONS-1:0][  N_SLOTS-1:0][HITMAP_W-1:0] i_slot_hitmap,
-    input logic [N_STATIONS-1:0]                              i_waiting,
-    input logic [N_STATIONS-1:0][ HITMAP_W-1:0]               i_waiting_hitmap,
-    input logic [N_STATIONS-1:0][SP_PIXELS-1:0]               i_orphan,
-    input logic [N_STATIONS-1:0][SP_PIXELS-1:0]               i_hit,
-    input logic [N_STATIONS-1:0][SP_PIXELS-1:0]               i_lost,
-    input logic [N_STATIONS-1:0][SP_PIXELS-1:0]               i_done,
-    input logic [N_STATIONS-1:0][SP_PIXELS-1:0]               i_release,
-    input logic [N_STATIONS-1:0][SP_PIXELS-1:0][TOT_BITS-1:0] i_tot,
-    input logic [N_STATIONS-1:0][SP_PIXELS-1:0]               i_state_legal
+    input logic                                                i_clk,
+    input logic                                                i_rst_n,
+    input logic [N_STATIONS-1:0]                               i_request,
+    input logic [N_STATIONS-1:0]                               i_grant,
+    input logic [N_STATIONS-1:0][ HITMAP_W-1:0]                i_packet_hitmap,
+    input logic [N_STATIONS-1:0][  N_SLOTS-1:0]                i_slot_free,
+    input logic [N_STATIONS-1:0][  N_SLOTS-1:0]                i_slot_filling,
+    input logic [N_STATIONS-1:0][  N_SLOTS-1:0]                i_slot_ready,
+    input logic [N_STATIONS-1:0][  N_SLOTS-1:0][ HITMAP_W-1:0] i_slot_hitmap,
+    input logic [N_STATIONS-1:0]                               i_waiting,
+    input logic [N_STATIONS-1:0][ HITMAP_W-1:0]                i_waiting_hitmap,
+    input logic [N_STATIONS-1:0][SP_PIXELS-1:0]                i_orphan,
+    input logic [N_STATIONS-1:0][SP_PIXELS-1:0]                i_hit,
+    input logic [N_STATIONS-1:0][SP_PIXELS-1:0]                i_lost,
+    input logic [N_STATIONS-1:0][SP_PIXELS-1:0]                i_done,
+    input logic [N_STATIONS-1:0][SP_PIXELS-1:0]                i_release,
+    input logic [N_STATIONS-1:0][SP_PIXELS-1:0][ TOT_BITS-1:0] i_tot,
+    input logic [N_STATIONS-1:0][SP_PIXELS-1:0][FINE_BITS-1:0] i_fine,
+    input logic [N_STATIONS-1:0][SP_PIXELS-1:0]                i_busy,
+    input logic [N_STATIONS-1:0][SP_PIXELS-1:0]                i_state_legal
 );
 
 `ifndef SYNTHESIS
@@ -47,15 +50,16 @@ module oq_station_checks #(
   // Per-station and per-pixel terms
   // ---------------------------------------------------------------------------
 
-  logic [N_STATIONS-1:0]                              packet_empty;
-  logic [N_STATIONS-1:0][  N_SLOTS-1:0]               slot_empty;
-  logic [N_STATIONS-1:0][  N_SLOTS-1:0]               slot_in_waiting;
-  logic [N_STATIONS-1:0][  N_SLOTS-1:0]               waiting_now;
-  logic [N_STATIONS-1:0]                              both_filling;
-  logic [N_STATIONS-1:0]                              slots_overlap;
-  logic [N_STATIONS-1:0][SP_PIXELS-1:0]               tot_zero;
-  logic [N_STATIONS-1:0][SP_PIXELS-1:0]               hold;
-  logic [N_STATIONS-1:0][SP_PIXELS-1:0][TOT_BITS-1:0] hold_tot;
+  logic [N_STATIONS-1:0]                                packet_empty;
+  logic [N_STATIONS-1:0][  N_SLOTS-1:0]                 slot_empty;
+  logic [N_STATIONS-1:0][  N_SLOTS-1:0]                 slot_in_waiting;
+  logic [N_STATIONS-1:0][  N_SLOTS-1:0]                 waiting_now;
+  logic [N_STATIONS-1:0]                                both_filling;
+  logic [N_STATIONS-1:0]                                slots_overlap;
+  logic [N_STATIONS-1:0][SP_PIXELS-1:0]                 tot_zero;
+  logic [N_STATIONS-1:0][SP_PIXELS-1:0]                 hold;
+  logic [N_STATIONS-1:0][SP_PIXELS-1:0][ TOT_BITS-1:0] hold_tot;
+  logic [N_STATIONS-1:0][SP_PIXELS-1:0][FINE_BITS-1:0] busy_fine;
 
   always_comb begin
     for (int s = 0; s < N_STATIONS; s++) begin
@@ -68,9 +72,10 @@ module oq_station_checks #(
         waiting_now[s][i]     = i_waiting[s];
       end
       for (int p = 0; p < SP_PIXELS; p++) begin
-        tot_zero[s][p] = (i_tot[s][p] == '0);
-        hold[s][p]     = i_done[s][p] && !i_release[s][p];
-        hold_tot[s][p] = {TOT_BITS{hold[s][p]}};
+        tot_zero[s][p]  = (i_tot[s][p] == '0);
+        hold[s][p]      = i_done[s][p] && !i_release[s][p];
+        hold_tot[s][p]  = {TOT_BITS{hold[s][p]}};
+        busy_fine[s][p] = {FINE_BITS{i_busy[s][p]}};
       end
     end
   end
@@ -148,6 +153,24 @@ module oq_station_checks #(
       hold_tot
   )) == '0)
   else $error("oq_pixel: done dropped or ToT changed before release");
+
+  // A busy pixel keeps its fine time. Only the edge that accepts a hit loads
+  // it, and the pixel is idle before that edge.
+  a_fine_holds :
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n) || !i_rst_n || !$sampled(past_valid)) i_busy != '0 |=> (($past(
+      i_fine
+  ) ^ i_fine) & $past(
+      busy_fine
+  )) == '0)
+  else $error("oq_pixel: fine time changed while busy");
+
+  // A pixel is done only after an edge at which it was busy, so its fine time
+  // was taken before the packer can read it
+  a_done_after_accept :
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n) || !i_rst_n || !$sampled(past_valid)) i_done != '0 |-> (i_done & ~$past(
+      i_busy
+  )) == '0)
+  else $error("oq_pixel: done without a busy cycle before, done %h", $sampled(i_done));
 
   a_tot_nonzero :
   assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n) || !i_rst_n || !$sampled(past_valid)) (i_done & tot_zero) == '0)

@@ -5,20 +5,21 @@
 module oq_superpixel
   import oq_pkg::*;
 (
-    input  logic                             i_clk,
-    input  logic                             i_rst_n,
-    input  oq_time_t                         i_crossing,
-    input  logic           [  SP_PIXELS-1:0] i_discriminator,
-    input  logic                             i_test_pulse,
-    input  logic                             i_cfg_we,
-    input  logic           [2*SP_PIXELS-1:0] i_cfg_data,
-    output logic           [2*SP_PIXELS-1:0] o_cfg_data,
-    output logic                             o_cfg_mismatch,
-    output logic                             o_state_mismatch,
-    output logic                             o_request,
-    input  logic                             i_grant,
-    output oq_bus_packet_t                   o_packet,
-    output logic           [       HITS_W:0] o_lost_hits
+    input  logic                                            i_clk,
+    input  logic                                            i_rst_n,
+    input  oq_time_t                                        i_crossing,
+    input  logic           [  SP_PIXELS-1:0]                i_discriminator,
+    input  logic           [  SP_PIXELS-1:0][FINE_BITS-1:0] i_fine_time,
+    input  logic                                            i_test_pulse,
+    input  logic                                            i_cfg_we,
+    input  logic           [2*SP_PIXELS-1:0]                i_cfg_data,
+    output logic           [2*SP_PIXELS-1:0]                o_cfg_data,
+    output logic                                            o_cfg_mismatch,
+    output logic                                            o_state_mismatch,
+    output logic                                            o_request,
+    input  logic                                            i_grant,
+    output oq_bus_packet_t                                  o_packet,
+    output logic           [       HITS_W:0]                o_lost_hits
 );
 
   localparam int N_SLOTS = 2;
@@ -50,19 +51,21 @@ module oq_superpixel
   // Pixels
   // ---------------------------------------------------------------------------
 
-  logic [SP_PIXELS-1:0]               hit;
-  logic [SP_PIXELS-1:0]               done;
-  logic [SP_PIXELS-1:0]               lost;
-  logic [SP_PIXELS-1:0]               release_pixel;
-  logic [SP_PIXELS-1:0]               pixel_mismatch;
-  logic [SP_PIXELS-1:0]               pixel_state_mismatch;
-  logic [SP_PIXELS-1:0][TOT_BITS-1:0] pixel_tot;
+  logic [SP_PIXELS-1:0]                hit;
+  logic [SP_PIXELS-1:0]                done;
+  logic [SP_PIXELS-1:0]                lost;
+  logic [SP_PIXELS-1:0]                release_pixel;
+  logic [SP_PIXELS-1:0]                pixel_mismatch;
+  logic [SP_PIXELS-1:0]                pixel_state_mismatch;
+  logic [SP_PIXELS-1:0][ TOT_BITS-1:0] pixel_tot;
+  logic [SP_PIXELS-1:0][FINE_BITS-1:0] pixel_fine;
 
   for (genvar p = 0; p < SP_PIXELS; p++) begin : g_pixel
     oq_pixel u_pixel (
         .i_clk           (i_clk),
         .i_rst_n         (i_rst_n),
         .i_discriminator (i_discriminator[p]),
+        .i_fine_time     (i_fine_time[p]),
         .i_test_pulse    (i_test_pulse),
         .i_cfg_we        (i_cfg_we),
         .i_cfg_mask      (i_cfg_data[2*p]),
@@ -74,6 +77,7 @@ module oq_superpixel
         .o_hit           (hit[p]),
         .o_done          (done[p]),
         .o_tot           (pixel_tot[p]),
+        .o_fine_time     (pixel_fine[p]),
         .i_release       (release_pixel[p]),
         .o_lost          (lost[p])
     );
@@ -122,19 +126,19 @@ module oq_superpixel
   // Slot and waiting-group data
   // ---------------------------------------------------------------------------
 
-  oq_time_t [ N_SLOTS-1:0]               slot_crossing_r;
-  logic     [ N_SLOTS-1:0][HITMAP_W-1:0] slot_hitmap_r;
-  logic     [ N_SLOTS-1:0][   TOT_W-1:0] slot_tot_r;
-  oq_time_t                              waiting_crossing_r;
-  logic     [HITMAP_W-1:0]               waiting_hitmap_r;
+  oq_time_t     [ N_SLOTS-1:0]               slot_crossing_r;
+  logic         [ N_SLOTS-1:0][HITMAP_W-1:0] slot_hitmap_r;
+  oq_hit_data_t [ N_SLOTS-1:0]               slot_hit_data_r;
+  oq_time_t                                  waiting_crossing_r;
+  logic         [HITMAP_W-1:0]               waiting_hitmap_r;
 
   // ---------------------------------------------------------------------------
   // Send
   // ---------------------------------------------------------------------------
 
-  logic     [ N_SLOTS-1:0]               slot_free;
-  logic     [ N_SLOTS-1:0]               slot_ready;
-  logic                                  send_slot;
+  logic         [ N_SLOTS-1:0]               slot_free;
+  logic         [ N_SLOTS-1:0]               slot_ready;
+  logic                                      send_slot;
 
   always_comb begin
     for (int i = 0; i < N_SLOTS; i++) begin
@@ -150,7 +154,7 @@ module oq_superpixel
     o_packet          = '0;
     o_packet.crossing = slot_crossing_r[send_slot];
     o_packet.hitmap   = slot_hitmap_r[send_slot];
-    o_packet.tot      = slot_tot_r[send_slot];
+    o_packet.hit_data = slot_hit_data_r[send_slot];
   end
 
   // ---------------------------------------------------------------------------
@@ -160,15 +164,16 @@ module oq_superpixel
   // One packer serves both slots. When both complete together the older one
   // goes first and the other follows a cycle later, as its pixels hold. Only
   // pixels that are done are packed, which differs from the slot hitmap only
-  // after a timeout.
-  logic [ N_SLOTS-1:0] slot_filling;
-  logic [ N_SLOTS-1:0] slot_timeout;
-  logic [ N_SLOTS-1:0] slot_complete;
-  logic                complete;
-  logic                complete_slot;
-  logic [HITMAP_W-1:0] complete_hitmap;
-  logic                complete_empty;
-  logic [   TOT_W-1:0] packed_tot;
+  // after a timeout. A done pixel has taken its fine time at the edge that
+  // accepted its hit, one edge before it can be done at the earliest.
+  logic         [ N_SLOTS-1:0] slot_filling;
+  logic         [ N_SLOTS-1:0] slot_timeout;
+  logic         [ N_SLOTS-1:0] slot_complete;
+  logic                        complete;
+  logic                        complete_slot;
+  logic         [HITMAP_W-1:0] complete_hitmap;
+  logic                        complete_empty;
+  oq_hit_data_t                packed_hit_data;
 
   always_comb begin
     for (int i = 0; i < N_SLOTS; i++) begin
@@ -193,11 +198,12 @@ module oq_superpixel
       count       = count + HITS_W'(complete_hitmap[p]);
     end
 
-    packed_tot = '0;
+    packed_hit_data = '0;
     for (int k = 0; k < SP_PIXELS; k++) begin
       for (int p = k; p < SP_PIXELS; p++) begin
         if (complete_hitmap[p] && (position[p] == HITS_W'(k))) begin
-          packed_tot[k*TOT_BITS+:TOT_BITS] = packed_tot[k*TOT_BITS+:TOT_BITS] | pixel_tot[p];
+          packed_hit_data[k].tot  = packed_hit_data[k].tot | pixel_tot[p];
+          packed_hit_data[k].fine = packed_hit_data[k].fine | pixel_fine[p];
         end
       end
     end
@@ -338,8 +344,8 @@ module oq_superpixel
       end
 
       if (complete && (complete_slot == 1'(i))) begin
-        slot_hitmap_r[i] <= complete_hitmap;
-        slot_tot_r[i]    <= packed_tot;
+        slot_hitmap_r[i]   <= complete_hitmap;
+        slot_hit_data_r[i] <= packed_hit_data;
       end
     end
 
