@@ -10,6 +10,7 @@ module oq_top
   input  logic                      i_per_clk,
   input  logic                      i_per_rst_n,
   input  logic [N_ROWS*N_COLS-1:0]  i_discriminator,
+  input  logic [N_ROWS*N_COLS*FINE_BITS-1:0] i_fine_time,
   input  logic [7:0]                i_fastcmd,
   input  logic [3:0]                i_chip_id,
   input  logic                      i_scl,
@@ -203,6 +204,7 @@ module oq_top
 
   for (genvar column = 0; column < N_SP_COLS; column++) begin : g_column
     logic [COLUMN_PIXELS-1:0] discriminator;
+    logic [COLUMN_PIXELS*FINE_BITS-1:0] fine_time;
     logic                     bus_valid;
     oq_bus_packet_t           bus_packet;
 
@@ -213,6 +215,8 @@ module oq_top
         localparam int COL = SP_COLS * column + pixel % SP_COLS;
 
         assign discriminator[station*SP_PIXELS+pixel] = i_discriminator[ROW*N_COLS+COL];
+        assign fine_time[(station*SP_PIXELS+pixel)*FINE_BITS+:FINE_BITS] =
+            i_fine_time[(ROW*N_COLS+COL)*FINE_BITS+:FINE_BITS];
       end
     end
 
@@ -223,6 +227,7 @@ module oq_top
       .i_rst_n        (bx_rst_n),
       .i_crossing     (crossing),
       .i_discriminator(discriminator),
+      .i_fine_time    (fine_time),
       .i_test_pulse   (test_pulse),
       .i_cfg_we       (cfg_we[column]),
       .i_cfg_station  (cfg_station),
