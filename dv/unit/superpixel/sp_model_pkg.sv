@@ -23,41 +23,43 @@ package sp_model_pkg;
   class sp_model;
 
     // Configuration
-    bit                     mask             [SP_PIXELS];
-    bit                     tp_enable        [SP_PIXELS];
+    bit                           mask             [SP_PIXELS];
+    bit                           tp_enable        [SP_PIXELS];
 
     // Pixels
-    bit                     sample           [SP_PIXELS];
-    bit                     previous         [SP_PIXELS];
-    pixel_e                 pixel            [SP_PIXELS];
-    int                     tot              [SP_PIXELS];
-    int                     sample_crossing;
+    bit                           sample           [SP_PIXELS];
+    bit                           previous         [SP_PIXELS];
+    bit                           own_sample       [SP_PIXELS];
+    pixel_e                       pixel            [SP_PIXELS];
+    int                           tot              [SP_PIXELS];
+    int                           fine             [SP_PIXELS];
+    int                           sample_crossing;
 
     // Slots and waiting group
-    slot_e                  slot             [  N_SLOTS];
-    longint                 slot_age         [  N_SLOTS];
-    int                     slot_crossing    [  N_SLOTS];
-    bit     [ HITMAP_W-1:0] slot_hitmap      [  N_SLOTS];
-    bit     [    TOT_W-1:0] slot_tot         [  N_SLOTS];
-    bit                     waiting;
-    longint                 waiting_age;
-    int                     waiting_crossing;
-    bit     [ HITMAP_W-1:0] waiting_hitmap;
-    longint                 next_age;
+    slot_e                        slot             [  N_SLOTS];
+    longint                       slot_age         [  N_SLOTS];
+    int                           slot_crossing    [  N_SLOTS];
+    bit           [ HITMAP_W-1:0] slot_hitmap      [  N_SLOTS];
+    oq_hit_data_t                 slot_hit_data    [  N_SLOTS];
+    bit                           waiting;
+    longint                       waiting_age;
+    int                           waiting_crossing;
+    bit           [ HITMAP_W-1:0] waiting_hitmap;
+    longint                       next_age;
 
     // Results of the current cycle
-    bit     [SP_PIXELS-1:0] hits;
-    bit     [SP_PIXELS-1:0] busy_rises;
-    bit                     group_lost;
+    bit           [SP_PIXELS-1:0] hits;
+    bit           [SP_PIXELS-1:0] busy_rises;
+    bit                           group_lost;
 
     // Event counts for the testbench
-    int                     count_hits;
-    int                     count_lost_busy;
-    int                     count_lost_group;
-    int                     count_waited;
-    int                     count_saturated;
-    int                     count_packets;
-    int                     count_both_ready;
+    int                           count_hits;
+    int                           count_lost_busy;
+    int                           count_lost_group;
+    int                           count_waited;
+    int                           count_saturated;
+    int                           count_packets;
+    int                           count_both_ready;
 
     function new();
       reset();
@@ -65,12 +67,14 @@ package sp_model_pkg;
 
     function void reset();
       for (int p = 0; p < SP_PIXELS; p++) begin
-        mask[p]      = 1'b0;
-        tp_enable[p] = 1'b0;
-        sample[p]    = 1'b1;
-        previous[p]  = 1'b1;
-        pixel[p]     = PIXEL_IDLE;
-        tot[p]       = 0;
+        mask[p]       = 1'b0;
+        tp_enable[p]  = 1'b0;
+        sample[p]     = 1'b1;
+        previous[p]   = 1'b1;
+        own_sample[p] = 1'b0;
+        pixel[p]      = PIXEL_IDLE;
+        tot[p]        = 0;
+        fine[p]       = 0;
       end
       for (int i = 0; i < N_SLOTS; i++) begin
         slot[i] = SLOT_EMPTY;
@@ -126,7 +130,7 @@ package sp_model_pkg;
       if (chosen >= 0) begin
         pkt.crossing = oq_time_t'(slot_crossing[chosen]);
         pkt.hitmap   = slot_hitmap[chosen];
-        pkt.tot      = slot_tot[chosen];
+        pkt.hit_data = slot_hit_data[chosen];
       end
       return pkt;
     endfunction
@@ -145,7 +149,8 @@ package sp_model_pkg;
     // Clock edge
     // -------------------------------------------------------------------------
 
-    function void advance(bit grant, bit [SP_PIXELS-1:0] discriminator, bit test_pulse,
+    function void advance(bit grant, bit [SP_PIXELS-1:0] discriminator,
+                          bit [SP_PIXELS-1:0][FINE_BITS-1:0] fine_time, bit test_pulse,
                           int crossing, bit cfg_we, bit [2*SP_PIXELS-1:0] cfg_data);
       slot_e slot_before [  N_SLOTS];
       bit    released    [SP_PIXELS];
@@ -188,13 +193,14 @@ package sp_model_pkg;
         end
       end
       if (sealing >= 0) begin
-        int nibble;
-        nibble = 0;
-        slot_tot[sealing] = '0;
+        int entry;
+        entry = 0;
+        slot_hit_data[sealing] = '0;
         for (int p = 0; p < SP_PIXELS; p++) begin
           if (slot_hitmap[sealing][p]) begin
-            slot_tot[sealing][nibble*TOT_BITS+:TOT_BITS] = TOT_BITS'(tot[p]);
-            nibble++;
+            slot_hit_data[sealing][entry].tot  = TOT_BITS'(tot[p]);
+            slot_hit_data[sealing][entry].fine = FINE_BITS'(fine[p]);
+            entry++;
             released[p] = 1'b1;
           end
         end
@@ -240,9 +246,11 @@ package sp_model_pkg;
       for (int p = 0; p < SP_PIXELS; p++) begin
         case (pixel[p])
           PIXEL_IDLE: begin
+            // The TDC saw no edge when the test pulse alone made the hit
             if (hits[p] && !group_lost) begin
               pixel[p] = PIXEL_COUNT;
               tot[p]   = 1;
+              fine[p]  = own_sample[p] ? int'(fine_time[p]) : 0;
             end
           end
           PIXEL_COUNT: begin
@@ -264,8 +272,9 @@ package sp_model_pkg;
 
       // Sample the next crossing with the configuration in force
       for (int p = 0; p < SP_PIXELS; p++) begin
-        previous[p] = sample[p];
-        sample[p]   = discriminator[p] || (test_pulse && tp_enable[p]);
+        previous[p]   = sample[p];
+        sample[p]     = discriminator[p] || (test_pulse && tp_enable[p]);
+        own_sample[p] = discriminator[p];
       end
       sample_crossing = crossing;
 

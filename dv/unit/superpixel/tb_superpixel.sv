@@ -12,6 +12,13 @@ module tb_superpixel;
   localparam int TP_FIRST = SP_PIXELS - 3;
   localparam int TP_SECOND = SP_PIXELS - 2;
 
+  // Idle pixels for spurious hitmap bits, in both super-pixel shapes
+  localparam int SPARE_FIRST = SP_PIXELS / 2 + 1;
+  localparam int SPARE_SECOND = SP_PIXELS / 2 + 2;
+
+  // Share of rising edges whose TDC value is bin 0 or bin 15, in percent
+  localparam int EDGE_BIN_PERCENT = 20;
+
   // Two-bit state and five-bit timer of each slot, the older-slot bit and the
   // waiting flag
   localparam int CONTROL_W = 16;
@@ -22,20 +29,21 @@ module tb_superpixel;
   // Clock, reset and DUT
   // ---------------------------------------------------------------------------
 
-  logic                             clk;
-  logic                             rst_n;
-  oq_time_t                         crossing;
-  logic           [  SP_PIXELS-1:0] discriminator;
-  logic                             test_pulse;
-  logic                             cfg_we;
-  logic           [2*SP_PIXELS-1:0] cfg_data;
-  logic           [2*SP_PIXELS-1:0] cfg_rdata;
-  logic                             cfg_mismatch;
-  logic                             state_mismatch;
-  logic                             request;
-  logic                             grant;
-  oq_bus_packet_t                   packet;
-  logic           [       HITS_W:0] lost_hits;
+  logic                                            clk;
+  logic                                            rst_n;
+  oq_time_t                                        crossing;
+  logic           [  SP_PIXELS-1:0]                discriminator;
+  logic           [  SP_PIXELS-1:0][FINE_BITS-1:0] fine_time;
+  logic                                            test_pulse;
+  logic                                            cfg_we;
+  logic           [2*SP_PIXELS-1:0]                cfg_data;
+  logic           [2*SP_PIXELS-1:0]                cfg_rdata;
+  logic                                            cfg_mismatch;
+  logic                                            state_mismatch;
+  logic                                            request;
+  logic                                            grant;
+  oq_bus_packet_t                                  packet;
+  logic           [       HITS_W:0]                lost_hits;
 
   initial clk = 1'b0;
   always #5 clk = ~clk;
@@ -45,6 +53,7 @@ module tb_superpixel;
       .i_rst_n        (rst_n),
       .i_crossing     (crossing),
       .i_discriminator(discriminator),
+      .i_fine_time    (fine_time),
       .i_test_pulse   (test_pulse),
       .i_cfg_we       (cfg_we),
       .i_cfg_data     (cfg_data),
@@ -63,9 +72,11 @@ module tb_superpixel;
 
   // In the design the column holds these checks for all of its stations
   logic [SP_PIXELS-1:0] state_legal;
+  logic [SP_PIXELS-1:0] busy;
 
   for (genvar p = 0; p < SP_PIXELS; p++) begin : g_pixel_probe
     assign state_legal[p] = dut.g_pixel[p].u_pixel.state_legal;
+    assign busy[p]        = dut.g_pixel[p].u_pixel.busy;
   end
 
   oq_station_checks #(
@@ -88,6 +99,8 @@ module tb_superpixel;
       .i_done          (dut.done),
       .i_release       (dut.release_pixel),
       .i_tot           (dut.pixel_tot),
+      .i_fine          (dut.pixel_fine),
+      .i_busy          (busy),
       .i_state_legal   (state_legal)
   );
 
@@ -132,6 +145,20 @@ module tb_superpixel;
   // Packets seen on grants
   oq_bus_packet_t                   received        [        $];
 
+  // TDC: the value of a rising edge at crossing T is presented in the
+  // crossing after it, and any other crossing shows the background value, or
+  // a random one where none is set
+  bit                               driven          [SP_PIXELS];
+  bit                               edge_pending    [SP_PIXELS];
+  int                               edge_value      [SP_PIXELS];
+  int                               edge_pick       [SP_PIXELS];
+  int                               background      [SP_PIXELS];
+  int                               edge_fine       [int];
+  int                               fine_checked;
+  int                               fine_pulse_only;
+  int                               fine_bin_low;
+  int                               fine_bin_high;
+
   // ---------------------------------------------------------------------------
   // Checks
   // ---------------------------------------------------------------------------
@@ -163,12 +190,61 @@ module tb_superpixel;
     end
   endfunction
 
+  function automatic int edge_key(int edge_crossing, int pixel);
+    return (edge_crossing % (1 << TIME_W)) * SP_PIXELS + pixel;
+  endfunction
+
+  function automatic int pick_edge_value(int pixel);
+    int roll;
+    if (edge_pick[pixel] >= 0) return edge_pick[pixel];
+    roll = $urandom % 100;
+    if (roll < EDGE_BIN_PERCENT / 2) return 0;
+    if (roll < EDGE_BIN_PERCENT) return 15;
+    return $urandom % 16;
+  endfunction
+
+  // Each hit of a packet against the TDC value of its own edge, or 0 where
+  // the test pulse made the hit without a discriminator edge
+  function automatic void check_fine(oq_bus_packet_t pkt);
+    int entry;
+    entry = 0;
+    for (int p = 0; p < SP_PIXELS; p++) begin
+      if (pkt.hitmap[p]) begin
+        int key;
+        int expected;
+        key = edge_key(int'(pkt.crossing), p);
+        expected = edge_fine.exists(key) ? edge_fine[key] : 0;
+        if (!edge_fine.exists(key)) fine_pulse_only++;
+        else if (expected == 0) fine_bin_low++;
+        else if (expected == 15) fine_bin_high++;
+        if (int'(pkt.hit_data[entry].fine) != expected) begin
+          fail($sformatf(
+               "crossing %0d pixel %0d: fine time %0d, TDC %0d",
+               pkt.crossing,
+               p,
+               pkt.hit_data[entry].fine,
+               expected
+               ));
+        end
+        fine_checked++;
+        entry++;
+      end
+    end
+    for (int k = entry; k < SP_PIXELS; k++) begin
+      if (pkt.hit_data[k] != '0) begin
+        fail($sformatf("crossing %0d: hit data entry %0d past the hits is %h", pkt.crossing, k,
+                       pkt.hit_data[k]));
+      end
+    end
+  endfunction
+
   // ---------------------------------------------------------------------------
   // One crossing
   // ---------------------------------------------------------------------------
 
   task automatic tick();
-    bit [SP_PIXELS-1:0] next_discriminator;
+    bit [SP_PIXELS-1:0]                next_discriminator;
+    bit [SP_PIXELS-1:0][FINE_BITS-1:0] next_fine;
 
     check_outputs();
     lost_total += int'(lost_hits);
@@ -179,19 +255,36 @@ module tb_superpixel;
       if (high_left[p] > 0) high_left[p]--;
     end
 
+    // TDC values of this crossing, then the edges it samples
+    for (int p = 0; p < SP_PIXELS; p++) begin
+      if (edge_pending[p]) next_fine[p] = FINE_BITS'(edge_value[p]);
+      else if (background[p] >= 0) next_fine[p] = FINE_BITS'(background[p]);
+      else next_fine[p] = FINE_BITS'($urandom);
+      edge_pending[p] = next_discriminator[p] && !driven[p];
+      if (edge_pending[p]) begin
+        edge_value[p] = pick_edge_value(p);
+        edge_fine[edge_key(int'(crossing), p)] = edge_value[p];
+      end else begin
+        edge_fine.delete(edge_key(int'(crossing), p));
+      end
+      driven[p] = next_discriminator[p];
+    end
+
     grant         = request && (($urandom % 100) < grant_percent);
     discriminator = next_discriminator;
+    fine_time     = next_fine;
     test_pulse    = test_pulse_next;
     cfg_we        = cfg_we_next;
     cfg_data      = cfg_data_next;
     if (grant) begin
       received.push_back(packet);
       delivered += int'(hit_count(packet.hitmap));
+      check_fine(packet);
     end
 
     @(posedge clk);
-    model.advance(grant, next_discriminator, test_pulse_next, int'(crossing), cfg_we_next,
-                  cfg_data_next);
+    model.advance(grant, next_discriminator, next_fine, test_pulse_next, int'(crossing),
+                  cfg_we_next, cfg_data_next);
 
     // Shadow accounting
     for (int p = 0; p < SP_PIXELS; p++) begin
@@ -250,6 +343,7 @@ module tb_superpixel;
     rst_n = 1'b0;
     for (int i = 0; i < 4; i++) begin
       discriminator = SP_PIXELS'($urandom);
+      fine_time     = (SP_PIXELS * FINE_BITS)'({$urandom, $urandom});
       test_pulse    = 1'($urandom);
       cfg_we        = 1'b0;
       grant         = 1'b0;
@@ -265,7 +359,12 @@ module tb_superpixel;
       shadow_tp_enable[p] = 1'b0;
       high_left[p]        = 0;
       gap[p]              = 0;
+      driven[p]           = 1'b0;
+      edge_pending[p]     = 1'b0;
+      edge_pick[p]        = -1;
+      background[p]       = -1;
     end
+    edge_fine.delete();
     received.delete();
     model_checks = 1'b1;
     state_upsets = 0;
@@ -278,11 +377,31 @@ module tb_superpixel;
   // Directed expectations
   // ---------------------------------------------------------------------------
 
-  function automatic bit [TOT_W-1:0] pack(int values[$]);
-    bit [TOT_W-1:0] word;
+  // ToT entries alone, in pixel order, with zeros past the hits
+  function automatic bit [SP_PIXELS*TOT_BITS-1:0] pack(int values[$]);
+    bit [SP_PIXELS*TOT_BITS-1:0] word;
     word = '0;
     foreach (values[i]) word[i*TOT_BITS+:TOT_BITS] = TOT_BITS'(values[i]);
     return word;
+  endfunction
+
+  function automatic bit [SP_PIXELS*TOT_BITS-1:0] tots_of(oq_hit_data_t hit_data);
+    bit [SP_PIXELS*TOT_BITS-1:0] word;
+    for (int k = 0; k < SP_PIXELS; k++) word[k*TOT_BITS+:TOT_BITS] = hit_data[k].tot;
+    return word;
+  endfunction
+
+  function automatic void expect_fine(int index, int values[$], string label);
+    oq_hit_data_t expected;
+    if (index >= received.size()) return;
+    expected = '0;
+    foreach (values[i]) expected[i].fine = FINE_BITS'(values[i]);
+    for (int k = 0; k < SP_PIXELS; k++) begin
+      if (received[index].hit_data[k].fine != expected[k].fine) begin
+        fail($sformatf("%s: packet %0d entry %0d fine time %0d, expected %0d", label, index, k,
+                       received[index].hit_data[k].fine, expected[k].fine));
+      end
+    end
   endfunction
 
   function automatic void expect_packet(int index, int expected_crossing, bit [HITMAP_W-1:0] hitmap,
@@ -292,7 +411,7 @@ module tb_superpixel;
       return;
     end
     if (int'(received[index].crossing) != expected_crossing || received[index].hitmap != hitmap
-        || received[index].tot != pack(
+        || tots_of(received[index].hit_data) != pack(
             values
         )) begin
       fail($sformatf(
@@ -301,7 +420,7 @@ module tb_superpixel;
            index,
            received[index].crossing,
            received[index].hitmap,
-           received[index].tot,
+           tots_of(received[index].hit_data),
            expected_crossing,
            hitmap,
            pack(
@@ -533,6 +652,10 @@ module tb_superpixel;
     int both_ready;
 
     apply_reset();
+    fine_checked    = 0;
+    fine_pulse_only = 0;
+    fine_bin_low    = 0;
+    fine_bin_high   = 0;
     waited      = model.count_waited;
     groups_lost = model.count_lost_group;
     busy_lost   = model.count_lost_busy;
@@ -560,8 +683,18 @@ module tb_superpixel;
            both_ready
            ));
     end
+    if (fine_pulse_only == 0 || fine_bin_low == 0 || fine_bin_high == 0) begin
+      fail($sformatf(
+           "random: a fine-time case was never reached (%0d %0d %0d)",
+           fine_pulse_only,
+           fine_bin_low,
+           fine_bin_high
+           ));
+    end
     $display("tb_superpixel: %0d rises, %0d delivered, %0d lost, %0d packets, %0d waits, %0d lost",
              rises, delivered, lost_total, received.size(), waited, groups_lost);
+    $display("tb_superpixel: %0d fine times, %0d from the test pulse alone, %0d in bin 0, %0d in bin 15",
+             fine_checked, fine_pulse_only, fine_bin_low, fine_bin_high);
   endtask
 
   // ---------------------------------------------------------------------------
@@ -685,7 +818,7 @@ module tb_superpixel;
       high_left[4] = 3;
       ticks(2);
       if (!dut.control.waiting) fail("waiting hitmap: no waiting group");
-      flip_waiting_hitmap(cleared ? 4 : 9);
+      flip_waiting_hitmap(cleared ? 4 : SPARE_FIRST);
       ticks(4);
       grant_percent = 100;
       ticks(SLOT_TIMEOUT + 10);
@@ -795,8 +928,8 @@ module tb_superpixel;
     end
 
     if (timeout) begin
-      flip_slot_hitmap(0, 9);
-      flip_slot_hitmap(1, 10);
+      flip_slot_hitmap(0, SPARE_FIRST);
+      flip_slot_hitmap(1, SPARE_SECOND);
     end
     grant_percent = 100;
     drain_unchecked("both slots open");
@@ -806,6 +939,169 @@ module tb_superpixel;
     expect_packet(2, time_waiting, HITMAP_W'(4), {tot_waiting}, "both slots open: waiting group");
     expect_packet(3, time_new, HITMAP_W'(8), {1}, "both slots open: new group");
     expect_count(lost_total, 1, "both slots open: losses");
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Fine time
+  // ---------------------------------------------------------------------------
+
+  // Bins 0 and 15 of the TDC, each against a fixed value on the port at every
+  // other crossing, and a third pixel with random values around its edge
+  task automatic case_fine_capture();
+    int start;
+    apply_reset();
+    ticks(2);
+    background[2] = 5;
+    edge_pick[2]  = 15;
+    background[5] = 15;
+    edge_pick[5]  = 0;
+    edge_pick[7]  = 9;
+    start         = int'(crossing);
+    high_left[2]  = 3;
+    high_left[5]  = 2;
+    high_left[7]  = 1;
+    drain();
+    expect_count(received.size(), 1, "fine capture: packets");
+    expect_packet(0, start, HITMAP_W'((1 << 2) | (1 << 5) | (1 << 7)), {3, 2, 1}, "fine capture");
+    expect_fine(0, {15, 0, 9}, "fine capture");
+  endtask
+
+  // Pixels hit again while busy, in the waiting group and in a filling slot,
+  // keep the fine time of their pending hit
+  task automatic case_fine_busy_hold();
+    int time_a;
+    int time_b;
+    int time_c;
+    int time_d;
+    apply_reset();
+    grant_percent = 0;
+    ticks(2);
+
+    // Both slots taken, then a waiting group
+    time_a       = int'(crossing);
+    edge_pick[0] = 7;
+    edge_pick[1] = 8;
+    high_left[0] = 2;
+    high_left[1] = 2;
+    ticks(3);
+    time_b       = int'(crossing);
+    edge_pick[2] = 3;
+    high_left[2] = 1;
+    ticks(3);
+    time_c       = int'(crossing);
+    edge_pick[3] = 11;
+    edge_pick[4] = 0;
+    high_left[3] = 2;
+    high_left[4] = 3;
+    ticks(5);
+    expect_count(int'(model.waiting), 1, "fine busy hold: waiting group");
+
+    // Lost edges of the waiting pixels
+    edge_pick[3] = 2;
+    high_left[3] = 1;
+    tick();
+    expect_count(int'(lost_hits), 1, "fine busy hold: first lost edge");
+    ticks(2);
+    edge_pick[4] = 15;
+    high_left[4] = 2;
+    tick();
+    expect_count(int'(lost_hits), 1, "fine busy hold: second lost edge");
+    ticks(3);
+
+    // A slot filling behind a long ToT, with a done pixel hit again
+    grant_percent = 100;
+    ticks(6);
+    grant_percent = 0;
+    time_d        = int'(crossing);
+    edge_pick[5]  = 6;
+    edge_pick[6]  = 13;
+    high_left[5]  = 1;
+    high_left[6]  = 12;
+    ticks(4);
+    edge_pick[5]  = 10;
+    high_left[5]  = 1;
+    tick();
+    expect_count(int'(lost_hits), 1, "fine busy hold: lost edge in a filling slot");
+    drain();
+
+    expect_count(lost_total, 3, "fine busy hold: lost hits");
+    expect_count(received.size(), 4, "fine busy hold: packets");
+    expect_packet(0, time_a, HITMAP_W'(3), {2, 2}, "fine busy hold slot A");
+    expect_fine(0, {7, 8}, "fine busy hold slot A");
+    expect_packet(1, time_b, HITMAP_W'(4), {1}, "fine busy hold slot B");
+    expect_fine(1, {3}, "fine busy hold slot B");
+    expect_packet(2, time_c, HITMAP_W'(8 | 16), {2, 3}, "fine busy hold waiting group");
+    expect_fine(2, {11, 0}, "fine busy hold waiting group");
+    expect_packet(3, time_d, HITMAP_W'(32 | 64), {1, 12}, "fine busy hold filling slot");
+    expect_fine(3, {6, 13}, "fine busy hold filling slot");
+  endtask
+
+  // A test-pulse hit without a discriminator edge takes 0 whatever the TDC
+  // port shows, one whose discriminator rises with the pulse keeps the TDC
+  // value, and so does a real hit on a pixel without the pulse
+  task automatic case_fine_test_pulse();
+    bit [2*SP_PIXELS-1:0] word;
+    int                   start;
+    apply_reset();
+    word        = '0;
+    word[2*1+1] = 1'b1;
+    word[2*2+1] = 1'b1;
+    write_config(word);
+    ticks(2);
+
+    background[1]   = 9;
+    edge_pick[2]    = 13;
+    edge_pick[3]    = 6;
+    start           = int'(crossing);
+    high_left[2]    = 2;
+    high_left[3]    = 1;
+    test_pulse_next = 1'b1;
+    tick();
+    test_pulse_next = 1'b1;
+    tick();
+    drain();
+
+    expect_count(lost_total, 0, "fine test pulse: losses");
+    expect_count(received.size(), 1, "fine test pulse: packets");
+    expect_packet(0, start, HITMAP_W'(2 | 4 | 8), {2, 2, 1}, "fine test pulse");
+    expect_fine(0, {0, 13, 6}, "fine test pulse");
+
+    write_config('0);
+    ticks(2);
+  endtask
+
+  // Every pixel at once, then the first and last pixels alone, with the
+  // entries past the hits zero
+  task automatic case_fine_packing();
+    int start;
+    int tots[$];
+    int fines[$];
+    apply_reset();
+    ticks(2);
+    start = int'(crossing);
+    for (int p = 0; p < SP_PIXELS; p++) begin
+      high_left[p] = 1 + (p % 15);
+      edge_pick[p] = (7 * p + 3) % 16;
+      tots.push_back(1 + (p % 15));
+      fines.push_back((7 * p + 3) % 16);
+    end
+    drain();
+    expect_count(received.size(), 1, "fine packing: full packets");
+    expect_packet(0, start, '1, tots, "fine packing: full");
+    expect_fine(0, fines, "fine packing: full");
+
+    apply_reset();
+    ticks(2);
+    start                  = int'(crossing);
+    edge_pick[1]           = 14;
+    edge_pick[SP_PIXELS-1] = 1;
+    high_left[1]           = 4;
+    high_left[SP_PIXELS-1] = 2;
+    drain();
+    expect_count(received.size(), 1, "fine packing: sparse packets");
+    expect_packet(0, start, HITMAP_W'((1 << 1) | (1 << (SP_PIXELS - 1))), {4, 2},
+                  "fine packing: sparse");
+    expect_fine(0, {14, 1}, "fine packing: sparse");
   endtask
 
   // ---------------------------------------------------------------------------
@@ -824,6 +1120,7 @@ module tb_superpixel;
     rst_n           = 1'b0;
     crossing        = '0;
     discriminator   = '0;
+    fine_time       = '0;
     test_pulse      = 1'b0;
     cfg_we          = 1'b0;
     cfg_data        = '0;
@@ -850,6 +1147,10 @@ module tb_superpixel;
     case_random();
     case_reset_in_traffic();
     case_hitmap_upsets();
+    case_fine_capture();
+    case_fine_busy_hold();
+    case_fine_test_pulse();
+    case_fine_packing();
 
     if (errors == 0) begin
       $display("TEST PASSED");

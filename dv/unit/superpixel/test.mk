@@ -15,3 +15,11 @@ superpixel_$(1)_DUT   := oq_superpixel
 superpixel_$(1)_ARGS  := +case=$(1)
 endef
 $(foreach case,both_open both_timeout,$(eval $(call superpixel_case,$(case))))
+
+# The 2 x 4 super-pixel, whose packer has eight entries
+TESTS += superpixel_sp2x4
+superpixel_sp2x4_FILES := $(superpixel_FILES)
+superpixel_sp2x4_TOP   := tb_superpixel
+superpixel_sp2x4_SEEDS := 1 2 3
+superpixel_sp2x4_DUT   := oq_superpixel
+superpixel_sp2x4_BUILD := sp2x4
