@@ -22,20 +22,21 @@ module tb_column #(
   // Clock, reset and DUT
   // ---------------------------------------------------------------------------
 
-  logic                             clk;
-  logic                             rst_n;
-  oq_time_t                         crossing;
-  logic           [   N_INPUTS-1:0] discriminator;
-  logic                             test_pulse;
-  logic                             cfg_we;
-  logic           [  STATION_W-1:0] cfg_station;
-  logic           [2*SP_PIXELS-1:0] cfg_data;
-  logic           [2*SP_PIXELS-1:0] cfg_rdata;
-  logic                             bus_valid;
-  oq_bus_packet_t                   bus_packet;
-  logic           [     LOST_W-1:0] lost_hits;
-  logic           [    UPSET_W-1:0] upset_inc;
-  logic           [  STATION_W-1:0] scrub_station;
+  logic                                            clk;
+  logic                                            rst_n;
+  oq_time_t                                        crossing;
+  logic           [   N_INPUTS-1:0]                discriminator;
+  logic           [   N_INPUTS-1:0][FINE_BITS-1:0] fine_time;
+  logic                                            test_pulse;
+  logic                                            cfg_we;
+  logic           [  STATION_W-1:0]                cfg_station;
+  logic           [2*SP_PIXELS-1:0]                cfg_data;
+  logic           [2*SP_PIXELS-1:0]                cfg_rdata;
+  logic                                            bus_valid;
+  oq_bus_packet_t                                  bus_packet;
+  logic           [     LOST_W-1:0]                lost_hits;
+  logic           [    UPSET_W-1:0]                upset_inc;
+  logic           [  STATION_W-1:0]                scrub_station;
 
   initial clk = 1'b0;
   always #5 clk = ~clk;
@@ -47,6 +48,7 @@ module tb_column #(
       .i_rst_n        (rst_n),
       .i_crossing     (crossing),
       .i_discriminator(discriminator),
+      .i_fine_time    (fine_time),
       .i_test_pulse   (test_pulse),
       .i_cfg_we       (cfg_we),
       .i_cfg_station  (cfg_station),
@@ -188,8 +190,9 @@ module tb_column #(
   // ---------------------------------------------------------------------------
 
   task automatic tick();
-    logic [N_INPUTS-1:0] next_discriminator;
-    int                  granted;
+    logic [N_INPUTS-1:0]                next_discriminator;
+    logic [N_INPUTS-1:0][FINE_BITS-1:0] next_fine;
+    int                                 granted;
 
     check_outputs();
     granted = expected_grant();
@@ -211,12 +214,15 @@ module tb_column #(
       end
     end
 
+    // Random TDC values, which the models take as the pixels do
     for (int i = 0; i < N_INPUTS; i++) begin
       next_discriminator[i] = (high_left[i] > 0);
       if (high_left[i] > 0) high_left[i]--;
+      next_fine[i] = FINE_BITS'($urandom);
     end
 
     discriminator = next_discriminator;
+    fine_time     = next_fine;
     test_pulse    = test_pulse_next;
     cfg_we        = cfg_we_next;
     cfg_data      = cfg_data_next;
@@ -227,7 +233,7 @@ module tb_column #(
     // Models
     for (int s = 0; s < N_STATIONS; s++) begin
       station_model[s].advance(granted == s, next_discriminator[s*SP_PIXELS+:SP_PIXELS],
-                               test_pulse_next, int'(crossing),
+                               next_fine[s*SP_PIXELS+:SP_PIXELS], test_pulse_next, int'(crossing),
                                cfg_we_next && (cfg_station_next == s), cfg_data_next);
     end
     if (granted >= 0) token = (granted + 1) % N_STATIONS;
@@ -293,6 +299,7 @@ module tb_column #(
     rst_n = 1'b0;
     for (int i = 0; i < 4; i++) begin
       for (int w = 0; w < N_INPUTS; w += 32) discriminator[w+:32] = $urandom;
+      for (int i = 0; i < N_INPUTS; i++) fine_time[i] = FINE_BITS'($urandom);
       test_pulse  = 1'($urandom);
       cfg_we      = 1'b0;
       cfg_station = '0;
@@ -585,6 +592,7 @@ module tb_column #(
     rst_n            = 1'b0;
     crossing         = '0;
     discriminator    = '0;
+    fine_time        = '0;
     test_pulse       = 1'b0;
     cfg_we           = 1'b0;
     cfg_station      = '0;
