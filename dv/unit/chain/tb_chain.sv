@@ -73,7 +73,8 @@ module tb_chain;
   // Column 1 from eight super-pixel stations
   // ---------------------------------------------------------------------------
 
-  logic           [   N_INPUTS-1:0] discriminator;
+  logic           [   N_INPUTS-1:0]                discriminator;
+  logic           [   N_INPUTS-1:0][FINE_BITS-1:0] fine_time;
   logic           [  STATION_W-1:0] scrub_station;
   logic           [2*SP_PIXELS-1:0] cfg_rdata;
   logic                             column_valid;
@@ -88,6 +89,7 @@ module tb_chain;
       .i_rst_n        (rst_n),
       .i_crossing     (crossing),
       .i_discriminator(discriminator),
+      .i_fine_time    (fine_time),
       .i_test_pulse   (1'b0),
       .i_cfg_we       (1'b0),
       .i_cfg_station  ('0),
@@ -298,6 +300,36 @@ module tb_chain;
   int column_lost_total = 0;
   int overflow_hits_total = 0;
 
+  // TDC value of each rising edge by hit key, and the hits checked against it
+  int edge_fine[int];
+  int fine_checked = 0;
+
+  // Each hit against the TDC value of its edge, with the entries past the
+  // hits zero
+  task automatic check_hit_data(logic [STATION_W-1:0] station, oq_time_t time_stamp,
+                                logic [HITMAP_W-1:0] hitmap, oq_hit_data_t hit_data,
+                                string where);
+    int entry;
+    entry = 0;
+    for (int p = 0; p < SP_PIXELS; p++) begin
+      if (hitmap[p]) begin
+        int key;
+        key = hit_key(int'(station), p, time_stamp);
+        if (!edge_fine.exists(key)) begin
+          fail($sformatf("%s: hit %h has no rising edge", where, key));
+        end else if (int'(hit_data[entry].fine) != edge_fine[key]) begin
+          fail($sformatf("%s: hit %h fine time %0d, TDC %0d", where, key, hit_data[entry].fine,
+                         edge_fine[key]));
+        end
+        fine_checked++;
+        entry++;
+      end
+    end
+    for (int k = entry; k < SP_PIXELS; k++) begin
+      if (hit_data[k] != '0) fail($sformatf("%s: hit data entry %0d past the hits is set", where, k));
+    end
+  endtask
+
   always @(posedge bx_clk) begin
     if (rst_n) begin
       for (int s = 0; s < N_STATIONS; s++) begin
@@ -312,6 +344,8 @@ module tb_chain;
       column_lost_total += int'(column_lost);
 
       if (column_valid) begin
+        check_hit_data(column_packet.station, column_packet.crossing, column_packet.hitmap,
+                       column_packet.hit_data, "column bus");
         for (int p = 0; p < SP_PIXELS; p++) begin
           if (column_packet.hitmap[p]) begin
             int key;
@@ -349,6 +383,8 @@ module tb_chain;
   always @(posedge per_clk) begin
     if (rst_n && merge_valid && merge_ready && merge_record.kind == REC_PACKET
         && merge_record.column == COL_W'(1)) begin
+      check_hit_data(merge_record.station, merge_record.crossing, merge_record.hitmap,
+                     merge_record.hit_data, "merge output");
       for (int p = 0; p < SP_PIXELS; p++) begin
         if (merge_record.hitmap[p]) begin
           int key;
@@ -456,8 +492,13 @@ module tb_chain;
 
   // Each crossing a station starts a cluster with a chance of cluster_load
   // percent. Its pixels stay high for 1 to 20 crossings, so some saturate.
+  // The TDC presents the value of an edge in the crossing after it and
+  // random values in every other crossing.
   int cluster_load = 5;
   int high_left[N_INPUTS];
+  bit driven_high[N_INPUTS];
+  bit edge_pending[N_INPUTS];
+  int edge_value[N_INPUTS];
 
   always @(posedge bx_clk) begin
     #1;
@@ -477,6 +518,17 @@ module tb_chain;
           high_left[index] = int'($urandom_range(20, 1));
         end
         discriminator[index] <= (high_left[index] > 0);
+
+        fine_time[index] <= edge_pending[index] ? FINE_BITS'(edge_value[index])
+                                                : FINE_BITS'($urandom);
+        edge_pending[index] = (high_left[index] > 0) && !driven_high[index];
+        driven_high[index]  = (high_left[index] > 0);
+        if (edge_pending[index]) begin
+          edge_value[index] = int'($urandom_range(15));
+          edge_fine[hit_key(s, p, oq_time_t'(bx_cycle))] = edge_value[index];
+        end else begin
+          edge_fine.delete(hit_key(s, p, oq_time_t'(bx_cycle)));
+        end
       end
     end
   end
@@ -581,12 +633,15 @@ module tb_chain;
       fail($sformatf("overflow counted %0d hits, %0d dropped", overflow_hits_total,
                      dropped_hits.num()));
     end
+    if (fine_checked == 0) fail("no fine time was checked");
     if (busy_lost == 0 || group_lost.num() == 0 || dropped_hits.num() == 0) begin
       fail("a loss kind of the super-pixel column never happened");
     end
     $display("tb_chain: column 1 accepted %0d hits, delivered %0d, lost %0d in groups and %0d on busy pixels, dropped %0d, %0d followed",
              accepted_hits.num(), delivered_hits.num(), group_lost.num(), busy_lost,
              dropped_hits.num(), hits_followed);
+    $display("tb_chain: %0d fine times checked on the column bus and the merge output",
+             fine_checked);
     if (errors == 0) begin
       $display("TEST PASSED");
     end else begin
