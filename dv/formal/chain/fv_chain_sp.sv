@@ -18,15 +18,16 @@ module fv_chain_sp
     localparam int LOST_W     = $clog2(2 * N_INPUTS + 1),
     localparam int UPSET_W    = $clog2(N_STATIONS + 2)
 ) (
-    input logic                                i_clk,
-    input oq_time_t                            i_crossing,
-    input logic       [N_ACTIVE*SP_PIXELS-1:0] i_discriminator,
-    input logic       [         STATION_W-1:0] i_scrub_station,
-    input logic                                i_other_valid,
-    input oq_record_t                          i_other_record,
-    input oq_time_t                            i_now,
-    input logic       [       AGE_LIMIT_W-1:0] i_age_limit,
-    input logic                                i_ready
+    input logic                                               i_clk,
+    input oq_time_t                                           i_crossing,
+    input logic       [N_ACTIVE*SP_PIXELS-1:0]                i_discriminator,
+    input logic       [N_ACTIVE*SP_PIXELS-1:0][FINE_BITS-1:0] i_fine_time,
+    input logic       [         STATION_W-1:0]                i_scrub_station,
+    input logic                                               i_other_valid,
+    input oq_record_t                                         i_other_record,
+    input oq_time_t                                           i_now,
+    input logic       [       AGE_LIMIT_W-1:0]                i_age_limit,
+    input logic                                               i_ready
 );
 
   // ---------------------------------------------------------------------------
@@ -105,14 +106,16 @@ module fv_chain_sp
   // Column 0
   // ---------------------------------------------------------------------------
 
-  logic           [   N_INPUTS-1:0] discriminator;
-  logic           [2*SP_PIXELS-1:0] cfg_rdata;
-  logic                             column_valid;
-  oq_bus_packet_t                   column_packet;
-  logic           [     LOST_W-1:0] column_lost;
-  logic           [    UPSET_W-1:0] column_upset;
+  logic           [   N_INPUTS-1:0]                discriminator;
+  logic           [   N_INPUTS-1:0][FINE_BITS-1:0] fine_time;
+  logic           [2*SP_PIXELS-1:0]                cfg_rdata;
+  logic                                            column_valid;
+  oq_bus_packet_t                                  column_packet;
+  logic           [     LOST_W-1:0]                column_lost;
+  logic           [    UPSET_W-1:0]                column_upset;
 
   assign discriminator = {{(N_INPUTS - N_ACTIVE * SP_PIXELS) {1'b0}}, i_discriminator};
+  assign fine_time = {{((N_INPUTS - N_ACTIVE * SP_PIXELS) * FINE_BITS) {1'b0}}, i_fine_time};
 
   oq_column #(
       .N_STATIONS(N_STATIONS)
@@ -121,6 +124,7 @@ module fv_chain_sp
       .i_rst_n        (rst_n),
       .i_crossing     (crossing),
       .i_discriminator(discriminator),
+      .i_fine_time    (fine_time),
       .i_test_pulse   (1'b0),
       .i_cfg_we       (1'b0),
       .i_cfg_station  ('0),
@@ -170,6 +174,26 @@ module fv_chain_sp
   logic sent_twice_r;
   logic on_bus;
 
+  // The fine time of the followed hit is the value on its port at the edge
+  // that accepts it. The harness drives no test pulse, so every hit has a
+  // discriminator edge.
+  logic [FINE_BITS-1:0] watch_fine_r;
+  logic [FINE_BITS-1:0] bus_fine;
+
+  function automatic logic [PIXEL_W-1:0] entry_of(logic [HITMAP_W-1:0] hitmap,
+                                                  logic [PIXEL_W-1:0] pixel);
+    logic [PIXEL_W-1:0] entry;
+    entry = '0;
+    for (int p = 0; p < SP_PIXELS; p++) begin
+      if ((PIXEL_W'(p) < pixel) && hitmap[p]) begin
+        entry = entry + PIXEL_W'(1);
+      end
+    end
+    return entry;
+  endfunction
+
+  assign bus_fine = column_packet.hit_data[entry_of(column_packet.hitmap, watch_pixel_r)].fine;
+
   assign on_bus = stamped_r && column_valid
                && (column_packet.station == STATION_W'(watch_station_r))
                && (column_packet.crossing == watch_crossing_r)
@@ -182,9 +206,11 @@ module fv_chain_sp
       lost_r       <= 1'b0;
       sent_r       <= 1'b0;
       sent_twice_r <= 1'b0;
+      watch_fine_r <= '0;
     end else begin
       if (stamped && !stamped_r) begin
         stamped_r <= 1'b1;
+        watch_fine_r <= fine_time[int'(watch_station_r)*SP_PIXELS+int'(watch_pixel_r)];
         accepted_r <= hit[watch_station_r][watch_pixel_r];
         lost_r <= hit[watch_station_r][watch_pixel_r] && released[watch_station_r][watch_pixel_r];
       end
@@ -264,6 +290,7 @@ module fv_chain_sp
       // its super-pixel kept
       assert (!sent_twice_r);
       assert (!on_bus || (accepted_r && !lost_r));
+      assert (!on_bus || (bus_fine == watch_fine_r));
     end
   end
 
@@ -276,8 +303,14 @@ module fv_chain_sp
   // followed crossing with the followed pixel in its hitmap. These
   // invariants make the properties above provable by induction, and they
   // are left out of the bounded proofs, which do not need them.
-  logic [N_ACTIVE-1:0][2:0] held_at;
-  logic [N_ACTIVE-1:0]      stamping;
+  logic [N_ACTIVE-1:0][          2:0]                held_at;
+  logic [N_ACTIVE-1:0]                               stamping;
+
+  // Fine time of the followed pixel in each station and in each slot's hit
+  // data, where a held hit keeps it
+  logic [N_ACTIVE-1:0][FINE_BITS-1:0]                pixel_fine;
+  logic [N_ACTIVE-1:0][          1:0][FINE_BITS-1:0] slot_fine;
+  logic [N_ACTIVE-1:0][          1:0]                slot_packed;
 
   for (genvar s = 0; s < N_ACTIVE; s++) begin : g_held
     for (genvar i = 0; i < 2; i++) begin : g_slot
@@ -289,6 +322,13 @@ module fv_chain_sp
         && (u_column.g_station[s].u_superpixel.waiting_crossing_r == watch_crossing_r)
         && u_column.g_station[s].u_superpixel.waiting_hitmap_r[watch_pixel_r];
     assign stamping[s] = (u_column.g_station[s].u_superpixel.sample_crossing_r == watch_crossing_r);
+    assign pixel_fine[s] = u_column.g_station[s].u_superpixel.pixel_fine[watch_pixel_r];
+    for (genvar i = 0; i < 2; i++) begin : g_slot_fine
+      assign slot_fine[s][i] = u_column.g_station[s].u_superpixel.slot_hit_data_r[i][entry_of(
+          u_column.g_station[s].u_superpixel.slot_hitmap_r[i], watch_pixel_r
+      )].fine;
+      assign slot_packed[s][i] = (u_column.g_station[s].u_superpixel.control.slot[i] == 2'd2);
+    end
   end
 
   logic [2:0] held;
@@ -310,6 +350,20 @@ module fv_chain_sp
       assert (!accepted_r || stamped_r);
       assert (!lost_r || accepted_r);
       assert (!sent_twice_r || sent_r);
+
+      // A held hit keeps its fine time in its pixel until its slot is
+      // packed, and in the slot's hit data after that
+      for (int i = 0; i < 2; i++) begin
+        if (held[i] && slot_packed[watch_station_r][i]) begin
+          assert (slot_fine[watch_station_r][i] == watch_fine_r);
+        end
+        if (held[i] && !slot_packed[watch_station_r][i]) begin
+          assert (pixel_fine[watch_station_r] == watch_fine_r);
+        end
+      end
+      if (held[2]) begin
+        assert (pixel_fine[watch_station_r] == watch_fine_r);
+      end
     end
   end
 `endif
@@ -438,6 +492,9 @@ module fv_chain_sp
       // Leaves the merge at most once, only if written, never if counted
       assert (!delivered_twice_r);
       assert (!delivered || (written_r && accepted_r));
+      assert (!delivered || (merge_record.hit_data[entry_of(
+          merge_record.hitmap, watch_pixel_r
+      )].fine == watch_fine_r));
       assert (!(delivered && (dropped_r || lost_r)));
     end
   end

@@ -11,16 +11,17 @@ module fv_column
     localparam int UPSET_W    = $clog2(N_STATIONS + 2),
     localparam int WAIT_W     = $clog2(N_STATIONS) + 1
 ) (
-    input logic                       i_clk,
-    input logic                       i_rst_n,
-    input oq_time_t                   i_crossing,
-    input logic     [   N_INPUTS-1:0] i_discriminator,
-    input logic                       i_test_pulse,
-    input logic                       i_cfg_we,
-    input logic     [  STATION_W-1:0] i_cfg_station,
-    input logic     [2*SP_PIXELS-1:0] i_cfg_data,
-    input logic     [  STATION_W-1:0] i_scrub_station,
-    input logic     [ N_STATIONS-1:0] i_free_request
+    input logic                                      i_clk,
+    input logic                                      i_rst_n,
+    input oq_time_t                                  i_crossing,
+    input logic     [   N_INPUTS-1:0]                i_discriminator,
+    input logic     [   N_INPUTS-1:0][FINE_BITS-1:0] i_fine_time,
+    input logic                                      i_test_pulse,
+    input logic                                      i_cfg_we,
+    input logic     [  STATION_W-1:0]                i_cfg_station,
+    input logic     [2*SP_PIXELS-1:0]                i_cfg_data,
+    input logic     [  STATION_W-1:0]                i_scrub_station,
+    input logic     [ N_STATIONS-1:0]                i_free_request
 );
 
   logic           [2*SP_PIXELS-1:0] cfg_rdata;
@@ -36,6 +37,7 @@ module fv_column
       .i_rst_n        (i_rst_n),
       .i_crossing     (i_crossing),
       .i_discriminator(i_discriminator),
+      .i_fine_time    (i_fine_time),
       .i_test_pulse   (i_test_pulse),
       .i_cfg_we       (i_cfg_we),
       .i_cfg_station  (i_cfg_station),
