@@ -8,6 +8,7 @@ module oq_framer
   input  logic                      i_clk,
   input  logic                      i_rst_n,
   input  logic [LANES_W-1:0]        i_lanes,
+  input  logic                      i_fine_time,
   /* verilator lint_off UNUSEDSIGNAL */
   // The framer follows the item kinds, which change with the matcher's mode
   input  logic                      i_trigger_mode,
@@ -32,7 +33,8 @@ module oq_framer
 );
 
   localparam int HEADER_NIBBLES = 7;
-  localparam int ITEM_NIBBLES   = HEADER_NIBBLES + 5 + HITMAP_W / 4 + SP_PIXELS + 1;
+  localparam int ITEM_NIBBLES   = HEADER_NIBBLES + 5 + HITMAP_W / 4 + 2 * SP_PIXELS + 1;
+  localparam int PLAIN_NIBBLES  = HEADER_NIBBLES + 5 + HITMAP_W / 4 + SP_PIXELS + 1;
   localparam int ITEM_W         = 4 * ITEM_NIBBLES;
   localparam int ITEM_LEN_W     = $clog2(ITEM_NIBBLES + 1);
   localparam int COUNT_W        = $clog2(LANE_QUEUE_DEPTH + 1);
@@ -68,6 +70,7 @@ module oq_framer
   logic       in_record_r;
   oq_out_t    in_data_r;
   logic       in_inside_r;
+  logic       in_fine_r;
   logic       in_release_r;
   oq_time_t   in_release_time_r;
   logic       in_restart_r;
@@ -103,11 +106,36 @@ module oq_framer
     end
   end
 
+  // Fine time of the crossing or event being taken, set at its first item
+  logic take_start;
+  logic unit_fine;
+  logic item_fine;
+  logic fine_mismatch;
+
+  assign take_start = take && ((i_data.kind == OUT_EVENT_START)
+                               || (i_data.kind == OUT_RECORD && !inside_r
+                                   && i_data.sorted.crossing_start));
+  assign item_fine  = take_start ? i_fine_time : unit_fine;
+
+  oq_tmr_reg #(
+    .WIDTH       (1),
+    .RESET_VALUE (1'b0),
+    .SELF_CORRECT(1'b1)
+  ) u_unit_fine (
+    .i_clk     (i_clk),
+    .i_rst_n   (i_rst_n),
+    .i_load    (take_start),
+    .i_d       (i_fine_time),
+    .o_q       (unit_fine),
+    .o_mismatch(fine_mismatch)
+  );
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       in_record_r       <= 1'b0;
       in_data_r         <= '0;
       in_inside_r       <= 1'b0;
+      in_fine_r         <= 1'b0;
       in_release_r      <= 1'b0;
       in_release_time_r <= '0;
       in_restart_r      <= 1'b0;
@@ -115,6 +143,7 @@ module oq_framer
       in_record_r       <= take;
       in_data_r         <= i_data;
       in_inside_r       <= inside_r && i_data.kind == OUT_RECORD;
+      in_fine_r         <= item_fine;
       in_release_r      <= release_event;
       in_release_time_r <= i_released;
       in_restart_r      <= release_event && i_released_restart;
@@ -132,6 +161,7 @@ module oq_framer
   logic       s0_record_r;
   oq_out_t    s0_data_r;
   logic       s0_inside_r;
+  logic       s0_fine_r;
   logic       s0_release_r;
   oq_time_t   s0_release_time_r;
   logic       s0_restart_r;
@@ -149,6 +179,7 @@ module oq_framer
       s0_record_r       <= 1'b0;
       s0_data_r         <= '0;
       s0_inside_r       <= 1'b0;
+      s0_fine_r         <= 1'b0;
       s0_release_r      <= 1'b0;
       s0_release_time_r <= '0;
       s0_restart_r      <= 1'b0;
@@ -156,6 +187,7 @@ module oq_framer
       s0_record_r       <= in_record_r;
       s0_data_r         <= in_data_r;
       s0_inside_r       <= in_inside_r;
+      s0_fine_r         <= in_fine_r;
       s0_release_r      <= in_release_r;
       s0_release_time_r <= in_release_time_r;
       s0_restart_r      <= in_release_r && in_restart_r;
@@ -237,6 +269,7 @@ module oq_framer
   logic       s1_record_r;
   oq_out_t    s1_data_r;
   logic       s1_inside_r;
+  logic       s1_fine_r;
   oq_time_t   s1_time_r;
   oq_label_t  s1_label_r;
   oq_time_t   s1_crossing_r;
@@ -263,6 +296,7 @@ module oq_framer
       s1_record_r           <= 1'b0;
       s1_data_r             <= '0;
       s1_inside_r           <= 1'b0;
+      s1_fine_r             <= 1'b0;
       s1_time_r             <= '0;
       s1_label_r            <= '0;
       s1_crossing_r         <= '0;
@@ -280,6 +314,7 @@ module oq_framer
       s1_record_r           <= s0_move && s0_record_r;
       s1_data_r             <= s0_data_r;
       s1_inside_r           <= s0_inside_r;
+      s1_fine_r             <= s0_fine_r;
       s1_time_r             <= lookup_time;
       s1_label_r            <= lookup_label;
       s1_crossing_r         <= lookup_crossing;
@@ -306,7 +341,6 @@ module oq_framer
   logic                   drop;
   logic                   keep;
   logic                   drop_gap;
-  logic [2*GAP_COUNT_W-1:0] drop_counts;
   logic [HITS_W-1:0]      drop_hits;
 
   assign unit_start  = (s1_data_r.kind == OUT_EVENT_START)
@@ -315,7 +349,6 @@ module oq_framer
   assign drop        = s1_record_r && (unit_start ? !s1_known_r : dropping_r);
   assign keep        = s1_record_r && !drop;
   assign drop_gap    = (s1_data_r.sorted.record.kind == REC_GAP);
-  assign drop_counts = s1_data_r.sorted.record.tot[2*GAP_COUNT_W-1:0];
   assign drop_hits   = hit_count(s1_data_r.sorted.record.hitmap);
 
   always_ff @(posedge i_clk) begin
@@ -333,8 +366,10 @@ module oq_framer
       o_loss_hits    <= '0;
     end else begin
       o_loss_inc     <= s1_move && drop && s1_data_r.kind == OUT_RECORD;
-      o_loss_packets <= drop_gap ? drop_counts[GAP_PACKETS_LSB+:GAP_COUNT_W] : GAP_COUNT_W'(1);
-      o_loss_hits    <= drop_gap ? drop_counts[GAP_HITS_LSB+:GAP_COUNT_W] : GAP_COUNT_W'(drop_hits);
+      o_loss_packets <= drop_gap ? gap_packets(s1_data_r.sorted.record.hit_data)
+                                 : GAP_COUNT_W'(1);
+      o_loss_hits    <= drop_gap ? gap_hits(s1_data_r.sorted.record.hit_data)
+                                 : GAP_COUNT_W'(drop_hits);
     end
   end
 
@@ -354,17 +389,18 @@ module oq_framer
                                     + (s1_release_time_r - s1_release_crossing_r));
 
   oq_framer_tokens u_tokens (
-    .i_kind   (s1_data_r.kind),
-    .i_inside (s1_inside_r),
-    .i_data   (s1_data_r.sorted),
-    .i_offset (s1_data_r.offset),
-    .i_head   (s1_data_r.head),
-    .i_label  (crossing_label),
-    .i_epoch  (s1_epoch_r),
-    .o_nibbles(nibbles),
-    .o_length (length),
-    .o_start  (item_start),
-    .o_end    (item_end)
+    .i_kind     (s1_data_r.kind),
+    .i_inside   (s1_inside_r),
+    .i_fine_time(s1_fine_r),
+    .i_data     (s1_data_r.sorted),
+    .i_offset   (s1_data_r.offset),
+    .i_head     (s1_data_r.head),
+    .i_label    (crossing_label),
+    .i_epoch    (s1_epoch_r),
+    .o_nibbles  (nibbles),
+    .o_length   (length),
+    .o_start    (item_start),
+    .o_end      (item_end)
   );
 
   logic                  s2_record_r;
@@ -372,6 +408,7 @@ module oq_framer
   logic [ITEM_LEN_W-1:0] s2_length_r;
   logic                  s2_start_r;
   logic                  s2_end_r;
+  logic                  s2_fine_r;
   oq_step_t              s2_step_r;
   logic                  s2_ordered_r;
   logic                  s2_release_r;
@@ -406,6 +443,7 @@ module oq_framer
       s2_length_r        <= '0;
       s2_start_r         <= 1'b0;
       s2_end_r           <= 1'b0;
+      s2_fine_r          <= 1'b0;
       s2_step_r          <= '0;
       s2_ordered_r       <= 1'b0;
       s2_release_r       <= 1'b0;
@@ -420,6 +458,7 @@ module oq_framer
       s2_length_r        <= length;
       s2_start_r         <= item_start;
       s2_end_r           <= item_end;
+      s2_fine_r          <= s1_fine_r;
       s2_step_r          <= s1_step_r;
       s2_ordered_r       <= ordered;
       s2_release_r       <= s1_valid && s1_release_r;
@@ -514,7 +553,8 @@ module oq_framer
   end
 
   oq_framer_packer #(
-    .ITEM_NIBBLES(ITEM_NIBBLES)
+    .ITEM_NIBBLES (ITEM_NIBBLES),
+    .PLAIN_NIBBLES(PLAIN_NIBBLES)
   ) u_packer (
     .i_clk           (i_clk),
     .i_rst_n         (i_rst_n),
@@ -524,6 +564,7 @@ module oq_framer
     .i_item_start    (s2_start_r),
     .i_item_end      (s2_end_r),
     .i_item_keyed    (s2_ordered_r),
+    .i_item_fine     (s2_fine_r),
     .i_item_step     (s2_step_r),
     .i_drop_valid    (s2_drop_r),
     .i_release_valid (s2_release_r),
@@ -642,7 +683,7 @@ module oq_framer
     if (!i_rst_n) begin
       o_upset <= 1'b0;
     end else begin
-      o_upset <= label_mismatch || packer_mismatch || (|lane_mismatch);
+      o_upset <= label_mismatch || packer_mismatch || fine_mismatch || (|lane_mismatch);
     end
   end
 
@@ -689,6 +730,18 @@ module oq_framer
     s1_move && keep && s1_data_r.kind == OUT_EVENT_START |-> crossing_label == s1_data_r.head.label)
   else $error("oq_framer: event label %0d, crossing record gave %0d", s1_data_r.head.label,
               crossing_label);
+
+  // Fine time of the crossing or event open at the packer
+  logic fine_open_r;
+
+  always_ff @(posedge i_clk) begin
+    if (item_take && s2_start_r) fine_open_r <= s2_fine_r;
+  end
+
+  a_fine_time_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(past_valid))
+    item_take && !s2_start_r |-> s2_fine_r == fine_open_r)
+  else $error("oq_framer: fine time changed inside a crossing or event");
 `endif
 
 endmodule

@@ -5,11 +5,12 @@
 module oq_framer_packer
   import oq_pkg::*;
 #(
-  parameter int  ITEM_NIBBLES = 33,
-  localparam int ITEM_W       = 4 * ITEM_NIBBLES,
-  localparam int ITEM_LEN_W   = $clog2(ITEM_NIBBLES + 1),
-  localparam int LANE_INDEX_W = (N_LANES > 1) ? $clog2(N_LANES) : 1,
-  localparam int COUNT_W      = $clog2(LANE_QUEUE_DEPTH + 1)
+  parameter int  ITEM_NIBBLES  = 49,
+  parameter int  PLAIN_NIBBLES = 33,
+  localparam int ITEM_W        = 4 * ITEM_NIBBLES,
+  localparam int ITEM_LEN_W    = $clog2(ITEM_NIBBLES + 1),
+  localparam int LANE_INDEX_W  = (N_LANES > 1) ? $clog2(N_LANES) : 1,
+  localparam int COUNT_W       = $clog2(LANE_QUEUE_DEPTH + 1)
 ) (
   input  logic                  i_clk,
   input  logic                  i_rst_n,
@@ -19,6 +20,7 @@ module oq_framer_packer
   input  logic                  i_item_start,
   input  logic                  i_item_end,
   input  logic                  i_item_keyed,
+  input  logic                  i_item_fine,
   input  oq_step_t              i_item_step,
   input  logic                  i_drop_valid,
   input  logic                  i_release_valid,
@@ -53,11 +55,15 @@ module oq_framer_packer
   output logic                  o_mismatch
 );
 
-  localparam int SLOTS       = 4;
+  // The accumulator holds the largest item on top of two blocks less a
+  // nibble, so that items are taken while the blocks ahead of them go out
   localparam int SLOT_NIB    = NIBBLES_PER_DATA_BLOCK;
+  localparam int SLOTS       = (ITEM_NIBBLES + 3 * SLOT_NIB - 2) / SLOT_NIB;
   localparam int ACC_NIBBLES = SLOTS * SLOT_NIB;
   localparam int ACC_W       = 4 * ACC_NIBBLES;
   localparam int FILL_W      = $clog2(ACC_NIBBLES + 1);
+  localparam int FINE_ROOM   = ACC_NIBBLES - ITEM_NIBBLES;
+  localparam int PLAIN_ROOM  = 4 * SLOT_NIB - PLAIN_NIBBLES;
   localparam int SLOT_W      = $clog2(SLOTS + 1);
 
   // The key's epoch steps go with the first block of a crossing or event in
@@ -241,10 +247,12 @@ module oq_framer_packer
 
   // The item lands at the fill before this cycle's emission and the emitted
   // block is shifted out last, so that the wide shifter never waits for the
-  // lane queues. Room is judged on the same fill against the largest item,
-  // which keeps the adders out of the ready chain. The accumulator empties
-  // by one block per cycle, faster than the lanes take blocks, so the unused
-  // room costs no throughput.
+  // lane queues. Room is judged on the same fill against the largest item of
+  // the item's format, which keeps the adders out of the ready chain. The
+  // accumulator empties by one block per cycle, faster than the lanes take
+  // blocks, so the unused room costs no throughput. An item without fine time
+  // is judged as in an accumulator of four blocks, so that packets without
+  // fine time leave on the same lane words whatever the accumulator's size.
   logic                    room;
   logic                    lane_ready;
   logic                    accept;
@@ -254,7 +262,8 @@ module oq_framer_packer
   logic [FILL_W-1:0]       fill_end;
   logic [FILL_W-1:0]       place_r;
 
-  assign room       = (packer.fill <= FILL_W'(ACC_NIBBLES - ITEM_NIBBLES));
+  assign room       = i_item_fine ? (packer.fill <= FILL_W'(FINE_ROOM))
+                                  : (packer.fill <= FILL_W'(PLAIN_ROOM));
   assign lane_ready = !i_item_start || (best_active && !i_lanes_change && !restart.restarting
                                         && !release_first && !i_behind);
   assign accept     = i_item_valid && room && lane_ready;
@@ -568,6 +577,11 @@ module oq_framer_packer
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(past_valid))
     i_item_valid |-> i_item_length != '0 && int'(i_item_length) <= ITEM_NIBBLES)
   else $error("oq_framer_packer: item length %0d", i_item_length);
+
+  a_plain_length :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(past_valid))
+    i_item_valid && !i_item_fine |-> int'(i_item_length) <= PLAIN_NIBBLES)
+  else $error("oq_framer_packer: item of %0d nibbles without fine time", i_item_length);
 `endif
 
 endmodule

@@ -6,11 +6,12 @@ module oq_framer_tokens
   import oq_pkg::*;
 #(
   localparam int HEADER_NIBBLES = 7,
-  localparam int ITEM_NIBBLES   = HEADER_NIBBLES + 5 + HITMAP_W / 4 + SP_PIXELS + 1,
+  localparam int ITEM_NIBBLES   = HEADER_NIBBLES + 5 + HITMAP_W / 4 + 2 * SP_PIXELS + 1,
   localparam int ITEM_LEN_W     = $clog2(ITEM_NIBBLES + 1)
 ) (
   input  oq_out_kind_e                i_kind,
   input  logic                        i_inside,
+  input  logic                        i_fine_time,
   input  oq_sorted_t                  i_data,
   input  logic [OFFSET_W-1:0]         i_offset,
   input  oq_event_head_t              i_head,
@@ -27,7 +28,7 @@ module oq_framer_tokens
   localparam int GAP_NIBBLES    = 11;
   localparam int OFFSET_NIBBLES = 2;
   localparam int EVENT_NIBBLES  = 13;
-  localparam int TOKEN_NIBBLES  = PACKET_FIXED + SP_PIXELS;
+  localparam int TOKEN_NIBBLES  = PACKET_FIXED + 2 * SP_PIXELS;
   localparam int TOKEN_W        = 4 * TOKEN_NIBBLES;
   localparam int HEADER_W       = 4 * HEADER_NIBBLES;
   localparam int EVENT_W_BITS   = 4 * EVENT_NIBBLES;
@@ -52,7 +53,10 @@ module oq_framer_tokens
   logic [7:0]            station;
   logic [HITMAP_W-1:0]   hitmap_sent;
   logic [HITS_W-1:0]     hits;
-  logic [TOT_W-1:0]      tot_sent;
+  logic [HIT_DATA_W-1:0] tot_sent;
+  logic [HIT_DATA_W-1:0] hit_sent;
+  logic [HIT_DATA_W-1:0] hits_sent;
+  logic [ITEM_LEN_W-1:0] hit_nibbles;
   logic [TOKEN_W-1:0]    token;
   logic [ITEM_LEN_W-1:0] token_length;
   logic [HEADER_W-1:0]   header;
@@ -78,12 +82,21 @@ module oq_framer_tokens
     end
   end
 
-  // ToT nibbles past the hit count are cleared so that they never reach padding
+  // Hit nibbles past the hit count are cleared so that they never reach
+  // padding. Without fine time the ToT nibbles close up in the low half.
   always_comb begin
+    tot_sent = '0;
+    hit_sent = '0;
     for (int i = 0; i < SP_PIXELS; i++) begin
-      tot_sent[TOT_BITS*i+:TOT_BITS] = (i < int'(hits)) ? record.tot[TOT_BITS*i+:TOT_BITS] : '0;
+      if (i < int'(hits)) begin
+        tot_sent[TOT_BITS*i+:TOT_BITS] = record.hit_data[i].tot;
+        hit_sent[HIT_BITS*i+:HIT_BITS] = {record.hit_data[i].fine, record.hit_data[i].tot};
+      end
     end
   end
+
+  assign hits_sent   = i_fine_time ? hit_sent : tot_sent;
+  assign hit_nibbles = i_fine_time ? ITEM_LEN_W'(2 * hits) : ITEM_LEN_W'(hits);
 
   // ---------------------------------------------------------------------------
   // Packet or gap token
@@ -94,16 +107,16 @@ module oq_framer_tokens
     if (record.kind == REC_GAP) begin
       token[3:0]   = TOKEN_GAP;
       token[11:4]  = msn_first8(column);
-      token[27:12] = msn_first16(record.tot[GAP_PACKETS_LSB+:GAP_COUNT_W]);
-      token[43:28] = msn_first16(record.tot[GAP_HITS_LSB+:GAP_COUNT_W]);
+      token[27:12] = msn_first16(gap_packets(record.hit_data));
+      token[43:28] = msn_first16(gap_hits(record.hit_data));
       token_length = ITEM_LEN_W'(GAP_NIBBLES);
     end else begin
-      token[3:0]                        = TOKEN_PACKET;
+      token[3:0]                        = i_fine_time ? TOKEN_PACKET_FT : TOKEN_PACKET;
       token[11:4]                       = msn_first8(column);
       token[19:12]                      = msn_first8(station);
       token[20+:HITMAP_W]               = hitmap_sent;
-      token[4*PACKET_FIXED+:TOT_W]      = tot_sent;
-      token_length                      = ITEM_LEN_W'(PACKET_FIXED) + ITEM_LEN_W'(hits);
+      token[4*PACKET_FIXED+:HIT_DATA_W] = hits_sent;
+      token_length                      = ITEM_LEN_W'(PACKET_FIXED) + hit_nibbles;
     end
   end
 
