@@ -306,6 +306,7 @@ module oq_periphery
     .i_clk             (i_clk),
     .i_rst_n           (run_rst_n),
     .i_lanes           (i_cfg.lanes),
+    .i_fine_time       (i_cfg.fine_time),
     .i_trigger_mode    (i_cfg.trigger_mode),
     .i_valid           (out_valid),
     .i_data            (out_data),
