@@ -87,6 +87,13 @@ module tb_framer;
   bit    retrain;
   bit    rejoin;
 
+  // FINE_TIME at the start, its mean cycles between random toggles, and the
+  // spacing of the toggles placed in the cycle in which the framer takes the
+  // first item of a crossing or event, or a later item of one
+  bit    fine_start;
+  int    fine_toggle_cycles;
+  int    flip_every;
+
   // ---------------------------------------------------------------------------
   // Clock, reset and DUT
   // ---------------------------------------------------------------------------
@@ -94,6 +101,7 @@ module tb_framer;
   logic               clk;
   logic               rst_n;
   logic [LANES_W-1:0] lanes;
+  logic               fine_time;
   logic               valid;
   oq_out_t            data;
   logic               ready;
@@ -116,6 +124,7 @@ module tb_framer;
     .i_clk             (clk),
     .i_rst_n           (rst_n),
     .i_lanes           (lanes),
+    .i_fine_time       (fine_time),
     .i_trigger_mode    (1'b0),
     .i_valid           (valid),
     .i_data            (data),
@@ -250,6 +259,84 @@ module tb_framer;
   endtask
 
   // ---------------------------------------------------------------------------
+  // Fine time
+  // ---------------------------------------------------------------------------
+
+  // Fine times and toggles draw from streams of their own, so that the other
+  // draws of a scenario, and its lane words with FINE_TIME clear, do not
+  // depend on them
+  localparam int FINE_MAX = 1 << FINE_BITS;
+
+  int fine_seed;
+  int toggle_seed;
+  int fine_toggles;
+
+  // FINE_TIME as the framer took it with the first item of the newest
+  // crossing or event, and the format changes in the sorted stream, kept at
+  // the end of the module
+  bit taken_fine;
+  bit taken_inside;
+  int taken_units;
+  int taken_fine_units;
+  int taken_changes;
+
+  // Every packet of a crossing or event carries the format taken with its
+  // first item, so this is called once the unit has been sent
+  function automatic void take_format(oq_rx_crossing unit);
+    foreach (unit.packets[i]) unit.packets[i].has_fine = taken_fine;
+    if (unit.packets.size() != 0) unit.format = int'(taken_fine);
+  endfunction
+
+  task automatic toggle_fine_time();
+    forever begin
+      repeat (1 + $unsigned($random(toggle_seed)) % (2 * fine_toggle_cycles)) @(negedge clk);
+      fine_time = !fine_time;
+      fine_toggles++;
+    end
+  endtask
+
+  // Directed toggles, each in the cycle in which the framer takes the item
+  typedef enum int {
+    EDGE_CROSSING,
+    EDGE_EVENT,
+    EDGE_LATE,
+    EDGE_GAP,
+    EDGE_MID_CROSSING,
+    EDGE_MID_EVENT,
+    EDGE_KINDS
+  } edge_e;
+
+  int edge_seen[EDGE_KINDS];
+  int edge_flips[EDGE_KINDS][2];
+  bit edge_start;
+
+  function automatic void edge_flip(oq_out_t item, bit in_event);
+    edge_e kind;
+    edge_start = 1'b0;
+    if (flip_every == 0 || item.kind == OUT_EVENT_END) return;
+    if (item.kind == OUT_EVENT_START) kind = EDGE_EVENT;
+    else if (in_event) kind = EDGE_MID_EVENT;
+    else if (!item.sorted.crossing_start) kind = EDGE_MID_CROSSING;
+    else if (item.sorted.record.kind == REC_GAP) kind = EDGE_GAP;
+    else if (item.sorted.late) kind = EDGE_LATE;
+    else kind = EDGE_CROSSING;
+    edge_seen[kind]++;
+    if (edge_seen[kind] % flip_every != 0) return;
+    fine_time = !fine_time;
+    edge_flips[kind][fine_time]++;
+    edge_start = (kind == EDGE_CROSSING || kind == EDGE_EVENT || kind == EDGE_LATE
+                  || kind == EDGE_GAP);
+  endfunction
+
+  // A toggle in the cycle of a first item applies to that crossing or event
+  function automatic void edge_check();
+    if (edge_start && taken_fine != fine_time) begin
+      fail($sformatf("FINE_TIME %0b set with a first item, taken as %0b", fine_time, taken_fine));
+    end
+    edge_start = 1'b0;
+  endfunction
+
+  // ---------------------------------------------------------------------------
   // Expected crossings
   // ---------------------------------------------------------------------------
 
@@ -281,6 +368,8 @@ module tb_framer;
     for (int i = 0; i < HITMAP_W; i++) begin
       if (packet.hitmap[i]) packet.tot.push_back($urandom_range(1, TOT_MAX));
     end
+    fine_seed = fine_seed ^ int'(packet.hitmap) ^ (packet.column << 16);
+    foreach (packet.tot[i]) packet.fine.push_back($random(fine_seed) & (FINE_MAX - 1));
     return packet;
   endfunction
 
@@ -293,7 +382,10 @@ module tb_framer;
     record.station  = STATION_W'(packet.station);
     record.crossing = oq_time_t'(time_value);
     record.hitmap   = HITMAP_W'(packet.hitmap);
-    foreach (packet.tot[i]) record.tot[TOT_BITS*i+:TOT_BITS] = TOT_BITS'(packet.tot[i]);
+    foreach (packet.tot[i]) begin
+      record.hit_data[i].tot  = TOT_BITS'(packet.tot[i]);
+      record.hit_data[i].fine = FINE_BITS'(packet.fine[i]);
+    end
     return record;
   endfunction
 
@@ -325,7 +417,9 @@ module tb_framer;
     data.sorted.crossing_end   = finish;
     data.sorted.late           = late;
     while (!ready) @(negedge clk);
+    edge_flip(data, 1'b0);
     @(negedge clk);
+    edge_check();
     valid = 1'b0;
     data  = oq_out_t'({$urandom(), $urandom(), $urandom(), $urandom()});
   endtask
@@ -335,7 +429,9 @@ module tb_framer;
     valid = 1'b1;
     data  = item;
     while (!ready) @(negedge clk);
+    edge_flip(data, item.kind == OUT_RECORD);
     @(negedge clk);
+    edge_check();
     valid = 1'b0;
     data  = oq_out_t'({$urandom(), $urandom(), $urandom(), $urandom()});
   endtask
@@ -355,6 +451,7 @@ module tb_framer;
       sent_hits += crossing.packets[i].hits();
       sent_packets++;
     end
+    take_format(crossing);
     sent_units++;
   endtask
 
@@ -376,6 +473,7 @@ module tb_framer;
       crossing.packets.push_back(random_packet(1'b0));
       send_record(packet_record(crossing.packets[0], xing_time[index], xing_base[index]), 1'b1,
                   1'b1, 1'b1);
+      take_format(crossing);
       sent_hits += crossing.packets[0].hits();
       sent_packets++;
     end else begin
@@ -472,6 +570,7 @@ module tb_framer;
       crossing.late = 1'b1;
       crossing.packets.push_back(packet);
       send_record(packet_record(packet, time_value, xing_base[index]), 1'b1, 1'b1, 1'b1);
+      take_format(crossing);
       sent_packets++;
       if (too_old) begin
         expected_lost_packets += 1;
@@ -570,6 +669,7 @@ module tb_framer;
     out.kind = OUT_EVENT_END;
     out.head = head;
     send_item(out);
+    take_format(item);
     expected.push_back(item);
     sent_units++;
   endtask
@@ -681,6 +781,7 @@ module tb_framer;
     crossing.packets.push_back(random_packet(1'b0));
     send_record(packet_record(crossing.packets[0], xing_time[first_after_reset],
                               xing_base[first_after_reset]), 1'b1, 1'b1, 1'b1);
+    take_format(crossing);
     sent_hits += crossing.packets[0].hits();
     sent_packets++;
     special.push_back(crossing);
@@ -898,7 +999,9 @@ module tb_framer;
           got.packets[i].station != want.packets[i].station ||
           got.packets[i].hitmap != want.packets[i].hitmap ||
           got.packets[i].offset != want.packets[i].offset ||
-          got.packets[i].tot != want.packets[i].tot) begin
+          got.packets[i].tot != want.packets[i].tot ||
+          got.packets[i].has_fine != want.packets[i].has_fine ||
+          (want.packets[i].has_fine && got.packets[i].fine != want.packets[i].fine)) begin
         return 1'b0;
       end
     end
@@ -1064,6 +1167,9 @@ module tb_framer;
     check_key_steps(lane, lane_release_sent[lane], rx[lane].restarts, "idle key");
   endfunction
 
+  int full_ft_received;
+  int single_ft_received;
+
   function automatic void check_merged();
     oq_rx_crossing got;
     bit found;
@@ -1071,6 +1177,10 @@ module tb_framer;
     while (merge.merged.size() != 0) begin
       got = merge.merged.pop_front();
       received_hits += got.hits();
+      foreach (got.packets[i]) begin
+        if (got.packets[i].has_fine && got.packets[i].hits() == HITMAP_W) full_ft_received++;
+        if (got.packets[i].has_fine && got.packets[i].hits() == 1) single_ft_received++;
+      end
       if (got.late || got.gap) begin
         found = 1'b0;
         foreach (special[i]) begin
@@ -1216,6 +1326,9 @@ module tb_framer;
     release_with_next = 1'b0;
     events_from       = -1;
     events_to         = -1;
+    fine_start        = 1'b0;
+    fine_toggle_cycles = 0;
+    flip_every        = 0;
     bcr_at.delete();
     ecr_at.delete();
     if (!$value$plusargs("scenario=%s", scenario)) scenario = "tokens";
@@ -1231,6 +1344,32 @@ module tb_framer;
         late_percent = 8;
         gap_percent  = 8;
         full_percent = 10;
+      end
+      // FINE_TIME set for the whole run, with late and gap crossings
+      "fine": begin
+        late_percent = 8;
+        gap_percent  = 8;
+        full_percent = 10;
+        fine_start   = 1'b1;
+      end
+      // FINE_TIME toggled about every 60 cycles under traffic
+      "fine_toggle": begin
+        crossings          = 600;
+        late_percent       = 8;
+        gap_percent        = 8;
+        full_percent       = 10;
+        fine_toggle_cycles = 60;
+      end
+      // Crossings of full packets with FINE_TIME set, sent back to back on
+      // one lane, and one crossing of 60 of them
+      "fine_big": begin
+        crossings     = 120;
+        big_at        = 60;
+        big_packets   = 60;
+        lanes_start   = 1;
+        full_percent  = 50;
+        stall_percent = 0;
+        fine_start    = 1'b1;
       end
       "big": begin
         crossings   = 120;
@@ -1369,7 +1508,24 @@ module tb_framer;
         gap_percent       = 6;
         special_reach     = 50;
       end
-      "events": begin
+      // FINE_TIME toggled in the cycle in which the framer takes every third
+      // first item of each kind, and every third later item of a crossing or
+      // an event, over crossings, events and crossings again
+      "fine_edges": begin
+        events            = 1'b1;
+        events_from       = 200;
+        events_to         = 400;
+        crossings         = 600;
+        trigger_percent   = 25;
+        empty_percent     = 20;
+        big_event_percent = 15;
+        gap_percent       = 6;
+        special_reach     = 50;
+        flip_every        = 3;
+      end
+      "events", "events_fine", "events_toggle": begin
+        fine_start         = (scenario == "events_fine");
+        fine_toggle_cycles = (scenario == "events_toggle") ? 60 : 0;
         events            = 1'b1;
         crossings         = 600;
         trigger_percent   = 25;
@@ -1510,6 +1666,54 @@ module tb_framer;
   endfunction
 
   // ---------------------------------------------------------------------------
+  // Fine-time results
+  // ---------------------------------------------------------------------------
+
+  // Each packet was compared with the format taken with the first item of
+  // its crossing or event, and a receiver fails a unit that mixes formats.
+  // Here the run must have reached both formats where FINE_TIME changed, and
+  // only the one set where it did not.
+  function automatic void check_fine_time();
+    longint packets_total;
+    longint packets_ft;
+    edge_e  kind;
+    packets_total = 0;
+    packets_ft    = 0;
+    for (int i = 0; i < N_LANES; i++) begin
+      packets_total += rx[i].packets_received;
+      packets_ft    += rx[i].packets_ft;
+    end
+    $display("fine time: %0d of %0d packets with fine time (%0d full, %0d single), %0d of %0d units taken with FINE_TIME set, %0d format changes, %0d toggles",
+             packets_ft, packets_total, full_ft_received, single_ft_received, taken_fine_units,
+             taken_units, taken_changes, fine_toggles);
+    if (fine_toggle_cycles == 0 && flip_every == 0) begin
+      if (!fine_start && packets_ft != 0) fail($sformatf("%0d PACKET_FT tokens with FINE_TIME clear", packets_ft));
+      if (fine_start && packets_ft != packets_total) begin
+        fail($sformatf("%0d PACKET tokens with FINE_TIME set", packets_total - packets_ft));
+      end
+      if (fine_start && (full_ft_received == 0 || single_ft_received == 0)) begin
+        fail("no full or no single-hit PACKET_FT token");
+      end
+    end else begin
+      if (taken_changes < 10) fail($sformatf("only %0d format changes in the sorted stream", taken_changes));
+      if (packets_ft == 0 || packets_ft == packets_total) fail("one packet format only on the lanes");
+    end
+    if (flip_every > 0) begin
+      for (int k = 0; k < EDGE_KINDS; k++) begin
+        kind = edge_e'(k);
+        $display("toggles with %s: %0d set, %0d cleared", kind.name(), edge_flips[k][1],
+                 edge_flips[k][0]);
+        if (edge_flips[k][0] == 0 || edge_flips[k][1] == 0) begin
+          fail($sformatf("FINE_TIME not set and cleared with %s", kind.name()));
+        end
+      end
+    end
+    if (scenario == "fine_big" && full_ft_received < big_packets) begin
+      fail($sformatf("%0d full PACKET_FT tokens received", full_ft_received));
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------------
   // Test sequence
   // ---------------------------------------------------------------------------
 
@@ -1529,6 +1733,8 @@ module tb_framer;
     specials_across  = 0;
     received_hits    = 0;
     checked_normal   = 0;
+    full_ft_received   = 0;
+    single_ft_received = 0;
     checked_special  = 0;
     skipped_crossings = 0;
     expected_lost_packets = 0;
@@ -1546,11 +1752,25 @@ module tb_framer;
     set_scenario();
     build_timeline();
     index_history();
+    fine_seed        = start_time * 4 + xing_base[0];
+    toggle_seed      = ~fine_seed;
+    fine_toggles     = 0;
+    taken_units      = 0;
+    taken_fine_units = 0;
+    taken_changes    = 0;
+    taken_inside     = 1'b0;
+    edge_start       = 1'b0;
+    foreach (edge_seen[k]) begin
+      edge_seen[k]     = 0;
+      edge_flips[k][0] = 0;
+      edge_flips[k][1] = 0;
+    end
     $display("scenario %s: %0d crossings, %0d lanes", scenario, crossings, lanes_start);
     u_upsets.start("tb_framer");
 
     rst_n            = 1'b0;
     lanes            = LANES_W'(lanes_start);
+    fine_time        = fine_start;
     valid            = 1'b0;
     data             = '0;
     released         = '0;
@@ -1576,6 +1796,11 @@ module tb_framer;
     if (rejoin) begin
       fork
         rejoin_lane();
+      join_none
+    end
+    if (fine_toggle_cycles > 0) begin
+      fork
+        toggle_fine_time();
       join_none
     end
     if (upsets_on) begin
@@ -1609,6 +1834,7 @@ module tb_framer;
                      seen_lost_packets, seen_lost_hits, expected_lost_packets, expected_lost_hits));
     end
     $display("lane order: %0d errors", lane_order_errors);
+    check_fine_time();
     $display("losses: %0d crossings skipped, %0d old late or gap records, %0d packets, %0d hits",
              skipped_crossings, dropped_specials, seen_lost_packets, seen_lost_hits);
     blocks_total   = 0;
@@ -1665,7 +1891,7 @@ module tb_framer;
       "big_slow": begin
         if (rx[0].fill_blocks == 0) fail("no fill block inside the slow crossing");
       end
-      "events", "mode_change": begin
+      "events", "events_fine", "events_toggle", "mode_change", "fine_edges": begin
         int total_events;
         int lanes_used;
         total_events = 0;
@@ -2126,6 +2352,7 @@ module tb_framer;
     .i_clk             (clk),
     .i_rst_n           (rst_n),
     .i_lanes           (lanes),
+    .i_fine_time       (fine_time),
     .i_trigger_mode    (1'b0),
     .i_valid           (valid),
     .i_data            (data),
@@ -2171,5 +2398,26 @@ module tb_framer;
   task automatic inject_upsets();
     if (u_upsets.find("tb_framer.u_dut.", "framer") != 0) u_upsets.inject(20, 200);
   endtask
+
+  // ---------------------------------------------------------------------------
+  // FINE_TIME taken by the framer
+  // ---------------------------------------------------------------------------
+
+  // Like the twin, this process stays after the main one
+  always @(posedge clk) begin
+    if (rst_n !== 1'b1) begin
+      taken_inside = 1'b0;
+    end else if (valid && ready) begin
+      if (data.kind == OUT_EVENT_START
+          || (data.kind == OUT_RECORD && !taken_inside && data.sorted.crossing_start)) begin
+        if (taken_units > 0 && fine_time != taken_fine) taken_changes++;
+        taken_fine = fine_time;
+        taken_units++;
+        if (fine_time) taken_fine_units++;
+      end
+      taken_inside = (data.kind == OUT_EVENT_START)
+                  || (taken_inside && data.kind != OUT_EVENT_END);
+    end
+  end
 
 endmodule

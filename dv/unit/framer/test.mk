@@ -32,6 +32,14 @@ $(foreach case,$(FRAMER_CASES),$(eval $(call framer_case,$(word 1,$(subst :, ,$(
 framer_late_far_SEEDS     += 4 11 16 26 29 32
 framer_events_sp2x4_SEEDS += 4 38
 
+# FINE_TIME set for a whole run, in trigger mode too, toggled under traffic,
+# toggled in the cycle of a first item of each kind and of a later item, and
+# set for full packets sent back to back on one lane
+FRAMER_FINE_CASES := fine:default fine:lane1 fine:sp2x4 events_fine:default events_fine:sp2x4 \
+                     fine_toggle:default fine_toggle:lane1 events_toggle:default \
+                     fine_edges:default fine_edges:lane1 fine_big:default fine_big:lane1
+$(foreach case,$(FRAMER_FINE_CASES),$(eval $(call framer_case,$(word 1,$(subst :, ,$(case))),$(word 2,$(subst :, ,$(case))))))
+
 # Single-copy upsets under random traffic and in events, through probes bound
 # into every triplicated register
 define framer_upset_case
