@@ -184,6 +184,29 @@ module oq_cover_pulse (
 
 endmodule
 
+// -----------------------------------------------------------------------------
+// Register file
+// -----------------------------------------------------------------------------
+
+module oq_cover_regfile (
+  input logic i_clk,
+  input logic i_rst_n,
+  input logic i_format_write,
+  input logic i_fine_time
+);
+
+  covergroup cg_regfile @(posedge i_clk);
+    option.per_instance = 0;
+    format_write : coverpoint i_fine_time iff (i_rst_n && i_format_write) {
+      bins fine_time_cleared = {1'b0};
+      bins fine_time_set     = {1'b1};
+    }
+  endgroup
+
+  cg_regfile regfile = new;
+
+endmodule
+
 bind oq_fastcmd oq_cover_fastcmd u_cover (
   .i_clk    (i_clk),
   .i_rst_n  (i_rst_n),
@@ -216,4 +239,11 @@ bind oq_pulse_seq oq_cover_pulse u_cover (
   .i_start      (start && !o_busy),
   .i_by_cal     (i_cal),
   .i_by_register(i_start)
+);
+
+bind oq_regfile oq_cover_regfile u_cover (
+  .i_clk         (i_clk),
+  .i_rst_n       (i_rst_n),
+  .i_format_write(i_wr_en && (i_addr == oq_pkg::REG_FORMAT)),
+  .i_fine_time   (i_wdata[oq_pkg::FORMAT_FINE_TIME_BIT])
 );
