@@ -414,7 +414,8 @@ test-pulse and matrix ranges that are not listed read 0 and ignore writes.
 The periphery registers (MODE, LANES, AGE_LIMIT, TRIGGER_LATENCY,
 TRIGGER_WINDOW and FORMAT) are copied into the periphery as a complete image
 after every change. The periphery applies a new image at once, and the framer
-applies a new lane count and a new FINE_TIME at the next crossing boundary.
+applies a new lane count at the next crossing boundary and a new FINE_TIME
+at the next crossing or event boundary.
 
 Matrix configuration
 --------------------
@@ -1033,8 +1034,10 @@ event never mixes PACKET and PACKET_FT tokens. A late record and a gap record
 each travel as a crossing of their own and take the value in use when they
 reach the framer. Every crossing or event that the framer starts after a
 change takes the new value, so in the order of the sorted stream the format
-changes once for each change, at a boundary. Gap, offset, END and control blocks do not
-depend on FINE_TIME, and with FINE_TIME clear the lanes carry no fine time.
+changes once for each change, at a boundary. Gap, offset, END and control
+blocks do not depend on FINE_TIME, and with FINE_TIME clear the lanes carry no
+fine time. A bx reset clears FORMAT with the other registers, so packets leave
+as PACKET tokens after it until FINE_TIME is written again.
 
 Released-through crossing
 -------------------------
