@@ -14,7 +14,13 @@ module oq_cover_framer
   input oq_xing_t     i_xing,
   input logic         i_take,
   input oq_out_kind_e i_kind,
-  input oq_sorted_t   i_sorted
+  input oq_sorted_t   i_sorted,
+  input logic         i_take_start,
+  input logic         i_fine_time,
+  input logic         i_unit_fine,
+  input logic         i_packet,
+  input logic         i_packet_fine,
+  input oq_record_t   i_packet_record
 );
 
   localparam int LANES_MAX = 4;
@@ -143,17 +149,67 @@ module oq_cover_framer
 
   cg_record_labels record_labels = new;
 
+  // ---------------------------------------------------------------------------
+  // Fine time
+  // ---------------------------------------------------------------------------
+
+  // A FINE_TIME change takes effect at the first item of a crossing or event
+  typedef enum logic [1:0] {
+    UNIT_CROSSING = 2'd0,
+    UNIT_EVENT    = 2'd1,
+    UNIT_LATE     = 2'd2,
+    UNIT_GAP      = 2'd3
+  } unit_kind_e;
+
+  unit_kind_e        unit_kind;
+  logic              fine_change;
+  logic [HITS_W-1:0] packet_hits;
+
+  assign unit_kind   = (i_kind == OUT_EVENT_START) ? UNIT_EVENT
+                     : (i_sorted.record.kind == REC_GAP) ? UNIT_GAP
+                     : i_sorted.late ? UNIT_LATE : UNIT_CROSSING;
+  assign fine_change = i_take_start && (i_fine_time != i_unit_fine);
+  assign packet_hits = hit_count(i_packet_record.hitmap);
+
+  covergroup cg_fine_time @(posedge i_clk);
+    option.per_instance = 0;
+    boundary : coverpoint unit_kind iff (i_rst_n && fine_change) {
+      bins crossing_start = {UNIT_CROSSING};
+      bins event_start    = {UNIT_EVENT};
+      bins late           = {UNIT_LATE};
+      bins gap            = {UNIT_GAP};
+    }
+    direction : coverpoint i_fine_time iff (i_rst_n && fine_change) {
+      bins set   = {1'b1};
+      bins clear = {1'b0};
+    }
+    boundary_direction : cross boundary, direction;
+    packet_ft : coverpoint packet_hits iff (i_rst_n && i_packet && i_packet_fine) {
+      bins one  = {1};
+      bins full = {SP_PIXELS};
+    }
+  endgroup
+
+  cg_fine_time fine_time = new;
+
 endmodule
 
 bind oq_framer oq_cover_framer #(
   .LANES(N_LANES)
 ) u_cover (
-  .i_clk       (i_clk),
-  .i_rst_n     (i_rst_n),
-  .i_enable    (lane_enable_r),
-  .i_xing_valid(i_xing_valid),
-  .i_xing      (i_xing),
-  .i_take      (take),
-  .i_kind      (i_data.kind),
-  .i_sorted    (i_data.sorted)
+  .i_clk          (i_clk),
+  .i_rst_n        (i_rst_n),
+  .i_enable       (lane_enable_r),
+  .i_xing_valid   (i_xing_valid),
+  .i_xing         (i_xing),
+  .i_take         (take),
+  .i_kind         (i_data.kind),
+  .i_sorted       (i_data.sorted),
+  .i_take_start   (take_start),
+  .i_fine_time    (i_fine_time),
+  .i_unit_fine    (unit_fine),
+  .i_packet       (s1_move && keep && s1_data_r.kind == OUT_RECORD
+                    && s1_data_r.sorted.record.kind == REC_PACKET),
+  .i_packet_fine  (s1_fine_r),
+  .i_packet_record(s1_data_r.sorted.record)
 );
