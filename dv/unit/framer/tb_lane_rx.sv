@@ -47,16 +47,31 @@ module tb_lane_rx;
       for (int i = count - 1; i >= 0; i--) nibbles.push_back((value >> (4 * i)) & 15);
     endfunction
 
-    // Queues a packet token with a random hitmap and returns its hits
-    function int packet(int column, int station);
+    // ToT and fine-time sums of the packets queued since they were cleared
+    int tot_sum;
+    int fine_sum;
+
+    // Queues a packet token with a random hitmap, as PACKET_FT with a fine
+    // time after each ToT when asked, and returns its hits
+    function int packet(int column, int station, bit fine = 1'b0);
       bit [15:0] hitmap;
+      int        value;
       hitmap = 16'($urandom_range(1, 65535));
-      nibbles.push_back(1);
+      nibbles.push_back(fine ? 4 : 1);
       put_nibbles_field(column, 2);
       put_nibbles_field(station, 2);
       put_nibbles_field(hitmap, 4);
       for (int b = 0; b < 16; b++) begin
-        if (hitmap[b]) nibbles.push_back($urandom_range(1, 15));
+        if (hitmap[b]) begin
+          value = $urandom_range(1, 15);
+          nibbles.push_back(value);
+          tot_sum += value;
+          if (fine) begin
+            value = $urandom_range(0, 15);
+            nibbles.push_back(value);
+            fine_sum += value;
+          end
+        end
       end
       return $countones(hitmap);
     endfunction
@@ -132,6 +147,31 @@ module tb_lane_rx;
   int crossing_index;
   int return_word;
 
+  // Packet format, ToT sum and fine-time sum of each crossing and event in
+  // merge order, and the crossing that mixes both packet tokens
+  bit unit_fine[$];
+  int unit_tot[$];
+  int unit_fine_sum[$];
+  int unit_index;
+  int got_tot;
+  int got_fine;
+  bit got_all_fine;
+  bit got_any_fine;
+
+  localparam int MIXED_AT = 200;
+
+  function automatic bit fine_crossing(int c);
+    return c % 3 == 1;
+  endfunction
+
+  task automatic note_unit(int lane, bit fine);
+    unit_fine.push_back(fine);
+    unit_tot.push_back(tx[lane].tot_sum);
+    unit_fine_sum.push_back(tx[lane].fine_sum);
+    tx[lane].tot_sum  = 0;
+    tx[lane].fine_sum = 0;
+  endtask
+
   localparam int EVENTS    = 60;
   localparam int RETURNED  = 40;
   localparam int TRIGGER_X = 500;
@@ -145,6 +185,8 @@ module tb_lane_rx;
       tx[i] = new();
       tx[i].history = 58'($urandom()) << 20 ^ 58'($urandom());
       rx[i] = new(i, HITMAP_BITS);
+      // the mixed crossing's format error is counted, not raised
+      rx[i].strict = 1'b0;
     end
 
     // training, then shift lane 1 by a few bits
@@ -159,8 +201,11 @@ module tb_lane_rx;
         epoch = (epoch + 1) % 4;
         label = 0;
       end
-      packets = 1 + $urandom_range(0, 6);
-      for (int p = 0; p < packets; p++) expected_hits += tx[lane].packet(p, c % 64);
+      packets = 1 + $urandom_range(0, 6) + (c == MIXED_AT);
+      for (int p = 0; p < packets; p++) begin
+        expected_hits += tx[lane].packet(p, c % 64, fine_crossing(c) || (c == MIXED_AT && p > 0));
+      end
+      note_unit(lane, fine_crossing(c));
       tx[lane].crossing(epoch, label, 1'b0, 1'b0);
       for (int i = 0; i < LANES; i++) begin
         tx[i].tx_valid = 1'b1;
@@ -187,10 +232,11 @@ module tb_lane_rx;
         tx[lane].nibbles.push_back(offset);
         packets = with_fill ? 4 + $urandom_range(0, 3) : 1 + $urandom_range(0, 3);
         for (int p = 0; p < packets; p++) begin
-          expected_hits += tx[lane].packet(p, e % 64);
+          expected_hits += tx[lane].packet(p, e % 64, e % 2 == 1);
           event_offsets.push_back(offset);
         end
       end
+      note_unit(lane, e % 2 == 1);
       event_sizes.push_back(offsets);
       tx[lane].event_start(epoch, label, e, e % 5, e % 4 == 1, with_fill);
       for (int i = 0; i < LANES; i++) begin
@@ -213,7 +259,10 @@ module tb_lane_rx;
     for (int c = 0; c < RETURNED; c++) begin
       lane = (c == 0) ? 1 : (tx[0].stream.size() <= tx[1].stream.size()) ? 0 : 1;
       packets = 1 + $urandom_range(0, 6);
-      for (int p = 0; p < packets; p++) expected_hits += tx[lane].packet(p, c % 64);
+      for (int p = 0; p < packets; p++) begin
+        expected_hits += tx[lane].packet(p, c % 64, fine_crossing(c));
+      end
+      note_unit(lane, fine_crossing(c));
       tx[lane].crossing(epoch, label, 1'b0, 1'b0);
       for (int i = 0; i < LANES; i++) begin
         tx[i].tx_label = label;
@@ -252,7 +301,41 @@ module tb_lane_rx;
       event_index    = 0;
       offset_index   = 0;
       crossing_index = 0;
+      unit_index = 0;
       foreach (merge.merged[i]) begin
+        got_tot      = 0;
+        got_fine     = 0;
+        got_all_fine = 1'b1;
+        got_any_fine = 1'b0;
+        foreach (merge.merged[i].packets[p]) begin
+          foreach (merge.merged[i].packets[p].tot[h]) got_tot += merge.merged[i].packets[p].tot[h];
+          foreach (merge.merged[i].packets[p].fine[h]) got_fine += merge.merged[i].packets[p].fine[h];
+          if (merge.merged[i].packets[p].has_fine) got_any_fine = 1'b1;
+          else got_all_fine = 1'b0;
+          if (merge.merged[i].packets[p].has_fine &&
+              merge.merged[i].packets[p].fine.size() != merge.merged[i].packets[p].tot.size()) begin
+            $error("unit %0d: packet %0d with %0d ToT and %0d fine times", unit_index, p,
+                   merge.merged[i].packets[p].tot.size(), merge.merged[i].packets[p].fine.size());
+            errors++;
+          end
+        end
+        if (!merge.merged[i].is_event && crossing_index == MIXED_AT) begin
+          if (!got_any_fine || got_all_fine) begin
+            $error("crossing %0d does not mix both packet tokens", crossing_index);
+            errors++;
+          end
+        end else if (merge.merged[i].packets.size() != 0 &&
+                     (got_all_fine != unit_fine[unit_index] || got_any_fine != unit_fine[unit_index])) begin
+          $error("unit %0d: packets with fine time %0b, sent %0b", unit_index, got_any_fine,
+                 unit_fine[unit_index]);
+          errors++;
+        end
+        if (got_tot != unit_tot[unit_index] || got_fine != unit_fine_sum[unit_index]) begin
+          $error("unit %0d: ToT sum %0d and fine-time sum %0d, sent %0d and %0d", unit_index,
+                 got_tot, got_fine, unit_tot[unit_index], unit_fine_sum[unit_index]);
+          errors++;
+        end
+        unit_index++;
         if (merge.merged[i].is_event) begin
           if (merge.merged[i].event_number != event_index ||
               merge.merged[i].refused != event_index % 5 ||
@@ -283,12 +366,16 @@ module tb_lane_rx;
       $error("received %0d hits, expected %0d", received_hits, expected_hits);
       errors++;
     end
+    // The crossing that mixes both packet tokens is the one format error
     for (int i = 0; i < LANES; i++) begin
-      if (!rx[i].locked || rx[i].format_errors != 0 || rx[i].header_errors != 0) begin
-        $error("lane %0d: locked %0b format errors %0d header errors %0d", i, rx[i].locked,
-               rx[i].format_errors, rx[i].header_errors);
+      if (!rx[i].locked || rx[i].header_errors != 0) begin
+        $error("lane %0d: locked %0b header errors %0d", i, rx[i].locked, rx[i].header_errors);
         errors++;
       end
+    end
+    if (rx[0].format_errors + rx[1].format_errors != 1) begin
+      $error("%0d format errors, expected 1", rx[0].format_errors + rx[1].format_errors);
+      errors++;
     end
     if (merge.order_errors != 0) errors++;
     if (rx[0].behind_released + rx[1].behind_released != 0) begin
