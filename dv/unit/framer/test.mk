@@ -40,8 +40,8 @@ FRAMER_FINE_CASES := fine:default fine:lane1 fine:sp2x4 events_fine:default even
                      fine_edges:default fine_edges:lane1 fine_big:default fine_big:lane1
 $(foreach case,$(FRAMER_FINE_CASES),$(eval $(call framer_case,$(word 1,$(subst :, ,$(case))),$(word 2,$(subst :, ,$(case))))))
 
-# Single-copy upsets under random traffic and in events, through probes bound
-# into every triplicated register
+# Single-copy upsets under random traffic, in events and with FINE_TIME
+# toggled, through probes bound into every triplicated register
 define framer_upset_case
 TESTS += framer_upset_$(1)
 framer_upset_$(1)_FILES := $(FRAMER_FILES) dv/common/oq_upset_probe.sv
@@ -50,7 +50,7 @@ framer_upset_$(1)_SEEDS := 1 2
 framer_upset_$(1)_DUT   := oq_framer
 framer_upset_$(1)_ARGS  := +scenario=$(1) +upsets
 endef
-$(foreach scenario,random events,$(eval $(call framer_upset_case,$(scenario))))
+$(foreach scenario,random events fine_toggle,$(eval $(call framer_upset_case,$(scenario))))
 
 # Lane counts out of range, a lane enabled again while it drains or soon
 # after it went off, the old time base's labels dropped during a restart,
