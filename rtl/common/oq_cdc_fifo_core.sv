@@ -99,7 +99,7 @@ module oq_cdc_fifo_core #(
     ) u_rd_rst_sync (
       .i_clk     (i_wr_clk),
       .i_d       (i_rd_rst_n),
-      .o_q       (rd_rst_wr_n),
+      .o_value   (rd_rst_wr_n),
       .o_mismatch(rd_rst_mismatch)
     );
 
@@ -177,7 +177,7 @@ module oq_cdc_fifo_core #(
     .i_rst_n   (wr_session_rst_n),
     .i_load    (1'b1),
     .i_d       (flush_nxt),
-    .o_q       (flush),
+    .o_value   (flush),
     .o_mismatch(flush_mismatch)
   );
 

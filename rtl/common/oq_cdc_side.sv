@@ -137,7 +137,7 @@ module oq_cdc_side #(
     .i_copy0(i_far_ptr_copy0),
     .i_copy1(i_far_ptr_copy1),
     .i_copy2(i_far_ptr_copy2),
-    .o_q    (far_ptr_gray)
+    .o_value (far_ptr_gray)
   );
 
   oq_tmr_sync #(
@@ -148,7 +148,7 @@ module oq_cdc_side #(
     .i_copy0(i_far_req_copy0),
     .i_copy1(i_far_req_copy1),
     .i_copy2(i_far_req_copy2),
-    .o_q    (far_req)
+    .o_value (far_req)
   );
 
   oq_tmr_sync #(
@@ -159,7 +159,7 @@ module oq_cdc_side #(
     .i_copy0(i_far_ack_copy0),
     .i_copy1(i_far_ack_copy1),
     .i_copy2(i_far_ack_copy2),
-    .o_q    (far_ack)
+    .o_value (far_ack)
   );
 
   assign far_zero = (far_ptr_gray == '0);
@@ -207,7 +207,7 @@ module oq_cdc_side #(
     .o_copy0   (o_ptr_copy0),
     .o_copy1   (o_ptr_copy1),
     .o_copy2   (o_ptr_copy2),
-    .o_q       (ptr_gray),
+    .o_value   (ptr_gray),
     .o_mismatch(ptr_mismatch)
   );
 
@@ -221,7 +221,7 @@ module oq_cdc_side #(
     .o_copy0   (o_req_copy0),
     .o_copy1   (o_req_copy1),
     .o_copy2   (o_req_copy2),
-    .o_q       (req),
+    .o_value   (req),
     .o_mismatch(req_mismatch)
   );
 
@@ -234,7 +234,7 @@ module oq_cdc_side #(
     .o_copy0   (o_ack_copy0),
     .o_copy1   (o_ack_copy1),
     .o_copy2   (o_ack_copy2),
-    .o_q       (ack),
+    .o_value   (ack),
     .o_mismatch(ack_mismatch)
   );
 
@@ -262,7 +262,7 @@ module oq_cdc_side #(
     .i_rst_n   (i_rst_n),
     .i_load    (1'b1),
     .i_d       (state_nxt),
-    .o_q       (state),
+    .o_value   (state),
     .o_mismatch(state_mismatch)
   );
 
@@ -280,7 +280,7 @@ module oq_cdc_side #(
       .i_rst_n   (i_rst_n),
       .i_load    (1'b1),
       .i_d       (far_req),
-      .o_q       (request_seen),
+      .o_value   (request_seen),
       .o_mismatch(seen_mismatch)
     );
   end else begin : g_no_drain
@@ -311,7 +311,7 @@ module oq_cdc_side #(
       .i_rst_n   (i_session_rst_n),
       .i_load    (1'b1),
       .i_d       (kept_nxt),
-      .o_q       (kept),
+      .o_value   (kept),
       .o_mismatch(kept_mismatch)
     );
 

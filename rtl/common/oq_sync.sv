@@ -12,7 +12,7 @@ module oq_sync #(
   input  logic             i_clk,
   input  logic             i_rst_n,
   input  logic [WIDTH-1:0] i_d,
-  output logic [WIDTH-1:0] o_q
+  output logic [WIDTH-1:0] o_value
 );
 
   (* keep = "true", async_reg = "true" *) logic [WIDTH-1:0] stage_r[STAGES];
@@ -30,6 +30,6 @@ module oq_sync #(
     end
   end
 
-  assign o_q = stage_r[STAGES-1];
+  assign o_value = stage_r[STAGES-1];
 
 endmodule

@@ -14,7 +14,7 @@ module oq_tmr_reg #(
   input  logic             i_rst_n,
   input  logic             i_load,
   input  logic [WIDTH-1:0] i_d,
-  output logic [WIDTH-1:0] o_q,
+  output logic [WIDTH-1:0] o_value,
   output logic             o_mismatch
 );
 
@@ -33,7 +33,7 @@ module oq_tmr_reg #(
     .i_a       (copy0_r),
     .i_b       (copy1_r),
     .i_c       (copy2_r),
-    .o_voted   (o_q),
+    .o_voted   (o_value),
     .o_mismatch(o_mismatch)
   );
 
@@ -43,9 +43,9 @@ module oq_tmr_reg #(
       copy1_nxt = i_d;
       copy2_nxt = i_d;
     end else if (SELF_CORRECT) begin
-      copy0_nxt = o_q;
-      copy1_nxt = o_q;
-      copy2_nxt = o_q;
+      copy0_nxt = o_value;
+      copy1_nxt = o_value;
+      copy2_nxt = o_value;
     end else begin
       copy0_nxt = copy0_r;
       copy1_nxt = copy1_r;

@@ -12,7 +12,7 @@ module oq_tmr_reset_sync #(
 ) (
   input  logic i_clk,
   input  logic i_d,
-  output logic o_q,
+  output logic o_value,
   output logic o_mismatch
 );
 
@@ -34,7 +34,7 @@ module oq_tmr_reset_sync #(
     .i_clk  (i_clk),
     .i_rst_n(1'b1),
     .i_d    (i_d),
-    .o_q    (sync0)
+    .o_value (sync0)
   );
 
   oq_sync #(
@@ -45,7 +45,7 @@ module oq_tmr_reset_sync #(
     .i_clk  (i_clk),
     .i_rst_n(1'b1),
     .i_d    (i_d),
-    .o_q    (sync1)
+    .o_value (sync1)
   );
 
   oq_sync #(
@@ -56,7 +56,7 @@ module oq_tmr_reset_sync #(
     .i_clk  (i_clk),
     .i_rst_n(1'b1),
     .i_d    (i_d),
-    .o_q    (sync2)
+    .o_value (sync2)
   );
 
   oq_voter #(
@@ -69,7 +69,7 @@ module oq_tmr_reset_sync #(
     .o_mismatch(disagree)
   );
 
-  assign o_q = voted;
+  assign o_value = voted;
 
   // ---------------------------------------------------------------------------
   // Upset filter

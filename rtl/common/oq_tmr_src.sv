@@ -2,7 +2,7 @@
 // oq_tmr_src.sv : triplicated register feeding a clock crossing
 // =============================================================================
 
-// Every copy loads i_d each cycle. The user computes i_d from o_q, so an upset
+// Every copy loads i_d each cycle. The user computes i_d from o_value, so an upset
 // in one copy lasts one cycle. The copies leave the module unvoted, each to its
 // own synchronizer, and are voted again on the far side.
 module oq_tmr_src #(
@@ -15,7 +15,7 @@ module oq_tmr_src #(
   output logic [WIDTH-1:0] o_copy0,
   output logic [WIDTH-1:0] o_copy1,
   output logic [WIDTH-1:0] o_copy2,
-  output logic [WIDTH-1:0] o_q,
+  output logic [WIDTH-1:0] o_value,
   output logic             o_mismatch
 );
 
@@ -41,7 +41,7 @@ module oq_tmr_src #(
     .i_a       (copy0_r),
     .i_b       (copy1_r),
     .i_c       (copy2_r),
-    .o_voted   (o_q),
+    .o_voted   (o_value),
     .o_mismatch(o_mismatch)
   );
 

@@ -14,7 +14,7 @@ module oq_tmr_sync #(
   input  logic [WIDTH-1:0] i_copy0,
   input  logic [WIDTH-1:0] i_copy1,
   input  logic [WIDTH-1:0] i_copy2,
-  output logic [WIDTH-1:0] o_q
+  output logic [WIDTH-1:0] o_value
 );
 
   logic [WIDTH-1:0] sync0;
@@ -33,7 +33,7 @@ module oq_tmr_sync #(
     .i_clk  (i_clk),
     .i_rst_n(i_rst_n),
     .i_d    (i_copy0),
-    .o_q    (sync0)
+    .o_value (sync0)
   );
 
   oq_sync #(
@@ -44,7 +44,7 @@ module oq_tmr_sync #(
     .i_clk  (i_clk),
     .i_rst_n(i_rst_n),
     .i_d    (i_copy1),
-    .o_q    (sync1)
+    .o_value (sync1)
   );
 
   oq_sync #(
@@ -55,7 +55,7 @@ module oq_tmr_sync #(
     .i_clk  (i_clk),
     .i_rst_n(i_rst_n),
     .i_d    (i_copy2),
-    .o_q    (sync2)
+    .o_value (sync2)
   );
 
   oq_voter #(
@@ -64,7 +64,7 @@ module oq_tmr_sync #(
     .i_a       (sync0),
     .i_b       (sync1),
     .i_c       (sync2),
-    .o_voted   (o_q),
+    .o_voted   (o_value),
     .o_mismatch(masked_mismatch)
   );
 

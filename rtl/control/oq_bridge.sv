@@ -119,7 +119,7 @@ module oq_bridge
       .i_clk  (i_bx_clk),
       .i_rst_n(i_bx_rst_n),
       .i_d    ({per_ack, per_rst_req, per_peer_ack, per_valid}),
-      .o_q    ({bx_ack_s, bx_per_rst_req_s, bx_per_peer_ack_s, bx_per_valid_s})
+      .o_value ({bx_ack_s, bx_per_rst_req_s, bx_per_peer_ack_s, bx_per_valid_s})
   );
 
   oq_tmr_reg #(
@@ -131,7 +131,7 @@ module oq_bridge
       .i_rst_n   (i_bx_rst_n),
       .i_load    (1'b1),
       .i_d       (bx_nxt),
-      .o_q       (bx_r),
+      .o_value   (bx_r),
       .o_mismatch(bx_state_mismatch)
   );
 
@@ -144,7 +144,7 @@ module oq_bridge
       .i_rst_n   (i_bx_rst_n),
       .i_load    (bx_load),
       .i_d       (i_cfg),
-      .o_q       (bx_snapshot),
+      .o_value   (bx_snapshot),
       .o_mismatch(bx_snapshot_mismatch)
   );
 
@@ -228,7 +228,7 @@ module oq_bridge
       .i_clk  (i_per_clk),
       .i_rst_n(i_per_rst_n),
       .i_d    ({bx_req, bx_rst_req, bx_peer_ack}),
-      .o_q    ({per_req_s, per_bx_rst_req_s, per_bx_peer_ack_s})
+      .o_value ({per_req_s, per_bx_rst_req_s, per_bx_peer_ack_s})
   );
 
   oq_tmr_reg #(
@@ -240,7 +240,7 @@ module oq_bridge
       .i_rst_n   (i_per_rst_n),
       .i_load    (1'b1),
       .i_d       (per_nxt),
-      .o_q       (per_r),
+      .o_value   (per_r),
       .o_mismatch(per_state_mismatch)
   );
 
@@ -255,7 +255,7 @@ module oq_bridge
       .i_rst_n   (i_per_rst_n),
       .i_load    (per_capture && !bx_eoi),
       .i_d       (bx_snapshot),
-      .o_q       (per_shadow),
+      .o_value   (per_shadow),
       .o_mismatch(per_shadow_mismatch)
   );
 
@@ -268,7 +268,7 @@ module oq_bridge
       .i_rst_n   (i_per_rst_n),
       .i_load    (per_apply),
       .i_d       (per_shadow),
-      .o_q       (o_per_cfg),
+      .o_value   (o_per_cfg),
       .o_mismatch(per_cfg_mismatch)
   );
 

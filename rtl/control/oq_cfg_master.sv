@@ -106,7 +106,7 @@ module oq_cfg_master
       .i_rst_n   (i_rst_n),
       .i_load    (1'b1),
       .i_d       (bank_nxt),
-      .o_q       (bank_r),
+      .o_value   (bank_r),
       .o_mismatch(bank_mismatch)
   );
 
@@ -119,7 +119,7 @@ module oq_cfg_master
       .i_rst_n   (i_rst_n),
       .i_load    (1'b1),
       .i_d       (readback_nxt),
-      .o_q       (readback_r),
+      .o_value   (readback_r),
       .o_mismatch(readback_mismatch)
   );
 
@@ -140,7 +140,7 @@ module oq_cfg_master
       .i_rst_n   (i_rst_n),
       .i_load    (1'b1),
       .i_d       (cfg_nxt),
-      .o_q       (cfg_r),
+      .o_value   (cfg_r),
       .o_mismatch(state_mismatch)
   );
 
@@ -213,7 +213,7 @@ module oq_cfg_master
       .i_rst_n   (i_rst_n),
       .i_load    ((cfg_r.state == CFG_IDLE) && i_wr_en),
       .i_d       (i_wdata[SP_PIXELS-1:0]),
-      .o_q       (wdata_r),
+      .o_value   (wdata_r),
       .o_mismatch(write_data_mismatch)
   );
 
@@ -226,7 +226,7 @@ module oq_cfg_master
       .i_rst_n   (i_rst_n),
       .i_load    (fetched && cfg_r.write),
       .i_d       (merged),
-      .o_q       (o_cfg_data),
+      .o_value   (o_cfg_data),
       .o_mismatch(station_data_mismatch)
   );
 

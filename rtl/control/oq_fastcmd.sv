@@ -111,7 +111,7 @@ module oq_fastcmd
       .i_rst_n   (i_rst_n),
       .i_load    (1'b1),
       .i_d       (crossing_nxt),
-      .o_q       (crossing_r),
+      .o_value   (crossing_r),
       .o_mismatch(crossing_mismatch)
   );
 
@@ -124,7 +124,7 @@ module oq_fastcmd
       .i_rst_n   (i_rst_n),
       .i_load    (1'b1),
       .i_d       (align_nxt),
-      .o_q       (align_r),
+      .o_value   (align_r),
       .o_mismatch(align_mismatch)
   );
 
@@ -137,7 +137,7 @@ module oq_fastcmd
       .i_rst_n   (i_rst_n),
       .i_load    (1'b1),
       .i_d       (sequence_nxt),
-      .o_q       (sequence_r),
+      .o_value   (sequence_r),
       .o_mismatch(sequence_mismatch)
   );
 
@@ -279,7 +279,7 @@ module oq_fastcmd
       .i_rst_n   (i_rst_n),
       .i_load    (1'b1),
       .i_d       (path_open_nxt),
-      .o_q       (path_open_r),
+      .o_value   (path_open_r),
       .o_mismatch(path_mismatch)
   );
 
@@ -356,7 +356,7 @@ module oq_fastcmd
   ) u_per_rst_sync (
       .i_clk     (i_clk),
       .i_d       (i_per_rst_n),
-      .o_q       (per_rst_n),
+      .o_value   (per_rst_n),
       .o_mismatch(per_rst_mismatch)
   );
 
@@ -387,7 +387,7 @@ module oq_fastcmd
       .i_rst_n   (base_rst_n),
       .i_load    (1'b1),
       .i_d       (base_nxt),
-      .o_q       (base_r),
+      .o_value   (base_r),
       .o_mismatch(base_mismatch)
   );
 
@@ -435,7 +435,7 @@ module oq_fastcmd
       .i_rst_n   (i_rst_n),
       .i_load    (1'b1),
       .i_d       (record_nxt),
-      .o_q       (record_r),
+      .o_value   (record_r),
       .o_mismatch(record_mismatch)
   );
 
@@ -461,7 +461,7 @@ module oq_fastcmd
       .i_rst_n   (i_rst_n),
       .i_load    (1'b1),
       .i_d       (act_cal),
-      .o_q       (o_cal),
+      .o_value   (o_cal),
       .o_mismatch(cal_mismatch)
   );
 
@@ -493,7 +493,7 @@ module oq_fastcmd
       .i_rst_n   (i_rst_n),
       .i_load    (1'b1),
       .i_d       (restart_pending_nxt),
-      .o_q       (restart_pending_r),
+      .o_value   (restart_pending_r),
       .o_mismatch(restart_mismatch)
   );
 

@@ -90,7 +90,7 @@ module oq_i2c_target
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_d    ({i_scl, i_sda}),
-      .o_q    ({scl_sync, sda_sync})
+      .o_value ({scl_sync, sda_sync})
   );
 
   // ---------------------------------------------------------------------------
@@ -109,7 +109,7 @@ module oq_i2c_target
       .i_rst_n   (i_rst_n),
       .i_load    (1'b1),
       .i_d       (target_nxt),
-      .o_q       (target_r),
+      .o_value   (target_r),
       .o_mismatch(o_mismatch)
   );
 

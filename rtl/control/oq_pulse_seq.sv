@@ -55,7 +55,7 @@ module oq_pulse_seq
       .i_rst_n   (i_rst_n),
       .i_load    (1'b1),
       .i_d       (seq_nxt),
-      .o_q       (seq_r),
+      .o_value   (seq_r),
       .o_mismatch(o_mismatch)
   );
 

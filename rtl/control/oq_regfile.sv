@@ -131,7 +131,7 @@ module oq_regfile
         .i_rst_n   (i_rst_n),
         .i_load    (i_wr_en && (i_addr == REG_ADDRESS[r])),
         .i_d       (i_wdata[WIDTH-1:0]),
-        .o_q       (field_r),
+        .o_value   (field_r),
         .o_mismatch(mismatch[r])
     );
 

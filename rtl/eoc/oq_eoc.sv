@@ -70,7 +70,7 @@ module oq_eoc
   ) u_per_rst_sync (
     .i_clk     (i_bx_clk),
     .i_d       (i_per_rst_n),
-    .o_q       (per_rst_bx_n),
+    .o_value   (per_rst_bx_n),
     .o_mismatch(per_rst_mismatch)
   );
 
@@ -316,7 +316,7 @@ module oq_eoc
     .i_rst_n   (hold_rst_n),
     .i_load    (1'b1),
     .i_d       (control_nxt),
-    .o_q       (control),
+    .o_value   (control),
     .o_mismatch(control_mismatch)
   );
 

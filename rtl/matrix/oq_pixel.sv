@@ -45,7 +45,7 @@ module oq_pixel
   // ---------------------------------------------------------------------------
 
   pixel_config_t config_d;
-  pixel_config_t config_q;
+  pixel_config_t config_r;
 
   assign config_d.mask      = i_cfg_mask;
   assign config_d.tp_enable = i_cfg_tp_enable;
@@ -59,12 +59,12 @@ module oq_pixel
       .i_rst_n   (i_rst_n),
       .i_load    (i_cfg_we),
       .i_d       (config_d),
-      .o_q       (config_q),
+      .o_value   (config_r),
       .o_mismatch(o_cfg_mismatch)
   );
 
-  assign o_cfg_mask      = config_q.mask;
-  assign o_cfg_tp_enable = config_q.tp_enable;
+  assign o_cfg_mask      = config_r.mask;
+  assign o_cfg_tp_enable = config_r.tp_enable;
 
   // ---------------------------------------------------------------------------
   // Sampling
@@ -102,7 +102,7 @@ module oq_pixel
 
   pixel_state_e                 state;
   pixel_state_e                 state_nxt;
-  logic         [  STATE_W-1:0] state_q;
+  logic         [  STATE_W-1:0] state_r;
   logic         [ TOT_BITS-1:0] tot_r;
   logic         [ TOT_BITS-1:0] tot_nxt;
   logic         [FINE_BITS-1:0] fine_r;
@@ -117,11 +117,11 @@ module oq_pixel
       .i_rst_n   (i_rst_n),
       .i_load    (1'b1),
       .i_d       (state_nxt),
-      .o_q       (state_q),
+      .o_value   (state_r),
       .o_mismatch(o_state_mismatch)
   );
 
-  assign state = pixel_state_e'(state_q);
+  assign state = pixel_state_e'(state_r);
 
   always_comb begin
     state_nxt = state;

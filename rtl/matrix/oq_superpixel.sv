@@ -102,7 +102,7 @@ module oq_superpixel
 
   control_t                 control;
   control_t                 control_nxt;
-  logic     [CONTROL_W-1:0] control_q;
+  logic     [CONTROL_W-1:0] control_r;
   logic                     control_mismatch;
 
   oq_tmr_reg #(
@@ -114,11 +114,11 @@ module oq_superpixel
       .i_rst_n   (i_rst_n),
       .i_load    (1'b1),
       .i_d       (control_nxt),
-      .o_q       (control_q),
+      .o_value   (control_r),
       .o_mismatch(control_mismatch)
   );
 
-  assign control = control_t'(control_q);
+  assign control = control_t'(control_r);
 
   assign o_state_mismatch = control_mismatch || (|pixel_state_mismatch);
 

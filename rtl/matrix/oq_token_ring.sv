@@ -39,7 +39,7 @@ module oq_token_ring #(
       .i_rst_n   (i_rst_n),
       .i_load    (1'b1),
       .i_d       (token_nxt),
-      .o_q       (token),
+      .o_value   (token),
       .o_mismatch(o_mismatch)
   );
 

@@ -126,7 +126,7 @@ module oq_framer
     .i_rst_n   (i_rst_n),
     .i_load    (take_start),
     .i_d       (i_fine_time),
-    .o_q       (unit_fine),
+    .o_value   (unit_fine),
     .o_mismatch(fine_mismatch)
   );
 

@@ -88,7 +88,7 @@ module oq_framer_lane
     .i_rst_n   (i_rst_n),
     .i_load    (1'b1),
     .i_d       (write_ptr_nxt),
-    .o_q       (write_ptr),
+    .o_value   (write_ptr),
     .o_mismatch(mismatch[0])
   );
 
@@ -101,7 +101,7 @@ module oq_framer_lane
     .i_rst_n   (i_rst_n),
     .i_load    (1'b1),
     .i_d       (read_ptr_nxt),
-    .o_q       (read_ptr),
+    .o_value   (read_ptr),
     .o_mismatch(mismatch[1])
   );
 
@@ -114,7 +114,7 @@ module oq_framer_lane
     .i_rst_n   (i_rst_n),
     .i_load    (1'b1),
     .i_d       (control_nxt),
-    .o_q       (control),
+    .o_value   (control),
     .o_mismatch(mismatch[2])
   );
 
@@ -163,7 +163,7 @@ module oq_framer_lane
     .i_rst_n   (i_rst_n),
     .i_load    (1'b1),
     .i_d       (queue_flags_nxt),
-    .o_q       (queue_flags),
+    .o_value   (queue_flags),
     .o_mismatch(mismatch[4])
   );
 

@@ -114,7 +114,7 @@ module oq_framer_packer
     .i_rst_n   (i_rst_n),
     .i_load    (1'b1),
     .i_d       (packer_nxt),
-    .o_q       (packer),
+    .o_value   (packer),
     .o_mismatch(packer_mismatch)
   );
 
@@ -127,7 +127,7 @@ module oq_framer_packer
     .i_rst_n   (i_rst_n),
     .i_load    (1'b1),
     .i_d       (restart_nxt),
-    .o_q       (restart),
+    .o_value   (restart),
     .o_mismatch(restart_mismatch)
   );
 

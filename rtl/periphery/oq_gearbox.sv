@@ -42,7 +42,7 @@ module oq_gearbox
     .i_rst_n   (i_rst_n),
     .i_load    (1'b1),
     .i_d       (fill_nxt),
-    .o_q       (fill),
+    .o_value   (fill),
     .o_mismatch(o_mismatch)
   );
 

@@ -91,7 +91,7 @@ module oq_label_queue
     .i_rst_n   (i_rst_n),
     .i_load    (1'b1),
     .i_d       (write_ptr_nxt),
-    .o_q       (write_ptr),
+    .o_value   (write_ptr),
     .o_mismatch(mismatch[0])
   );
 
@@ -104,7 +104,7 @@ module oq_label_queue
     .i_rst_n   (i_rst_n),
     .i_load    (1'b1),
     .i_d       (read_ptr_nxt),
-    .o_q       (read_ptr),
+    .o_value   (read_ptr),
     .o_mismatch(mismatch[1])
   );
 
@@ -117,7 +117,7 @@ module oq_label_queue
     .i_rst_n   (i_rst_n),
     .i_load    (1'b1),
     .i_d       (tail_nxt),
-    .o_q       (tail),
+    .o_value   (tail),
     .o_mismatch(mismatch[2])
   );
 
@@ -290,7 +290,7 @@ module oq_label_queue
     .i_rst_n   (i_rst_n),
     .i_load    (1'b1),
     .i_d       (masks_nxt),
-    .o_q       (masks),
+    .o_value   (masks),
     .o_mismatch(mismatch[3])
   );
 

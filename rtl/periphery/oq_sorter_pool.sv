@@ -58,7 +58,7 @@ module oq_sorter_pool #(
       .i_rst_n   (i_rst_n),
       .i_load    (1'b1),
       .i_d       (state_nxt),
-      .o_q       (state_r),
+      .o_value   (state_r),
       .o_mismatch(o_mismatch)
   );
 

@@ -111,7 +111,7 @@ module oq_trigger
       .i_rst_n   (i_rst_n),
       .i_load    (1'b1),
       .i_d       (state_nxt),
-      .o_q       (state_r),
+      .o_value   (state_r),
       .o_mismatch(state_mismatch)
   );
 

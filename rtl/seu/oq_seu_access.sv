@@ -233,7 +233,7 @@ module oq_seu_access
       .i_rst_n   (i_bx_rst_n),
       .i_load    (1'b1),
       .i_d       (control_nxt),
-      .o_q       (control),
+      .o_value   (control),
       .o_mismatch(control_mismatch)
   );
 
@@ -272,7 +272,7 @@ module oq_seu_access
       .i_rst_n   (i_bx_rst_n),
       .i_load    (1'b1),
       .i_d       (i_cnt_req && clear_bx),
-      .o_q       (bx_clear),
+      .o_value   (bx_clear),
       .o_mismatch(bx_clear_mismatch)
   );
 

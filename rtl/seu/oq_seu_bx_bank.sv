@@ -198,7 +198,7 @@ module oq_seu_bx_bank
       .i_rst_n   (i_rst_n),
       .i_load    (1'b1),
       .i_d       (i_clear),
-      .o_q       (total_clear),
+      .o_value   (total_clear),
       .o_mismatch(total_clear_mismatch)
   );
 

@@ -288,7 +288,7 @@ module oq_seu_per_bank
       .i_rst_n   (i_rst_n),
       .i_load    (1'b1),
       .i_d       (service_nxt),
-      .o_q       (service),
+      .o_value   (service),
       .o_mismatch(service_mismatch)
   );
 

@@ -28,7 +28,7 @@ module oq_seu_scrubber #(
       .i_rst_n   (i_rst_n),
       .i_load    (1'b1),
       .i_d       (station_nxt),
-      .o_q       (station),
+      .o_value   (station),
       .o_mismatch(o_mismatch)
   );
 

@@ -22,7 +22,7 @@ module oq_bx_reset (
     .i_rst_n   (i_rst_n),
     .i_load    (1'b1),
     .i_d       (1'b1),
-    .o_q       (o_rst_n),
+    .o_value   (o_rst_n),
     .o_mismatch(o_upset)
   );
 

@@ -68,7 +68,7 @@ module oq_periphery
     .i_rst_n   (i_rst_n),
     .i_load    (i_cfg_valid),
     .i_d       (1'b1),
-    .o_q       (run_rst_n),
+    .o_value   (run_rst_n),
     .o_mismatch(run_mismatch)
   );
 
@@ -83,7 +83,7 @@ module oq_periphery
     .i_rst_n   (i_rst_n),
     .i_load    (i_cfg_valid),
     .i_d       (1'b1),
-    .o_q       (ports_open),
+    .o_value   (ports_open),
     .o_mismatch(ports_mismatch)
   );
 
@@ -133,7 +133,7 @@ module oq_periphery
     .i_rst_n   (run_rst_n),
     .i_load    (1'b1),
     .i_d       (flags_nxt),
-    .o_q       (flags_r),
+    .o_value   (flags_r),
     .o_mismatch(flags_mismatch)
   );
 
@@ -146,7 +146,7 @@ module oq_periphery
     .i_rst_n   (run_rst_n),
     .i_load    (xing_take),
     .i_d       (i_xing),
-    .o_q       (xing_r),
+    .o_value   (xing_r),
     .o_mismatch(xing_mismatch)
   );
 
@@ -159,7 +159,7 @@ module oq_periphery
     .i_rst_n   (run_rst_n),
     .i_load    (xing_valid),
     .i_d       ({xing_r.crossing, 1'b1}),
-    .o_q       (now_r),
+    .o_value   (now_r),
     .o_mismatch(now_mismatch)
   );
 

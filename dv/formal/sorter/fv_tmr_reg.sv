@@ -14,7 +14,7 @@ module oq_tmr_reg #(
     input  logic             i_rst_n,
     input  logic             i_load,
     input  logic [WIDTH-1:0] i_d,
-    output logic [WIDTH-1:0] o_q,
+    output logic [WIDTH-1:0] o_value,
     output logic             o_mismatch
 );
 
@@ -28,7 +28,7 @@ module oq_tmr_reg #(
     end
   end
 
-  assign o_q        = copy_r;
+  assign o_value        = copy_r;
   assign o_mismatch = 1'b0;
 
 endmodule

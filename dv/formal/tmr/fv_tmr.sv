@@ -50,7 +50,7 @@ module fv_tmr #(
     .i_rst_n   (i_rst_n),
     .i_load    (i_load),
     .i_d       (i_d),
-    .o_q       (state_golden),
+    .o_value   (state_golden),
     .o_mismatch(state_golden_mismatch)
   );
 
@@ -62,7 +62,7 @@ module fv_tmr #(
     .i_rst_n   (i_rst_n),
     .i_load    (i_load),
     .i_d       (i_d),
-    .o_q       (state_upset),
+    .o_value   (state_upset),
     .o_mismatch(state_upset_mismatch)
   );
 
@@ -83,7 +83,7 @@ module fv_tmr #(
     .i_rst_n   (i_rst_n),
     .i_load    (i_load),
     .i_d       (i_d),
-    .o_q       (config_golden),
+    .o_value   (config_golden),
     .o_mismatch(config_golden_mismatch)
   );
 
@@ -95,7 +95,7 @@ module fv_tmr #(
     .i_rst_n   (i_rst_n),
     .i_load    (i_load),
     .i_d       (i_d),
-    .o_q       (config_upset),
+    .o_value   (config_upset),
     .o_mismatch(config_upset_mismatch)
   );
 
@@ -177,7 +177,7 @@ module fv_tmr #(
     .o_copy0   (ptr_golden_copy0),
     .o_copy1   (ptr_golden_copy1),
     .o_copy2   (ptr_golden_copy2),
-    .o_q       (ptr_golden),
+    .o_value   (ptr_golden),
     .o_mismatch(ptr_golden_mismatch)
   );
 
@@ -189,7 +189,7 @@ module fv_tmr #(
     .i_copy0(ptr_golden_copy0),
     .i_copy1(ptr_golden_copy1),
     .i_copy2(ptr_golden_copy2),
-    .o_q    (ptr_golden_far)
+    .o_value (ptr_golden_far)
   );
 
   oq_tmr_src #(
@@ -201,7 +201,7 @@ module fv_tmr #(
     .o_copy0   (ptr_upset_copy0),
     .o_copy1   (ptr_upset_copy1),
     .o_copy2   (ptr_upset_copy2),
-    .o_q       (ptr_upset),
+    .o_value   (ptr_upset),
     .o_mismatch(ptr_upset_mismatch)
   );
 
@@ -213,7 +213,7 @@ module fv_tmr #(
     .i_copy0(ptr_upset_copy0),
     .i_copy1(ptr_upset_copy1),
     .i_copy2(ptr_upset_copy2),
-    .o_q    (ptr_upset_far)
+    .o_value (ptr_upset_far)
   );
 
   // ---------------------------------------------------------------------------

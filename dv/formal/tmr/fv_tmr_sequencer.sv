@@ -62,7 +62,7 @@ module fv_tmr_sequencer (
     .i_rst_n   (i_rst_n),
     .i_load    (1'b1),
     .i_d       (next),
-    .o_q       (current),
+    .o_value   (current),
     .o_mismatch(o_mismatch)
   );
 

@@ -46,7 +46,7 @@ module tb_tmr;
     .i_rst_n   (rst_n),
     .i_load    (load),
     .i_d       (data),
-    .o_q       (state_golden),
+    .o_value   (state_golden),
     .o_mismatch(state_golden_mismatch)
   );
 
@@ -58,7 +58,7 @@ module tb_tmr;
     .i_rst_n   (rst_n),
     .i_load    (load),
     .i_d       (data),
-    .o_q       (state_upset),
+    .o_value   (state_upset),
     .o_mismatch(state_upset_mismatch)
   );
 
@@ -70,7 +70,7 @@ module tb_tmr;
     .i_rst_n   (rst_n),
     .i_load    (load),
     .i_d       (data),
-    .o_q       (config_golden),
+    .o_value   (config_golden),
     .o_mismatch(config_golden_mismatch)
   );
 
@@ -82,7 +82,7 @@ module tb_tmr;
     .i_rst_n   (rst_n),
     .i_load    (load),
     .i_d       (data),
-    .o_q       (config_upset),
+    .o_value   (config_upset),
     .o_mismatch(config_upset_mismatch)
   );
 
@@ -149,7 +149,7 @@ module tb_tmr;
     .o_copy0   (ptr_golden_copy0),
     .o_copy1   (ptr_golden_copy1),
     .o_copy2   (ptr_golden_copy2),
-    .o_q       (ptr_golden),
+    .o_value   (ptr_golden),
     .o_mismatch(ptr_golden_mismatch)
   );
 
@@ -161,7 +161,7 @@ module tb_tmr;
     .i_copy0(ptr_golden_copy0),
     .i_copy1(ptr_golden_copy1),
     .i_copy2(ptr_golden_copy2),
-    .o_q    (ptr_golden_far)
+    .o_value (ptr_golden_far)
   );
 
   oq_tmr_src #(
@@ -173,7 +173,7 @@ module tb_tmr;
     .o_copy0   (ptr_upset_copy0),
     .o_copy1   (ptr_upset_copy1),
     .o_copy2   (ptr_upset_copy2),
-    .o_q       (ptr_upset),
+    .o_value   (ptr_upset),
     .o_mismatch(ptr_upset_mismatch)
   );
 
@@ -185,7 +185,7 @@ module tb_tmr;
     .i_copy0(ptr_upset_copy0),
     .i_copy1(ptr_upset_copy1),
     .i_copy2(ptr_upset_copy2),
-    .o_q    (ptr_upset_far)
+    .o_value (ptr_upset_far)
   );
 
   // One clock drives both sides of the FIFO twins, as in the proof
