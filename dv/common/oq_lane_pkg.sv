@@ -29,6 +29,7 @@ package oq_lane_pkg;
   localparam int RX_TOKEN_PACKET = 'h1;
   localparam int RX_TOKEN_GAP    = 'h2;
   localparam int RX_TOKEN_OFFSET = 'h3;
+  localparam int RX_TOKEN_PACKET_FT = 'h4;
   localparam int RX_TOKEN_END    = 'hF;
 
   localparam int RX_GAP_TOKEN_NIBBLES = 11;
@@ -56,6 +57,9 @@ package oq_lane_pkg;
     int        station;
     bit [15:0] hitmap;
     int        tot[$];
+    // set for a PACKET_FT token, which gives one fine time per hit pixel
+    bit        has_fine;
+    int        fine[$];
     // crossing offset inside an event, -1 outside events
     int        offset = -1;
 
@@ -68,6 +72,10 @@ package oq_lane_pkg;
       text = $sformatf("col %0d st %0d map %04h tot", column, station, hitmap);
       if (offset >= 0) text = {$sformatf("offset %0d ", offset), text};
       foreach (tot[i]) text = {text, $sformatf(" %0d", tot[i])};
+      if (has_fine) begin
+        text = {text, " fine"};
+        foreach (fine[i]) text = {text, $sformatf(" %0d", fine[i])};
+      end
       return text;
     endfunction
   endclass
@@ -85,6 +93,8 @@ package oq_lane_pkg;
     int          refused;
     bit          truncated;
     oq_rx_packet packets[$];
+    // packet format: -1 without packets, 0 PACKET, 1 PACKET_FT
+    int          format = -1;
     int          gap_column;
     int          gap_packets;
     int          gap_hits;
@@ -197,6 +207,8 @@ package oq_lane_pkg;
     longint format_errors;
     longint behind_released;
     longint crossings;
+    longint packets_received;
+    longint packets_ft;
 
     function new(int lane, int hitmap_w);
       this.lane     = lane;
@@ -437,7 +449,7 @@ package oq_lane_pkg;
 
       if (token.size() == 0) begin
         case (value)
-          RX_TOKEN_PACKET: token_need = 5 + hitmap_w / 4;
+          RX_TOKEN_PACKET, RX_TOKEN_PACKET_FT: token_need = 5 + hitmap_w / 4;
           RX_TOKEN_GAP:    token_need = RX_GAP_TOKEN_NIBBLES;
           RX_TOKEN_OFFSET: token_need = 2;
           RX_TOKEN_END: begin
@@ -453,11 +465,12 @@ package oq_lane_pkg;
       end
 
       token.push_back(value);
-      if (token[0] == RX_TOKEN_PACKET && token.size() == 5 + hitmap_w / 4) begin
-        token_need += $countones(token_hitmap());
+      if (token.size() == 5 + hitmap_w / 4) begin
+        if (token[0] == RX_TOKEN_PACKET) token_need += $countones(token_hitmap());
+        if (token[0] == RX_TOKEN_PACKET_FT) token_need += 2 * $countones(token_hitmap());
       end
       if (token.size() == token_need) begin
-        if (token[0] == RX_TOKEN_PACKET) begin
+        if (token[0] == RX_TOKEN_PACKET || token[0] == RX_TOKEN_PACKET_FT) begin
           take_packet();
         end else if (token[0] == RX_TOKEN_OFFSET) begin
           take_offset();
@@ -484,9 +497,27 @@ package oq_lane_pkg;
       packet.column  = (token[1] << 4) | token[2];
       packet.station = (token[3] << 4) | token[4];
       packet.hitmap  = token_hitmap();
+      packet.has_fine = (token[0] == RX_TOKEN_PACKET_FT);
       first_tot      = 5 + hitmap_w / 4;
-      for (int i = first_tot; i < token.size(); i++) packet.tot.push_back(token[i]);
+      if (packet.has_fine) begin
+        for (int i = first_tot; i < token.size(); i += 2) begin
+          packet.tot.push_back(token[i]);
+          packet.fine.push_back(token[i+1]);
+        end
+        packets_ft++;
+      end else begin
+        for (int i = first_tot; i < token.size(); i++) packet.tot.push_back(token[i]);
+      end
+      packets_received++;
       if (packet.hitmap == 0) format_error("packet with an empty hitmap");
+
+      // The format is taken at a boundary, so one crossing or event never
+      // holds both tokens
+      if (current.format >= 0 && current.format != int'(packet.has_fine)) begin
+        format_error($sformatf("%s mixes PACKET and PACKET_FT tokens",
+                               current.is_event ? "event" : "crossing"));
+      end
+      current.format = int'(packet.has_fine);
       if (current.gap) format_error("packet token in a gap crossing");
       if (current.is_event) begin
         if (offset < 0) format_error("event packet before any offset token");
