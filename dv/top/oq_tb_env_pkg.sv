@@ -14,6 +14,11 @@ package oq_tb_env_pkg;
   localparam int CMD_TRIGGER = 2;
   localparam int CMD_BCR     = 4;
   localparam int CMD_ECR     = 6;
+  localparam int FINE_MAX    = 15;
+
+  // Crossings from a FORMAT write to the framer's use of the new value,
+  // covering the register image copy and the next boundary
+  localparam int FORMAT_SETTLE = 16;
 
   // ===========================================================================
   // Build sizes
@@ -73,6 +78,37 @@ package oq_tb_env_pkg;
 
     function int sp_column_of(int pixel);
       return (pixel % n_cols) / sp_cols;
+    endfunction
+  endclass
+
+  // ===========================================================================
+  // TDC random source
+  // ===========================================================================
+
+  // The TDC draws from a generator of its own (xorshift), so that the tracks
+  // and every other draw of a seed stay as they were before the fine time
+  class oq_tdc_random;
+    bit [63:0] state;
+
+    function new(longint seed);
+      reseed(seed);
+    endfunction
+
+    function void reseed(longint seed);
+      state = 64'(seed) ^ 64'h9E37_79B9_7F4A_7C15;
+      if (state == 0) state = 1;
+      repeat (8) void'(next());
+    endfunction
+
+    function bit [31:0] next();
+      state ^= state << 13;
+      state ^= state >> 7;
+      state ^= state << 17;
+      return state[63:32];
+    endfunction
+
+    function int range(int high, int low);
+      return low + int'(next() % 32'(high - low + 1));
     endfunction
   endclass
 
@@ -406,6 +442,16 @@ package oq_tb_env_pkg;
     // Masked pixels give no hits and no losses
     bit      masked[int];
 
+    // TDC value presented for every discriminator rise, by pixel and
+    // crossing of the rise
+    int           rise_fine[longint];
+    oq_tdc_random tdc_random;
+
+    // FORMAT history: the FINE_TIME value from each crossing on
+    int      format_from[$];
+    bit      format_value[$];
+    int      format_changes;
+
     function new(oq_tb_config cfg);
       this.cfg             = cfg;
       next_crossing        = 0;
@@ -428,6 +474,10 @@ package oq_tb_env_pkg;
       periphery_reset_crossing = NO_CROSSING;
       bx_clear_crossing        = NO_CROSSING;
       periphery_clear_crossing = NO_CROSSING;
+      format_from.push_back(0);
+      format_value.push_back(1'b0);
+      format_changes = 0;
+      tdc_random     = new(1);
     endfunction
 
     function longint group_key(int sp, int crossing);
@@ -495,6 +545,58 @@ package oq_tb_env_pkg;
       pixel_hits[pixel].push_back(hit);
       open_hit[pixel]   = hit;
       last_hit_crossing = next_crossing;
+    endfunction
+
+    // -------------------------------------------------------------------------
+    // Fine time
+    // -------------------------------------------------------------------------
+
+    // Bins 0 and 15 take one eighth each, to reach both ends of the nibble
+    function int draw_fine();
+      int draw;
+      draw = tdc_random.range(7, 0);
+      if (draw == 0) return 0;
+      if (draw == 1) return FINE_MAX;
+      return tdc_random.range(FINE_MAX - 1, 1);
+    endfunction
+
+    function longint edge_key(int pixel, int crossing);
+      return (longint'(crossing) << 24) | longint'(pixel);
+    endfunction
+
+    // A rise of the discriminator at next_crossing, whether or not the pixel
+    // takes it
+    function void tdc_edge(int pixel, int fine);
+      rise_fine[edge_key(pixel, next_crossing)] = fine;
+    endfunction
+
+    // The TDC saw no edge for a hit of the test pulse alone
+    function int expected_fine(oq_hit hit);
+      longint key;
+      key = edge_key(hit.pixel, hit.crossing);
+      return rise_fine.exists(key) ? rise_fine[key] : 0;
+    endfunction
+
+    function void format_written(bit fine_time);
+      set_format(fine_time);
+    endfunction
+
+    function void set_format(bit fine_time);
+      if (format_value[$] == fine_time) return;
+      format_changes++;
+      format_from.push_back(next_crossing);
+      format_value.push_back(fine_time);
+    endfunction
+
+    // True when FINE_TIME held the value at some crossing from first to last
+    function bit format_held(bit fine_time, int first, int last);
+      for (int i = 0; i < format_value.size(); i++) begin
+        if (format_value[i] != fine_time) continue;
+        if (format_from[i] > last) continue;
+        if (i + 1 < format_value.size() && format_from[i+1] <= first) continue;
+        return 1;
+      end
+      return 0;
     endfunction
 
     // A hit made inside the matrix (a test pulse) at any crossing, with its
@@ -629,6 +731,7 @@ package oq_tb_env_pkg;
       high_since.delete();
       sp_groups.delete();
       masked.delete();
+      set_format(1'b0);
       if (periphery_timed) begin
         epoch = (epoch + 1) % EPOCH_MOD;
         epoch_count++;
@@ -710,6 +813,17 @@ package oq_tb_env_pkg;
   // Scoreboard
   // ===========================================================================
 
+  // Packet format of one crossing or event as the receivers saw it, in the
+  // order of arrival
+  typedef struct {
+    int lane;
+    int crossing;
+    bit is_event;
+    bit late;
+    int format;
+    int received;
+  } oq_format_seen_t;
+
   // Events of the trigger-matched mode go to a scoreboard of their own
   virtual class oq_event_sink;
     pure virtual function void take_event(oq_rx_crossing rx);
@@ -775,6 +889,17 @@ package oq_tb_env_pkg;
     int      largest_lag;
     int      received_at[int];
 
+    // Fine time: PACKET_FT packets and fine times compared, the format of
+    // every crossing and event with packets, and the format turns in the
+    // merged order of crossings (index 0) and of events (index 1)
+    longint  fine_packets;
+    longint  fine_compared;
+    longint  fine_wrong;
+    longint  plain_packets;
+    oq_format_seen_t formats_seen[$];
+    int      merged_format[2];
+    int      format_turns[2];
+
     function new(oq_tb_config cfg, oq_ref_model model);
       this.cfg          = cfg;
       this.model        = model;
@@ -800,6 +925,12 @@ package oq_tb_env_pkg;
       counts_checked      = 0;
       counts_wrong        = 0;
       largest_lag         = 0;
+      fine_packets        = 0;
+      fine_compared       = 0;
+      fine_wrong          = 0;
+      plain_packets       = 0;
+      merged_format       = '{0, 0};
+      format_turns        = '{0, 0};
     endfunction
 
     function void fail(string message);
@@ -818,6 +949,7 @@ package oq_tb_env_pkg;
       int crossing;
       oq_crossing_info entry;
 
+      if (!rx.gap && rx.format >= 0) check_format(rx);
       if (rx.is_event) begin
         if (event_sink == null) fail($sformatf("lane %0d: event outside the trigger-matched mode", rx.lane));
         else event_sink.take_event(rx);
@@ -889,6 +1021,84 @@ package oq_tb_env_pkg;
       foreach (rx.packets[i]) take_packet(rx, rx.packets[i], crossing);
     endfunction
 
+    // -------------------------------------------------------------------------
+    // Fine time
+    // -------------------------------------------------------------------------
+
+    // Fine-time hooks for tests
+    //   write_format(fine_time)   harness task of tb_top, FORMAT over I2C
+    //   +FINE_TIME=1              FORMAT set to 1 at the end of power_up()
+    //   formats_seen              format of each crossing and event with packets
+    //   fine_packets              PACKET_FT packets received
+    //   plain_packets             PACKET packets received
+    //   fine_compared             fine times compared with the model
+    //   fine_wrong                fine times that differed
+    //   format_turns              format turns in the merged order, by kind
+    // A receiver gives the same per crossing (format) and per packet
+    // (has_fine, fine).
+
+    // The framer takes FINE_TIME at the start of a crossing or event, which
+    // lies between its crossing and its arrival, so the format must be one
+    // that FORMAT held then, allowing for the copy to the periphery
+    function void check_format(oq_rx_crossing rx);
+      oq_format_seen_t seen;
+      int crossing;
+      crossing = model.crossing_of(rx.epoch, rx.label, 1);
+      seen.lane     = rx.lane;
+      seen.crossing = crossing;
+      seen.is_event = rx.is_event;
+      seen.late     = rx.late;
+      seen.format   = rx.format;
+      seen.received = model.next_crossing;
+      formats_seen.push_back(seen);
+      if (crossing == NO_CROSSING) return;
+      if (!model.format_held(rx.format != 0, crossing - FORMAT_SETTLE, model.next_crossing)) begin
+        fail($sformatf("lane %0d: %s of crossing %0d sent with %s tokens, FINE_TIME was %0d from crossing %0d on",
+                       rx.lane, rx.is_event ? "event" : "crossing", crossing,
+                       rx.format ? "PACKET_FT" : "PACKET", !rx.format, crossing - FORMAT_SETTLE));
+      end
+    endfunction
+
+    // Sorted crossings and events in the merged order, which is the order
+    // in which the framer took them
+    function void count_format_turn(oq_rx_crossing rx);
+      int kind;
+      if (rx.late || rx.gap || rx.format < 0) return;
+      kind = int'(rx.is_event);
+      if (rx.format != merged_format[kind]) format_turns[kind]++;
+      merged_format[kind] = rx.format;
+    endfunction
+
+    function void check_format_turns();
+      $display("scoreboard: %0d PACKET and %0d PACKET_FT packets, %0d fine times compared, %0d wrong; format turned %0d times in crossings and %0d in events for %0d FORMAT changes",
+               plain_packets, fine_packets, fine_compared, fine_wrong, format_turns[0],
+               format_turns[1], model.format_changes);
+      for (int kind = 0; kind < 2; kind++) begin
+        if (format_turns[kind] > model.format_changes) begin
+          fail($sformatf("packet format turned %0d times in the merged %s, FORMAT changed %0d times",
+                         format_turns[kind], kind ? "events" : "crossings", model.format_changes));
+        end
+      end
+    endfunction
+
+    // Hit index inside the packet
+    function void check_fine(oq_hit hit, oq_rx_packet packet, int index, string where);
+      int expected;
+      if (!packet.has_fine) return;
+      expected = model.expected_fine(hit);
+      fine_compared++;
+      if (packet.fine[index] != expected) begin
+        fine_wrong++;
+        fail($sformatf("%s: pixel (row %0d, col %0d) fine time %0d, expected %0d", where,
+                       hit.pixel / cfg.n_cols, hit.pixel % cfg.n_cols, packet.fine[index], expected));
+      end
+    endfunction
+
+    function void count_packet(oq_rx_packet packet);
+      if (packet.has_fine) fine_packets++;
+      else plain_packets++;
+    endfunction
+
     // No sorted, late or gap crossing before the periphery's first crossing
     // record after its reset leaves. That record is at or after the first
     // crossing the model commits with the periphery running.
@@ -912,6 +1122,7 @@ package oq_tb_env_pkg;
       string   where;
 
       delivered_packets++;
+      count_packet(packet);
       where = $sformatf("lane %0d crossing %0d (time base %0d, epoch %0d label %0d%s) column %0d station %0d",
                         rx.lane, crossing, model.info[crossing].time_base, rx.epoch, rx.label,
                         rx.late ? ", late" : "", packet.column, packet.station);
@@ -948,6 +1159,7 @@ package oq_tb_env_pkg;
             fail($sformatf("%s: pixel (row %0d, col %0d) ToT %0d, expected %0d", where, row, col,
                            packet.tot[tot_index], hit.tot));
           end
+          check_fine(hit, packet, tot_index, where);
         end
         tot_index++;
       end
@@ -967,12 +1179,17 @@ package oq_tb_env_pkg;
         fail($sformatf("%s: %0d ToT nibbles for hitmap %h", where, packet.tot.size(), packet.hitmap));
         return 0;
       end
+      if (packet.has_fine && packet.fine.size() != packet.tot.size()) begin
+        fail($sformatf("%s: %0d fine-time nibbles for hitmap %h", where, packet.fine.size(), packet.hitmap));
+        return 0;
+      end
       return 1;
     endfunction
 
     // Merged crossings of all lanes must ascend in time
     function void take_merged(oq_rx_crossing rx);
       int crossing;
+      count_format_turn(rx);
       if (rx.late || rx.gap || rx.is_event) return;
       crossing = model.crossing_of(rx.epoch, rx.label, 0);
       if (crossing == NO_CROSSING) return;

@@ -305,6 +305,7 @@ package oq_tb_trigger_pkg;
       oq_group group;
 
       packets_delivered++;
+      scoreboard.count_packet(packet);
       offset = packet.offset;
       if (offset < 0 || offset >= entry.width) begin
         fail($sformatf("%s: offset %0d beyond the window of %0d", where, offset, entry.width));
@@ -341,6 +342,7 @@ package oq_tb_trigger_pkg;
             fail($sformatf("%s: pixel (row %0d, col %0d) ToT %0d, expected %0d", where, row, col,
                            packet.tot[tot_index], hit.tot));
           end
+          scoreboard.check_fine(hit, packet, tot_index, $sformatf("trigger: %s", where));
         end
         tot_index++;
       end

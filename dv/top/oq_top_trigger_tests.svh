@@ -163,6 +163,7 @@ class trigger_tasks;
     wait_bx(200);
     merge.flush(rx);
     while (merge.merged.size() > 0) scoreboard.take_merged(merge.merged.pop_front());
+    scoreboard.check_format_turns();
 
     for (int l = 0; l < N_LANES; l++) begin
       if (rx[l].header_errors != 0 || rx[l].format_errors != 0) begin
@@ -298,7 +299,8 @@ task automatic trig_target();
   trig_finish("trigger_target", unexplained);
 
   outside = trig_board.hits_outside(model.next_crossing);
-  $display("Trigger-mode target measured by make test (top_trigger_target)");
+  $display("Trigger-mode target measured by make test (%s)",
+           fine_time_on ? "top_trigger_target_ft" : "top_trigger_target");
   $display("  hit copies in windows: %0d, delivered %0d, missing %0d (%0d of them on a pixel that an earlier hit may have kept busy)",
            trig_window_hits, trig_delivered_copies, trig_window_hits - trig_delivered_copies, trig_at_risk);
   $display("  every hit in a window delivered in each of its events: %s (%0d misses without a busy pixel, %0d events missing)",
@@ -313,6 +315,7 @@ task automatic trig_target();
            (trig_excused_hits <= trig_totals.lost_hits + trig_totals.overflow_hits) ? "met" : "MISSED");
   if (unexplained != 0 || scoreboard.delivered_hits != hits_before) harness_fail("trigger-mode target missed");
   if (trig_board.events_received < 200) harness_fail($sformatf("only %0d events", trig_board.events_received));
+  expect_fine_time();
 endtask
 
 // No hits: every event is sent, empty

@@ -30,10 +30,13 @@ module tb_top;
 
   localparam int LOCK_WAIT_BX   = 400;
   localparam int FASTCMD_WAIT   = 64;
+  // a one-word write at 1 MHz with margin
+  localparam int FORMAT_WRITE_BX = 2500;
   localparam logic [15:0] ADDR_LANES     = 16'h0002;
   localparam logic [15:0] ADDR_BCR_VALUE = 16'h0003;
   localparam logic [15:0] ADDR_LOCK      = 16'h0005;
   localparam logic [15:0] ADDR_UNLOCK    = 16'h0006;
+  localparam logic [15:0] ADDR_FORMAT    = 16'h0009;
   localparam logic [15:0] ADDR_CLEAR     = 16'h3F00;
 
   // ===========================================================================
@@ -46,6 +49,7 @@ module tb_top;
   logic                  bx_units_rst_n;
   logic                  per_rst_n;
   logic [N_PIXELS-1:0]   discriminator;
+  logic [4*N_PIXELS-1:0] fine_time;
   logic [7:0]            fastcmd_word;
   logic [3:0]            chip_id;
   logic                  scl;
@@ -60,6 +64,7 @@ module tb_top;
     .i_per_clk       (per_clk),
     .i_per_rst_n     (per_rst_n),
     .i_discriminator (discriminator),
+    .i_fine_time     (fine_time),
     .i_fastcmd       (fastcmd_word),
     .i_chip_id       (chip_id),
     .i_scl           (scl),
@@ -111,6 +116,9 @@ module tb_top;
   longint window_busy;
   bit     window_open;
   int     per_reset_edges;
+  bit     fine_time_on;
+  int     tdc_pixels[$];
+  int     tdc_values[$];
 
   initial begin
     cfg            = new(N_COLS, N_ROWS, SP_COLS, N_LANES, SORT_WINDOW);
@@ -132,6 +140,9 @@ module tb_top;
     window_blocks   = 0;
     window_busy     = 0;
     per_reset_edges = 0;
+    fine_time_on    = 0;
+    void'($value$plusargs("FINE_TIME=%d", fine_time_on));
+    if (fine_time_on) $display("tb_top: FORMAT set to 1 after every power-up");
     env_ready       = 1;
   end
 
@@ -144,9 +155,12 @@ module tb_top;
     forever #(BX_HALF) bx_clk = ~bx_clk;
   end
 
+  int per_phase_ps;
+
   initial begin
     per_clk = 1'b0;
-    #(1ps * $urandom_range(2604, 1));
+    per_phase_ps = $urandom_range(2604, 1);
+    #(1ps * per_phase_ps);
     forever #(PER_HALF) per_clk = ~per_clk;
   end
 
@@ -159,6 +173,7 @@ module tb_top;
     bx_units_rst_n = 1'b0;
     per_rst_n      = 1'b0;
     discriminator  = '0;
+    fine_time      = '0;
     fastcmd_word   = 8'h00;
     chip_id        = 4'($urandom_range(15));
     bx_reset_left  = 4;
@@ -173,15 +188,40 @@ module tb_top;
     void'($value$plusargs("PROGRESS=%d", progress_step));
   end
 
+  // Random TDC output for every pixel. The generator is seeded at the first
+  // edge from the clock phase and chip id, which the seed has drawn by then.
+  bit tdc_seeded;
+
+  function automatic logic [4*N_PIXELS-1:0] tdc_noise();
+    logic [4*N_PIXELS-1:0] noise;
+    if (!tdc_seeded) begin
+      model.tdc_random.reseed(longint'(per_phase_ps) * 16 + longint'(chip_id));
+      tdc_seeded = 1;
+    end
+    for (int w = 0; w < 4 * N_PIXELS / 32; w++) noise[32*w+:32] = model.tdc_random.next();
+    return noise;
+  endfunction
+
   // Everything the design samples at the next rising edge is driven here, so
   // a reset request and the crossing it affects always agree.
   always @(negedge bx_clk) begin
-    int                  low_now[$];
-    oq_pulse             pulses[$];
-    logic [N_PIXELS-1:0] levels;
+    int                    low_now[$];
+    oq_pulse               pulses[$];
+    logic [N_PIXELS-1:0]   levels;
+    logic [4*N_PIXELS-1:0] tdc;
 
     low_now.delete();
     pulses.delete();
+
+    // The TDC holds the fine time of a rise for the crossing after it, and
+    // random values at every other crossing, so a pixel that takes the port
+    // in another crossing or for a lost hit shows a wrong fine time
+    tdc = env_ready ? tdc_noise() : '0;
+    foreach (tdc_pixels[i]) tdc[4*tdc_pixels[i]+:4] = 4'(tdc_values[i]);
+    fine_time = tdc;
+    tdc_pixels.delete();
+    tdc_values.delete();
+
     if (env_ready) begin
       // The design registers the bx reset, so its units take every change
       // of the port one edge later
@@ -207,7 +247,12 @@ module tb_top;
         foreach (pulses[i]) matrix.add_pulse(pulses[i]);
         matrix.step(model.next_crossing);
         foreach (matrix.falls[i]) model.fall(matrix.falls[i]);
-        foreach (matrix.rises[i]) model.rise(matrix.rises[i]);
+        foreach (matrix.rises[i]) begin
+          tdc_pixels.push_back(matrix.rises[i]);
+          tdc_values.push_back(model.draw_fine());
+          model.tdc_edge(tdc_pixels[$], tdc_values[$]);
+          model.rise(matrix.rises[i]);
+        end
 
         // One write of the whole bus per crossing, so the design wakes once
         if (matrix.falls.size() + matrix.rises.size() > 0) begin
@@ -352,6 +397,7 @@ module tb_top;
       ADDR_LOCK:      fastcmd_model.lock_count = int'(data[7:0]);
       ADDR_UNLOCK:    fastcmd_model.unlock_count = int'(data[7:0]);
       ADDR_CLEAR:     model.counters_cleared(data[0], data[1]);
+      ADDR_FORMAT:    model.format_written(data[0]);
       default: ;
     endcase
   endfunction
@@ -482,6 +528,22 @@ module tb_top;
         waited++;
       end
       if (!lanes_locked()) harness_fail("lane receivers did not lock after training");
+
+      // Set-up of every test ends here
+      if (fine_time_on) begin
+        watchdog_bx += FORMAT_WRITE_BX;
+        write_format(1'b1);
+      end
+    endtask
+
+    // FORMAT at 1 MHz, at the rate of the test afterwards
+    static task automatic write_format(input bit fine_time);
+      int rate;
+      rate = i2c.rate_khz;
+      i2c.set_rate(1000);
+      i2c_write(ADDR_FORMAT, {15'h0000, fine_time});
+      i2c.set_rate(rate);
+      if (!i2c_ok) harness_fail($sformatf("write of %0d to FORMAT not acknowledged", fine_time));
     endtask
 
     static function automatic bit lanes_locked();
@@ -558,6 +620,7 @@ module tb_top;
                                     rx[l].behind_released));
         end
       end
+      scoreboard.check_format_turns();
       if (merge.order_errors != 0 && epoch_alias_allowed) begin
         $display("%0d lane merge order errors by epoch and label", merge.order_errors);
       end else if (merge.order_errors != 0) begin
@@ -578,6 +641,15 @@ module tb_top;
       final_checked = 1;
       final_not_due = not_due;
       return scoreboard.errors + harness_errors;
+    endfunction
+
+    // With FINE_TIME set from the start, every packet carries fine time
+    static function automatic void expect_fine_time();
+      if (!fine_time_on) return;
+      if (scoreboard.fine_compared == 0) harness_fail("no fine time was compared");
+      if (scoreboard.plain_packets != 0) begin
+        harness_fail($sformatf("%0d PACKET tokens with FINE_TIME set", scoreboard.plain_packets));
+      end
     endfunction
 
     // Own tests bound their run by the traffic, the drain limit and power-up
@@ -647,6 +719,14 @@ module tb_top;
     return harness_tasks::lanes_locked();
   endfunction
 
+  task automatic write_format(input bit fine_time);
+    harness_tasks::write_format(fine_time);
+  endtask
+
+  function automatic void expect_fine_time();
+    harness_tasks::expect_fine_time();
+  endfunction
+
   function automatic int due_crossing();
     return harness_tasks::due_crossing();
   endfunction
@@ -693,9 +773,10 @@ module tb_top;
       stop_tracks();
       model.measuring = 0;
       finish_own_test();
-      missed = scoreboard.report_figures("make test (top_peak)", lane_blocks(1), window_blocks,
-                                         window_busy);
+      missed = scoreboard.report_figures(fine_time_on ? "make test (top_peak_ft)" : "make test (top_peak)",
+                                         lane_blocks(1), window_blocks, window_busy);
       if (missed > 0) harness_fail($sformatf("%0d of the four peak-load targets missed", missed));
+      expect_fine_time();
       i2c.set_rate(1000);
       mtx_reconcile("top_peak", 0, 1);
       test_balance("top_peak", 0, 1);
@@ -719,6 +800,7 @@ module tb_top;
       model.measuring = 0;
       finish_own_test();
       if (scoreboard.delivered_hits == 0) harness_fail("no hit was delivered");
+      expect_fine_time();
       test_balance("smoke", 0, 1);
     endtask
 
