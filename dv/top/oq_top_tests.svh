@@ -990,8 +990,8 @@ endtask
 task automatic test_registers(int khz);
   logic [15:0] words[$];
   logic [15:0] data;
-  logic [15:0] expected[9];
-  logic [15:0] masks[9];
+  logic [15:0] expected[10];
+  logic [15:0] masks[10];
   logic [15:0] patterns[3];
   logic [7:0]  bytes[$];
   bit          ok;
@@ -999,16 +999,18 @@ task automatic test_registers(int khz);
   logic [6:0]  own;
   logic [15:0] unmapped[6];
   logic [6:0]  others[3];
-  unmapped = '{16'h0009, 16'h000F, 16'h0011, 16'h0024, 16'h4000, 16'hFFFF};
+  unmapped = '{16'h000A, 16'h000F, 16'h0011, 16'h0024, 16'h4000, 16'hFFFF};
   others   = '{7'h01, 7'h08, 7'h40};
   test_start(khz);
   own = i2c.chip_address(chip_id);
 
   // Reset values through one auto-incrementing read
-  expected = '{{8'h01, 4'h0, chip_id}, 16'd0, 16'(TEST_LANES), 16'd0, 16'd128, 16'd4, 16'd4, 16'd400, 16'd3};
-  masks    = '{16'h0000, 16'h0001, 16'h0007, 16'h3FFF, 16'h03FF, 16'h00FF, 16'h00FF, 16'h01FF, 16'h000F};
-  i2c.read_words(own, TEST_ADDR_CHIP_INFO, 9, words, ok);
-  if (!ok || words.size() != 9) test_fail("nine-word read not acknowledged");
+  expected = '{{8'h01, 4'h0, chip_id}, 16'd0, 16'(TEST_LANES), 16'd0, 16'd128, 16'd4, 16'd4, 16'd400, 16'd3,
+               16'(fine_time_on)};
+  masks    = '{16'h0000, 16'h0001, 16'h0007, 16'h3FFF, 16'h03FF, 16'h00FF, 16'h00FF, 16'h01FF, 16'h000F,
+               16'h0001};
+  i2c.read_words(own, TEST_ADDR_CHIP_INFO, 10, words, ok);
+  if (!ok || words.size() != 10) test_fail("ten-word read not acknowledged");
   foreach (words[i])
     if (words[i] !== expected[i])
       test_fail($sformatf("register %h resets to %h, expected %h", i, words[i], expected[i]));
@@ -1022,7 +1024,7 @@ task automatic test_registers(int khz);
   // Write and read back, then restore. The slower rates take two registers
   // with one pattern to keep the run short.
   patterns = '{16'hFFFF, 16'h0000, 16'hA5A5};
-  for (int address = 1; address <= 8; address++) begin
+  for (int address = 1; address <= 9; address++) begin
     if (khz != 1000 && address != int'(TEST_ADDR_BCR_VALUE) && address != int'(TEST_ADDR_AGE_LIMIT)) continue;
     foreach (patterns[p]) begin
       if (khz != 1000 && p != 2) continue;
@@ -1054,7 +1056,7 @@ task automatic test_registers(int khz);
 
   // Read-only and unmapped addresses
   test_write(TEST_ADDR_CHIP_INFO, 16'hFFFF);
-  test_write(16'h0009, 16'hFFFF);
+  test_write(16'h000A, 16'hFFFF);
   test_expect_reg(TEST_ADDR_CHIP_INFO, expected[0], "read-only after a write");
   if (khz == 1000) begin
     test_write(TEST_ADDR_STATUS, 16'hFFFF);
