@@ -20,6 +20,16 @@ top_peak_BUILD   := default
 top_peak_ARGS    := +TEST=peak +RECONCILE_COLUMNS=1 +WATCHDOG=60000
 top_peak_TIMEOUT := 3600
 
+# The same load with FINE_TIME set, against the same targets
+TESTS += top_peak_ft
+top_peak_ft_FILES   := $(TOP_TB_FILES)
+top_peak_ft_TOP     := tb_top
+top_peak_ft_SEEDS   := 1
+top_peak_ft_DUT     := oq_top
+top_peak_ft_BUILD   := default
+top_peak_ft_ARGS    := $(top_peak_ARGS) +FINE_TIME=1
+top_peak_ft_TIMEOUT := 3600
+
 # -----------------------------------------------------------------------------
 # Smoke runs per build
 # -----------------------------------------------------------------------------
@@ -62,3 +72,17 @@ top_smoke_$(1)_TIMEOUT := 3600
 endef
 
 $(foreach build,default m32 m512 sp2x4 lane1 win64 win1024,$(eval $(call top_smoke_test,$(build))))
+
+# Smoke runs with FINE_TIME set after power-up
+define top_smoke_ft_test
+TESTS += top_smoke_ft_$(1)
+top_smoke_ft_$(1)_FILES   := $$(TOP_TB_FILES)
+top_smoke_ft_$(1)_TOP     := tb_top
+top_smoke_ft_$(1)_SEEDS   := $$(top_smoke_seeds_$(1))
+top_smoke_ft_$(1)_DUT     := oq_top
+top_smoke_ft_$(1)_BUILD   := $(1)
+top_smoke_ft_$(1)_ARGS    := $$(top_smoke_$(1)_ARGS) +FINE_TIME=1
+top_smoke_ft_$(1)_TIMEOUT := 3600
+endef
+
+$(foreach build,m32 m512 sp2x4 lane1,$(eval $(call top_smoke_ft_test,$(build))))

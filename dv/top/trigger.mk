@@ -28,6 +28,16 @@ endef
 
 $(foreach entry,$(TRIGGER_TOP_TESTS),$(eval $(call top_trigger_test,$(word 1,$(subst :, ,$(entry))),$(word 2,$(subst :, ,$(entry))),$(word 3,$(subst :, ,$(entry))))))
 
+# The target again with FINE_TIME set after power-up
+TESTS += top_trigger_target_ft
+top_trigger_target_ft_FILES   := $(top_trigger_target_FILES)
+top_trigger_target_ft_TOP     := tb_top
+top_trigger_target_ft_SEEDS   := 1
+top_trigger_target_ft_DUT     := oq_top
+top_trigger_target_ft_BUILD   := default
+top_trigger_target_ft_ARGS    := +TEST=trigger_target +FINE_TIME=1
+top_trigger_target_ft_TIMEOUT := 3600
+
 # The upset case reaches register copies through the probes of the upset
 # tests
 top_trigger_upset_FILES          += dv/common/oq_upset_probe.sv
