@@ -34,6 +34,7 @@ module tb_netlist_reset;
   logic                 bx_rst_n;
   logic                 per_rst_n;
   logic [N_PIXELS-1:0]  discriminator;
+  logic [4*N_PIXELS-1:0] fine_time;
   logic [7:0]           fastcmd_word;
   logic [3:0]           chip_id;
   logic                 sda_low;
@@ -46,6 +47,7 @@ module tb_netlist_reset;
     .i_per_clk       (per_clk),
     .i_per_rst_n     (per_rst_n),
     .i_discriminator (discriminator),
+    .i_fine_time     (fine_time),
     .i_fastcmd       (fastcmd_word),
     .i_chip_id       (chip_id),
     .i_scl           (1'b1),
@@ -67,6 +69,11 @@ module tb_netlist_reset;
   initial begin
     per_clk = 1'b0;
     forever #(PER_HALF) per_clk = ~per_clk;
+  end
+
+  // Random TDC values at every crossing
+  always @(negedge bx_clk) begin
+    for (int w = 0; w < 4 * N_PIXELS / 32; w++) fine_time[32*w+:32] = $urandom;
   end
 
   // ===========================================================================
@@ -94,6 +101,7 @@ module tb_netlist_reset;
     bx_rst_n       = 1'b0;
     per_rst_n      = 1'b0;
     discriminator  = '0;
+    fine_time      = '0;
     fastcmd_word   = 8'h00;
     chip_id        = 4'h5;
     checking       = 1'b0;
