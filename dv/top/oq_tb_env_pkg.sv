@@ -1053,8 +1053,8 @@ package oq_tb_env_pkg;
       formats_seen.push_back(seen);
       if (crossing == NO_CROSSING) return;
       if (!model.format_held(rx.format != 0, crossing - FORMAT_SETTLE, model.next_crossing)) begin
-        fail($sformatf("lane %0d: %s of crossing %0d sent with %s tokens, FINE_TIME was %0d from crossing %0d on",
-                       rx.lane, rx.is_event ? "event" : "crossing", crossing,
+        fail($sformatf("lane %0d: %s %0d sent with %s tokens, FINE_TIME was %0d from crossing %0d to its arrival",
+                       rx.lane, rx.is_event ? "event of crossing" : "crossing", crossing,
                        rx.format ? "PACKET_FT" : "PACKET", !rx.format, crossing - FORMAT_SETTLE));
       end
     endfunction
