@@ -16,10 +16,6 @@ localparam int FT_PRINTS      = 20;
 // generous choice and not a figure of the specification.
 localparam int FT_SETTLE = TRIG_SETTLE;
 
-// A write takes effect at its last data word, which ends no earlier than
-// TRIG_WRITE_TAIL crossings before the transfer returns at 1 MHz
-localparam int FT_WRITE_TAIL = TRIG_WRITE_TAIL;
-
 // =============================================================================
 // State
 // =============================================================================
@@ -51,6 +47,7 @@ ft_change_t ft_changes[$];
 int         ft_bx_resets[$];
 int         ft_seen[int];
 int         ft_received[int][$];
+int         ft_crossing[int][$];
 int         ft_prints;
 
 // Expected fine time of a directed hit, by its index in test_hits
@@ -88,13 +85,35 @@ always @(posedge bx_clk) begin
   end
 end
 
-// Crossing of the model at which each lane crossing or event was seen whole
+// The target takes a data word at the fifth or sixth bx edge after the SCL
+// fall that ends its last bit, about one SCL period before the harness sees
+// the acknowledge and tells the model. These tests give the model the new
+// FINE_TIME at that fall, so that a crossing that the framer starts in
+// between is not taken for an early change.
+bit ft_take_early;
+int ft_format_fall;
+
+always @(negedge scl) begin
+  if (ft_take_early && snoop_count >= 4 && snoop_count % 2 == 0 && snoop_bits == 8 && snoop_ours && snoop_write &&
+      snoop_addr == FT_ADDR_FORMAT) begin
+    ft_format_fall = model.next_crossing;
+    model.set_format(snoop_byte[0]);
+  end
+end
+
+// Crossing of the model at which each lane crossing or event was seen whole,
+// and the crossing that it names. Labels repeat every 16,384 crossings, and
+// the newest crossing with its key is the one named when it arrives.
 always @(posedge bx_clk) begin
+  int key;
   if (env_ready) begin
     foreach (rx[lane]) begin
       if (!ft_seen.exists(lane)) ft_seen[lane] = 0;
       while (ft_seen[lane] < rx[lane].done.size()) begin
+        key = rx[lane].done[ft_seen[lane]].epoch * LABEL_MOD + rx[lane].done[ft_seen[lane]].label;
         ft_received[lane].push_back(model.next_crossing);
+        ft_crossing[lane].push_back(model.crossings_of_key.exists(key) ? model.crossings_of_key[key][$] :
+                                                                          NO_CROSSING);
         ft_seen[lane]++;
       end
     end
@@ -125,7 +144,8 @@ class finetime_tasks;
     ft_changes.delete();
     ft_bx_resets.delete();
     ft_fine_of.delete();
-    ft_prints = 0;
+    ft_prints     = 0;
+    ft_take_early = 1;
   endfunction
 
   // A write of the same value changes nothing and is not listed
@@ -143,8 +163,10 @@ class finetime_tasks;
   endfunction
 
   static task automatic ft_write_format(int value);
+    ft_format_fall = NO_CROSSING;
     test_write(FT_ADDR_FORMAT, 16'(value));
-    ft_note_change(value, model.next_crossing - FT_WRITE_TAIL, model.next_crossing + FT_SETTLE, "a write");
+    if (ft_format_fall == NO_CROSSING) test_fail("no SCL fall seen at the end of the FORMAT data word");
+    ft_note_change(value, ft_format_fall, model.next_crossing + FT_SETTLE, "a write");
   endtask
 
   // Value on the TDC port of a pixel during a crossing of the model
@@ -199,10 +221,11 @@ class finetime_tasks;
       foreach (rx[lane].done[i]) begin
         unit = rx[lane].done[i];
         if (unit.gap || unit.format < 0 || unit.is_event != events) continue;
-        item.crossing = model.crossing_of(unit.epoch, unit.label, 0);
+        if (i >= ft_received[lane].size()) continue;
+        item.crossing = ft_crossing[lane][i];
         if (item.crossing == NO_CROSSING) continue;
         item.format   = unit.format;
-        item.received = (i < ft_received[lane].size()) ? ft_received[lane][i] : model.next_crossing;
+        item.received = ft_received[lane][i];
         item.lane     = lane;
         if (events) begin
           if (trig_board == null || !trig_board.by_crossing.exists(item.crossing)) continue;
