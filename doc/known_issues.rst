@@ -281,6 +281,23 @@ Limits of the checks
   in which the missing hits that no reset excuses must not exceed the
   counted losses. A bound cannot catch a loss counted twice, nor a hit that
   a reset excused and that was lost without a count for another reason.
+- The fine-time tests take a change of ``FORMAT`` to act no earlier than the
+  SCL fall that ends its data word, and to be in force for every crossing or
+  event that the framer takes from 200 crossings after the write on. The
+  interface gives no latency for the copy of the register image, so the 200
+  crossings are a choice, and they also bound the image sent again after a
+  bx reset. The testbench cannot see when the framer takes a crossing, so it
+  bounds that time by the crossing plus the sort window (for an event, the
+  last crossing of its window plus the sort window) and by the arrival on
+  the lane. Two probes on copies of the testbench, one taking each change
+  to act 60 crossings after the fall and one taking it in force at the fall,
+  failed ``top_ft_toggle`` on seed 1 in the simulator.
+- ``top_ft_per_reset`` keeps random traffic running through both periphery
+  resets and excuses every hit from the assertion of a reset until periphery
+  ready has been read, so its balance is a bound. On seeds 1 to 3 in the
+  simulator 828 to 899 missing hits were excused. The counted losses may
+  exceed the missing hits only by ``TOTAL_OVERFLOW_HITS``, because a flushed
+  hit is counted there and again in ``PER_LOST_HITS``.
 - In trigger mode the hits outside every window are counted in
   ``TOTAL_LOST_HITS`` like any other, and the events cannot show which of
   them were lost. The trigger tests balance ``TOTAL_HITS``,
