@@ -283,6 +283,7 @@ task automatic trig_target();
   longint unexplained;
   longint outside;
   longint hits_before;
+  string  target;
   trig_start(10000);
 
   // Latency 400 and window 3 are the reset values, so only the mode is
@@ -299,8 +300,9 @@ task automatic trig_target();
   trig_finish("trigger_target", unexplained);
 
   outside = trig_board.hits_outside(model.next_crossing);
-  $display("Trigger-mode target measured by make test (%s)",
-           fine_time_on ? "top_trigger_target_ft" : "top_trigger_target");
+  target = "top_trigger_target";
+  if (fine_time_on) target = "top_trigger_target_ft";
+  $display("Trigger-mode target measured by make test (%s)", target);
   $display("  hit copies in windows: %0d, delivered %0d, missing %0d (%0d of them on a pixel that an earlier hit may have kept busy)",
            trig_window_hits, trig_delivered_copies, trig_window_hits - trig_delivered_copies, trig_at_risk);
   $display("  every hit in a window delivered in each of its events: %s (%0d misses without a busy pixel, %0d events missing)",

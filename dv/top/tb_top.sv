@@ -764,7 +764,8 @@ module tb_top;
   class own_tests;
 
     static task automatic peak();
-      int missed;
+      int    missed;
+      string target;
       set_watchdog(10000);
       power_up();
       model.measuring = 1;
@@ -773,8 +774,9 @@ module tb_top;
       stop_tracks();
       model.measuring = 0;
       finish_own_test();
-      missed = scoreboard.report_figures(fine_time_on ? "make test (top_peak_ft)" : "make test (top_peak)",
-                                         lane_blocks(1), window_blocks, window_busy);
+      target = "make test (top_peak)";
+      if (fine_time_on) target = "make test (top_peak_ft)";
+      missed = scoreboard.report_figures(target, lane_blocks(1), window_blocks, window_busy);
       if (missed > 0) harness_fail($sformatf("%0d of the four peak-load targets missed", missed));
       expect_fine_time();
       i2c.set_rate(1000);
