@@ -707,7 +707,8 @@ crossings`_).
 The packets of each crossing of the window that holds packets follow an
 OFFSET token with its crossing offset, in ascending offset. Offsets without
 packets have no OFFSET token, so an event with no packets consists of the
-EVENT block with END in nibble 11. An event holds PACKET tokens only.
+EVENT block with END in nibble 11. An event holds packet tokens only,
+PACKET or PACKET_FT as FINE_TIME gives, and no GAP token.
 
 A whole event travels on one lane, chosen as for a crossing. Events leave in
 trigger order, which is ascending order of the trigger crossing, and a
