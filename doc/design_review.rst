@@ -729,3 +729,76 @@ fails on the RTL before the change.
        change it lost 6 of 12 commands. The top-level decoder model of the
        testbench opens the path at crossing 7, and ``top_bx_reset_alone``
        and ``top_fastcmd_lock`` check the lock time against it.
+
+Review of the fine-time change
+==============================
+
+The change that adds the fine time and, later, the per-pixel packet mode was
+reviewed against the requirements by a reviewer who had no part in it. The
+cases found are given below in the order of the review. The per-pixel packet
+mode is not built yet, so its case is open.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 30 28
+
+   * - No.
+     - Failing case
+     - Severity
+     - Change
+     - Covered by
+   * - 36
+     - With the per-pixel mode on, a change of FINE_TIME takes effect at a
+       crossing that the receiver cannot know, so a receiver reading pixel
+       tokens without fine time takes the fine-time nibble of the next token
+       as its tag, and a fine time equal to the END or GAP tag ends the
+       crossing early.
+     - serious
+     - Pixel tokens get two tags, one without and one with fine time, as
+       PACKET and PACKET_FT do.
+     - Open, because the per-pixel mode is not built yet. Its toggle test
+       under traffic will cover it.
+   * - 37
+     - The pixel took the fine time at the edge that detects the hit. A TDC
+       finishes only after the edge that it measures, so for a rising edge
+       late in the crossing (bin 15) it cannot present the value at that same
+       edge, and the pixel took a stale value.
+     - serious
+     - The TDC presents the value during crossing T+1, and the pixel takes
+       the value sampled at that crossing, at the edge that accepts the hit.
+       The super-pixel copies it no earlier, which costs no latency.
+     - ``superpixel`` and ``superpixel_sp2x4`` (capture cases with bins 0
+       and 15 and wrong values in every other crossing), ``chain``, and every
+       top-level test, whose TDC model presents each value only in the
+       crossing after its hit and random values at every other crossing
+       (``top_peak_ft``, ``top_ft_toggle`` among them)
+   * - 38
+     - A hit made by the test pulse alone has no edge at the TDC, so the value
+       presented is stale and the model cannot predict it.
+     - moderate
+     - Such a hit takes fine time 0, and a real edge that meets the pulse
+       keeps the TDC value. The interface states both cases.
+     - ``top_ft_pulse`` (pulses with and without an edge, with a nonzero
+       value forced onto the port), ``superpixel`` (test-pulse cases)
+   * - 39
+     - A pixel hit at crossing 100, done at 102 and held busy by full slots
+       takes a second rising edge at 110 as a lost hit, and the rule "take the
+       port in the crossing of a hit" replaced its fine time with that of the
+       lost edge, which was then delivered with crossing 100.
+     - moderate
+     - The pixel takes the fine time only for a hit that it accepts, under
+       the condition that starts its ToT, and an assertion
+       (``a_fine_holds``) checks that the value holds while the pixel is
+       busy.
+     - ``top_ft_busy`` (a pixel in a held slot and one of the waiting group
+       hit again with other TDC values, lost edges counted exactly),
+       ``superpixel`` (busy-hold cases)
+   * - 40
+     - An undriven fine-time port put unknown values into the hit data of
+       every record of the tests written before it.
+     - low
+     - Every testbench drives the port from a TDC model, and the interface's
+       port table lists it.
+     - Every test of ``make test`` drives the port. With FINE_TIME clear the
+       release 1.0 tests pass unchanged, and the framer's blocks on every
+       lane were compared with those of release 1.0 (see the README).
