@@ -24,7 +24,9 @@ Missed targets
 Features not built yet
 ======================
 
-Every unit and mode of the specification is built.
+Every unit and mode of the specification is built. Of the later work of the
+requirements, the fine time is built, and the per-pixel packet mode is not.
+Its review case (case 36 of the review table) is therefore open.
 
 Weaknesses found by reasoning
 =============================
@@ -132,6 +134,11 @@ Weaknesses found by reasoning
   (not counted).
 - A periphery reset drops the packets the periphery held without a count, as
   the specification states.
+- The RAM wrapper chooses the macro shape of an array by the area of its
+  tiles with an 8 um placement halo around each, which is the halo of the
+  ``oq_top`` layout. A change of the layout's halo does not reach that
+  choice. With the wider records of the fine time the 32 x 64 layout build
+  holds 12 macros of 256 x 256 bits where release 1.0 held 12 of 256 x 128.
 - The periphery's upset popcount takes at most 256 inputs. A build with 256
   super-pixel columns would need a third stage. No shipped build reaches it.
 - The assertion sections that read ``$past``, sit under the periphery's
