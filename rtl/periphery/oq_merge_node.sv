@@ -63,25 +63,28 @@ module oq_merge_node
 
   assign request = ((i_valid & i_aged) != '0) ? (i_valid & i_aged) : i_valid;
 
-  // Round robin from the input after the last winner. The request vector is
-  // padded to a power of two so that no index can pass its end.
-  logic [(1 << SEL_W)-1:0] request_padded;
-
-  assign request_padded = (1 << SEL_W)'(request);
+  // Round robin from the input after the last winner: the lowest request at
+  // or after the turn, or else the lowest request. Masks and a priority
+  // encoder keep the grant a few gates deep, since the end of column's valid
+  // arrives late in the cycle.
+  logic [N_INPUTS-1:0] at_turn;
+  logic [N_INPUTS-1:0] masked;
+  logic [N_INPUTS-1:0] pick;
 
   always_comb begin
-    logic [SEL_W:0] candidate;
+    for (int i = 0; i < N_INPUTS; i++) begin
+      at_turn[i] = (SEL_W'(i) >= state_r.next_turn);
+    end
+  end
+
+  assign masked      = request & at_turn;
+  assign pick        = (masked != '0) ? masked : request;
+  assign grant_valid = (request != '0);
+
+  always_comb begin
     grant_index = '0;
-    grant_valid = 1'b0;
-    for (int offset = N_INPUTS - 1; offset >= 0; offset--) begin
-      candidate = {1'b0, state_r.next_turn} + (SEL_W + 1)'(offset);
-      if (candidate >= (SEL_W + 1)'(N_INPUTS)) begin
-        candidate = candidate - (SEL_W + 1)'(N_INPUTS);
-      end
-      if (request_padded[candidate[SEL_W-1:0]]) begin
-        grant_index = candidate[SEL_W-1:0];
-        grant_valid = 1'b1;
-      end
+    for (int i = N_INPUTS - 1; i >= 0; i--) begin
+      if (pick[i]) grant_index = SEL_W'(i);
     end
   end
 
