@@ -109,6 +109,15 @@ Weaknesses found by reasoning
   reasoning and not seen in the tests. ``framer_stall_far`` (default and
   ``lane1`` builds) leaves every lane more than 16 boundaries behind with
   the next crossing not yet placed, and checks every lane's keys.
+- The top-level scoreboard accepts for a crossing or event any packet format
+  that FORMAT held from 16 crossings before its crossing until its arrival,
+  because the specification gives no latency from a write to the framer. A
+  framer that applies a change late within that span is caught only when the
+  format turns more often in the merged order than FORMAT changed.
+- The reference model of the top-level testbench gives fine time 0 to a
+  test-pulse hit of crossing T whenever the pixel's discriminator did not
+  rise at T, also when it has been high since an earlier crossing. The
+  specification covers a discriminator low at T and one rising at T only.
 - The trigger matcher keeps its own count of restart records rather than the
   records' time-base number, so after four or more bx resets while the sorter
   still drains (beyond the specified horizon) it can take an old entry for a
