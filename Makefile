@@ -804,13 +804,14 @@ NETLIST_TESTS     = netlist-reset netlist-smoke netlist-upset
 # Test, top modules, random start and arguments. netlist-reset starts from
 # unknown values and checks that every output is known after reset. The
 # others start every flop from a random state and run the top-level smoke
-# test.
+# test, netlist-smoke with FINE_TIME set so that the fine time of every hit is
+# checked through the gates.
 netlist-reset_TOP     := tb_netlist_reset
 netlist-reset_RANDOM  :=
 netlist-reset_ARGS    := dv/netlist/tb_netlist_reset.sv
 netlist-smoke_TOP     := tb_top
 netlist-smoke_RANDOM  := yes
-netlist-smoke_ARGS    := -f dv/top/tb_top.f +TEST=smoke +RATE=0.10 +CROSSINGS=200
+netlist-smoke_ARGS    := -f dv/top/tb_top.f +TEST=smoke +RATE=0.10 +CROSSINGS=200 +FINE_TIME=1
 
 # netlist-upset runs its smoke test twice, with and without three upsets
 # forced into one copy of a triplicated register each. The copy flops are
