@@ -94,6 +94,10 @@ module tb_framer;
   int    fine_toggle_cycles;
   int    flip_every;
 
+  // Records with nonzero hit entries past the hit count, as a hitmap upset
+  // upstream leaves them
+  bit    stale_entries;
+
   // ---------------------------------------------------------------------------
   // Clock, reset and DUT
   // ---------------------------------------------------------------------------
@@ -270,6 +274,8 @@ module tb_framer;
   int fine_seed;
   int toggle_seed;
   int fine_toggles;
+  int stale_seed;
+  int stale_sent;
 
   // FINE_TIME as the framer took it with the first item of the newest
   // crossing or event, and the format changes in the sorted stream, kept at
@@ -385,6 +391,13 @@ module tb_framer;
     foreach (packet.tot[i]) begin
       record.hit_data[i].tot  = TOT_BITS'(packet.tot[i]);
       record.hit_data[i].fine = FINE_BITS'(packet.fine[i]);
+    end
+    if (stale_entries) begin
+      for (int i = packet.tot.size(); i < SP_PIXELS; i++) begin
+        record.hit_data[i].tot  = TOT_BITS'(1 + $unsigned($random(stale_seed)) % TOT_MAX);
+        record.hit_data[i].fine = FINE_BITS'(1 + $unsigned($random(stale_seed)) % (FINE_MAX - 1));
+        stale_sent++;
+      end
     end
     return record;
   endfunction
@@ -1329,6 +1342,7 @@ module tb_framer;
     fine_start        = 1'b0;
     fine_toggle_cycles = 0;
     flip_every        = 0;
+    stale_entries     = 1'b0;
     bcr_at.delete();
     ecr_at.delete();
     if (!$value$plusargs("scenario=%s", scenario)) scenario = "tokens";
@@ -1359,6 +1373,16 @@ module tb_framer;
         gap_percent        = 8;
         full_percent       = 10;
         fine_toggle_cycles = 60;
+      end
+      // FINE_TIME toggled under traffic, with every hit entry past the
+      // count of a record nonzero
+      "stale_hits": begin
+        crossings          = 600;
+        late_percent       = 8;
+        gap_percent        = 8;
+        full_percent       = 10;
+        fine_toggle_cycles = 60;
+        stale_entries      = 1'b1;
       end
       // Crossings of full packets with FINE_TIME set, sent back to back on
       // one lane, and one crossing of 60 of them
@@ -1754,6 +1778,8 @@ module tb_framer;
     index_history();
     fine_seed        = start_time * 4 + xing_base[0];
     toggle_seed      = ~fine_seed;
+    stale_seed       = fine_seed ^ 32'h5a5a_0f0f;
+    stale_sent       = 0;
     fine_toggles     = 0;
     taken_units      = 0;
     taken_fine_units = 0;
@@ -1935,6 +1961,10 @@ module tb_framer;
         end
         $display("at most %0d epoch steps between two crossings in a row on one lane", steps_max);
         if (steps_max < 4) fail("no lane had four or more epoch steps between two of its crossings");
+      end
+      "stale_hits": begin
+        $display("%0d nonzero hit entries sent past the hit count", stale_sent);
+        if (stale_sent == 0) fail("no hit entry sent past the hit count");
       end
       "restart_early": begin
         if (dropped_specials != 2 * early_at.size()) begin

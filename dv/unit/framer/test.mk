@@ -40,6 +40,9 @@ FRAMER_FINE_CASES := fine:default fine:lane1 fine:sp2x4 events_fine:default even
                      fine_edges:default fine_edges:lane1 fine_big:default fine_big:lane1
 $(foreach case,$(FRAMER_FINE_CASES),$(eval $(call framer_case,$(word 1,$(subst :, ,$(case))),$(word 2,$(subst :, ,$(case))))))
 
+# Records with every hit entry past the count nonzero, FINE_TIME toggled
+$(foreach case,stale_hits:default stale_hits:lane1,$(eval $(call framer_case,$(word 1,$(subst :, ,$(case))),$(word 2,$(subst :, ,$(case))))))
+
 # Single-copy upsets under random traffic, in events and with FINE_TIME
 # toggled, through probes bound into every triplicated register
 define framer_upset_case
