@@ -249,6 +249,29 @@ Limits of the checks
 - The faulty line of mutant M31 (a free pool taking a push and a pop in one
   cycle) cannot be reached from the sorter, so only ``sorter_pool`` covers
   it.
+- Mutant M65 (the reset value of the pixel's discriminator flag) is proved
+  equivalent and not killed. The flag is read only on a rising sample, and
+  both samples reset high, so the flag is always loaded before it is read.
+  ``mutants/equivalence/prove.py M65`` proves it with a sequential check of
+  the pixel against the faulty copy in 59 to 79 s, and the same check
+  reports the fault of mutant M66 (the sample's own reset value) as a
+  difference.
+- Mutant M74 (the bridge's bx snapshot loaded in every idle cycle) is
+  waived. The snapshot then differs only while an image is pending, and the
+  pending transfer loads it again before the periphery takes it, but no
+  check has completed this. With both clocks free, the sequential check of
+  the bridge found a difference that needs the periphery clock to stop for
+  four bx cycles across a bx reset. The bx side then takes a stale peer
+  acknowledge, and the periphery applies a stale snapshot, which differs
+  between the two. With the bx clock drawn from the periphery clock at eight
+  or more cycles a period (``mutants/equivalence/M74.eqy``), the check proved
+  the bx upset flag at once and the ready flag in 11 minutes, had not
+  proved a bit of the periphery image after 40 minutes, and was stopped. The
+  same check found the difference of a control fault that loads the snapshot
+  one cycle late in 144 s.
+- ``framer_stale_hits`` sends records whose hit entries past the hit count
+  are not zero. The sorted stream carries such records only after an upset
+  of a hit map upstream.
 - Verilator lints ``oq_top`` whole on the 32 x 32 build only, because the
   larger builds exceed the machine's memory. On the others it lints every
   module that ``oq_top`` instantiates, and slang reads the whole design.

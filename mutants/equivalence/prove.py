@@ -57,7 +57,7 @@ def main():
     config.write_text(template.read_text().replace("@ROOT@", str(ROOT)).replace("@GATE@", str(gate)))
 
     start = time.monotonic()
-    result = subprocess.run(["eqy", "-f", "-d", str(folder / "run"), str(config)],
+    result = subprocess.run(["eqy", "-f", "-j", "2", "-d", str(folder / "run"), str(config)],
                             cwd=folder, capture_output=True, text=True)
     seconds = time.monotonic() - start
     (folder / "eqy.log").write_text(result.stdout + result.stderr)
