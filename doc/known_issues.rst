@@ -385,7 +385,7 @@ Coverage limits
   ``oq_pixel`` and ``oq_token_ring`` therefore count the hits of their unit
   tests alone (``column``, ``column8``, ``chain`` and the super-pixel
   tests), and so do the cover groups bound into them (``cg_superpixel_full``,
-  ``cg_column_requests``).
+  ``cg_superpixel_fine_time`` and ``cg_column_requests``).
 - Verilator places line points on procedural statements and branch points
   on ``if``, ``case`` and the conditional operator. A continuous assignment
   without a conditional operator has no point, so it is not measured.
