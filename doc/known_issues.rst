@@ -331,9 +331,9 @@ Limits of the checks
   the lane. Two probes on copies of the testbench, one taking each change
   to act 60 crossings after the fall and one taking it in force at the fall,
   failed ``top_ft_toggle`` on seed 1 in the simulator.
-- ``top_ft_per_reset`` keeps random traffic running through both periphery
-  resets and excuses every hit from the assertion of a reset until periphery
-  ready has been read, so its balance is a bound. On seeds 1 to 3 in the
+- The test ``top_ft_per_reset`` keeps random traffic running through both
+  periphery resets and excuses every hit from the assertion of a reset until
+  periphery ready has been read, so its balance is a bound. On seeds 1 to 3 in the
   simulator 828 to 899 missing hits were excused. The counted losses may
   exceed the missing hits only by ``TOTAL_OVERFLOW_HITS``, because a flushed
   hit is counted there and again in ``PER_LOST_HITS``.
@@ -424,7 +424,7 @@ Coverage limits
   ``oq_pixel`` and ``oq_token_ring`` therefore count the hits of their unit
   tests alone (``column``, ``column8``, ``chain`` and the super-pixel
   tests), and so do the cover groups bound into them (``cg_superpixel_full``,
-  ``cg_column_requests``).
+  ``cg_superpixel_fine_time`` and ``cg_column_requests``).
 - Verilator places line points on procedural statements and branch points
   on ``if``, ``case`` and the conditional operator. A continuous assignment
   without a conditional operator has no point, so it is not measured.
