@@ -57,7 +57,8 @@ set_max_delay -ignore_clock_latency $image_max -from [get_clocks bx_clk] -to $im
 
 # The I2C lines and the chip identifier are asynchronous or static, and are
 # synchronized inside. They get the bx delays so that every port has a limit.
-set bx_inputs  [get_ports {i_bx_rst_n i_discriminator* i_fastcmd* i_chip_id* i_scl i_sda}]
+# The fine time is sampled by the pixels with the discriminators.
+set bx_inputs  [get_ports {i_bx_rst_n i_discriminator* i_fine_time* i_fastcmd* i_chip_id* i_scl i_sda}]
 set bx_outputs [get_ports {o_sda_low o_fastcmd_locked}]
 
 set_input_delay  -max $bx_in_max  -clock bx_clk $bx_inputs

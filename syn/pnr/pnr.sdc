@@ -88,7 +88,7 @@ if {[llength $bx_clock_port] > 0 && [llength $per_clock_port] > 0} {
 # The I2C lines and the chip identifier are asynchronous or static and are
 # synchronized inside. They take the bx delays so that every port has a limit.
 if {[llength $bx_clock_port] > 0 && [llength $per_clock_port] > 0} {
-  set bx_inputs   [get_ports {i_bx_rst_n i_discriminator* i_fastcmd* i_chip_id* i_scl i_sda}]
+  set bx_inputs   [get_ports {i_bx_rst_n i_discriminator* i_fine_time* i_fastcmd* i_chip_id* i_scl i_sda}]
   set bx_outputs  [get_ports {o_sda_low o_fastcmd_locked}]
   set per_inputs  [get_ports {i_per_rst_n}]
   set per_outputs [get_ports {o_lane_data*}]
@@ -121,11 +121,11 @@ if {[llength $per_outputs] > 0} {
   set_output_delay -min $per_out_min -clock per_clk $per_outputs
 }
 
-# The discriminators are driven by the pixels' front ends, which sit with
-# their column and take no clock from the chip's clock input, so their delays
-# are taken from the bx clock at the column's clock pin (timing exception).
-# Against the ideal edge, the tree's insertion delay at the column pins would
-# need a hold repair of tens of buffers on every discriminator input.
+# The discriminators and the TDCs are driven by the pixels' front ends, which
+# sit with their column and take no clock from the chip's clock input, so
+# their delays are taken from the bx clock at the column's clock pin (timing
+# exception). Against the ideal edge, the tree's insertion delay at the column
+# pins would need a hold repair of tens of buffers on every such input.
 if {[llength $bx_clock_port] > 0 && [llength $per_clock_port] > 0} {
   set columns [get_cells -quiet -filter "ref_name == oq_column" *]
   if {[llength $columns] == 0} {
@@ -135,10 +135,13 @@ if {[llength $bx_clock_port] > 0 && [llength $per_clock_port] > 0} {
     set clock_pin [get_pins -of_objects $column -filter "lib_pin_name == i_clk"]
     set discriminator_pins [get_pins -of_objects $column -filter "lib_pin_name =~ i_discriminator*"]
     set discriminator_ports [get_ports -quiet -of_objects [get_nets -of_objects $discriminator_pins]]
-    if {[llength $clock_pin] != 1 || [llength $discriminator_ports] == 0} {
-      error "pnr.sdc: no clock pin or discriminator ports of [get_name $column]"
+    set fine_time_pins [get_pins -of_objects $column -filter "lib_pin_name =~ i_fine_time*"]
+    set fine_time_ports [get_ports -quiet -of_objects [get_nets -of_objects $fine_time_pins]]
+    if {[llength $clock_pin] != 1 || [llength $discriminator_ports] == 0 || [llength $fine_time_ports] == 0} {
+      error "pnr.sdc: no clock pin, discriminator or fine time ports of [get_name $column]"
     }
-    set_input_delay -max $bx_in_max -clock bx_clk -reference_pin $clock_pin $discriminator_ports
-    set_input_delay -min $bx_in_min -clock bx_clk -reference_pin $clock_pin $discriminator_ports
+    set front_end_ports [concat $discriminator_ports $fine_time_ports]
+    set_input_delay -max $bx_in_max -clock bx_clk -reference_pin $clock_pin $front_end_ports
+    set_input_delay -min $bx_in_min -clock bx_clk -reference_pin $clock_pin $front_end_ports
   }
 }
