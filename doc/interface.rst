@@ -414,7 +414,8 @@ test-pulse and matrix ranges that are not listed read 0 and ignore writes.
 The periphery registers (MODE, LANES, AGE_LIMIT, TRIGGER_LATENCY,
 TRIGGER_WINDOW and FORMAT) are copied into the periphery as a complete image
 after every change. The periphery applies a new image at once, and the framer
-applies a new lane count and a new FINE_TIME at the next crossing boundary.
+applies a new lane count at the next crossing boundary and a new FINE_TIME
+at the next crossing or event boundary.
 
 Matrix configuration
 --------------------
@@ -706,7 +707,8 @@ crossings`_).
 The packets of each crossing of the window that holds packets follow an
 OFFSET token with its crossing offset, in ascending offset. Offsets without
 packets have no OFFSET token, so an event with no packets consists of the
-EVENT block with END in nibble 11. An event holds PACKET tokens only.
+EVENT block with END in nibble 11. An event holds packet tokens only,
+PACKET or PACKET_FT as FINE_TIME gives, and no GAP token.
 
 A whole event travels on one lane, chosen as for a crossing. Events leave in
 trigger order, which is ascending order of the trigger crossing, and a
@@ -1033,8 +1035,10 @@ event never mixes PACKET and PACKET_FT tokens. A late record and a gap record
 each travel as a crossing of their own and take the value in use when they
 reach the framer. Every crossing or event that the framer starts after a
 change takes the new value, so in the order of the sorted stream the format
-changes once for each change, at a boundary. Gap, offset, END and control blocks do not
-depend on FINE_TIME, and with FINE_TIME clear the lanes carry no fine time.
+changes once for each change, at a boundary. Gap, offset, END and control
+blocks do not depend on FINE_TIME, and with FINE_TIME clear the lanes carry no
+fine time. A bx reset clears FORMAT with the other registers, so packets leave
+as PACKET tokens after it until FINE_TIME is written again.
 
 Released-through crossing
 -------------------------

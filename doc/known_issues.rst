@@ -24,7 +24,9 @@ Missed targets
 Features not built yet
 ======================
 
-Every unit and mode of the specification is built.
+Every unit and mode of the specification is built. Of the later work of the
+requirements, the fine time is built, and the per-pixel packet mode is not.
+Its review case (case 36 of the review table) is therefore open.
 
 Weaknesses found by reasoning
 =============================
@@ -132,6 +134,11 @@ Weaknesses found by reasoning
   (not counted).
 - A periphery reset drops the packets the periphery held without a count, as
   the specification states.
+- The RAM wrapper chooses the macro shape of an array by the area of its
+  tiles with an 8 um placement halo around each, which is the halo of the
+  ``oq_top`` layout. A change of the layout's halo does not reach that
+  choice. With the wider records of the fine time the 32 x 64 layout build
+  holds 12 macros of 256 x 256 bits where release 1.0 held 12 of 256 x 128.
 - The periphery's upset popcount takes at most 256 inputs. A build with 256
   super-pixel columns would need a third stage. No shipped build reaches it.
 - The assertion sections that read ``$past``, sit under the periphery's
@@ -281,6 +288,23 @@ Limits of the checks
   in which the missing hits that no reset excuses must not exceed the
   counted losses. A bound cannot catch a loss counted twice, nor a hit that
   a reset excused and that was lost without a count for another reason.
+- The fine-time tests take a change of ``FORMAT`` to act no earlier than the
+  SCL fall that ends its data word, and to be in force for every crossing or
+  event that the framer takes from 200 crossings after the write on. The
+  interface gives no latency for the copy of the register image, so the 200
+  crossings are a choice, and they also bound the image sent again after a
+  bx reset. The testbench cannot see when the framer takes a crossing, so it
+  bounds that time by the crossing plus the sort window (for an event, the
+  last crossing of its window plus the sort window) and by the arrival on
+  the lane. Two probes on copies of the testbench, one taking each change
+  to act 60 crossings after the fall and one taking it in force at the fall,
+  failed ``top_ft_toggle`` on seed 1 in the simulator.
+- ``top_ft_per_reset`` keeps random traffic running through both periphery
+  resets and excuses every hit from the assertion of a reset until periphery
+  ready has been read, so its balance is a bound. On seeds 1 to 3 in the
+  simulator 828 to 899 missing hits were excused. The counted losses may
+  exceed the missing hits only by ``TOTAL_OVERFLOW_HITS``, because a flushed
+  hit is counted there and again in ``PER_LOST_HITS``.
 - In trigger mode the hits outside every window are counted in
   ``TOTAL_LOST_HITS`` like any other, and the events cannot show which of
   them were lost. The trigger tests balance ``TOTAL_HITS``,

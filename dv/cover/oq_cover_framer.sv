@@ -173,7 +173,12 @@ module oq_cover_framer
 
   covergroup cg_fine_time @(posedge i_clk);
     option.per_instance = 0;
-    boundary : coverpoint unit_kind iff (i_rst_n && fine_change);
+    boundary : coverpoint unit_kind iff (i_rst_n && fine_change) {
+      bins crossing_start = {UNIT_CROSSING};
+      bins event_start    = {UNIT_EVENT};
+      bins late           = {UNIT_LATE};
+      bins gap            = {UNIT_GAP};
+    }
     direction : coverpoint i_fine_time iff (i_rst_n && fine_change) {
       bins set   = {1'b1};
       bins clear = {1'b0};
