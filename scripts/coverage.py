@@ -11,7 +11,8 @@ import sys
 from collections import defaultdict
 from pathlib import Path
 
-KNOWN_ENTRY = re.compile(r"^\s*[-*+]\s+``([A-Za-z0-9_]+)(?::([0-9]+))?``")
+import testrun
+
 COVERGROUP = re.compile(r"^\s*covergroup\s+([A-Za-z_][A-Za-z0-9_]*)", re.MULTILINE)
 KINDS = ("file", "unsynthesized", "function", "line", "branch")
 
@@ -21,13 +22,7 @@ KINDS = ("file", "unsynthesized", "function", "line", "branch")
 # -----------------------------------------------------------------------------
 
 def known_issues(path):
-    entries = set()
-    if path and Path(path).is_file():
-        for line in Path(path).read_text().splitlines():
-            match = KNOWN_ENTRY.match(line)
-            if match:
-                entries.add((match.group(1), match.group(2)))
-    return entries
+    return set(testrun.known_issues(path))
 
 
 def run_files(build, runs, known, problems):

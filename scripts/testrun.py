@@ -20,6 +20,7 @@ SKIPPED = {".git", "build"}
 # multiple of the limit.
 WALL_FACTOR = 5
 KNOWN_ENTRY = re.compile(r"^\s*[-*+]\s+``([A-Za-z0-9_]+)(?::([0-9]+))?``")
+FAILING_SECTION = "Failing tests"
 
 
 # -----------------------------------------------------------------------------
@@ -260,12 +261,18 @@ def hold(args):
 # -----------------------------------------------------------------------------
 
 def known_issues(path):
+    """Entries of the failing-tests section of the known-issues list, so that
+    a test named at the head of an item of another section is not excused"""
     entries = {}
     if not path or not Path(path).is_file():
         return entries
-    for line in Path(path).read_text().splitlines():
+    lines = Path(path).read_text().splitlines()
+    section = ""
+    for index, line in enumerate(lines):
+        if index + 1 < len(lines) and re.fullmatch(r"=+", lines[index + 1]) and line.strip():
+            section = line.strip()
         match = KNOWN_ENTRY.match(line)
-        if match:
+        if match and section == FAILING_SECTION:
             entries[(match.group(1), match.group(2))] = line.strip()
     return entries
 
