@@ -333,8 +333,8 @@ Limits of the checks
   failed ``top_ft_toggle`` on seed 1 in the simulator.
 - The test ``top_ft_per_reset`` keeps random traffic running through both
   periphery resets and excuses every hit from the assertion of a reset until
-  periphery ready has been read, so its balance is a bound. On seeds 1 to 3 in the
-  simulator 828 to 899 missing hits were excused. The counted losses may
+  periphery ready has been read, so its balance is a bound. On seeds 1 to 3
+  in the simulator 828 to 899 missing hits were excused. The counted losses may
   exceed the missing hits only by ``TOTAL_OVERFLOW_HITS``, because a flushed
   hit is counted there and again in ``PER_LOST_HITS``.
 - In trigger mode the hits outside every window are counted in
