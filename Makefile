@@ -345,7 +345,7 @@ $(BUILD)/test/%/result: $$(call run_model,$$(call run_test,$$*)) FORCE
 # Elaboration
 # -----------------------------------------------------------------------------
 
-# The 512 x 512 build needs about 8 GB and the others about 2 GB each, so
+# The 512 x 512 build needs about 13 GB and the others about 2 GB each, so
 # the largest starts first and at most four run at once
 ELAB_FIRST ?= m512
 ELAB_JOBS  ?= 4
@@ -353,11 +353,12 @@ ELAB_JOBS  ?= 4
 elab:
 	@$(MAKE) -j$(ELAB_JOBS) $(addprefix elab-,$(filter $(ELAB_FIRST),$(BUILDS)) $(filter-out $(ELAB_FIRST),$(BUILDS)))
 
-# The largest build holds a memory slot of the test runs, so that make ci
-# can run the elaboration beside the tests. Model builds take none, since the
-# largest process of a full-size model took 0.7 GB on the default build.
+# The largest build holds every memory slot of the test runs, so that make ci
+# can run the elaboration beside the tests without a full-size model build
+# beside it. With the fine time it took 13.1 GB, and the 512 x 512 model
+# build 3.8 GB.
 ELAB_SLOTS ?= m512
-elab_hold   = $(if $(filter $(1),$(ELAB_SLOTS)),$(PYTHON) scripts/testrun.py hold --slots 1 \
+elab_hold   = $(if $(filter $(1),$(ELAB_SLOTS)),$(PYTHON) scripts/testrun.py hold --slots $(HEAVY_SLOTS) \
                 --slot-count $(HEAVY_SLOTS) --slot-dir $(BUILD)/test/.slots --)
 
 elab-%: FORCE
@@ -873,7 +874,7 @@ CI_AFTER_TEST  ?=
 # The steps of CI_BESIDE_TEST start with the tests, dealt in turn onto
 # CI_LANES lanes, each of which runs its steps in the order of the list. With
 # three lanes lint and the elaboration check share one, so that their
-# 512 x 512 runs (2 and 8 GB) never meet. The steps run at CI_NICE, below the models
+# 512 x 512 runs (2 and 13 GB) never meet. The steps run at CI_NICE, below the models
 # and runs of the full-size builds, whose chains are the longest, but above
 # the simulator runs of the tests, because the longest proof (about 530 s)
 # and the mutants after it form a chain of their own. They run with
