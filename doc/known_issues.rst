@@ -19,7 +19,18 @@ Missed targets
   5,109 of 5,110 copies of hits in windows. The missing copy fell on a pixel
   that an earlier hit could have kept busy, and no other event holds that
   hit. The counters cannot tell hits in windows from hits outside them, so
-  the test accepts such a hit when it lies within the counted losses.
+  the test accepts such a hit when it lies within the counted losses. The
+  run with ``FINE_TIME`` set (``top_trigger_target_ft``) gave the same
+  figures.
+- CI aims at half an hour. The last ``.ci/run``, on a fresh clone of the
+  tree before the last changes to the scripts and documents, took 4,291 s on
+  8 cores while a second coverage run and other work shared the machine at a
+  load average of 35 to 45, with coverage (4,282 s) and the tests (3,677 s)
+  the longest steps. Every step passed but the elaboration check, whose
+  512 x 512 run the kernel ended for lack of memory at 8.3 GB. Alone, ``make
+  elab-m512`` then passed in 173 s with 13.1 GB, and that run now holds every
+  memory slot of the tests, so that no full-size model build runs beside it.
+  ``make coverage`` alone took 1,906 s of wall time and 7,515 s of CPU.
 
 Features not built yet
 ======================
