@@ -104,6 +104,23 @@ lint-%: FORCE
 # run and did not load the 512 x 512 build in twenty, so the top-level tests
 # of those builds run from one Verilator model per build.
 TESTS :=
+
+# $(call top_m32_tests,LIST,TIMEOUT): top-level tests of the 32 x 32 build on
+# seeds 1 to 3, each LIST entry NAME:WATCHDOG, run as +TEST=NAME with a
+# watchdog of WATCHDOG bx cycles
+define top_m32_test
+TESTS += top_$(1)
+top_$(1)_FILES   := rtl/pkg/pkg.f rtl/oq.f dv/top/tb_top.f
+top_$(1)_TOP     := tb_top
+top_$(1)_SEEDS   := 1 2 3
+top_$(1)_DUT     := oq_top
+top_$(1)_BUILD   := m32
+top_$(1)_ARGS    := +TEST=$(1) +WATCHDOG=$(2)
+top_$(1)_TIMEOUT := $(3)
+endef
+
+top_m32_tests = $(foreach entry,$(1),$(eval $(call top_m32_test,$(word 1,$(subst :, ,$(entry))),$(word 2,$(subst :, ,$(entry))),$(2))))
+
 include $(wildcard dv/unit/*/test.mk dv/top/*.mk)
 
 # make coverage builds every model with coverage and its cover groups. Its

@@ -14,15 +14,4 @@ FINETIME_TESTS := \
   ft_per_reset:200000 \
   ft_bx_reset:200000
 
-define top_finetime_test
-TESTS += top_$(1)
-top_$(1)_FILES   := rtl/pkg/pkg.f rtl/oq.f dv/top/tb_top.f
-top_$(1)_TOP     := tb_top
-top_$(1)_SEEDS   := 1 2 3
-top_$(1)_DUT     := oq_top
-top_$(1)_BUILD   := m32
-top_$(1)_ARGS    := +TEST=$(1) +WATCHDOG=$(2)
-top_$(1)_TIMEOUT := 1800
-endef
-
-$(foreach entry,$(FINETIME_TESTS),$(eval $(call top_finetime_test,$(word 1,$(subst :, ,$(entry))),$(word 2,$(subst :, ,$(entry))))))
+$(call top_m32_tests,$(FINETIME_TESTS),1800)

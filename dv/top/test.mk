@@ -60,29 +60,20 @@ top_smoke_seeds_lane1    := 1
 top_smoke_seeds_win64    := 1
 top_smoke_seeds_win1024  := 1
 
+# $(call top_smoke_test,BUILD,NAME,ARGS): the smoke run of BUILD as
+# top_NAME_BUILD, with more plusargs
 define top_smoke_test
-TESTS += top_smoke_$(1)
-top_smoke_$(1)_FILES   := $$(TOP_TB_FILES)
-top_smoke_$(1)_TOP     := tb_top
-top_smoke_$(1)_SEEDS   := $$(top_smoke_seeds_$(1))
-top_smoke_$(1)_DUT     := oq_top
-top_smoke_$(1)_BUILD   := $(1)
-top_smoke_$(1)_ARGS    := +TEST=smoke +RATE=$$(top_smoke_rate_$(1)) +CROSSINGS=$$(top_smoke_length_$(1))
-top_smoke_$(1)_TIMEOUT := 3600
+TESTS += top_$(2)_$(1)
+top_$(2)_$(1)_FILES   := $$(TOP_TB_FILES)
+top_$(2)_$(1)_TOP     := tb_top
+top_$(2)_$(1)_SEEDS   := $$(top_smoke_seeds_$(1))
+top_$(2)_$(1)_DUT     := oq_top
+top_$(2)_$(1)_BUILD   := $(1)
+top_$(2)_$(1)_ARGS    := +TEST=smoke +RATE=$$(top_smoke_rate_$(1)) +CROSSINGS=$$(top_smoke_length_$(1))$(3)
+top_$(2)_$(1)_TIMEOUT := 3600
 endef
 
-$(foreach build,default m32 m512 sp2x4 lane1 win64 win1024,$(eval $(call top_smoke_test,$(build))))
+$(foreach build,default m32 m512 sp2x4 lane1 win64 win1024,$(eval $(call top_smoke_test,$(build),smoke)))
 
 # Smoke runs with FINE_TIME set after power-up
-define top_smoke_ft_test
-TESTS += top_smoke_ft_$(1)
-top_smoke_ft_$(1)_FILES   := $$(TOP_TB_FILES)
-top_smoke_ft_$(1)_TOP     := tb_top
-top_smoke_ft_$(1)_SEEDS   := $$(top_smoke_seeds_$(1))
-top_smoke_ft_$(1)_DUT     := oq_top
-top_smoke_ft_$(1)_BUILD   := $(1)
-top_smoke_ft_$(1)_ARGS    := $$(top_smoke_$(1)_ARGS) +FINE_TIME=1
-top_smoke_ft_$(1)_TIMEOUT := 3600
-endef
-
-$(foreach build,m32 m512 sp2x4 lane1,$(eval $(call top_smoke_ft_test,$(build))))
+$(foreach build,m32 m512 sp2x4 lane1,$(eval $(call top_smoke_test,$(build),smoke_ft, +FINE_TIME=1)))

@@ -17,18 +17,7 @@ TIMEBASE_TESTS := \
   lane_epoch_start:100000 \
   lane_epoch_far:100000
 
-define top_timebase_test
-TESTS += top_$(1)
-top_$(1)_FILES   := rtl/pkg/pkg.f rtl/oq.f dv/top/tb_top.f
-top_$(1)_TOP     := tb_top
-top_$(1)_SEEDS   := 1 2 3
-top_$(1)_DUT     := oq_top
-top_$(1)_BUILD   := m32
-top_$(1)_ARGS    := +TEST=$(1) +WATCHDOG=$(2)
-top_$(1)_TIMEOUT := 600
-endef
-
-$(foreach entry,$(TIMEBASE_TESTS),$(eval $(call top_timebase_test,$(word 1,$(subst :, ,$(entry))),$(word 2,$(subst :, ,$(entry))))))
+$(call top_m32_tests,$(TIMEBASE_TESTS),600)
 
 # The second bx reset falls while the old time base still drains
 top_bx_reset_late_twice_ARGS += +SECOND_RESET=20
