@@ -532,8 +532,10 @@ coverage:
 # Synthesis
 # -----------------------------------------------------------------------------
 
-UNIT     ?=
-UNIT_SDC ?= syn/periphery.sdc
+UNIT       ?=
+UNIT_SDC   ?= syn/periphery.sdc
+UNIT_BUILD ?= default
+unit_synth_dir = $(BUILD)/synth/$(UNIT)$(if $(filter-out default,$(UNIT_BUILD)),_$(UNIT_BUILD))
 
 # Parameters of the top, modules kept as black boxes, and a larger limit for
 # arrays that are meant to stay flops
@@ -561,11 +563,11 @@ endef
 synth-unit:
 	@test -n "$(UNIT)" || { echo "synth-unit needs UNIT=<module>"; exit 1; }
 	@test -n "$(call unit_list,$(UNIT))" || { echo "no unit list defines $(UNIT)"; exit 1; }
-	@mkdir -p $(BUILD)/synth/$(UNIT)
-	$(call synth_run,$(BUILD)/synth/$(UNIT)/run.json,$(UNIT),$(BUILD)/synth/$(UNIT),$(UNIT_SDC), \
-	  rtl/builds/default.f rtl/pkg/pkg.f rtl/common/common.f $(filter-out rtl/common/common.f,$(call unit_list,$(UNIT))),$(synth_words)) \
-	  > $(BUILD)/synth/$(UNIT)/synth.log 2>&1 || { tail -20 $(BUILD)/synth/$(UNIT)/synth.log; exit 1; }
-	$(call synth_check,$(BUILD)/synth/$(UNIT))
+	@mkdir -p $(unit_synth_dir)
+	$(call synth_run,$(unit_synth_dir)/run.json,$(UNIT),$(unit_synth_dir),$(UNIT_SDC), \
+	  rtl/builds/$(UNIT_BUILD).f rtl/pkg/pkg.f rtl/common/common.f $(filter-out rtl/common/common.f,$(call unit_list,$(UNIT))),$(synth_words)) \
+	  > $(unit_synth_dir)/synth.log 2>&1 || { tail -20 $(unit_synth_dir)/synth.log; exit 1; }
+	$(call synth_check,$(unit_synth_dir))
 
 # make synth times the full-size design in two runs, because one run of the
 # whole design does not fit the machine (a single column of the default build
