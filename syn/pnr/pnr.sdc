@@ -14,7 +14,8 @@ set per_in_max     [expr {0.30 * $per_period}]
 set per_in_min     50
 set per_out_max    [expr {0.30 * $per_period}]
 set per_out_min    -50
-set hold_skew      30
+set ocv_early      0.90
+set ocv_late       1.10
 
 # -----------------------------------------------------------------------------
 # Clocks
@@ -35,21 +36,22 @@ if {[llength [get_ports -quiet i_per_clk]] > 0} {
   set per_clock_port [get_ports i_clk]
 }
 
-# Hold takes a smaller uncertainty than setup (timing exception). A hold
-# check launches and captures on the same clock edge, so jitter moves both
-# ends alike and only skew remains. The layout times the propagated clock
-# tree, and hold_skew covers the skew that its extracted routes do not show,
-# since the flow applies no derating.
+# The clock uncertainty is the figure of synthesis and holds for setup. A
+# hold check launches and captures on the same clock edge, so jitter cancels
+# in it (timing exception). Hold is checked instead against on-chip variation
+# of 10 %, with every early delay of the clock and data paths derated by
+# ocv_early and every late delay of the clock paths by ocv_late. The common
+# part of the launch and capture clock paths is not derated.
 if {[llength $bx_clock_port] > 0} {
   create_clock -name bx_clk -period $bx_period $bx_clock_port
   set_clock_uncertainty -setup 100 [get_clocks bx_clk]
-  set_clock_uncertainty -hold $hold_skew [get_clocks bx_clk]
 }
 if {[llength $per_clock_port] > 0} {
   create_clock -name per_clk -period $per_period $per_clock_port
   set_clock_uncertainty -setup 50 [get_clocks per_clk]
-  set_clock_uncertainty -hold $hold_skew [get_clocks per_clk]
 }
+set_timing_derate -early $ocv_early
+set_timing_derate -late $ocv_late -clock
 
 # -----------------------------------------------------------------------------
 # Clock crossings
