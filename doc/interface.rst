@@ -34,6 +34,11 @@ Parameter       Meaning                                 Default   Range
 Derived values are ``N_SP_COLS = N_COLS / SP_COLS`` super-pixel columns and
 ``N_STATIONS = N_ROWS / 4`` super-pixels per column.
 
+The shipped builds are the default, ``lane1`` (``N_LANES`` 1), ``m32``
+(``N_COLS`` and ``N_ROWS`` 32), ``m512`` (``N_COLS`` and ``N_ROWS`` 512),
+``sp2x4`` (``SP_COLS`` 2), ``win64`` (``SORT_WINDOW`` 64) and ``win1024``
+(``SORT_WINDOW`` 1,024), each with the other parameters at their defaults.
+
 Ports
 =====
 
@@ -135,13 +140,18 @@ Pixel hits
 A hit is a discriminator sample that is low at crossing T-1 and high at
 crossing T on an unmasked pixel. Its crossing is T. Its ToT is the number of
 consecutive crossings the sample stays high from T on, saturating at 15. A
-discriminator that is high at T to T+k-1 and low at T+k gives ToT k. After
-the hit the pixel is busy until its super-pixel has taken the ToT into a
-packet, and it can give a new hit only after its discriminator has been seen
-low. A rising edge on a busy pixel is a lost hit, and so is a rising edge in
-the crossing in which the pixel is released. After a bx reset a pixel is
-not armed until it has seen its discriminator low, so a discriminator that is
-high at crossing 0 gives no hit.
+discriminator that is high at T to T+k-1 and low at T+k gives ToT k. After the
+hit the pixel is busy until its super-pixel has taken the ToT into a packet,
+and it can give a new hit only after its discriminator has been seen low.
+Every pixel of a group (see `Packets`_) is released in the crossing in which
+the group's packet is formed. That is crossing T + k + 1 for a group of
+crossing T whose longest ToT is k (T + 15 when k is 15), or, for a group that
+waited for a slot, two crossings after its super-pixel is next served, if that
+is later. When both slots of the super-pixel complete in the same crossing,
+the newer packet is formed one crossing later. A rising edge on a busy pixel
+is a lost hit, and so is a rising edge in the crossing in which the pixel is
+released. After a bx reset a pixel is not armed until it has seen its
+discriminator low, so a discriminator that is high at crossing 0 gives no hit.
 
 Fine time
 ---------
@@ -337,12 +347,13 @@ Register addresses and data are 16 bits, sent high byte first.
 
 A write is START, address with W, register address (two bytes), then one or
 more data words (two bytes each), then STOP. The register address increments
-after every data word. A read is START, address with W, register address,
-repeated START, address with R, then data words. The controller acknowledges
-every byte but the last one, which it does not acknowledge, and the register
-address increments after every data word. A read that is not preceded by an
-address write continues from the current register address. A transfer to
-another address is ignored until the next START or STOP. The target does not
+after every data word. A data word cut short by a STOP or a repeated START is
+not written. A read is START, address with W, register address, repeated
+START, address with R, then data words. The controller acknowledges every byte
+but the last one, which it does not acknowledge, and the register address
+increments after every data word. A read that is not preceded by an address
+write continues from the current register address. A transfer to another
+address is ignored until the next START or STOP. The target does not
 acknowledge anything while the bx domain is in reset.
 
 A read fetches a word only when it sends it, the first at the address byte
@@ -889,9 +900,9 @@ record until the event end of its event has left the matcher. At most 32
 triggers are pending. A trigger that finds 32 pending is refused. It gives no
 event and is counted as refused. The refused field of an event start holds the
 number of triggers refused, or dropped by a bx reset, between the previous
-accepted trigger and the trigger of this event, saturating at 255. Triggers
-are taken only in trigger mode, and a TRIGGER in triggerless mode is neither
-accepted nor counted.
+accepted trigger and the trigger of this event, saturating at 255. A TRIGGER
+in triggerless mode takes an event number, but is neither accepted nor
+refused.
 
 Events
 ------
@@ -1438,10 +1449,12 @@ Address Name                         Domain    Counts
                                                outside the columns
 0x3002  ``FAST_CORRECTED``           bx        fast-command symbols corrected
 0x3004  ``FAST_DROPPED``             bx        fast-command symbols dropped
-0x3006  ``FAST_TRIGGERS``            bx        TRIGGER commands that acted
+0x3006  ``FAST_TRIGGERS``            bx        TRIGGER commands that acted, in
+                                               either mode
 0x3008  ``FAST_BCRS``                bx        BCR commands that acted
 0x300A  ``FAST_ECRS``                bx        ECR commands that acted
-0x300C  ``FAST_CALS``                bx        CAL commands that acted
+0x300C  ``FAST_CALS``                bx        CAL commands that acted, also a CAL
+                                               that BUSY ignores
 0x3010  ``TOTAL_HITS``               bx        ``HITS`` of every column
 0x3012  ``TOTAL_LOST_HITS``          bx        ``LOST_HITS`` of every column
 0x3014  ``TOTAL_OVERFLOW_PACKETS``   bx        ``OVERFLOW_PACKETS`` of every column
