@@ -307,7 +307,9 @@ last of them, or after the edge at which the crossing path opens (see below),
 whichever is later. The SYNC that moves the candidate offset counts as the
 first of the ``LOCK_COUNT`` crossings. While locked, ``UNLOCK_COUNT``
 consecutive uncorrectable symbols unlock it, and any good or corrected symbol
-clears that run. A count register of 0 acts as 1.
+clears that run. ``o_fastcmd_locked`` falls at most three bx cycles after the
+edge that samples the word completing the last of the ``UNLOCK_COUNT``
+uncorrectable symbols. A count register of 0 acts as 1.
 
 After a bx reset the crossing records reach the periphery through a FIFO that
 takes records only once its reset handshake with the periphery has ended. The
@@ -320,8 +322,10 @@ there. Until then the symbols are counted as while unlocked (see
 acts in a crossing whose record the FIFO cannot take. Uncorrectable symbols after a lock
 found early count toward ``UNLOCK_COUNT`` as while locked. While the periphery
 is in reset, the path opens only after the periphery has left its reset and
-restarted the FIFO. A periphery reset alone leaves the decoder locked, and the
-crossings of that reset are handled as given in `Periphery reset alone`_.
+restarted the FIFO, at most 10 bx cycles after the first edge of ``i_per_clk``
+that samples ``i_per_rst_n`` high. A periphery reset alone leaves the decoder
+locked, and the crossings of that reset are handled as given in
+`Periphery reset alone`_.
 
 Errors and counts
 -----------------
@@ -426,7 +430,9 @@ The periphery registers (MODE, LANES, AGE_LIMIT, TRIGGER_LATENCY,
 TRIGGER_WINDOW and FORMAT) are copied into the periphery as a complete image
 after every change. The periphery applies a new image at once, and the framer
 applies a new lane count at the next crossing boundary and a new FINE_TIME
-at the next crossing or event boundary.
+at the next crossing or event boundary. While periphery ready is set, the
+image that carries a write is applied at most 15 bx cycles after the SCL fall
+that ends the data word of the write.
 
 Matrix configuration
 --------------------
@@ -1221,19 +1227,21 @@ ignored, and lanes output zero.
 Periphery reset alone
 ---------------------
 
-The periphery drops everything it holds, and the end-of-column buffers are
-flushed. Each end of column adds its flushed packets to its pending gap, drops
-and counts the packets that arrive meanwhile, and sends the gap first when the
-periphery returns. After its reset the periphery waits until the register
-image has been copied again and then takes its time from the next crossing
-record. That record is the first boundary of the label history, the epoch is
-0 from its crossing on, and every crossing from it on is sent with its correct
-label. Lanes retrain as after power-up. The block being sent when the
-periphery reset is asserted is cut short, and the lanes output zero within four
-periphery cycles. A receiver treats this as a loss of block lock and discards
-the cut block. A packet that reaches an end of column in the first bx cycle
-after its buffer reopens joins the pending gap, so that the gap record is
-written first.
+A periphery reset alone may be as short as one periphery cycle. The periphery
+drops everything it holds, and the end-of-column buffers are flushed. Each end
+of column adds its flushed packets to its pending gap, drops and counts the
+packets that arrive meanwhile, and sends the gap first when the periphery
+returns. After its reset the periphery waits until the register image has been
+copied again and then takes its time from the next crossing record. It takes
+the first crossing record at most 17 bx cycles after the first edge of
+``i_per_clk`` that samples ``i_per_rst_n`` high. That record is the first
+boundary of the label history, the epoch is 0 from its crossing on, and every
+crossing from it on is sent with its correct label. Lanes retrain as after
+power-up. The block being sent when the periphery reset is asserted is cut
+short, and the lanes output zero within four periphery cycles. A receiver
+treats this as a loss of block lock and discards the cut block. A packet that
+reaches an end of column in the first bx cycle after its buffer reopens joins
+the pending gap, so that the gap record is written first.
 
 The time-base number is not changed by a periphery reset alone. The first
 crossing record after the reset carries the number of the running time base,
