@@ -598,11 +598,14 @@ Crossings on the lanes
 Every packet of a crossing travels in one crossing on one lane. The periphery
 sends crossings in ascending internal time, and crossings that hold no packet
 are not sent. A crossing is released no earlier than ``SORT_WINDOW`` crossings
-after it, except when a bx reset drains the periphery. The epoch of the
-crossing at which a BCR or ECR acts is already the stepped one. Fewer than
-four epoch steps must fall within one sort window, so that a receiver can tell
-crossings apart by epoch and label. Packets inside a crossing are in no fixed
-order.
+after it, except when a bx reset drains the periphery. It is released once the
+crossing record of the crossing ``SORT_WINDOW`` later has reached the
+periphery, and later only while the sorter is still sending it or the records
+ahead of it, one per periphery cycle, or while the sorter stream is stalled.
+The epoch of the crossing at which a BCR or ECR acts is already the stepped
+one. Fewer than four epoch steps must fall within one sort window, so that a
+receiver can tell crossings apart by epoch and label. Packets inside a
+crossing are in no fixed order.
 
 Each crossing goes to the active lane with the fewest blocks held for it,
 counting the blocks in the lane queue and the blocks of that lane still being
