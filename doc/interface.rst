@@ -34,6 +34,11 @@ Parameter       Meaning                                 Default   Range
 Derived values are ``N_SP_COLS = N_COLS / SP_COLS`` super-pixel columns and
 ``N_STATIONS = N_ROWS / 4`` super-pixels per column.
 
+The shipped builds are the default, ``lane1`` (``N_LANES`` 1), ``m32``
+(``N_COLS`` and ``N_ROWS`` 32), ``m512`` (``N_COLS`` and ``N_ROWS`` 512),
+``sp2x4`` (``SP_COLS`` 2), ``win64`` (``SORT_WINDOW`` 64) and ``win1024``
+(``SORT_WINDOW`` 1,024), each with the other parameters at their defaults.
+
 Ports
 =====
 
@@ -135,13 +140,18 @@ Pixel hits
 A hit is a discriminator sample that is low at crossing T-1 and high at
 crossing T on an unmasked pixel. Its crossing is T. Its ToT is the number of
 consecutive crossings the sample stays high from T on, saturating at 15. A
-discriminator that is high at T to T+k-1 and low at T+k gives ToT k. After
-the hit the pixel is busy until its super-pixel has taken the ToT into a
-packet, and it can give a new hit only after its discriminator has been seen
-low. A rising edge on a busy pixel is a lost hit, and so is a rising edge in
-the crossing in which the pixel is released. After a bx reset a pixel is
-not armed until it has seen its discriminator low, so a discriminator that is
-high at crossing 0 gives no hit.
+discriminator that is high at T to T+k-1 and low at T+k gives ToT k. After the
+hit the pixel is busy until its super-pixel has taken the ToT into a packet,
+and it can give a new hit only after its discriminator has been seen low.
+Every pixel of a group (see `Packets`_) is released in the crossing in which
+the group's packet is formed. That is crossing T + k + 1 for a group of
+crossing T whose longest ToT is k (T + 15 when k is 15), or, for a group that
+waited for a slot, two crossings after its super-pixel is next served, if that
+is later. When both slots of the super-pixel complete in the same crossing,
+the newer packet is formed one crossing later. A rising edge on a busy pixel
+is a lost hit, and so is a rising edge in the crossing in which the pixel is
+released. After a bx reset a pixel is not armed until it has seen its
+discriminator low, so a discriminator that is high at crossing 0 gives no hit.
 
 Fine time
 ---------
@@ -297,7 +307,9 @@ last of them, or after the edge at which the crossing path opens (see below),
 whichever is later. The SYNC that moves the candidate offset counts as the
 first of the ``LOCK_COUNT`` crossings. While locked, ``UNLOCK_COUNT``
 consecutive uncorrectable symbols unlock it, and any good or corrected symbol
-clears that run. A count register of 0 acts as 1.
+clears that run. ``o_fastcmd_locked`` falls at most three bx cycles after the
+edge that samples the word completing the last of the ``UNLOCK_COUNT``
+uncorrectable symbols. A count register of 0 acts as 1.
 
 After a bx reset the crossing records reach the periphery through a FIFO that
 takes records only once its reset handshake with the periphery has ended. The
@@ -310,8 +322,10 @@ there. Until then the symbols are counted as while unlocked (see
 acts in a crossing whose record the FIFO cannot take. Uncorrectable symbols after a lock
 found early count toward ``UNLOCK_COUNT`` as while locked. While the periphery
 is in reset, the path opens only after the periphery has left its reset and
-restarted the FIFO. A periphery reset alone leaves the decoder locked, and the
-crossings of that reset are handled as given in `Periphery reset alone`_.
+restarted the FIFO, at most 10 bx cycles after the first edge of ``i_per_clk``
+that samples ``i_per_rst_n`` high. A periphery reset alone leaves the decoder
+locked, and the crossings of that reset are handled as given in
+`Periphery reset alone`_.
 
 Errors and counts
 -----------------
@@ -337,12 +351,13 @@ Register addresses and data are 16 bits, sent high byte first.
 
 A write is START, address with W, register address (two bytes), then one or
 more data words (two bytes each), then STOP. The register address increments
-after every data word. A read is START, address with W, register address,
-repeated START, address with R, then data words. The controller acknowledges
-every byte but the last one, which it does not acknowledge, and the register
-address increments after every data word. A read that is not preceded by an
-address write continues from the current register address. A transfer to
-another address is ignored until the next START or STOP. The target does not
+after every data word. A data word cut short by a STOP or a repeated START is
+not written. A read is START, address with W, register address, repeated
+START, address with R, then data words. The controller acknowledges every byte
+but the last one, which it does not acknowledge, and the register address
+increments after every data word. A read that is not preceded by an address
+write continues from the current register address. A transfer to another
+address is ignored until the next START or STOP. The target does not
 acknowledge anything while the bx domain is in reset.
 
 A read fetches a word only when it sends it, the first at the address byte
@@ -415,7 +430,9 @@ The periphery registers (MODE, LANES, AGE_LIMIT, TRIGGER_LATENCY,
 TRIGGER_WINDOW and FORMAT) are copied into the periphery as a complete image
 after every change. The periphery applies a new image at once, and the framer
 applies a new lane count at the next crossing boundary and a new FINE_TIME
-at the next crossing or event boundary.
+at the next crossing or event boundary. While periphery ready is set, the
+image that carries a write is applied at most 15 bx cycles after the SCL fall
+that ends the data word of the write.
 
 Matrix configuration
 --------------------
@@ -581,11 +598,14 @@ Crossings on the lanes
 Every packet of a crossing travels in one crossing on one lane. The periphery
 sends crossings in ascending internal time, and crossings that hold no packet
 are not sent. A crossing is released no earlier than ``SORT_WINDOW`` crossings
-after it, except when a bx reset drains the periphery. The epoch of the
-crossing at which a BCR or ECR acts is already the stepped one. Fewer than
-four epoch steps must fall within one sort window, so that a receiver can tell
-crossings apart by epoch and label. Packets inside a crossing are in no fixed
-order.
+after it, except when a bx reset drains the periphery. It is released once the
+crossing record of the crossing ``SORT_WINDOW`` later has reached the
+periphery, and later only while the sorter is still sending it or the records
+ahead of it, one per periphery cycle, or while the sorter stream is stalled.
+The epoch of the crossing at which a BCR or ECR acts is already the stepped
+one. Fewer than four epoch steps must fall within one sort window, so that a
+receiver can tell crossings apart by epoch and label. Packets inside a
+crossing are in no fixed order.
 
 Each crossing goes to the active lane with the fewest blocks held for it,
 counting the blocks in the lane queue and the blocks of that lane still being
@@ -889,9 +909,9 @@ record until the event end of its event has left the matcher. At most 32
 triggers are pending. A trigger that finds 32 pending is refused. It gives no
 event and is counted as refused. The refused field of an event start holds the
 number of triggers refused, or dropped by a bx reset, between the previous
-accepted trigger and the trigger of this event, saturating at 255. Triggers
-are taken only in trigger mode, and a TRIGGER in triggerless mode is neither
-accepted nor counted.
+accepted trigger and the trigger of this event, saturating at 255. A TRIGGER
+in triggerless mode takes an event number, but is neither accepted nor
+refused.
 
 Events
 ------
@@ -1210,19 +1230,21 @@ ignored, and lanes output zero.
 Periphery reset alone
 ---------------------
 
-The periphery drops everything it holds, and the end-of-column buffers are
-flushed. Each end of column adds its flushed packets to its pending gap, drops
-and counts the packets that arrive meanwhile, and sends the gap first when the
-periphery returns. After its reset the periphery waits until the register
-image has been copied again and then takes its time from the next crossing
-record. That record is the first boundary of the label history, the epoch is
-0 from its crossing on, and every crossing from it on is sent with its correct
-label. Lanes retrain as after power-up. The block being sent when the
-periphery reset is asserted is cut short, and the lanes output zero within four
-periphery cycles. A receiver treats this as a loss of block lock and discards
-the cut block. A packet that reaches an end of column in the first bx cycle
-after its buffer reopens joins the pending gap, so that the gap record is
-written first.
+A periphery reset alone may be as short as one periphery cycle. The periphery
+drops everything it holds, and the end-of-column buffers are flushed. Each end
+of column adds its flushed packets to its pending gap, drops and counts the
+packets that arrive meanwhile, and sends the gap first when the periphery
+returns. After its reset the periphery waits until the register image has been
+copied again and then takes its time from the next crossing record. It takes
+the first crossing record at most 17 bx cycles after the first edge of
+``i_per_clk`` that samples ``i_per_rst_n`` high. That record is the first
+boundary of the label history, the epoch is 0 from its crossing on, and every
+crossing from it on is sent with its correct label. Lanes retrain as after
+power-up. The block being sent when the periphery reset is asserted is cut
+short, and the lanes output zero within four periphery cycles. A receiver
+treats this as a loss of block lock and discards the cut block. A packet that
+reaches an end of column in the first bx cycle after its buffer reopens joins
+the pending gap, so that the gap record is written first.
 
 The time-base number is not changed by a periphery reset alone. The first
 crossing record after the reset carries the number of the running time base,
@@ -1438,10 +1460,12 @@ Address Name                         Domain    Counts
                                                outside the columns
 0x3002  ``FAST_CORRECTED``           bx        fast-command symbols corrected
 0x3004  ``FAST_DROPPED``             bx        fast-command symbols dropped
-0x3006  ``FAST_TRIGGERS``            bx        TRIGGER commands that acted
+0x3006  ``FAST_TRIGGERS``            bx        TRIGGER commands that acted, in
+                                               either mode
 0x3008  ``FAST_BCRS``                bx        BCR commands that acted
 0x300A  ``FAST_ECRS``                bx        ECR commands that acted
-0x300C  ``FAST_CALS``                bx        CAL commands that acted
+0x300C  ``FAST_CALS``                bx        CAL commands that acted, also a CAL
+                                               that BUSY ignores
 0x3010  ``TOTAL_HITS``               bx        ``HITS`` of every column
 0x3012  ``TOTAL_LOST_HITS``          bx        ``LOST_HITS`` of every column
 0x3014  ``TOTAL_OVERFLOW_PACKETS``   bx        ``OVERFLOW_PACKETS`` of every column
