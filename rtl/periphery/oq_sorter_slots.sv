@@ -462,9 +462,25 @@ module oq_sorter_slots #(
       .o_past_valid(past_valid)
   );
 
+  // Time base of the records in the insert and write stages. A record taken
+  // in before a restart goes on to write the slot of its own crossing while
+  // the drain has yet to take it, so the slot check skips it.
+  oq_base_t insert_record_base_r;
+  oq_base_t write_record_base_r;
+
+  always_ff @(posedge i_clk) begin
+    if (in_insert) begin
+      insert_record_base_r <= in_record_r.base;
+    end
+    if (insert_advance) begin
+      write_record_base_r <= insert_record_base_r;
+    end
+  end
+
   a_drain_slot_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(past_valid))
-    state_r.drain && write_advance |-> oq_time_t'(SLOT_W'(write_slot - state_r.release_slot)) >= drain_left)
+    state_r.drain && write_advance && (write_record_base_r == state_r.insert_base)
+    |-> oq_time_t'(SLOT_W'(write_slot - state_r.release_slot)) >= drain_left)
   else $error("oq_sorter_slots: new time base written into a slot the drain has not taken");
 
   a_write_not_taken :
