@@ -122,6 +122,7 @@ module tb_sorter;
     int         accept_age;
     int         epoch;
     bit         other_base;
+    bit         in_stage;
     bit         seen;
   } expect_t;
 
@@ -173,6 +174,11 @@ module tb_sorter;
   int       place_cycle;
   int       drain_taken_stalls;
   int       drain_last_stall;
+  int       stage_records;
+  int       stage_sorted;
+  int       stage_drain_writes;
+  int       stage_writes_left;
+  int       drain_new_writes;
 
   bit       in_group;
   oq_time_t group_crossing;
@@ -257,6 +263,12 @@ module tb_sorter;
     return int'(bits[ID_W-1:0]);
   endfunction
 
+  function automatic int payload_id(oq_payload_t payload);
+    hit_bits_t bits;
+    bits = hit_bits_t'(payload.hit_data);
+    return int'(bits[ID_W-1:0]);
+  endfunction
+
   function automatic bit sent_gap(oq_record_t rec);
     hit_bits_t bits;
     bits = hit_bits_t'(rec.hit_data);
@@ -311,10 +323,16 @@ module tb_sorter;
         entry.accept_age               = age(in_record.crossing);
         entry.epoch                    = in_time_base;
         entry.other_base               = in_other_base;
+        entry.in_stage                 = 1'b0;
         entry.seen                     = 1'b0;
+        // A packet taken in at the restart edge or later with the old time
+        // base reaches the input stage after the restart and leaves as late
+        if (mode == "restart_stalled" && in_record.base != base) begin
+          entry.other_base = 1'b1;
+        end
         expected[record_id(in_record)] = entry;
         accepted++;
-        other_base_accepted += int'(in_other_base && in_record.kind == REC_PACKET);
+        other_base_accepted += int'(entry.other_base && in_record.kind == REC_PACKET);
       end
       if (!in_valid || in_ready) begin
         if (generating && ($urandom_range(0, 99) < in_percent)) begin
@@ -486,6 +504,7 @@ module tb_sorter;
             end
           end else begin
             delivered_sorted++;
+            stage_sorted += int'(expected[id].in_stage);
             if (expected[id].other_base) begin
               fail($sformatf("record %0d of time base %0d sorted into time base %0d", id,
                              rec.base, base));
@@ -567,6 +586,33 @@ module tb_sorter;
       end
       if (in_valid && in_ready) begin
         input_head = in_record.crossing;
+      end
+
+      // Old time base in the stages at the restart. The input stage leaves
+      // as late, and the insert and write stages are written during the
+      // drain and leave sorted in their own base. The writes after them
+      // during the drain are of the new base.
+      if (mode == "restart_stalled") begin
+        if (restart && dut.state_r.started) begin
+          if (dut.state_r.in_valid && !dut.in_advance && dut.in_record.kind == REC_PACKET) begin
+            expected[record_id(dut.in_record)].other_base = 1'b1;
+            other_base_accepted++;
+          end
+          if (dut.state_r.insert_valid) begin
+            expected[payload_id(dut.u_slots.insert_payload_r)].in_stage = 1'b1;
+            stage_records++;
+          end
+          if (dut.state_r.write_valid) begin
+            expected[payload_id(dut.u_slots.write_payload_r)].in_stage = 1'b1;
+            stage_records++;
+          end
+          stage_writes_left = stage_records - int'(dut.write_advance);
+        end else if (dut.write_advance && stage_writes_left > 0) begin
+          stage_drain_writes += int'(dut.state_r.drain);
+          stage_writes_left--;
+        end else if (dut.write_advance && dut.state_r.drain) begin
+          drain_new_writes++;
+        end
       end
       if (mode == "full_rate" && generating && cycle > (WINDOW + 20) * CROSSING_CYCLES) begin
         full_rate_cycles++;
@@ -711,6 +757,15 @@ module tb_sorter;
       end
       "restart", "restart_twice": begin
       end
+      "restart_stalled": begin
+        // Output stops for half a window while packets arrive every cycle,
+        // so that the full store stalls the input when the restart comes
+        in_percent   = 100;
+        stall_period = 2 * WINDOW * CROSSING_CYCLES;
+        stall_length = WINDOW / 2 * CROSSING_CYCLES;
+        strict_late  = 1'b0;
+        max_age      = WINDOW / 2;
+      end
       "restart_skip": begin
         // Packets of the skipped base and of the old one after the restart
         strict_late = 1'b0;
@@ -797,6 +852,11 @@ module tb_sorter;
     place_cycle = 0;
     drain_taken_stalls = 0;
     drain_last_stall = -1;
+    stage_records = 0;
+    stage_sorted = 0;
+    stage_drain_writes = 0;
+    stage_writes_left = 0;
+    drain_new_writes = 0;
     corrections_total = 0;
     generating = 1'b0;
     draining = 1'b0;
@@ -848,11 +908,24 @@ module tb_sorter;
     end
 
     if (mode inside {"restart", "restart_twice", "restart_fed", "restart_skip", "drain_sparse",
-                     "drain_full"}) begin
-      generating <= 1'b0;
-      repeat (20) @(posedge clk);
-      wait (!in_valid);
-      @(posedge clk);
+                     "drain_full", "restart_stalled"}) begin
+      if (mode == "restart_stalled") begin
+        // Traffic goes on, and the restart is sampled while the write stage
+        // waits for a free entry and the input stage and the input wait
+        // behind it. It is kept off a time step, which would overwrite the
+        // restarted time in the cycle after it.
+        @(negedge clk);
+        while (!(in_valid && !in_ready && dut.state_r.in_valid && dut.state_r.insert_valid
+                 && dut.state_r.write_valid && !dut.write_advance)
+               || (cycle % CROSSING_CYCLES == 0)) begin
+          @(negedge clk);
+        end
+      end else begin
+        generating <= 1'b0;
+        repeat (20) @(posedge clk);
+        wait (!in_valid);
+        @(posedge clk);
+      end
       restart_old_now.push_back(now);
       restart <= 1'b1;
       base    <= base + ((mode == "restart_skip") ? 2'd2 : 2'd1);
@@ -1020,6 +1093,25 @@ module tb_sorter;
                          other_base_accepted, other_base_late));
         end
       end
+      "restart_stalled": begin
+        if (restart_flags != 1 || upsets != 0 || loss_events != 0) begin
+          fail($sformatf("%0d restart flags after one restart, %0d upsets, %0d discards",
+                         restart_flags, upsets, loss_events));
+        end
+        if (stage_records != 2 || stage_drain_writes != stage_records
+            || stage_sorted != stage_records) begin
+          fail($sformatf("%0d old packets in the insert and write stages at the restart, %0d written during the drain, %0d sorted",
+                         stage_records, stage_drain_writes, stage_sorted));
+        end
+        if (other_base_accepted == 0 || other_base_late != other_base_accepted) begin
+          fail($sformatf("%0d old packets at the input after the restart, %0d left as late",
+                         other_base_accepted, other_base_late));
+        end
+        // The slot check still applies to the new time base during the drain
+        if (drain_new_writes == 0) begin
+          fail("no packet of the new time base was written during the drain");
+        end
+      end
       "upset_burst": begin
         if (corrections_total < 16 || upsets != corrections_total || loss_events != 0) begin
           fail($sformatf("burst of %0d corrections: %0d upsets counted, %0d discards",
@@ -1063,6 +1155,10 @@ module tb_sorter;
              mode, WINDOW, DEPTH, accepted, delivered_sorted, delivered_late, delivered_gaps);
     $display("tb_sorter %s: %0d stall cycles, %0d held, %0d store full, %0d upsets, %0d lost",
              mode, stall_reported, held_cycles, full_cycles, upsets, loss_packet_total);
+    if (mode == "restart_stalled") begin
+      $display("tb_sorter %s: %0d old packets in the stages at the restart written during the drain, %0d at the input left as late, %0d new written during the drain",
+               mode, stage_drain_writes, other_base_late, drain_new_writes);
+    end
     if (mode == "restart_skip") begin
       $display("tb_sorter %s: %0d packets of the skipped and the old time base left as late",
                mode, other_base_late);

@@ -158,3 +158,13 @@ sorter_upset_saturate_TOP   := tb_sorter
 sorter_upset_saturate_SEEDS := 1
 sorter_upset_saturate_DUT   := oq_sorter
 sorter_upset_saturate_ARGS  := +mode=upset_saturate
+
+# Restart while a full store stalls the input, with packets of the old time
+# base in the insert and write stages
+TESTS += sorter_restart_stalled
+sorter_restart_stalled_BUILD := win64
+sorter_restart_stalled_FILES := dv/unit/sorter/small_store.f $(SORTER_FILES)
+sorter_restart_stalled_TOP   := tb_sorter
+sorter_restart_stalled_SEEDS := 1 2 3
+sorter_restart_stalled_DUT   := oq_sorter
+sorter_restart_stalled_ARGS  := +mode=restart_stalled
