@@ -1017,13 +1017,18 @@ being marked.
 * MODE 0 to 1: the matcher changes mode at the first boundary between two
   crossings of the sorter stream. The crossings after the released-through
   crossing shown at that boundary are handled in trigger mode, and triggers
-  are accepted from the next crossing record on.
+  are accepted from the next crossing record on. After a bx reset the change
+  waits until the sorter has restarted its released-through crossing, so the
+  crossings of the old time base are passed unchanged.
 * MODE 1 to 0: no further trigger is accepted. Every pending trigger is
   completed and its event sent, and records in no pending window are
   discarded and counted as unmatched meanwhile. Once no trigger is pending and
   the buffer is empty, the matcher stops its input at the next crossing
   boundary, sends what it still holds, and then passes the sorted stream
-  unchanged. A change back to 1 before then accepts triggers again at once.
+  unchanged. After a bx reset taken in trigger mode it first waits until the
+  sorter has restarted its released-through crossing, and the records of the
+  old time base that arrive meanwhile are discarded and counted as unmatched.
+  A change back to 1 before then accepts triggers again at once.
 * TRIGGER_LATENCY and TRIGGER_WINDOW: a new value applies to the triggers
   of the crossing records taken after it and to the final rule. A pending
   trigger keeps its window.

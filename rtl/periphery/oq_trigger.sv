@@ -87,6 +87,7 @@ module oq_trigger
     logic              now_valid;
     logic [BASE_W-1:0] xing_base;
     logic [BASE_W-1:0] record_base;
+    logic              sorter_behind;
     logic              input_valid;
     logic              class_valid;
     action_e           class_action;
@@ -178,14 +179,21 @@ module oq_trigger
   logic transfer;
 
   // Trigger mode starts at a boundary between crossings, with one cycle in
-  // which nothing passes so that the released crossing is settled
-  assign to_trigger = (state_r.mode == MODE_PASS) && i_trigger_mode && !state_r.in_crossing;
+  // which nothing passes so that the released crossing is settled. It waits
+  // from the crossing record of a bx reset until the sorter has drained the
+  // old time base, because the sorter's restart would otherwise be hidden
+  // from the framer.
+  assign to_trigger = (state_r.mode == MODE_PASS) && i_trigger_mode && !state_r.in_crossing
+                   && !state_r.sorter_behind && !restart;
   assign pass_open = (state_r.mode == MODE_PASS) && !to_trigger;
 
   // Leaving trigger mode stops the input at a crossing boundary once every
-  // pending event is sent
+  // pending event is sent and the sorter has restarted for every bx reset
+  // taken. Old records are discarded until then, because the framer has
+  // already seen the matcher's restart and cannot label them.
   assign input_open = trigger_path
-                   && !((state_r.mode == MODE_DRAIN) && !pending_any && !state_r.in_crossing);
+                   && !((state_r.mode == MODE_DRAIN) && !pending_any && !state_r.in_crossing
+                        && !state_r.sorter_behind);
   assign input_move = state_r.input_valid && (!state_r.class_valid || class_move);
   assign input_take = input_open && (!state_r.input_valid || input_move);
 
@@ -618,6 +626,9 @@ module oq_trigger
       state_nxt.record_base = state_r.record_base + 1'b1;
     end
 
+    // Sorted stream still in an older time base, compared ahead of use
+    state_nxt.sorter_behind = state_nxt.xing_base != state_nxt.record_base;
+
     // First crossing record after a periphery reset, until a bx reset
     if (i_xing_valid && !state_r.now_valid) begin
       state_nxt.first_valid = 1'b1;
@@ -746,6 +757,22 @@ module oq_trigger
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(past_valid))
     input_move && input_bypass |-> action == ACTION_BYPASS)
   else $error("oq_trigger: gap or late record not forwarded");
+
+  a_pass_same_base :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(past_valid))
+    state_r.mode != state_nxt.mode && (state_r.mode == MODE_PASS || state_nxt.mode == MODE_PASS)
+    |-> state_r.xing_base == state_r.record_base && !(state_r.mode == MODE_PASS && restart))
+  else $error("oq_trigger: pass-through entered or left while the sorter drains an old time base");
+
+  a_sorter_behind :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(past_valid))
+    state_r.sorter_behind == (state_r.xing_base != state_r.record_base))
+  else $error("oq_trigger: time-base compare out of step with the counts");
+
+  a_sorter_not_ahead :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(past_valid))
+    rebase |-> state_r.sorter_behind)
+  else $error("oq_trigger: sorter restart with no bx reset taken");
 
   a_released_valid_out :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(past_valid))
