@@ -58,6 +58,12 @@ module tb_trigger;
   int    latency_at[$];
   int    latency_to[$];
   int    mode_at[$];
+  int    mode_after_restart[$];
+  int    drain_wait;
+  bit    resets_wait;
+  bit    mode_with_restart;
+  bit    mode_checks;
+  bit    drain_checks;
   int    big_at;
   int    big_count;
   int    big_packets;
@@ -314,6 +320,11 @@ module tb_trigger;
     big_at            = -1;
     big_count         = 0;
     big_packets       = 0;
+    drain_wait        = 0;
+    resets_wait       = 1;
+    mode_with_restart = 0;
+    mode_checks       = 0;
+    drain_checks      = 0;
 
     case (scenario)
       "passthrough": begin
@@ -460,6 +471,86 @@ module tb_trigger;
         exact_unmatched = 0;
         exact_losses    = 0;
       end
+      // The register image clears MODE three crossings after a bx reset that
+      // drops pending triggers, while the sorter still sends old crossings at
+      // its normal pace for 100 crossings before it drains the rest
+      "restart_drain": begin
+        crossings          = 1500;
+        trigger_percent    = 2;
+        trigger_at         = '{460, 462, 464};
+        restart_at         = '{520};
+        resets_wait        = 0;
+        mode_after_restart = '{3};
+        drain_wait         = 100;
+        drain_checks       = 1;
+        exact_unmatched    = 0;
+        exact_losses       = 0;
+      end
+      // A second bx reset while the sorter drains the first
+      "restart_drain_twice": begin
+        crossings          = 1500;
+        trigger_percent    = 2;
+        trigger_at         = '{460, 462, 464};
+        restart_at         = '{520, 560};
+        resets_wait        = 0;
+        mode_after_restart = '{3};
+        drain_wait         = 100;
+        drain_checks       = 1;
+        exact_unmatched    = 0;
+        exact_losses       = 0;
+      end
+      // MODE is written back to 1 while the sorter drains, after a bx reset
+      // taken inside an event
+      "restart_drain_return": begin
+        crossings          = 1500;
+        trigger_percent    = 3;
+        restart_at         = '{600};
+        mode_after_restart = '{3, 40};
+        drain_wait         = 100;
+        drain_checks       = 1;
+        exact_unmatched    = 0;
+        exact_losses       = 0;
+      end
+      // MODE is written to 1 after a bx reset taken in triggerless mode,
+      // while the sorter drains the old crossings, which must still pass
+      "restart_mode_set": begin
+        crossings          = 1500;
+        mode_trigger       = 0;
+        trigger_percent    = 0;
+        restart_at         = '{520};
+        resets_wait        = 0;
+        mode_after_restart = '{3};
+        drain_wait         = 100;
+        mode_checks        = 1;
+      end
+      // MODE is written to 1 in the cycle of the crossing record of a bx
+      // reset taken in triggerless mode, at a boundary of the sorter stream
+      "restart_mode_with": begin
+        crossings          = 1500;
+        mode_trigger       = 0;
+        trigger_percent    = 0;
+        packets_mean       = 1;
+        restart_at         = '{520};
+        resets_wait        = 0;
+        mode_with_restart  = 1;
+        drain_wait         = 100;
+        mode_checks        = 1;
+      end
+      // A periphery reset while the sorter drains after a bx reset taken in
+      // trigger mode, with MODE cleared
+      "restart_drain_reset": begin
+        crossings          = 1500;
+        trigger_percent    = 2;
+        trigger_at         = '{460, 462, 464};
+        restart_at         = '{520};
+        per_reset_at       = '{560};
+        resets_wait        = 0;
+        mode_after_restart = '{3};
+        drain_wait         = 100;
+        drain_checks       = 1;
+        exact_unmatched    = 0;
+        exact_losses       = 0;
+      end
       "refused_saturation": begin
         latency = 100;
         window  = 2;
@@ -579,6 +670,7 @@ module tb_trigger;
       end
       default: fail($sformatf("unknown scenario %s", scenario));
     endcase
+    if (mode_at.size() > 0) mode_checks = 1;
     void'($value$plusargs("crossings=%d", crossings));
     watchdog = (crossings + release_delay + lag_length + stall_length + 2000) * CROSSING_CYCLES * 4;
   endfunction
@@ -596,6 +688,8 @@ module tb_trigger;
   int                 restart_crossings[int];
   int                 restart_index;
   int                 reset_index;
+  int                 last_restart_n;
+  int                 first_restart_n;
 
   // Triggers start once the whole window lies in crossings that the sorter
   // stand-in produced after the latest reset or restart
@@ -644,6 +738,12 @@ module tb_trigger;
   bit         emitting;
   int         released_n;
   int         in_cycles[$];
+  int         packet_n[int];
+
+  // Packets of the newest time base taken after its restart, by id, and
+  // those of them passed outside an event
+  bit         drain_new[int];
+  int         drain_passed;
 
   function automatic oq_record_t new_packet(int n);
     oq_record_t rec;
@@ -673,6 +773,7 @@ module tb_trigger;
     for (int i = 0; i < count; i++) begin
       item                = '0;
       item.record         = new_packet(n);
+      packet_n[record_id(item.record)] = n;
       item.crossing_start = (i == 0);
       item.crossing_end   = (i == count - 1);
       items.push_back(item);
@@ -708,19 +809,24 @@ module tb_trigger;
   endfunction
 
   // After a restart the stand-in sends every crossing of the old time base
-  // at once, then shows the restart with a released-through value one sort
-  // window behind the new time
+  // at once, from drain_wait crossings on, then shows the restart with a
+  // released-through value one sort window behind the new time. Each restart
+  // is shown once, after the crossings before it, as the sorter does when a
+  // second restart comes during its drain.
   int  drain_before;
-  bit  restart_due;
+  int  drain_from;
+  int  restarts_due[$];
 
   function automatic bit due(batch_t batch);
-    if (batch.n < drain_before) return 1;
+    if (batch.n < drain_before && now_n >= drain_from) return 1;
     return batch.n + release_delay <= now_n && !lagging();
   endfunction
 
   // One step of the sorter stand-in after the transfer of this edge
   function automatic void sorter_step();
-    batch_t batch;
+    batch_t   batch;
+    int       restart_shown;
+    oq_time_t released_time;
     in_valid            <= 1'b0;
     in_released_restart <= 1'b0;
     if (emitting) begin
@@ -743,12 +849,21 @@ module tb_trigger;
       in_data  <= gap_items[0];
       return;
     end
-    if (restart_due && (batches.size() == 0 || batches[0].n >= drain_before)) begin
-      restart_due = 0;
-      released_n  = now_n - release_delay;
+    if (restarts_due.size() > 0 && (batches.size() == 0 || batches[0].n >= restarts_due[0])) begin
+      restart_shown = restarts_due.pop_front();
+
+      // A time base that a later restart has already closed is drained next,
+      // from just before its first crossing
+      if (restarts_due.size() > 0) begin
+        released_n    = restart_shown - 1;
+        released_time = oq_time_t'(model.time_of(restart_shown) - 1'b1);
+      end else begin
+        released_n    = now_n - release_delay;
+        released_time = oq_time_t'(model.time_of(now_n) - release_delay);
+      end
       $display("tb_trigger: restart shown at crossing %0d (time %0d), released-through time %0d", now_n,
-               model.time_of(now_n), oq_time_t'(model.time_of(now_n) - release_delay));
-      in_released         <= oq_time_t'(model.time_of(now_n) - release_delay);
+               model.time_of(now_n), released_time);
+      in_released         <= released_time;
       in_released_valid   <= 1'b1;
       in_released_restart <= 1'b1;
       return;
@@ -803,6 +918,16 @@ module tb_trigger;
           cfg.trigger_mode <= !cfg.trigger_mode;
         end
       end
+
+      // The model takes triggers from the next crossing record on, as the
+      // design does
+      foreach (mode_after_restart[i]) begin
+        if (first_restart_n >= 0 && first_restart_n + mode_after_restart[i] == now_n) begin
+          $display("tb_trigger: mode %0d after crossing %0d", !cfg.trigger_mode, now_n);
+          cfg.trigger_mode   <= !cfg.trigger_mode;
+          model.trigger_mode = !cfg.trigger_mode;
+        end
+      end
     end
 
     // Crossing records go on during a periphery reset, and are ignored
@@ -815,15 +940,23 @@ module tb_trigger;
         // Each restart waits for an event being sent, for a while
         if (restart_index < restart_at.size() && now_n >= restart_at[restart_index]
             && (stall_length == 0 || stall_until >= 0)
-            && (model.in_event || now_n >= restart_at[restart_index] + 300)) begin
+            && (!resets_wait || model.in_event || now_n >= restart_at[restart_index] + 300)) begin
           $display("tb_trigger: restart at crossing %0d, %0d events sent, in an event %0b", now_n,
                    model.events_out, model.in_event);
           restart_crossings[now_n] = 1;
           restart_index++;
         end
         if (restart_crossings.exists(now_n)) begin
-          drain_before = now_n;
-          restart_due  = 1;
+          drain_before   = now_n;
+          drain_from     = now_n + drain_wait;
+          last_restart_n = now_n;
+          restarts_due.push_back(now_n);
+          if (first_restart_n < 0 && mode_with_restart) begin
+            $display("tb_trigger: mode %0d with crossing record %0d", !cfg.trigger_mode, now_n);
+            cfg.trigger_mode   <= !cfg.trigger_mode;
+            model.trigger_mode = !cfg.trigger_mode;
+          end
+          if (first_restart_n < 0) first_restart_n = now_n;
         end
         xing       <= crossing_record(now_n);
         xing_valid <= 1'b1;
@@ -841,9 +974,13 @@ module tb_trigger;
       // Transfer of this edge
       if (in_valid && in_ready) begin
         transfers_since_reset++;
-        if (mode_at.size() == 0) begin
+        if (!mode_checks) begin
           model.take_input(in_data, in_data.record.kind == REC_GAP || in_data.late ? -1 :
                                     batches[0].n);
+        end
+        if (drain_checks && in_data.record.kind != REC_GAP && !in_data.late && first_restart_n >= 0
+            && batches[0].n >= last_restart_n) begin
+          drain_new[record_id(in_data.record)] = 1;
         end
         in_cycles.push_back(cycle);
         if (in_data.record.kind != REC_GAP && !in_data.late) packets_in++;
@@ -880,6 +1017,7 @@ module tb_trigger;
   int oldest_trigger_n;
   int out_released_n;
   bit out_released_seen;
+  int restarts_released;
 
   always @(inputs_taken) begin
     if (!rst_n) begin
@@ -903,7 +1041,8 @@ module tb_trigger;
       end
 
       if (in_valid && !in_ready) in_stalls++;
-      if (!mode_trigger && mode_at.size() == 0 && (out_released_valid !== in_released_valid
+      if (out_released_valid && out_released_restart) restarts_released++;
+      if (!mode_trigger && !mode_checks && (out_released_valid !== in_released_valid
                             || out_released_restart !== in_released_restart
                             || (in_released_valid && out_released !== in_released))) begin
         fail("released-through differs from the sorter's in triggerless mode");
@@ -916,7 +1055,9 @@ module tb_trigger;
         end
         out_cycles.push_back(cycle);
         out_records++;
-        if (mode_at.size() > 0) mode_output(out_data, in_valid && in_ready);
+        if (mode_checks) mode_output(out_data, in_valid && in_ready);
+        else if (drain_checks && !model.in_event && out_data.kind == OUT_RECORD
+                 && out_data.sorted.record.kind != REC_GAP) drain_output(out_data);
         else if (mode_trigger) model.take_event_item(out_data);
         else model.take_passed(out_data);
       end
@@ -939,7 +1080,7 @@ module tb_trigger;
       // Released-through never moves back. In trigger mode it stays behind
       // the oldest event that has not left and at or before the newest
       // crossing record.
-      if (out_released_valid && restart_at.size() == 0 && mode_at.size() == 0) begin
+      if (out_released_valid && restart_at.size() == 0 && !mode_checks) begin
         if (out_released_seen && model.n_of(out_released, now_n) < out_released_n) begin
           fail($sformatf("released-through moved back to %0d", out_released));
         end
@@ -956,6 +1097,27 @@ module tb_trigger;
       end
     end
   end
+
+  // ---------------------------------------------------------------------------
+  // Drain after a bx reset
+  // ---------------------------------------------------------------------------
+
+  // A packet may leave outside an event only when the matcher passes it in
+  // triggerless mode, and only a packet of the time base after the restart
+  function automatic void drain_output(oq_out_t item);
+    int id;
+    id = record_id(item.sorted.record);
+    if (item.offset != '0 || item.head != '0) fail("passed record with offset or head set");
+    if (!drain_new.exists(id)) begin
+      fail($sformatf("packet record %0d of crossing %0d (run crossing %0d) passed outside an event, %s",
+                     id, item.sorted.record.crossing, packet_n.exists(id) ? packet_n[id] : -1,
+                     (packet_n.exists(id) && packet_n[id] < last_restart_n) ?
+                     "though its time base ended at a restart" : "though it was not taken after the restart"));
+    end else begin
+      drain_new.delete(id);
+      drain_passed++;
+    end
+  endfunction
 
   // ---------------------------------------------------------------------------
   // Mode changes
@@ -996,7 +1158,7 @@ module tb_trigger;
 
   always @(posedge clk) begin
     int passed;
-    if (rst_n && mode_at.size() > 0 && in_valid && in_ready) begin
+    if (rst_n && mode_checks && in_valid && in_ready) begin
       passed = passed_now() ? PASSED : TAKEN;
       if (!in_data.crossing_start && passed != mode_last) begin
         fail($sformatf("crossing %0d split between the modes at record %0d", in_data.record.crossing,
@@ -1015,6 +1177,11 @@ module tb_trigger;
         if (passed == TAKEN) begin
           if (!mode_taken.exists(int'(in_data.record.column))) mode_taken[int'(in_data.record.column)] = 0;
           mode_taken[int'(in_data.record.column)]++;
+
+          // Crossings of a time base that ended in triggerless mode are passed
+          if (packet_n.exists(record_id(in_data.record)) && packet_n[record_id(in_data.record)] < last_restart_n)
+            fail($sformatf("packet record %0d of crossing %0d, before the restart at run crossing %0d, taken in trigger mode",
+                           record_id(in_data.record), in_data.record.crossing, last_restart_n));
         end
       end
       mode_last = passed;
@@ -1046,6 +1213,7 @@ module tb_trigger;
     batches.delete();
     items.delete();
     gap_items.delete();
+    restarts_due.delete();
     emitting = 0;
     out_released_seen = 0;
 
@@ -1099,8 +1267,10 @@ module tb_trigger;
     out_ready  = 1'b0;
     now_n      = -1;
     generating = 0;
-    drain_before = -1000000;
-    restart_due  = 0;
+    drain_before    = -1000000;
+    drain_from      = -1000000;
+    last_restart_n  = -1000000;
+    first_restart_n = -1;
     u_upsets.start("tb_trigger");
     repeat (RESET_CYCLES) @(posedge clk);
     rst_n <= 1'b1;
@@ -1122,7 +1292,7 @@ module tb_trigger;
 
       // Each periphery reset waits for an event being sent, for a while
       if (reset_index < per_reset_at.size() && now_n >= per_reset_at[reset_index]
-          && (model.in_event || now_n >= per_reset_at[reset_index] + 300)) begin
+          && (!resets_wait || model.in_event || now_n >= per_reset_at[reset_index] + 300)) begin
         reset_index++;
         reset_all((reset_cycles > 0) ? reset_cycles : $urandom_range(1, 6));
         if (quiet_after_reset) quiet_until = now_n + latency + 1;
@@ -1149,7 +1319,7 @@ module tb_trigger;
 
     // With no trigger pending the released-through crossing is the newest
     // crossing record
-    if (mode_trigger && (!out_released_valid || out_released != model.time_of(now_n))) begin
+    if (cfg.trigger_mode && (!out_released_valid || out_released != model.time_of(now_n))) begin
       fail($sformatf("released-through %0d (valid %0b) at the end, newest crossing record %0d", out_released,
                      out_released_valid, model.time_of(now_n)));
     end
@@ -1159,9 +1329,10 @@ module tb_trigger;
     end
 
     // Packets taken in trigger mode are all counted as unmatched by now
-    if (mode_at.size() > 0) begin
-      if (mode_switches != mode_at.size()) fail($sformatf("%0d changes of mode in the stream, %0d set",
-                                                          mode_switches, mode_at.size()));
+    if (mode_checks) begin
+      if (mode_switches != mode_at.size() + mode_after_restart.size() + mode_with_restart)
+        fail($sformatf("%0d changes of mode in the stream, %0d set", mode_switches,
+                       mode_at.size() + mode_after_restart.size() + mode_with_restart));
       if (mode_gaps.size() != 0) fail($sformatf("%0d gap records taken in trigger mode not sent", mode_gaps.size()));
       foreach (mode_taken[c]) begin
         if (!model.count_unmatched.exists(c) || model.count_unmatched[c] != mode_taken[c])
@@ -1213,7 +1384,7 @@ module tb_trigger;
     // Every packet of a final crossing that no event sent is counted once,
     // as a truncation loss when it lies in a window of an accepted trigger
     // and as unmatched otherwise
-    if (mode_trigger && mode_at.size() == 0 && exact_losses) begin
+    if (mode_trigger && !mode_checks && exact_losses) begin
       last_final = now_n - model.latency - 1;
       model.unsent_expected(last_final, unsent_in_window, unsent_outside);
       counted_unmatched = 0;
@@ -1241,13 +1412,38 @@ module tb_trigger;
 
     // Where resets keep the count from balancing, a packet is still sent or
     // counted, never both
-    if (mode_trigger && mode_at.size() == 0 && !exact_losses) begin
+    if (mode_trigger && !mode_checks && !exact_losses) begin
       counted_unmatched = 0;
       foreach (model.count_unmatched[c]) counted_unmatched += model.count_unmatched[c];
       if (counted_unmatched + model.count_truncated_packets > packets_in - model.records_out)
         fail($sformatf("%0d unmatched and %0d truncation losses counted, but only %0d of %0d packets not sent",
                        counted_unmatched, model.count_truncated_packets, packets_in - model.records_out,
                        packets_in));
+    end
+
+    // Each restart reaches the framer exactly once, from the matcher in
+    // trigger mode or from the sorter through the triggerless path
+    if (restarts_released != restart_crossings.size())
+      fail($sformatf("%0d restart releases for %0d restarts", restarts_released, restart_crossings.size()));
+
+    // After a restart in trigger mode every packet of the old time bases is
+    // sent in an event or counted, and those of the new time base are passed
+    // once MODE is clear. A periphery reset loses what the matcher holds
+    // uncounted.
+    if (drain_checks) begin
+      counted_unmatched = 0;
+      foreach (model.count_unmatched[c]) counted_unmatched += model.count_unmatched[c];
+      if (per_reset_at.size() == 0
+          && counted_unmatched + model.count_truncated_packets != packets_in - model.records_out - drain_passed)
+        fail($sformatf("%0d unmatched and %0d truncation losses counted, %0d packets neither sent nor passed",
+                       counted_unmatched, model.count_truncated_packets,
+                       packets_in - model.records_out - drain_passed));
+      if (!cfg.trigger_mode && drain_new.size() != 0)
+        fail($sformatf("%0d packets of the new time base not passed in triggerless mode", drain_new.size()));
+      if (cfg.trigger_mode && drain_passed != 0)
+        fail($sformatf("%0d packets passed with MODE set", drain_passed));
+      $display("tb_trigger: %0d packets in, %0d sent in events, %0d passed, %0d unmatched, %0d truncation losses",
+               packets_in, model.records_out, drain_passed, counted_unmatched, model.count_truncated_packets);
     end
 
     $display("tb_trigger: %0d triggers accepted, %0d refused, %0d events (%0d empty, %0d truncated, %0d before the first crossing record after a reset), %0d records, %0d copies, %0d gaps, pending up to %0d",
