@@ -143,8 +143,9 @@ class trigger_tasks;
   endtask
 
   // Waits for every owed event, then prints the accounting; returns the
-  // unexplained misses
-  static task automatic trig_finish(string what, output longint unexplained);
+  // unexplained misses. After a bx reset the hit balance starts at its first
+  // crossing.
+  static task automatic trig_finish(string what, output longint unexplained, input int first = 0);
     int     waited;
     int     due;
     longint window_hits;
@@ -189,7 +190,7 @@ class trigger_tasks;
     $display("%s: %0d crossings outside events (%0d late, %0d gap), %0d hits in them",
              what, scoreboard.normal_crossings + scoreboard.late_crossings, scoreboard.late_crossings,
              scoreboard.gap_crossings, scoreboard.delivered_hits);
-    trig_balance(what, due);
+    trig_balance(what, due, first);
     final_checked = 1;
     final_not_due = 0;
   endtask
@@ -203,12 +204,16 @@ class trigger_tasks;
   // loss must be a hit with a busy cause that reached no event and no
   // crossing. A periphery reset counts the hits that it flushes twice and
   // loses the gap records that the periphery holds, so it leaves bounds only.
-  static task automatic trig_balance(string what, int due);
+  // A balance from the first crossing after a bx reset, whose bx counters
+  // start there, allows TOTAL_HITS the start-queue packets of the crossings
+  // before it, and leaves the gap records, which span the reset, unchecked.
+  static task automatic trig_balance(string what, int due, int first = 0);
     longint sent;
     longint gap_total;
     longint counted;
     longint risky;
     longint elsewhere;
+    longint allowed;
     bit     exact;
 
     // Hits of the last crossings are still in their columns
@@ -217,25 +222,27 @@ class trigger_tasks;
     trig_board.excused_hits(due, trig_excused_copies, trig_excused_hits, trig_excused_by_busy, elsewhere);
     risky     = trig_board.risky_undelivered(due);
     sent      = 0;
-    foreach (model.hits[i]) if (model.hits[i].crossing <= due) sent++;
+    foreach (model.hits[i]) if (model.hits[i].crossing >= first && model.hits[i].crossing <= due) sent++;
+    allowed   = (first > 0) ? longint'(TEST_SP_COLUMNS) * 4 * (4 * TEST_SP_COLS) : 0;
     gap_total = 0;
     foreach (scoreboard.gap_hits[c]) gap_total += scoreboard.gap_hits[c];
     counted   = trig_totals.lost_hits + trig_totals.overflow_hits;
     exact     = trig_board.periphery_resets == 0;
 
+    if (first > 0) $display("%s: hit balance from crossing %0d, the first after the bx reset", what, first);
     $display("%s: hits sent %0d, TOTAL_HITS %0d, TOTAL_LOST_HITS %0d, TOTAL_OVERFLOW_HITS %0d in %0d packets (gap crossings report %0d), PER_LOST_HITS %0d, TRUNCATED_PACKETS %0d",
              what, sent, trig_totals.hits, trig_totals.lost_hits, trig_totals.overflow_hits,
              trig_totals.overflow_packets, gap_total, trig_totals.per_lost_hits, trig_totals.truncated_packets);
     $display("%s: %0d copies missing from events that are not truncated excused by a busy pixel or a reset, %0d distinct hits in no event (%0d of them with a busy cause), counted losses %0d, hits with a busy cause or a reset in no event %0d",
              what, trig_excused_copies, trig_excused_hits, trig_excused_by_busy, counted, risky);
 
-    if (exact && trig_totals.hits + counted != sent)
+    if (exact && (trig_totals.hits + counted < sent || trig_totals.hits + counted > sent + allowed))
       harness_fail($sformatf("%s: %0d hits sent, TOTAL_HITS + TOTAL_LOST_HITS + TOTAL_OVERFLOW_HITS %0d", what, sent,
                              trig_totals.hits + counted));
     if (!exact && trig_totals.hits + counted < sent)
       harness_fail($sformatf("%s: %0d hits sent, TOTAL_HITS + TOTAL_LOST_HITS + TOTAL_OVERFLOW_HITS only %0d", what, sent,
                              trig_totals.hits + counted));
-    if (exact && trig_totals.per_lost_hits == 0 && gap_total != trig_totals.overflow_hits)
+    if (exact && first == 0 && trig_totals.per_lost_hits == 0 && gap_total != trig_totals.overflow_hits)
       harness_fail($sformatf("%s: gap crossings report %0d hits, TOTAL_OVERFLOW_HITS %0d", what, gap_total,
                              trig_totals.overflow_hits));
     if (exact && trig_excused_hits > counted)
@@ -269,8 +276,8 @@ task automatic trig_start(int crossings);
   trigger_tasks::trig_start(crossings);
 endtask
 
-task automatic trig_finish(string what, output longint unexplained);
-  trigger_tasks::trig_finish(what, unexplained);
+task automatic trig_finish(string what, output longint unexplained, input int first = 0);
+  trigger_tasks::trig_finish(what, unexplained, first);
 endtask
 
 // =============================================================================
@@ -474,6 +481,274 @@ task automatic trig_bcr_ecr();
 endtask
 
 // =============================================================================
+// Bx reset in trigger mode
+// =============================================================================
+
+// PER_LOST_PACKETS to TRUNCATED_PACKETS, low halves, in one transfer
+localparam logic [15:0] TRIG_ADDR_PER_COUNTERS = 16'h3102;
+localparam int          TRIG_PER_COUNTERS      = 7;
+localparam int          TRIG_UNMATCHED         = 6;
+
+// Clusters per four pixel columns per crossing, and the crossings from the
+// start of the traffic to the first of the three triggers
+localparam real TRIG_DRAIN_LOAD  = 0.03;
+localparam int  TRIG_DRAIN_FIRST = 440;
+localparam int  TRIG_DRAIN_SPAN  = 40;
+
+// Crossings from the last trigger to the bx reset
+localparam int TRIG_DRAIN_RESET = 60;
+
+// Crossings before the bx reset from which a packet is sure to have reached
+// the sorter, as the due crossing of the harness takes them
+localparam int TRIG_DRAIN_SURE = TOT_MAX + 4 * N_STATIONS + 64;
+
+// Bx cycles of the counter reads at 1 MHz: the periphery counters and the
+// unmatched counter of every column, with margin
+localparam int TRIG_DRAIN_READS = 8000 + 3000 * TEST_SP_COLUMNS;
+
+typedef struct {
+  longint lost_packets;
+  longint lost_hits;
+  longint accepted;
+  longint refused;
+  longint unmatched_packets;
+  longint truncated_events;
+  longint truncated_packets;
+} trig_per_counts_t;
+
+class trigger_drain_tasks;
+
+  static task automatic read_periphery(string what, output trig_per_counts_t counts);
+    logic [15:0] words[$];
+    longint      values[TRIG_PER_COUNTERS];
+    bit          ok;
+    counts = '{default: -1};
+    i2c.read_words(i2c.chip_address(chip_id), TRIG_ADDR_PER_COUNTERS, 2 * TRIG_PER_COUNTERS, words, ok);
+    if (!ok || words.size() != 2 * TRIG_PER_COUNTERS) begin
+      harness_fail($sformatf("%s: periphery counters not read", what));
+      return;
+    end
+    foreach (values[k]) values[k] = longint'({words[2*k+1], words[2*k]});
+    counts.lost_packets      = values[0];
+    counts.lost_hits         = values[1];
+    counts.accepted          = values[2];
+    counts.refused           = values[3];
+    counts.unmatched_packets = values[4];
+    counts.truncated_events  = values[5];
+    counts.truncated_packets = values[6];
+  endtask
+
+  static task automatic read_unmatched(string what, output longint unmatched[int]);
+    logic [15:0] words[$];
+    bit          ok;
+    for (int c = 0; c < TEST_SP_COLUMNS; c++) begin
+      i2c.read_words(i2c.chip_address(chip_id), TEST_ADDR_COLUMN_COUNTERS + 16'(16 * c + 2 * TRIG_UNMATCHED), 2,
+                     words, ok);
+      if (!ok || words.size() != 2) begin
+        harness_fail($sformatf("%s: UNMATCHED of column %0d not read", what, c));
+        unmatched[c] = -1;
+      end else begin
+        unmatched[c] = longint'({words[1], words[0]});
+      end
+    end
+  endtask
+
+  // Packets of the old time base per column that reached no lane: at most
+  // every group from the start of the traffic to the reset, and at least
+  // those sure to have reached the sorter before it with a hit that no busy
+  // rule can have lost, less the packets that gap records report. A group
+  // delivered as a crossing counts in neither.
+  static function automatic void old_packets(int first, int reset_at, ref longint most[int], ref longint least[int],
+                                             ref longint delivered);
+    oq_group group;
+    bit      sure;
+    for (int c = 0; c < TEST_SP_COLUMNS; c++) begin
+      most[c]  = 0;
+      least[c] = 0;
+    end
+    delivered = 0;
+    foreach (model.groups[key]) begin
+      group = model.groups[key];
+      if (group.crossing < first || group.crossing >= reset_at) continue;
+      if (group.packets > 0) begin
+        delivered++;
+        continue;
+      end
+      most[group.column]++;
+      sure = 0;
+      foreach (group.members[m]) if (!group.members[m].at_risk) sure = 1;
+      if (sure && group.crossing <= reset_at - TRIG_DRAIN_SURE) least[group.column]++;
+    end
+
+    // A full end of column reports its dropped packets in a gap record
+    foreach (scoreboard.gap_packets[c]) begin
+      least[c] = (least[c] > scoreboard.gap_packets[c]) ? least[c] - scoreboard.gap_packets[c] : 0;
+    end
+  endfunction
+
+  // Three triggers two crossings apart, then a bx reset of one bx cycle
+  // before the sorter releases their windows. The matcher must drop them at
+  // the restart record and discard the old records of the drain as
+  // unmatched, with no framer loss. MODE is then written again, and triggers
+  // of the new time base must give their events, the first with the three
+  // dropped triggers in its refused count.
+  static task automatic run(string what);
+    real              clusters;
+    real              rate;
+    int               traffic_from;
+    int               first_index;
+    int               trigger_at[$];
+    int               reset_at;
+    int               old_base;
+    int               on_first;
+    int               on_last;
+    longint           most[int];
+    longint           least[int];
+    longint           unmatched[int];
+    longint           unmatched_sum;
+    longint           least_sum;
+    longint           most_sum;
+    longint           old_delivered;
+    longint           unexplained;
+    longint           count;
+    longint           old_crossings;
+    longint           old_late;
+    trig_per_counts_t counts;
+
+    clusters = TRIG_DRAIN_LOAD;
+    void'($value$plusargs("CLUSTERS=%f", clusters));
+    trig_start(6000 + TRIG_DRAIN_READS);
+    scoreboard.check_epochs = 1;
+    rate = clusters * tracks.mean_cluster_size() * real'(TEST_SP_COLS) / 4.0;
+    $display("%s: %0.3f clusters per four pixel columns per crossing, %0.3f hits per super-pixel column", what,
+             clusters, rate);
+
+    trig_set_mode(1);
+    wait_bx(TRIG_SETTLE);
+
+    // Traffic, then the three triggers
+    traffic_from = model.next_crossing;
+    start_random_tracks(rate);
+    wait_bx(TRIG_DRAIN_FIRST + $urandom_range(TRIG_DRAIN_SPAN));
+    first_index = model.trigger_crossings.size();
+    fastcmd.send(FC_TRIGGER);
+    fastcmd.send_idle(1);
+    fastcmd.send(FC_TRIGGER);
+    fastcmd.send_idle(1);
+    fastcmd.send(FC_TRIGGER);
+    wait_bx(fastcmd.cycles_to_drain() + 4);
+    for (int i = first_index; i < model.trigger_crossings.size(); i++) trigger_at.push_back(model.trigger_crossings[i]);
+    if (trigger_at.size() != 3 || trigger_at[1] != trigger_at[0] + 2 || trigger_at[2] != trigger_at[0] + 4)
+      harness_fail($sformatf("%s: %0d triggers acted, three two crossings apart expected", what, trigger_at.size()));
+    if (trigger_at.size() == 0) return;
+    wait_bx(trigger_at[$] + TRIG_DRAIN_RESET - model.next_crossing);
+
+    // Bx reset, and the SYNC train that locks the decoder again
+    old_base = model.time_base;
+    bx_reset(1);
+    reset_at = model.bx_reset_crossing;
+    $display("%s: traffic from crossing %0d, triggers at crossings %0d, %0d and %0d, bx reset at crossing %0d", what,
+             traffic_from, trigger_at[0], trigger_at[1], trigger_at[2], reset_at);
+    wait (bx_units_rst_n);
+    fastcmd.send_sync(8);
+
+    // The reset leaves MODE at 0, and the three triggers without an event
+    trig_board.trigger_mode = 0;
+    for (int i = first_index; i < trig_board.triggers.size(); i++) begin
+      if (trig_board.triggers[i].crossing < reset_at) trig_board.triggers[i].need = TRIG_MAY_REFUSE;
+    end
+
+    // Drain of the old crossings, then a sort window of the new time base
+    wait_bx(`OQ_SORT_WINDOW + 200);
+    stop_tracks();
+    wait_bx(TOT_MAX + 4 * N_STATIONS + 64);
+
+    // Counts of the old time base
+    read_periphery(what, counts);
+    read_unmatched(what, unmatched);
+    old_packets(traffic_from, reset_at, most, least, old_delivered);
+    unmatched_sum = 0;
+    least_sum     = 0;
+    most_sum      = 0;
+    for (int c = 0; c < TEST_SP_COLUMNS; c++) begin
+      unmatched_sum += unmatched[c];
+      least_sum     += least[c];
+      most_sum      += most[c];
+    end
+    $display("%s: after the drain PER_LOST_PACKETS %0d, PER_LOST_HITS %0d, TRIGGERS_ACCEPTED %0d, TRIGGERS_REFUSED %0d",
+             what, counts.lost_packets, counts.lost_hits, counts.accepted, counts.refused);
+    $display("%s: after the drain UNMATCHED_PACKETS %0d, columns' UNMATCHED %0d, TRUNCATED_EVENTS %0d, TRUNCATED_PACKETS %0d",
+             what, counts.unmatched_packets, unmatched_sum, counts.truncated_events, counts.truncated_packets);
+    old_crossings = scoreboard.base_crossings.exists(old_base) ? scoreboard.base_crossings[old_base] : 0;
+    old_late      = scoreboard.base_late.exists(old_base) ? scoreboard.base_late[old_base] : 0;
+    $display("%s: old time base %0d: %0d to %0d packets in no crossing, %0d groups delivered in %0d late crossings",
+             what, old_base, least_sum, most_sum, old_delivered, old_late);
+
+    if (counts.lost_packets != 0 || counts.lost_hits != 0)
+      harness_fail($sformatf("%s: PER_LOST_PACKETS %0d and PER_LOST_HITS %0d after the drain, expected 0", what,
+                             counts.lost_packets, counts.lost_hits));
+    if (counts.accepted != 3 || counts.refused != 3)
+      harness_fail($sformatf("%s: TRIGGERS_ACCEPTED %0d and TRIGGERS_REFUSED %0d, expected 3 and 3", what,
+                             counts.accepted, counts.refused));
+    if (counts.truncated_events != 0 || counts.truncated_packets != 0)
+      harness_fail($sformatf("%s: TRUNCATED_EVENTS %0d and TRUNCATED_PACKETS %0d, expected 0", what,
+                             counts.truncated_events, counts.truncated_packets));
+    if (unmatched_sum != counts.unmatched_packets)
+      harness_fail($sformatf("%s: columns' UNMATCHED add up to %0d, UNMATCHED_PACKETS %0d", what, unmatched_sum,
+                             counts.unmatched_packets));
+    for (int c = 0; c < TEST_SP_COLUMNS; c++) begin
+      if (unmatched[c] < least[c] || unmatched[c] > most[c])
+        harness_fail($sformatf("%s: UNMATCHED of column %0d is %0d, expected %0d to %0d", what, c, unmatched[c],
+                               least[c], most[c]));
+    end
+    if (old_crossings != 0)
+      harness_fail($sformatf("%s: %0d crossings of the old time base sent", what, old_crossings));
+    for (int i = first_index; i < trig_board.triggers.size(); i++) begin
+      if (trig_board.triggers[i].crossing < reset_at && trig_board.triggers[i].got)
+        harness_fail($sformatf("%s: event for the trigger at crossing %0d, which the bx reset drops", what,
+                               trig_board.triggers[i].crossing));
+    end
+
+    // Events of the new time base
+    on_first = model.next_crossing;
+    trig_set_mode(1);
+    on_last = model.next_crossing;
+    wait_bx(TRIG_SETTLE);
+    start_random_tracks(rate);
+    trig_period = 40;
+    wait_bx(800);
+    trig_finish(what, unexplained, reset_at);
+    scoreboard.take_keys(rx);
+    scoreboard.report_epochs(what);
+    for (int l = 0; l < N_LANES; l++) begin
+      if (rx[l].behind_released != 0)
+        harness_fail($sformatf("%s: lane %0d sent %0d crossings behind its released crossing", what, l,
+                               rx[l].behind_released));
+    end
+
+    if (unexplained != 0) harness_fail($sformatf("%s: %0d hits or events missing", what, unexplained));
+    if (trig_board.events_received < 15)
+      harness_fail($sformatf("%s: only %0d events of the new time base", what, trig_board.events_received));
+    count = trig_delivered(on_last + 50, model.next_crossing);
+    if (count != 0) harness_fail($sformatf("%s: %0d hits sent as crossings in trigger mode", what, count));
+
+    // MODE is 0 from the reset until it is written again
+    count = trig_undelivered(reset_at, on_first - `OQ_SORT_WINDOW - 50);
+    if (count != 0) harness_fail($sformatf("%s: %0d hits after the bx reset not sent as crossings", what, count));
+
+    // The first event after the reset carries the three dropped triggers
+    if (trig_board.triggers.size() > first_index + 3 && trig_board.triggers[first_index + 3].got)
+      $display("%s: first event after the bx reset, trigger at crossing %0d, reports %0d refused triggers", what,
+               trig_board.triggers[first_index + 3].crossing, trig_board.triggers[first_index + 3].refused_seen);
+  endtask
+endclass
+
+// Three triggers and a bx reset before their windows leave the sorter
+task automatic trig_bx_reset_drain();
+  trigger_drain_tasks::run("trigger_bx_reset_drain");
+endtask
+
+// =============================================================================
 // Dispatch
 // =============================================================================
 
@@ -513,12 +788,16 @@ class trigger_tests;
     trig_upset();
   endtask
 
+  static task automatic bx_reset_drain();
+    trig_bx_reset_drain();
+  endtask
+
 endclass
 
 function automatic bit trig_test_known(string name);
   return name inside {"trigger_target", "trigger_empty", "trigger_latency_buffer",
                       "trigger_per_reset", "trigger_mode_change", "trigger_release_lag",
-                      "trigger_bcr_ecr", "trigger_upset"};
+                      "trigger_bcr_ecr", "trigger_upset", "trigger_bx_reset_drain"};
 endfunction
 
 task automatic run_trigger_test(string name);
@@ -531,6 +810,7 @@ task automatic run_trigger_test(string name);
     "trigger_release_lag":    trigger_tests::release_lag();
     "trigger_bcr_ecr":        trigger_tests::bcr_ecr();
     "trigger_upset":          trigger_tests::upset();
+    "trigger_bx_reset_drain": trigger_tests::bx_reset_drain();
     default:                  harness_fail($sformatf("unknown test %s", name));
   endcase
 endtask

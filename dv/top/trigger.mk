@@ -13,7 +13,8 @@ TRIGGER_TOP_TESTS := \
   trigger_mode_change:m32:900 \
   trigger_release_lag:m32:900 \
   trigger_bcr_ecr:m32:900 \
-  trigger_upset:m32:900
+  trigger_upset:m32:900 \
+  trigger_bx_reset_drain:m32:900
 
 define top_trigger_test
 TESTS += top_$(1)
@@ -42,6 +43,19 @@ top_trigger_target_ft_TIMEOUT := 3600
 # tests
 top_trigger_upset_FILES          += dv/common/oq_upset_probe.sv
 top_trigger_upset_VERILATOR_HIER  :=
+
+# Three seeds of their own at the load of the failing case, and three at
+# twice that load
+top_trigger_bx_reset_drain_SEEDS := 11 12 13
+
+TESTS += top_trigger_bx_reset_drain_high
+top_trigger_bx_reset_drain_high_FILES   := $(top_trigger_bx_reset_drain_FILES)
+top_trigger_bx_reset_drain_high_TOP     := tb_top
+top_trigger_bx_reset_drain_high_SEEDS   := 21 22 23
+top_trigger_bx_reset_drain_high_DUT     := oq_top
+top_trigger_bx_reset_drain_high_BUILD   := m32
+top_trigger_bx_reset_drain_high_ARGS    := +TEST=trigger_bx_reset_drain +CLUSTERS=0.06
+top_trigger_bx_reset_drain_high_TIMEOUT := 900
 
 # Seed 6 returns to triggerless mode with the first crossing on a lane that
 # carried no event, and seed 7 starts from a state that the first-edge guard
