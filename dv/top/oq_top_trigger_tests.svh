@@ -586,6 +586,30 @@ class trigger_drain_tasks;
     end
   endfunction
 
+  // Keys that the lanes sent from the given index on. The released-through
+  // crossing that the bx reset names before crossing 0 of the new time base
+  // is labelled back from its restart boundary, which the model holds no
+  // crossing for, so that idle key is matched here by its epoch and label.
+  // Every other key must name a crossing. Returns the restart keys seen.
+  static function automatic int drain_keys(string what, int from[int], int epoch);
+    oq_rx_key key;
+    int       restart_keys;
+    restart_keys = 0;
+    for (int l = 0; l < N_LANES; l++) begin
+      for (int k = from[l]; k < rx[l].keys.size(); k++) begin
+        key = rx[l].keys[k];
+        if (model.crossing_of(key.epoch, key.label, 0) != NO_CROSSING) continue;
+        if (key.idle && key.epoch == epoch && key.label == LABEL_MOD - 1) begin
+          restart_keys++;
+          continue;
+        end
+        harness_fail($sformatf("%s: lane %0d: %s epoch %0d label %0d during the drain names no crossing", what, l,
+                               key.idle ? "idle key" : key.is_event ? "event" : "crossing", key.epoch, key.label));
+      end
+    end
+    return restart_keys;
+  endfunction
+
   // Three triggers two crossings apart, then a bx reset of one bx cycle
   // before the sorter releases their windows. The matcher must drop them at
   // the restart record and discard the old records of the drain as
@@ -602,6 +626,9 @@ class trigger_drain_tasks;
     int               old_base;
     int               on_first;
     int               on_last;
+    int               new_epoch;
+    int               key_from[int];
+    int               restart_keys;
     longint           most[int];
     longint           least[int];
     longint           unmatched[int];
@@ -643,7 +670,11 @@ class trigger_drain_tasks;
     if (trigger_at.size() == 0) return;
     wait_bx(trigger_at[$] + TRIG_DRAIN_RESET - model.next_crossing);
 
-    // Bx reset, and the SYNC train that locks the decoder again
+    // Bx reset, and the SYNC train that locks the decoder again. The lane
+    // keys up to the end of the drain are checked apart.
+    scoreboard.take_keys(rx);
+    scoreboard.check_epochs = 0;
+    for (int l = 0; l < N_LANES; l++) key_from[l] = rx[l].keys.size();
     old_base = model.time_base;
     bx_reset(1);
     reset_at = model.bx_reset_crossing;
@@ -651,6 +682,7 @@ class trigger_drain_tasks;
              traffic_from, trigger_at[0], trigger_at[1], trigger_at[2], reset_at);
     wait (bx_units_rst_n);
     fastcmd.send_sync(8);
+    new_epoch = model.epoch;
 
     // The reset leaves MODE at 0, and the three triggers without an event
     trig_board.trigger_mode = 0;
@@ -662,6 +694,14 @@ class trigger_drain_tasks;
     wait_bx(`OQ_SORT_WINDOW + 200);
     stop_tracks();
     wait_bx(TOT_MAX + 4 * N_STATIONS + 64);
+
+    // Keys of the drain, then the scoreboard's key checks again from the
+    // keys before the reset
+    restart_keys = drain_keys(what, key_from, new_epoch);
+    $display("%s: %0d idle keys of epoch %0d label %0d, the restart release before crossing 0 of the new time base",
+             what, restart_keys, new_epoch, LABEL_MOD - 1);
+    for (int l = 0; l < N_LANES; l++) scoreboard.keys_taken[l] = rx[l].keys.size();
+    scoreboard.check_epochs = 1;
 
     // Counts of the old time base
     read_periphery(what, counts);
