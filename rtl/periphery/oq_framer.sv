@@ -61,7 +61,13 @@ module oq_framer
   // matcher's trigger queue, so it is registered here with the item beside
   // it before the label queue compares it. A release rides with the stage
   // after any item already there, and a newer release replaces an older one
-  // still waiting in the same stage.
+  // still waiting in the same stage. A restart release never replaces a
+  // waiting release of the old time base, since it cannot be labelled and
+  // the old one would then never move the idle keys on. It waits behind it
+  // in a slot of its own, takes in any newer release, and enters the stage
+  // alone when the stage moves. No item is taken with it, because the item
+  // comes after it from the sorter, and a record of the old time base that
+  // follows the restart release must not be labelled.
   logic       last_known_r;
   oq_time_t   last_released_r;
   logic       release_event;
@@ -74,6 +80,9 @@ module oq_framer
   logic       in_release_r;
   oq_time_t   in_release_time_r;
   logic       in_restart_r;
+  logic       held_restart_r;
+  oq_time_t   held_time_r;
+  logic       held_load;
   logic       in_valid;
   logic       in_free;
   logic       s0_free;
@@ -83,8 +92,9 @@ module oq_framer
                       && (!last_known_r || i_released != last_released_r || i_released_restart);
   assign in_valid      = in_record_r || in_release_r;
   assign in_free       = !in_valid || s0_free;
-  assign o_ready       = open_r && in_free;
+  assign o_ready       = open_r && in_free && !held_restart_r;
   assign take          = i_valid && o_ready;
+  assign held_load     = release_event && i_released_restart && in_release_r && !in_restart_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -144,13 +154,26 @@ module oq_framer
       in_data_r         <= i_data;
       in_inside_r       <= inside_r && i_data.kind == OUT_RECORD;
       in_fine_r         <= item_fine;
-      in_release_r      <= release_event;
-      in_release_time_r <= i_released;
-      in_restart_r      <= release_event && i_released_restart;
-    end else if (release_event) begin
+      in_release_r      <= release_event || held_restart_r;
+      in_release_time_r <= release_event ? i_released : held_time_r;
+      in_restart_r      <= (release_event && i_released_restart) || held_restart_r;
+    end else if (release_event && !held_restart_r && !held_load) begin
       in_release_r      <= 1'b1;
       in_release_time_r <= i_released;
       in_restart_r      <= in_restart_r || i_released_restart;
+    end
+  end
+
+  // Restart release held behind the stage's release
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      held_restart_r <= 1'b0;
+      held_time_r    <= '0;
+    end else if (in_free) begin
+      held_restart_r <= 1'b0;
+    end else if (release_event && (held_restart_r || held_load)) begin
+      held_restart_r <= 1'b1;
+      held_time_r    <= i_released;
     end
   end
 
@@ -737,6 +760,23 @@ module oq_framer
   always_ff @(posedge i_clk) begin
     if (item_take && s2_start_r) fine_open_r <= s2_fine_r;
   end
+
+  // A restart release waits behind a release of the old time base and never
+  // replaces it
+  a_release_not_overtaken :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(past_valid))
+    in_release_r && !in_restart_r && !in_free |=> in_release_r && !in_restart_r)
+  else $error("oq_framer: waiting release of the old time base replaced by a restart release");
+
+  a_restart_kept :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(past_valid))
+    held_load && !in_free |=> held_restart_r && $stable(in_release_time_r))
+  else $error("oq_framer: restart release not held behind the waiting release");
+
+  a_held_behind_release :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(past_valid))
+    held_restart_r |-> in_release_r && !in_restart_r)
+  else $error("oq_framer: restart release held with no release of the old time base ahead");
 
   a_fine_time_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(past_valid))

@@ -79,6 +79,14 @@ module tb_framer;
   // a restart is checked against the rule for lanes behind the label history
   bit    follow_behind  = 1'b0;
 
+  // The last release of the old time base and the restart release reach the
+  // framer while its input is stalled, and the sorter then pauses for some
+  // cycles, as a bx reset held low for a few crossings makes it
+  bit    stall_at_restart;
+  int    restart_quiet;
+  int    restart_stalls;
+  int    restart_merges;
+
   // Further lane counts written between crossings, lane 1 disabled for one
   // cycle during its training, and lane 1 off for a few cycles once active
   int    lanes_steps_at[$];
@@ -872,6 +880,8 @@ module tb_framer;
     send_dropped_crossing(n + 1, 1);
   endtask
 
+  bit last_release_stalled = 1'b0;
+
   task automatic run_sorter();
     int boundary_index;
     int previous_boundary;
@@ -905,12 +915,22 @@ module tb_framer;
         end
       end
       if (n == restart_at) begin
+        if (stall_at_restart && !ready && last_release_stalled) restart_stalls++;
         released         <= oq_time_t'((TIME_MOD - WINDOW) % TIME_MOD);
         released_valid   <= 1'b1;
         released_restart <= 1'b1;
         note_release(n - 1, xing_epoch[n], (LABEL_MOD - WINDOW) % LABEL_MOD);
         @(negedge clk);
         released_restart <= 1'b0;
+
+        // the next crossing of the new time base is released while the
+        // input is still stalled
+        if (stall_at_restart) begin
+          if (!ready) restart_merges++;
+          released <= oq_time_t'((TIME_MOD - WINDOW + 1) % TIME_MOD);
+          note_release(n - 1, xing_epoch[n], (LABEL_MOD - WINDOW + 1) % LABEL_MOD);
+        end
+        repeat (restart_quiet) @(negedge clk);
 
         // Records of the old time base after its boundaries have gone
         if (old_after_release > 0) begin
@@ -972,6 +992,12 @@ module tb_framer;
         jump_from = n;
         jump_to   = now_index - WINDOW - 1;
         n         = jump_to;
+      end
+      // the input holds its last record when the old time base's last
+      // release arrives
+      if (stall_at_restart && n == restart_at - 1) begin
+        while (ready) @(negedge clk);
+        last_release_stalled = 1'b1;
       end
       if (!early_holds_release(n)) begin
         released       <= oq_time_t'(xing_time[n]);
@@ -1049,6 +1075,8 @@ module tb_framer;
   int       lane_key_steps_max[N_LANES];
   int       lane_xing_sent[N_LANES];
   int       lane_xing_steps_max[N_LANES];
+  longint   lane_idle_seen[N_LANES];
+  int       idle_keys_checked;
 
   // Two keys in a row on one lane, crossings or idle keys, must be fewer than
   // four epoch steps apart unless a restart mark lies between them
@@ -1096,6 +1124,7 @@ module tb_framer;
       lane_key_steps_max[i] = 0;
       lane_xing_sent[i]     = -1;
       lane_xing_steps_max[i] = 0;
+      lane_idle_seen[i]     = 0;
     end
   endfunction
 
@@ -1110,6 +1139,31 @@ module tb_framer;
     if (lane_order_errors < 10) fail(message);
     else errors++;
     lane_order_errors++;
+  endfunction
+
+  // An idle block with the released valid bit that follows a crossing or
+  // event on its lane never names a crossing before it. Each idle block is
+  // checked once. Keys repeat where boundaries are close, so the key fails
+  // only when no release since the lane's last crossing has it.
+  function automatic void check_idle_key(int lane);
+    int  at;
+    bit  found;
+    if (rx[lane].idle_blocks == lane_idle_seen[lane]) return;
+    lane_idle_seen[lane] = rx[lane].idle_blocks;
+    if (!rx[lane].released_fresh || lane_last_sent[lane] < 0) return;
+    idle_keys_checked++;
+    found = (lane_release_sent[lane] >= lane_last_sent[lane]);
+    at    = release_order.size() - 1;
+    while (!found && at >= 0 && release_order[at].sent >= lane_last_sent[lane]) begin
+      found = release_order[at].epoch == rx[lane].released_epoch
+           && release_order[at].label == rx[lane].released_label;
+      at--;
+    end
+    if (!found) begin
+      lane_order_error($sformatf("lane %0d: idle block names epoch %0d label %0d, crossing %0d, after crossing %0d",
+                                 lane, rx[lane].released_epoch, rx[lane].released_label,
+                                 lane_release_sent[lane], lane_last_sent[lane]));
+    end
   endfunction
 
   // A lane carries its crossings and events in sending order as they close,
@@ -1146,6 +1200,7 @@ module tb_framer;
     if (rx[lane].released_valid == 0) return;
     if (lane_release_valid[lane] && rx[lane].released_epoch == lane_release_epoch[lane] &&
         rx[lane].released_label == lane_release_label[lane]) begin
+      check_idle_key(lane);
       return;
     end
     lane_release_valid[lane] = 1'b1;
@@ -1178,6 +1233,7 @@ module tb_framer;
     lane_release_at[lane]   = at;
     lane_release_sent[lane] = release_order[at].sent;
     check_key_steps(lane, lane_release_sent[lane], rx[lane].restarts, "idle key");
+    check_idle_key(lane);
   endfunction
 
   int full_ft_received;
@@ -1343,6 +1399,8 @@ module tb_framer;
     fine_toggle_cycles = 0;
     flip_every        = 0;
     stale_entries     = 1'b0;
+    stall_at_restart  = 1'b0;
+    restart_quiet     = 0;
     bcr_at.delete();
     ecr_at.delete();
     if (!$value$plusargs("scenario=%s", scenario)) scenario = "tokens";
@@ -1681,12 +1739,28 @@ module tb_framer;
         release_with_next = 1'b1;
         allow_loss        = 1'b1;
       end
+      // A crossing of 60 full packets on one lane ends the old time base, so
+      // the framer input is stalled when its release and then the restart
+      // release arrive. No crossing follows for 1,500 cycles, and the lane
+      // sends idle blocks after the large crossing in that time.
+      "restart_stall": begin
+        crossings        = 400;
+        mean_packets     = 2;
+        lanes_start      = 1;
+        stall_percent    = 0;
+        restart_at       = 200;
+        big_at           = restart_at - 1;
+        big_packets      = 60;
+        bcr_at           = '{100, 260};
+        stall_at_restart = 1'b1;
+        restart_quiet    = 1500;
+      end
       default: begin
         $fatal(1, "unknown scenario %s", scenario);
       end
     endcase
     watchdog = crossings * xing_period * 4 + 40 * big_packets * 8 + slow_cycles * big_packets * 2
-             + 40000;
+             + restart_quiet + 40000;
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -1772,6 +1846,9 @@ module tb_framer;
     big_events            = 0;
     for (int i = 0; i < N_LANES; i++) trainings[i] = 0;
     lane_order_errors     = 0;
+    idle_keys_checked     = 0;
+    restart_stalls        = 0;
+    restart_merges        = 0;
     clear_lane_order();
     set_scenario();
     build_timeline();
@@ -2022,6 +2099,11 @@ module tb_framer;
         $display("lane 1: off %0d times, %0d of them for less than %0d cycles, %0d to %0d cycles",
                  rejoin_gaps, rejoin_short, REJOIN_SHORT_CYCLES, rejoin_gap_min, rejoin_gap_max);
       end
+      "restart_stall": begin
+        if (restart_stalls == 0) fail("the restart release did not meet a stalled framer input");
+        if (restart_merges == 0) fail("no release followed the restart release at a stalled input");
+        if (lane_last_sent[0] < big_at) fail("the large crossing of the old time base did not reach lane 0");
+      end
       "restart_drop", "restart_drop_close": begin
         if (skipped_crossings == 0) fail("no crossing of the old time base was dropped");
         for (int i = 0; i < N_LANES; i++) begin
@@ -2039,6 +2121,8 @@ module tb_framer;
     end
     $display("restart paths: %0d releases ahead of a start, %0d waits for fresh lanes",
              releases_first, fresh_holds);
+    $display("idle keys after a crossing checked: %0d, restart releases at a stalled input: %0d, releases after them: %0d",
+             idle_keys_checked, restart_stalls, restart_merges);
     $display("stage 2 alone: %0d items, %0d releases, %0d drops; %0d bridges, %0d waits",
              stage_item_alone, stage_release_alone, stage_drop_alone, total_of(lane_bridges),
              total_of(lane_waits));

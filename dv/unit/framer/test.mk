@@ -80,3 +80,7 @@ framer_restart_first_SEEDS = 3 4 8
 # with one of 16 packets every 20
 FRAMER_REACH_CASES := restart_early:default stall_backlog:default stall_backlog:lane1
 $(foreach case,$(FRAMER_REACH_CASES),$(eval $(call framer_case,$(word 1,$(subst :, ,$(case))),$(word 2,$(subst :, ,$(case))))))
+
+# The old time base's last release and the restart release reaching a
+# stalled framer input, with idle blocks after the last crossing
+$(foreach case,restart_stall:default restart_stall:lane1,$(eval $(call framer_case,$(word 1,$(subst :, ,$(case))),$(word 2,$(subst :, ,$(case))))))
