@@ -362,6 +362,8 @@ module oq_framer_packer
   oq_epoch_t           waiting_epoch_r;
   oq_step_t            waiting_step_r;
   logic                take_release;
+  logic                label_pending;
+  logic                load_release;
   logic [SLOT_W-1:0]   blocks_new;
   logic [SLOT_W-1:0]   blocks_left;
   logic                release_open;
@@ -374,11 +376,13 @@ module oq_framer_packer
   logic                fresh_all;
   logic                marked_all;
 
-  assign take_release = i_release_valid && release_open
-                     && (!i_item_valid || accept || release_first)
-                     && (!i_drop_valid || drop_take);
-  assign blocks_new   = SLOT_W'(packer.fill >> $clog2(SLOT_NIB)) - SLOT_W'(emit);
-  assign blocks_left  = blocks_ahead_r - SLOT_W'(emit);
+  assign take_release  = i_release_valid && release_open
+                      && (!i_item_valid || accept || release_first)
+                      && (!i_drop_valid || drop_take);
+  assign label_pending = (release_r || waiting_r) && waiting_known_r;
+  assign load_release  = take_release && (i_release_known || !label_pending);
+  assign blocks_new    = SLOT_W'(packer.fill >> $clog2(SLOT_NIB)) - SLOT_W'(emit);
+  assign blocks_left   = blocks_ahead_r - SLOT_W'(emit);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -394,16 +398,18 @@ module oq_framer_packer
       o_released_epoch <= '0;
       o_released_step  <= '0;
     end else begin
-      release_r <= take_release;
-      if (take_release) begin
+      release_r <= load_release;
+      if (load_release) begin
         waiting_known_r <= i_release_known;
         waiting_label_r <= i_release_label;
         waiting_epoch_r <= i_release_epoch;
         waiting_step_r  <= i_release_step;
       end
 
-      // A newer release replaces one still waiting. One that cannot be
-      // labelled leaves the idle blocks as they were.
+      // A newer labelled release replaces one still waiting. One that
+      // cannot be labelled leaves the idle blocks as they were, and is not
+      // loaded while a labelled one waits, so that the blocks ahead of the
+      // labelled one still release it.
       if (release_r) begin
         if (blocks_new == '0) begin
           waiting_r <= 1'b0;
@@ -522,6 +528,13 @@ module oq_framer_packer
     .i_clk       (i_clk),
     .o_past_valid(past_valid)
   );
+
+  // A release that cannot be labelled never cancels a labelled one waiting
+  a_label_kept :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(past_valid))
+    take_release && !i_release_known && label_pending |=>
+    waiting_known_r && $stable(waiting_label_r) && $stable(waiting_step_r))
+  else $error("oq_framer_packer: labelled release waiting replaced by one that cannot be labelled");
 
   a_fill_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(past_valid))
