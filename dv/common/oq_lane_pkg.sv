@@ -48,6 +48,17 @@ package oq_lane_pkg;
     return (label_step != 0) && (label_step < RX_LABEL_MOD / 2);
   endfunction
 
+  // True when an idle key (epoch_b, label_b) comes strictly before the key
+  // (epoch_a, label_a) sent last on its lane. An idle key may be up to three
+  // epoch steps after that key, so only a key of the same epoch can be found
+  // before it.
+  function automatic bit idle_key_before(int epoch_a, int label_a, int epoch_b, int label_b);
+    int label_step;
+    if (((epoch_b - epoch_a) & (RX_EPOCH_MOD - 1)) != 0) return 1'b0;
+    label_step = (label_a - label_b) & (RX_LABEL_MOD - 1);
+    return (label_step != 0) && (label_step < RX_LABEL_MOD / 2);
+  endfunction
+
   // ---------------------------------------------------------------------------
   // Received packet and crossing
   // ---------------------------------------------------------------------------
@@ -206,6 +217,7 @@ package oq_lane_pkg;
     longint header_errors;
     longint format_errors;
     longint behind_released;
+    longint idle_behind;
     longint crossings;
     longint packets_received;
     longint packets_ft;
@@ -378,6 +390,7 @@ package oq_lane_pkg;
         released_fresh = (released_valid != 0);
         released_epoch = int'(nibble[0][1:0]);
         released_label = (nibble[1] << 12) | (nibble[2] << 8) | (nibble[3] << 4) | nibble[4];
+        check_idle_key();
         if (released_valid != 0 &&
             (key_start || keys.size() == 0 || keys[$].epoch != released_epoch ||
              keys[$].label != released_label)) begin
@@ -608,6 +621,23 @@ package oq_lane_pkg;
       at_restart       = 1'b0;
       crossings++;
       done.push_back(current);
+    endfunction
+
+    // An idle key with the released valid bit is never before the key the
+    // lane sent last. The first key after lock or a restart mark starts the
+    // comparison afresh, and so does the step back of the released crossing
+    // after MODE returns to 0.
+    function void check_idle_key();
+      oq_rx_key last;
+      if (released_valid == 0 || key_start || crossing_restart || keys.size() == 0) return;
+      last = keys[$];
+      if (!idle_key_before(last.epoch, last.label, released_epoch, released_label)) return;
+      idle_behind++;
+      if (strict) begin
+        $error("lane %0d: idle key epoch %0d label %0d at %0t (lane bit %0d) before the %s epoch %0d label %0d sent last (lane bit %0d)",
+               lane, released_epoch, released_label, $realtime, bit_count,
+               last.idle ? "idle key" : last.is_event ? "event" : "crossing", last.epoch, last.label, last.bit_time);
+      end
     endfunction
 
     function void log_key(int epoch, int label, bit idle, bit is_event);

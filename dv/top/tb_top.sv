@@ -609,15 +609,15 @@ module tb_top;
       // A test that puts four or more epoch steps into one sort window lets
       // the epoch alias, so receivers cannot order by it and only report
       for (int l = 0; l < N_LANES; l++) begin
-        if (epoch_alias_allowed && rx[l].behind_released != 0) begin
-          $display("lane %0d: %0d crossings behind the released crossing by epoch and label", l,
-                   rx[l].behind_released);
+        if (epoch_alias_allowed && rx[l].behind_released + rx[l].idle_behind != 0) begin
+          $display("lane %0d: %0d crossings behind the released crossing and %0d idle keys behind the lane's last key by epoch and label",
+                   l, rx[l].behind_released, rx[l].idle_behind);
         end
         if (rx[l].header_errors != 0 || rx[l].format_errors != 0 ||
-            (rx[l].behind_released != 0 && !epoch_alias_allowed)) begin
-          scoreboard.fail($sformatf("lane %0d: %0d header errors, %0d format errors, %0d behind release",
+            (rx[l].behind_released + rx[l].idle_behind != 0 && !epoch_alias_allowed)) begin
+          scoreboard.fail($sformatf("lane %0d: %0d header errors, %0d format errors, %0d behind release, %0d idle keys behind",
                                     l, rx[l].header_errors, rx[l].format_errors,
-                                    rx[l].behind_released));
+                                    rx[l].behind_released, rx[l].idle_behind));
         end
       end
       scoreboard.check_format_turns();
