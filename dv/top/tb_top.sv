@@ -760,6 +760,7 @@ module tb_top;
   `include "oq_top_matrix_tests.svh"
   `include "oq_top_timebase_tests.svh"
   `include "oq_top_finetime_tests.svh"
+  `include "oq_top_reset_repair_tests.svh"
 
   // Peak load and smoke runs, one static method each as for the tests above
   class own_tests;
@@ -829,6 +830,9 @@ module tb_top;
       run_trigger_test(name);
     end else if (ft_test_known(name)) begin
       run_ft_test(name);
+      if (!final_checked) finish_own_test();
+    end else if (rr_test_known(name)) begin
+      run_rr_test(name);
       if (!final_checked) finish_own_test();
     end else begin
       run_named_test(name);

@@ -36,3 +36,18 @@ top_lane_epoch_far_default_ARGS    := +TEST=lane_epoch_far +WATCHDOG=200000 +FAR
                                       +FAR_HOLD_COLUMNS=8 +FAR_LARGE_FIRST=8 +FAR_LARGE_STATIONS=28 \
                                       +FAR_STEPS=12 +FAR_BOUNDARIES=20
 top_lane_epoch_far_default_TIMEOUT := 3600
+
+# Bx resets that end a drain of the old time base: with LANES below the
+# build's count, which the reset restores, and behind crossings of several
+# packets each
+REPAIR_TESTS := \
+  bx_reset_lanes_drain:40000 \
+  bx_reset_dense:40000
+
+$(call top_m32_tests,$(REPAIR_TESTS),600)
+
+# About one run in ten of the lane-count drain ends it in the state that
+# once sent an idle key behind its lane's last key. Seeds 1, 13, 22, 33 and
+# 36 reached it, and 2, 3 and 4 did not.
+top_bx_reset_lanes_drain_SEEDS := 1 2 3 4 13 22 33 36
+top_bx_reset_dense_SEEDS       := 1 2 3 4 5 6

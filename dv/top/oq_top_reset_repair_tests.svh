@@ -1,0 +1,168 @@
+// =============================================================================
+// oq_top_reset_repair_tests.svh : bx resets that end a loaded drain
+// =============================================================================
+
+// =============================================================================
+// Helpers
+// =============================================================================
+
+// Loads of these tests are given in clusters per super-pixel column per
+// crossing, and the track generator takes hits
+function automatic real rr_hits_of(real clusters);
+  return clusters * tracks.mean_cluster_size();
+endfunction
+
+function automatic void rr_report_lanes(string what, longint earlier[]);
+  foreach (rx[lane]) begin
+    $display("%s: lane %0d sent %0d crossings before the bx reset and %0d after, %0d restart marks", what, lane,
+             earlier[lane], rx[lane].done.size() - earlier[lane], rx[lane].restarts);
+  end
+endfunction
+
+// =============================================================================
+// Lane count restored by a bx reset during the drain
+// =============================================================================
+
+// LANES is written below the build's lane count after power-up, and random
+// traffic runs throughout. The bx reset returns LANES to the build's count
+// while the periphery still drains the old time base, so the lanes that
+// start meet the last old crossings on the others. Every idle key with the
+// released valid bit must be at or after the key its lane sent last, which
+// the lane receivers check, and the time base after the reset is balanced
+// exactly.
+task automatic rr_bx_reset_lanes_drain(string what);
+  int     lanes;
+  real    clusters;
+  int     reset_at;
+  int     reset_cycles;
+  int     after;
+  longint earlier[];
+  lanes        = 3;
+  clusters     = 0.08;
+  reset_at     = 2250;
+  reset_cycles = 4;
+  after        = TEST_WINDOW + 400;
+  void'($value$plusargs("DRAIN_LANES=%d", lanes));
+  void'($value$plusargs("DRAIN_CLUSTERS=%f", clusters));
+  void'($value$plusargs("DRAIN_RESET_AT=%d", reset_at));
+  void'($value$plusargs("DRAIN_RESET_CYCLES=%d", reset_cycles));
+  $display("%s: LANES %0d of %0d, %.3f clusters per super-pixel column per crossing, bx reset of %0d cycles at crossing %0d",
+           what, lanes, TEST_LANES, clusters, reset_cycles, reset_at);
+
+  test_start();
+  scoreboard.strict_gaps = 1;
+  test_write(TEST_ADDR_LANES, 16'(lanes));
+  start_random_tracks(rr_hits_of(clusters));
+  if (model.next_internal >= reset_at)
+    test_fail($sformatf("stimulus: set-up ended at crossing %0d, after the bx reset is due", model.next_internal));
+  wait_bx(reset_at - model.next_internal);
+
+  earlier = new[TEST_LANES];
+  foreach (rx[lane]) earlier[lane] = rx[lane].done.size();
+  fastcmd.send_sync(8);
+  bx_reset(reset_cycles);
+  wait_bx(after);
+  stop_tracks();
+  test_finish(what);
+  rr_report_lanes(what, earlier);
+
+  for (int lane = lanes; lane < TEST_LANES; lane++) begin
+    if (earlier[lane] != 0)
+      test_fail($sformatf("stimulus: lane %0d sent %0d crossings with LANES %0d", lane, earlier[lane], lanes));
+  end
+  if (!rx[TEST_LANES-1].locked)
+    test_fail($sformatf("stimulus: lane %0d not locked after the bx reset restored LANES", TEST_LANES - 1));
+  if (scoreboard.delivered_hits == 0) test_fail($sformatf("%s: no hit delivered", what));
+  test_balance(what, model.bx_reset_crossing, 1);
+endtask
+
+// =============================================================================
+// Bx reset behind crossings of several packets each
+// =============================================================================
+
+// Dense random traffic fills the sort window with crossings of several
+// packets each, and a short bx reset follows. Its start and length are drawn
+// from the seed within the given ranges, and traffic runs on at the same
+// load after it. The sorter must take the new time base into the slots the
+// drain frees, which its assertions check, and the time base after the reset
+// is balanced exactly.
+task automatic rr_bx_reset_dense(string what);
+  int     lanes;
+  real    clusters;
+  int     first;
+  int     last;
+  int     reset_max;
+  int     start;
+  int     reset_cycles;
+  int     after;
+  longint earlier[];
+  longint packets_before;
+  longint crossings_before;
+  lanes     = TEST_LANES;
+  clusters  = 0.35;
+  first     = 512;
+  last      = 812;
+  reset_max = 3;
+  after     = 400;
+  void'($value$plusargs("DENSE_LANES=%d", lanes));
+  void'($value$plusargs("DENSE_CLUSTERS=%f", clusters));
+  void'($value$plusargs("DENSE_FIRST=%d", first));
+  void'($value$plusargs("DENSE_LAST=%d", last));
+  void'($value$plusargs("DENSE_RESET_MAX=%d", reset_max));
+  void'($value$plusargs("DENSE_AFTER=%d", after));
+  start        = $urandom_range(last, first);
+  reset_cycles = $urandom_range(reset_max, 1);
+  $display("%s: LANES %0d of %0d, %.3f clusters per super-pixel column per crossing for %0d crossings, then a bx reset of %0d cycles",
+           what, lanes, TEST_LANES, clusters, start, reset_cycles);
+
+  test_start();
+  scoreboard.strict_gaps = 1;
+  if (lanes != TEST_LANES) test_write(TEST_ADDR_LANES, 16'(lanes));
+  start_random_tracks(rr_hits_of(clusters));
+  wait_bx(start);
+
+  earlier = new[TEST_LANES];
+  foreach (rx[lane]) earlier[lane] = rx[lane].done.size();
+  packets_before   = scoreboard.delivered_packets;
+  crossings_before = scoreboard.normal_crossings;
+  fastcmd.send_sync(8);
+  bx_reset(reset_cycles);
+  wait_bx(after);
+  stop_tracks();
+  test_finish(what);
+  rr_report_lanes(what, earlier);
+  $display("%s: %0d packets in %0d crossings delivered before the bx reset", what, packets_before,
+           crossings_before);
+
+  if (scoreboard.delivered_hits == 0) test_fail($sformatf("%s: no hit delivered", what));
+  test_balance(what, model.bx_reset_crossing, 1);
+endtask
+
+// =============================================================================
+// Dispatch
+// =============================================================================
+
+// One static method per test, as in the other test files
+class reset_repair_tests;
+
+  static task automatic bx_reset_lanes_drain(string what);
+    rr_bx_reset_lanes_drain(what);
+  endtask
+
+  static task automatic bx_reset_dense(string what);
+    rr_bx_reset_dense(what);
+  endtask
+
+endclass
+
+function automatic bit rr_test_known(string name);
+  return name inside {"bx_reset_lanes_drain", "bx_reset_dense"};
+endfunction
+
+task automatic run_rr_test(string name);
+  case (name)
+    "bx_reset_lanes_drain": reset_repair_tests::bx_reset_lanes_drain(name);
+    "bx_reset_dense":       reset_repair_tests::bx_reset_dense(name);
+    default:                harness_fail($sformatf("unknown test %s", name));
+  endcase
+endtask
