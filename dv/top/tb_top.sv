@@ -609,15 +609,15 @@ module tb_top;
       // A test that puts four or more epoch steps into one sort window lets
       // the epoch alias, so receivers cannot order by it and only report
       for (int l = 0; l < N_LANES; l++) begin
-        if (epoch_alias_allowed && rx[l].behind_released != 0) begin
-          $display("lane %0d: %0d crossings behind the released crossing by epoch and label", l,
-                   rx[l].behind_released);
+        if (epoch_alias_allowed && rx[l].behind_released + rx[l].idle_behind != 0) begin
+          $display("lane %0d: %0d crossings behind the released crossing and %0d idle keys behind the lane's last key by epoch and label",
+                   l, rx[l].behind_released, rx[l].idle_behind);
         end
         if (rx[l].header_errors != 0 || rx[l].format_errors != 0 ||
-            (rx[l].behind_released != 0 && !epoch_alias_allowed)) begin
-          scoreboard.fail($sformatf("lane %0d: %0d header errors, %0d format errors, %0d behind release",
+            (rx[l].behind_released + rx[l].idle_behind != 0 && !epoch_alias_allowed)) begin
+          scoreboard.fail($sformatf("lane %0d: %0d header errors, %0d format errors, %0d behind release, %0d idle keys behind",
                                     l, rx[l].header_errors, rx[l].format_errors,
-                                    rx[l].behind_released));
+                                    rx[l].behind_released, rx[l].idle_behind));
         end
       end
       scoreboard.check_format_turns();
@@ -760,6 +760,7 @@ module tb_top;
   `include "oq_top_matrix_tests.svh"
   `include "oq_top_timebase_tests.svh"
   `include "oq_top_finetime_tests.svh"
+  `include "oq_top_reset_repair_tests.svh"
 
   // Peak load and smoke runs, one static method each as for the tests above
   class own_tests;
@@ -829,6 +830,9 @@ module tb_top;
       run_trigger_test(name);
     end else if (ft_test_known(name)) begin
       run_ft_test(name);
+      if (!final_checked) finish_own_test();
+    end else if (rr_test_known(name)) begin
+      run_rr_test(name);
       if (!final_checked) finish_own_test();
     end else begin
       run_named_test(name);
