@@ -747,14 +747,16 @@ matcher's to the sorter's. The IDLE blocks sent before that bound events only,
 and a lane can start its first crossing after the change without an IDLE block
 in between. Every event is sent ahead of the first crossing after the change,
 and the stepped-back label is on the IDLE blocks of every lane by the time
-the last block of that crossing is in its lane queue. A receiver knows when it writes MODE, and restarts
-the merge of crossings at the start of a write that clears bit 0 as follows.
+the last block of that crossing is in its lane queue. The same holds when a
+bx reset clears MODE in trigger mode. A receiver knows when it writes MODE or
+sends a bx reset, and restarts the merge of crossings at the start of a write
+that clears bit 0, or at a bx reset sent in trigger mode, as follows.
 
-* The first crossing of each lane after the write is not compared with the
-  IDLE blocks received before it.
+* The first crossing of each lane after the write or bx reset is not
+  compared with the IDLE blocks received before it.
 * The IDLE blocks of a lane hold back no crossing until that lane has sent a
   crossing, or an IDLE block received after the first crossing of any lane
-  that followed the write.
+  that followed the write or bx reset.
 
 Late and gap crossings count for neither rule.
 

@@ -676,6 +676,8 @@ class trigger_drain_tasks;
     scoreboard.check_epochs = 0;
     for (int l = 0; l < N_LANES; l++) key_from[l] = rx[l].keys.size();
     old_base = model.time_base;
+    // the reset clears MODE, so the merge of crossings restarts with it
+    merge.mode_return(rx);
     bx_reset(1);
     reset_at = model.bx_reset_crossing;
     $display("%s: traffic from crossing %0d, triggers at crossings %0d, %0d and %0d, bx reset at crossing %0d", what,
