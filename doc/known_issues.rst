@@ -123,10 +123,11 @@ Weaknesses found by reasoning
   ``lane1`` builds) leaves every lane more than 16 boundaries behind with
   the next crossing not yet placed, and checks every lane's keys.
 - The top-level scoreboard accepts for a crossing or event any packet format
-  that FORMAT held from 16 crossings before its crossing until its arrival,
-  because the specification gives no latency from a write to the framer. A
-  framer that applies a change late within that span is caught only when the
-  format turns more often in the merged order than FORMAT changed.
+  that FORMAT held from 16 crossings before its crossing until its arrival.
+  The interface bounds the copy of the register image, but not the cycle in
+  which the framer takes a crossing. A framer that applies a change late
+  within that span is caught only when the format turns more often in the
+  merged order than FORMAT changed.
 - The reference model of the top-level testbench gives fine time 0 to a
   test-pulse hit of crossing T whenever the pixel's discriminator did not
   rise at T, also when it has been high since an earlier crossing. The
@@ -304,10 +305,11 @@ Limits of the checks
   module that ``oq_top`` instantiates, and slang reads the whole design.
 - In ``top_trigger_target`` triggers in the last 400 crossings of a register
   write and 200 after it may give no event, and after a periphery reset
-  triggers in the next 600 crossings may give no event, because the
-  testbench cannot see when the register image or the internal reset takes
-  effect. ``top_trigger_latency_buffer`` runs 2,000 crossings at peak rather
-  than 10,000.
+  triggers in the next 600 crossings may give no event. These spans are far
+  wider than the bounds that the interface gives for the copy of the register
+  image and for the first crossing record after a periphery reset.
+  ``top_trigger_latency_buffer`` runs 2,000 crossings at peak rather than
+  10,000.
 - The peak test of the default build balances the whole matrix against the
   chip-wide totals, but checks ``HITS``, ``LATE_PACKETS`` and ``UPSETS`` of
   column 0 alone, because each column's read costs about 10,000 bx cycles of
@@ -334,9 +336,9 @@ Limits of the checks
 - The fine-time tests take a change of ``FORMAT`` to act no earlier than the
   SCL fall that ends its data word, and to be in force for every crossing or
   event that the framer takes from 200 crossings after the write on. The
-  interface gives no latency for the copy of the register image, so the 200
-  crossings are a choice, and they also bound the image sent again after a
-  bx reset. The testbench cannot see when the framer takes a crossing, so it
+  200 crossings are a choice, far beyond the 15 bx cycles that the interface
+  gives for the copy of the register image, and they also bound the image
+  sent again after a bx reset. The testbench cannot see when the framer takes a crossing, so it
   bounds that time by the crossing plus the sort window (for an event, the
   last crossing of its window plus the sort window) and by the arrival on
   the lane. Two probes on copies of the testbench, one taking each change
