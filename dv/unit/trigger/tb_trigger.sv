@@ -471,6 +471,21 @@ module tb_trigger;
         exact_unmatched = 0;
         exact_losses    = 0;
       end
+      // Events of the old time base still leave after the crossing record of
+      // a bx reset, with triggers of the new time base pending behind them
+      "restart_held": begin
+        crossings       = 2500;
+        latency         = 20;
+        window          = 8;
+        release_delay   = 64;
+        trigger_percent = 0;
+        for (int k = 0; k < 40; k++) trigger_at.push_back(1200 + 3 * k);
+        for (int k = 0; k < 10; k++) trigger_at.push_back(1330 + 5 * k);
+        restart_at      = '{1300};
+        out_percent     = 20;
+        exact_unmatched = 0;
+        exact_losses    = 0;
+      end
       // The register image clears MODE three crossings after a bx reset that
       // drops pending triggers, while the sorter still sends old crossings at
       // its normal pace for 100 crossings before it drains the rest
@@ -1019,9 +1034,25 @@ module tb_trigger;
   bit out_released_seen;
   int restarts_released;
 
+  // Newest event start not yet covered by a labelled release
+  bit       cover_wait;
+  oq_time_t cover_crossing;
+  int       covered_restarts;
+  bit       restart_waiting;
+  int       held_ends;
+
+  // A released-through crossing at or after the crossing, in its time base
+  function automatic bit released_covers(oq_time_t released, oq_time_t crossing);
+    oq_time_t ahead;
+    ahead = released - crossing;
+    return !ahead[TIME_W-1];
+  endfunction
+
   always @(inputs_taken) begin
     if (!rst_n) begin
       xing_taken = 0;
+      cover_wait = 0;
+      restart_waiting = 0;
       accepted_since_reset = 0;
       if (reset_edges > 0 && (out_valid === 1'b1 || in_ready === 1'b1)) fail("port open during reset");
       reset_edges++;
@@ -1042,6 +1073,27 @@ module tb_trigger;
 
       if (in_valid && !in_ready) in_stalls++;
       if (out_released_valid && out_released_restart) restarts_released++;
+
+      // The framer cannot label a restart release, so the last event of the
+      // old time base must have been covered by a labelled one before it
+      if (out_released_valid && out_released_restart) begin
+        if (cover_wait) begin
+          fail($sformatf("restart released with the event of trigger crossing %0d not covered by a labelled release",
+                         cover_crossing));
+        end else if (mode_trigger && model.events_out > 0) begin
+          covered_restarts++;
+        end
+        cover_wait      = 0;
+        restart_waiting = 0;
+      end else if (out_released_valid && cover_wait && released_covers(out_released, cover_crossing)) begin
+        cover_wait = 0;
+      end
+      if (out_valid && out_ready && out_data.kind == OUT_EVENT_START) begin
+        cover_wait     = 1;
+        cover_crossing = out_data.head.trigger_crossing;
+      end
+      if (out_valid && out_ready && out_data.kind == OUT_EVENT_END && restart_waiting) held_ends++;
+      if (xing_valid && xing.restart && mode_trigger) restart_waiting = 1;
       if (!mode_trigger && !mode_checks && (out_released_valid !== in_released_valid
                             || out_released_restart !== in_released_restart
                             || (in_released_valid && out_released !== in_released))) begin
@@ -1216,6 +1268,8 @@ module tb_trigger;
     restarts_due.delete();
     emitting = 0;
     out_released_seen = 0;
+    cover_wait = 0;
+    restart_waiting = 0;
 
     // A gap record is offered in the first cycle after the reset
     offer_gap(now_n);
@@ -1458,6 +1512,12 @@ module tb_trigger;
     if (scenario == "refused_restart") begin
       if (saturated_heads == 0) fail("no event start after the restart reported 255 refused triggers");
       $display("tb_trigger: %0d event starts with a saturated refused field", saturated_heads);
+    end
+    if (scenario == "restart_held") begin
+      if (held_ends == 0 || covered_restarts != restart_crossings.size())
+        fail($sformatf("%0d events ended between a bx reset and its restart release, %0d of %0d restarts covered",
+                       held_ends, covered_restarts, restart_crossings.size()));
+      $display("tb_trigger: %0d events ended between a bx reset and its restart release", held_ends);
     end
     if (scenario == "sparse" && model.max_pending != 1) begin
       fail($sformatf("up to %0d triggers pending, every trigger should find none", model.max_pending));
