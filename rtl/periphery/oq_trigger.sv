@@ -95,6 +95,7 @@ module oq_trigger
     logic              lost_valid;
     logic              released_valid;
     logic              restart_show;
+    logic              cover_show;
     logic              first_valid;
   } state_t;
 
@@ -117,8 +118,12 @@ module oq_trigger
   );
 
   logic trigger_path;
+  logic reader_open;
 
   assign trigger_path = state_r.mode != MODE_PASS;
+
+  // Nothing leaves the reader while the cover release is shown
+  assign reader_open  = trigger_path && !state_r.cover_show;
 
   // ---------------------------------------------------------------------------
   // Register values in use
@@ -427,7 +432,7 @@ module oq_trigger
       .o_retire          (retire),
       .o_valid           (reader_valid),
       .o_data            (reader_data),
-      .i_ready           (i_ready && trigger_path),
+      .i_ready           (i_ready && reader_open),
       .i_count_busy      (class_count),
       .o_drop_inc        (reader_drop),
       .o_drop_column     (reader_column),
@@ -451,19 +456,32 @@ module oq_trigger
     pass_data.sorted = i_data;
   end
 
-  assign o_valid = pass_open ? i_valid : reader_valid;
+  assign o_valid = pass_open ? i_valid : reader_valid && !state_r.cover_show;
   assign o_data  = pass_open ? pass_data : reader_data;
 
   // In trigger mode the released crossing counts triggers: every event of a
   // trigger up to it has left
   oq_time_t trigger_released;
+  oq_time_t cover_crossing_r;
+  logic     restart_out;
 
-  assign trigger_released = pending_any ? pending_crossing - 1'b1 : now_r;
+  // An event that ends while a restart waits is covered by a release of its
+  // own trigger crossing for one cycle, with the output held. The framer
+  // cannot label the restart release, so without it the IDLE blocks of the
+  // lane would stay behind the last event of the old time base.
+  always_ff @(posedge i_clk) begin
+    if (retire) begin
+      cover_crossing_r <= pending_crossing;
+    end
+  end
+
+  assign trigger_released = state_r.cover_show ? cover_crossing_r
+                          : pending_any ? pending_crossing - 1'b1 : now_r;
+  assign restart_out = state_r.restart_show && !restart_held && !state_r.cover_show;
 
   assign o_released = trigger_path ? trigger_released : i_released;
   assign o_released_valid = trigger_path ? state_r.released_valid : i_released_valid;
-  assign o_released_restart = trigger_path ? (state_r.restart_show && !restart_held)
-                                           : i_released_restart;
+  assign o_released_restart = trigger_path ? restart_out : i_released_restart;
 
   // ---------------------------------------------------------------------------
   // Loss counts
@@ -674,15 +692,17 @@ module oq_trigger
     if (!trigger_path) begin
       state_nxt.released_valid = 1'b0;
       state_nxt.restart_show   = 1'b0;
+      state_nxt.cover_show     = 1'b0;
     end else begin
       if (i_xing_valid) begin
         state_nxt.released_valid = 1'b1;
       end
       if (restart) begin
         state_nxt.restart_show = 1'b1;
-      end else if (!restart_held) begin
+      end else if (restart_out) begin
         state_nxt.restart_show = 1'b0;
       end
+      state_nxt.cover_show = retire && (restart || state_r.restart_show);
     end
   end
 
@@ -773,6 +793,23 @@ module oq_trigger
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(past_valid))
     rebase |-> state_r.sorter_behind)
   else $error("oq_trigger: sorter restart with no bx reset taken");
+
+  // The release after an event end covers its trigger crossing, in the old
+  // time base when a restart waits
+  oq_time_t released_ahead;
+
+  assign released_ahead = o_released - cover_crossing_r;
+
+  a_restart_after_cover :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(past_valid))
+    retire && (restart || state_r.restart_show) && trigger_path
+    |=> !o_released_restart && o_released_valid && !released_ahead[TIME_W-1])
+  else $error("oq_trigger: restart released before a release that covers the last event");
+
+  a_cover_holds_output :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(past_valid))
+    state_r.cover_show && trigger_path |-> !o_valid && !retire)
+  else $error("oq_trigger: item sent while the cover release is shown");
 
   a_released_valid_out :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(past_valid))
