@@ -45,7 +45,8 @@ Weaknesses found by reasoning
 - The time-base number is 2 bits wide, so four or more bx resets within the
   life of a record in the periphery, or between two crossing records that
   reach it, make it wrap. The specification bounds this to no four bx resets
-  within 4,096 bx cycles.
+  within 4,096 bx cycles. The sorter's check that a packet of the new time
+  base finds its slot free tells old packets from new by the same number.
 - More than four packets of one column that arrive before its end-of-column
   buffer reopens after a bx reset overflow the start queue and go to a gap
   crossing, where they are counted. The buffer reopens only after the
@@ -135,7 +136,22 @@ Weaknesses found by reasoning
 - The trigger matcher keeps its own count of restart records rather than the
   records' time-base number, so after four or more bx resets while the sorter
   still drains (beyond the specified horizon) it can take an old entry for a
-  current one.
+  current one, and can return to triggerless mode before the sorter has
+  drained.
+- After a bx reset in trigger mode, gap records and late records of the old
+  time base that reach the matcher while the sorter drains are forwarded, as
+  in any mode. The framer can no longer label them, so it drops them and
+  counts their packets and hits in ``PER_LOST_PACKETS`` and
+  ``PER_LOST_HITS``. None appeared in the runs of
+  ``top_trigger_bx_reset_drain``.
+- Two restart releases that reach the stalled framer input, from two bx
+  resets within one drain, are merged into one, while the label history
+  steps past one restart boundary for each restart release it is given. This
+  was found by reading the framer and was not simulated.
+- After a bx reset in trigger mode, each event of the old time base that
+  ends before the matcher's restart release is followed by one cycle in which
+  the matcher sends nothing, while the release of its trigger crossing is
+  shown.
 - The matcher's loss queue keeps one bit per crossing for the windows of
   accepted triggers, modulo 1,024 crossings, and clears the bit of crossing
   n + 8 as it takes the crossing record of n. Crossing records that skip
@@ -357,6 +373,14 @@ Limits of the checks
   sent, but match the in-window hits that a busy pixel excuses against the
   counted losses as a bound. They must not exceed them, and the pixel losses
   must not exceed the hits with a busy cause that reached no event.
+- ``top_trigger_bx_reset_drain`` checks ``UNMATCHED`` of each column
+  against a bound of the packets of the old time base, not an exact count,
+  because a packet is sure to reach the periphery before the bx reset only
+  for crossings at least 111 before it that hold no hit a busy pixel can
+  lose. Its hit balance from the bx reset allows ``TOTAL_HITS`` up to 512
+  hits above those sent, for the packets of the start queues, as the other
+  balances from a bx reset do. Late crossings of the old time base would
+  fall in neither bound, and none occurred.
 - The matcher's unit test of mode changes (``trigger_mode_change``) runs
   without triggers, so events around a mode change are left to the top-level
   test ``top_trigger_mode_change``.
