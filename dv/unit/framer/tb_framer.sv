@@ -87,6 +87,13 @@ module tb_framer;
   int    restart_stalls;
   int    restart_merges;
 
+  // The large crossing starts at this crossing record and cycle after it,
+  // and its release is followed by the next only after the next boundary of
+  // the label history, with no packet in that next crossing
+  int    big_start_at;
+  int    big_start_phase;
+  bit    release_past_boundary;
+
   // Further lane counts written between crossings, lane 1 disabled for one
   // cycle during its training, and lane 1 off for a few cycles once active
   int    lanes_steps_at[$];
@@ -977,8 +984,14 @@ module tb_framer;
       if (sparse_after >= 0 && n > sparse_after) begin
         count = ((n - sparse_after - 1) % medium_every == 0) ? medium_packets : 0;
       end
+      if (release_past_boundary && n == big_at + 1) count = 0;
       for (int i = 0; i < count; i++) begin
         crossing.packets.push_back(random_packet((n == big_at) || ($urandom_range(0, 99) < full_percent)));
+      end
+      if (n == big_at && big_start_at >= 0) begin
+        while (now_index < big_start_at || (now_index == big_start_at && since_xing < big_start_phase)) begin
+          @(negedge clk);
+        end
       end
       if (count != 0) begin
         send_crossing(crossing, xing_time[n], xing_base[n]);
@@ -1005,6 +1018,14 @@ module tb_framer;
         note_release(n, xing_epoch[n], xing_label[n]);
       end
       if (!release_with_next) @(negedge clk);
+
+      // the next boundary's crossing record comes between the two releases
+      if (release_past_boundary && n == big_at) begin
+        int from;
+        from = now_index;
+        while (!(now_index > from && is_history_boundary(now_index - 1))) @(negedge clk);
+        repeat (2) @(negedge clk);
+      end
     end
   endtask
 
@@ -1401,6 +1422,9 @@ module tb_framer;
     stale_entries     = 1'b0;
     stall_at_restart  = 1'b0;
     restart_quiet     = 0;
+    big_start_at      = -1;
+    big_start_phase   = 0;
+    release_past_boundary = 1'b0;
     bcr_at.delete();
     ecr_at.delete();
     if (!$value$plusargs("scenario=%s", scenario)) scenario = "tokens";
@@ -1755,6 +1779,23 @@ module tb_framer;
         stall_at_restart = 1'b1;
         restart_quiet    = 1500;
       end
+      // The large crossing ends while the label history still holds its
+      // boundary, and the next boundary drops it while the blocks ahead of
+      // its labelled release are still in the packer. The release of the
+      // empty crossing after it then cannot be labelled.
+      "release_unlabelled": begin
+        crossings             = 300;
+        mean_packets          = 1;
+        stall_percent         = 0;
+        start_time            = 100;
+        boundary_every        = 4;
+        big_at                = 121;
+        big_packets           = 16;
+        big_start_at          = 180;
+        big_start_phase       = $urandom_range(0, 9);
+        release_past_boundary = 1'b1;
+        allow_loss            = 1'b1;
+      end
       default: begin
         $fatal(1, "unknown scenario %s", scenario);
       end
@@ -2104,6 +2145,11 @@ module tb_framer;
         if (restart_merges == 0) fail("no release followed the restart release at a stalled input");
         if (lane_last_sent[0] < big_at) fail("the large crossing of the old time base did not reach lane 0");
       end
+      "release_unlabelled": begin
+        if (labels_over_unknown == 0) begin
+          fail("no release that cannot be labelled met a labelled one waiting in the packer");
+        end
+      end
       "restart_drop", "restart_drop_close": begin
         if (skipped_crossings == 0) fail("no crossing of the old time base was dropped");
         for (int i = 0; i < N_LANES; i++) begin
@@ -2123,6 +2169,8 @@ module tb_framer;
              releases_first, fresh_holds);
     $display("idle keys after a crossing checked: %0d, restart releases at a stalled input: %0d, releases after them: %0d",
              idle_keys_checked, restart_stalls, restart_merges);
+    $display("releases that cannot be labelled over a waiting labelled one: %0d, restart marks checked: %0d",
+             labels_over_unknown, marks_checked);
     $display("stage 2 alone: %0d items, %0d releases, %0d drops; %0d bridges, %0d waits",
              stage_item_alone, stage_release_alone, stage_drop_alone, total_of(lane_bridges),
              total_of(lane_waits));
@@ -2144,6 +2192,16 @@ module tb_framer;
   int stage_item_alone    = 0;
   int stage_release_alone = 0;
   int stage_drop_alone    = 0;
+  int labels_over_unknown = 0;
+
+  // The newest labelled release that the packer took since the last restart
+  // mark must be the released key when the next mark is placed, since the
+  // mark waits for every block ahead of that release to be queued
+  bit        labelled_taken = 1'b0;
+  oq_label_t labelled_label;
+  oq_epoch_t labelled_epoch;
+  int        marks_checked  = 0;
+
   int lane_bridges[N_LANES] = '{default: 0};
   int lane_waits[N_LANES]   = '{default: 0};
 
@@ -2155,6 +2213,7 @@ module tb_framer;
   endfunction
 
   always @(posedge clk) begin
+    if (rst_n !== 1'b1) labelled_taken = 1'b0;
     if (rst_n === 1'b1) begin
       if (u_dut.u_packer.release_first && u_dut.u_packer.take_release) releases_first++;
       if (!u_dut.u_packer.restart.restarting && u_dut.u_packer.restart.known
@@ -2165,6 +2224,27 @@ module tb_framer;
       if (!u_dut.s2_free && u_dut.item_take) stage_item_alone++;
       if (!u_dut.s2_free && u_dut.release_take) stage_release_alone++;
       if (!u_dut.s2_free && u_dut.drop_take) stage_drop_alone++;
+      if (u_dut.u_packer.mark_now) begin
+        if (labelled_taken && (!u_dut.u_packer.o_released_valid
+            || u_dut.u_packer.o_released_label != labelled_label
+            || u_dut.u_packer.o_released_epoch != labelled_epoch)) begin
+          fail($sformatf("restart mark with released key valid %0d epoch %0d label %0d, not the last labelled release taken, epoch %0d label %0d",
+                         u_dut.u_packer.o_released_valid, u_dut.u_packer.o_released_epoch,
+                         u_dut.u_packer.o_released_label, labelled_epoch, labelled_label));
+        end
+        marks_checked++;
+        labelled_taken = 1'b0;
+      end
+      if (u_dut.u_packer.take_release && u_dut.u_packer.i_release_known) begin
+        labelled_taken = 1'b1;
+        labelled_label = u_dut.u_packer.i_release_label;
+        labelled_epoch = u_dut.u_packer.i_release_epoch;
+      end
+      if (u_dut.u_packer.take_release && !u_dut.u_packer.i_release_known
+          && (u_dut.u_packer.release_r || u_dut.u_packer.waiting_r)
+          && u_dut.u_packer.waiting_known_r) begin
+        labels_over_unknown++;
+      end
     end
   end
 

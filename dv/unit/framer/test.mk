@@ -84,3 +84,8 @@ $(foreach case,$(FRAMER_REACH_CASES),$(eval $(call framer_case,$(word 1,$(subst 
 # The old time base's last release and the restart release reaching a
 # stalled framer input, with idle blocks after the last crossing
 $(foreach case,restart_stall:default restart_stall:lane1,$(eval $(call framer_case,$(word 1,$(subst :, ,$(case))),$(word 2,$(subst :, ,$(case))))))
+
+# A release that the label history no longer knows reaching the packer
+# while the labelled release before it still waits for the blocks of a
+# large crossing
+$(foreach case,release_unlabelled:default release_unlabelled:lane1,$(eval $(call framer_case,$(word 1,$(subst :, ,$(case))),$(word 2,$(subst :, ,$(case))))))
