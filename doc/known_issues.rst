@@ -185,15 +185,17 @@ Weaknesses found by reasoning
   unknown at the first edge, and Verilator evaluates a disable condition with
   the values from before the edge. It is outside synthesis, and the only place
   that relies on an initial value.
-- The matcher with a loss queue of 2,048 entries, as in the window-64 build,
-  meets 384 MHz in the layout estimate of ``make synth-unit`` with only
-  3 ps to spare (+184 ps in its own timing), on a path from the event
-  reader's state to the truncation count. Before the change for review
-  case 32 the same path had 40 ps to spare. The 32 x 64 layout build has a
-  sort window of 64, so it holds the queue too. Its synthesis on this tree
-  (``make pnr-synth-oq_top``) met 384 MHz with 93.3 ps to spare in its own
-  timing and 32 ps in the layout estimate, and its layout (``make
-  pnr-oq_top``) met it with 672.4 ps at the slow corner.
+- The matcher of the ``win64`` build, with a latency buffer and a loss queue
+  of 8,192 entries each, is timed by synthesis of the unit alone (``make
+  synth-unit UNIT=oq_trigger UNIT_BUILD=win64 MEMORY_BITS=65536``), because
+  neither ``make synth`` nor ``make pnr`` builds it. The 32 x 64 layout build
+  has the default sort window of 512 and no loss queue. At 384 MHz at the
+  slow corner the unit met the clock with 89.1 ps to spare in its own timing
+  and 11 ps in the layout estimate. The path of the estimate runs from the
+  trigger queue's head through the truncation count to the port
+  ``o_truncated_inc``, which the unit constraints leave a fifth of the period
+  beyond the port. In ``oq_top`` that port feeds a register of the counter
+  bank directly.
 
 Limits of the proofs
 ====================
