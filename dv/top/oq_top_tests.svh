@@ -213,7 +213,15 @@ class directed_tasks;
     add_hit(row, col, hit.crossing, tot);
   endtask
 
+  // MODE as last written, so that a write that clears bit 0 restarts the
+  // merge of crossings as the receiver does
+  static bit test_mode_on;
+
   static task automatic test_write(logic [15:0] address, logic [15:0] data);
+    if (address == TEST_ADDR_MODE) begin
+      if (test_mode_on && !data[0]) merge.mode_return(rx);
+      test_mode_on = data[0];
+    end
     i2c_write(address, data);
     if (!i2c_ok) test_fail($sformatf("write of %h to register %h not acknowledged", data, address));
     if (address == TEST_ADDR_BCR_VALUE) test_bcr_value = int'(data[13:0]);
