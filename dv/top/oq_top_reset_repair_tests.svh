@@ -19,6 +19,69 @@ function automatic void rr_report_lanes(string what, longint earlier[]);
   end
 endfunction
 
+// The periphery counters count on across a bx reset, so records of the old
+// time base that the framer drops after it add to PER_LOST_HITS. Without
+// such a loss the time base after the reset is balanced exactly, as in the
+// other bx-reset tests. With one, every hit missing after the reset must be
+// counted, and the bx counters may count no more than those. PER_LOST_HITS
+// is bounded by the hits missing on both sides of the reset plus
+// TOTAL_OVERFLOW_HITS, because a gap record of the old time base also
+// counts the packets its column dropped after the reset, which the bx
+// counters count as well.
+task automatic rr_balance(string what);
+  test_totals_t totals;
+  longint       per_lost_packets;
+  longint       per_lost_hits;
+  longint       sent;
+  longint       delivered;
+  longint       old_sent;
+  longint       old_delivered;
+  longint       excused;
+  longint       unexcused;
+  longint       reset_excused;
+  longint       missing;
+  longint       old_missing;
+  longint       bx_counted;
+  int           first;
+
+  first = model.bx_reset_crossing;
+  tb_take_periphery_losses(what, per_lost_packets);
+  per_lost_hits = scoreboard.uncovered_hits;
+  if (per_lost_hits == 0) begin
+    test_balance(what, first, 1);
+    return;
+  end
+
+  test_balanced = 1;
+  if (watchdog_bx < bx_cycles + TEST_BALANCE_CYCLES) watchdog_bx = bx_cycles + TEST_BALANCE_CYCLES;
+  scoreboard.hit_balance(first, model.next_crossing, sent, delivered, excused, unexcused, reset_excused);
+  scoreboard.hit_balance(0, first - 1, old_sent, old_delivered, excused, unexcused, reset_excused);
+  test_read_totals(0, totals);
+  missing     = sent - delivered;
+  old_missing = old_sent - old_delivered;
+  bx_counted  = totals.lost_hits + totals.overflow_hits;
+  $display("%s: loss balance from crossing %0d, with losses of the old time base in PER_LOST_HITS", what, first);
+  $display("  hits sent after the reset        %9d", sent);
+  $display("  delivered                        %9d", delivered);
+  $display("  TOTAL_LOST_HITS                  %9d", totals.lost_hits);
+  $display("  TOTAL_OVERFLOW_HITS              %9d  in %0d packets", totals.overflow_hits, totals.overflow_packets);
+  $display("  PER_LOST_HITS                    %9d  in %0d packets", totals.per_lost_hits, totals.per_lost_packets);
+  $display("  missing after the reset          %9d", missing);
+  $display("  missing before the reset         %9d  of %0d sent", old_missing, old_sent);
+
+  if (totals.truncated_packets != 0)
+    test_fail($sformatf("%s: TRUNCATED_PACKETS %0d in triggerless mode", what, totals.truncated_packets));
+  if (bx_counted > missing)
+    test_fail($sformatf("%s: %0d hits counted by the bx counters, %0d missing after the reset", what, bx_counted,
+                        missing));
+  if (bx_counted + totals.per_lost_hits < missing)
+    test_fail($sformatf("%s: %0d hits missing after the reset, %0d counted as lost", what, missing,
+                        bx_counted + totals.per_lost_hits));
+  if (totals.per_lost_hits > missing - bx_counted + old_missing + totals.overflow_hits)
+    test_fail($sformatf("%s: PER_LOST_HITS %0d, %0d hits missing without a bx count and %0d in OVERFLOW_HITS", what,
+                        totals.per_lost_hits, missing - bx_counted + old_missing, totals.overflow_hits));
+endtask
+
 // =============================================================================
 // Lane count restored by a bx reset during the drain
 // =============================================================================
@@ -73,7 +136,7 @@ task automatic rr_bx_reset_lanes_drain(string what);
   if (!rx[TEST_LANES-1].locked)
     test_fail($sformatf("stimulus: lane %0d not locked after the bx reset restored LANES", TEST_LANES - 1));
   if (scoreboard.delivered_hits == 0) test_fail($sformatf("%s: no hit delivered", what));
-  test_balance(what, model.bx_reset_crossing, 1);
+  rr_balance(what);
 endtask
 
 // =============================================================================
@@ -135,7 +198,7 @@ task automatic rr_bx_reset_dense(string what);
            crossings_before);
 
   if (scoreboard.delivered_hits == 0) test_fail($sformatf("%s: no hit delivered", what));
-  test_balance(what, model.bx_reset_crossing, 1);
+  rr_balance(what);
 endtask
 
 // =============================================================================

@@ -51,3 +51,14 @@ $(call top_m32_tests,$(REPAIR_TESTS),600)
 # 36 reached it, and 2, 3 and 4 did not.
 top_bx_reset_lanes_drain_SEEDS := 1 2 3 4 13 22 33 36
 top_bx_reset_dense_SEEDS       := 1 2 3 4 5 6
+
+# The dense case on the default build with one lane, from its Verilator model
+TESTS += top_bx_reset_dense_default
+top_bx_reset_dense_default_FILES   := rtl/pkg/pkg.f rtl/oq.f dv/top/tb_top.f
+top_bx_reset_dense_default_TOP     := tb_top
+top_bx_reset_dense_default_SEEDS   := 4 7 10
+top_bx_reset_dense_default_DUT     := oq_top
+top_bx_reset_dense_default_BUILD   := default
+top_bx_reset_dense_default_ARGS    := +TEST=bx_reset_dense +WATCHDOG=60000 +DENSE_LANES=1 +DENSE_CLUSTERS=0.15 \
+                                      +DENSE_FIRST=400 +DENSE_LAST=800
+top_bx_reset_dense_default_TIMEOUT := 3600
