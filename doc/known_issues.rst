@@ -7,9 +7,17 @@ Known issues
 Failing tests
 =============
 
-No test of ``make test`` fails. A failing test stays in the suite and is
-listed here, and ``make test`` reports it as a known issue without failing
-on it.
+A failing test stays in the suite and is listed here, and ``make test``
+reports it as a known issue without failing on it. The tests below fail.
+
+- ``top_bx_reset_dense_short:3``, ``top_bx_reset_dense_short:8`` and
+  ``top_bx_reset_dense_short:13`` hold the bx reset of the dense case for
+  one bx cycle after 531 to 740 crossings of 0.35 clusters per four pixel
+  columns (32 x 32 build). The assertion ``a_sum`` of the chip-wide
+  ``LOST_HITS`` total (``oq_seu_sum``) fires at the reset with the sum 0
+  against the column counts two cycles before. The scoreboard and the hit
+  balance after the reset pass. Resets of two and three cycles (20 runs)
+  did not fire it. The cause has not been traced.
 
 Missed targets
 ==============
@@ -375,6 +383,31 @@ Limits of the checks
   sent, but match the in-window hits that a busy pixel excuses against the
   counted losses as a bound. They must not exceed them, and the pixel losses
   must not exceed the hits with a busy cause that reached no event.
+- The lane receivers of the top-level testbench compare an idle key with the
+  released valid bit with the last key of its lane only in the same epoch, so
+  an idle key that falls back across an epoch step reads as one to three
+  steps ahead and is not caught. The comparison starts again at the first
+  key after lock or a restart mark, and pauses from a write that clears
+  MODE, or a bx reset sent in trigger mode, until the lane has sent a
+  crossing or an idle block after the first crossing of any lane.
+- ``top_bx_reset_lanes_drain`` ends the drain of the old time base with the
+  framer input stalled in about one run in ten, and its seeds 1, 13, 22, 33
+  and 36 were chosen because they reached that state on the RTL before the
+  framer kept a restart release behind a waiting one. No check confirms that
+  they still reach it, so a timing change elsewhere can let them pass
+  without it.
+- When ``PER_LOST_HITS`` holds losses of the old time base, the dense
+  bx-reset tests (``top_bx_reset_dense`` and its variants) check a bound
+  rather than an exact balance, because the periphery counters do not
+  separate the two time bases.
+- ``framer_release_unlabelled`` reaches a release that cannot be labelled
+  meeting a labelled one that waits in the packer, and its symptom is caught
+  by the testbench's check of the packer's released key at each restart mark,
+  not by the lane rule on the lanes, because the lane of the large crossing
+  still has blocks queued when the mark follows. A restart release never
+  reaches the packer, since stage 1 of the framer drops one that cannot be
+  labelled, so only a release that the history can no longer label is
+  tested there.
 - ``top_trigger_bx_reset_drain`` checks ``UNMATCHED`` of each column
   against a bound of the packets of the old time base, not an exact count,
   because a packet is sure to reach the periphery before the bx reset only

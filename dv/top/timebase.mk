@@ -62,3 +62,13 @@ top_bx_reset_dense_default_BUILD   := default
 top_bx_reset_dense_default_ARGS    := +TEST=bx_reset_dense +WATCHDOG=60000 +DENSE_LANES=1 +DENSE_CLUSTERS=0.15 \
                                       +DENSE_FIRST=400 +DENSE_LAST=800
 top_bx_reset_dense_default_TIMEOUT := 3600
+
+# The dense case with a bx reset of one cycle
+TESTS += top_bx_reset_dense_short
+top_bx_reset_dense_short_FILES   := $(top_bx_reset_dense_FILES)
+top_bx_reset_dense_short_TOP     := $(top_bx_reset_dense_TOP)
+top_bx_reset_dense_short_SEEDS   := 3 8 13
+top_bx_reset_dense_short_DUT     := $(top_bx_reset_dense_DUT)
+top_bx_reset_dense_short_BUILD   := $(top_bx_reset_dense_BUILD)
+top_bx_reset_dense_short_ARGS    := $(top_bx_reset_dense_ARGS) +DENSE_RESET_MAX=1
+top_bx_reset_dense_short_TIMEOUT := $(top_bx_reset_dense_TIMEOUT)
