@@ -10,10 +10,9 @@ Failing tests
 A failing test stays in the suite and is listed here, and ``make test``
 reports it as a known issue without failing on it. The tests below fail.
 
-- ``top_bx_reset_dense_short:3``, ``top_bx_reset_dense_short:8`` and
-  ``top_bx_reset_dense_short:13`` hold the bx reset of the dense case for
-  one bx cycle after 531 to 740 crossings of 0.35 clusters per four pixel
-  columns (32 x 32 build). The assertion ``a_sum`` of the chip-wide
+- ``top_bx_reset_dense_short`` (seeds 3, 8 and 13) holds the bx reset of
+  the dense case for one bx cycle after 531 to 740 crossings of 0.35
+  clusters per four pixel columns (32 x 32 build). The assertion ``a_sum`` of the chip-wide
   ``LOST_HITS`` total (``oq_seu_sum``) fires at the reset with the sum 0
   against the column counts two cycles before. The scoreboard and the hit
   balance after the reset pass. Resets of two and three cycles (20 runs)
@@ -31,14 +30,15 @@ Missed targets
   run with ``FINE_TIME`` set (``top_trigger_target_ft``) gave the same
   figures.
 - CI aims at half an hour. The last ``.ci/run``, on a fresh clone of the
-  tree before the last changes to the scripts and documents, took 4,291 s on
-  8 cores while a second coverage run and other work shared the machine at a
-  load average of 35 to 45, with coverage (4,282 s) and the tests (3,677 s)
-  the longest steps. Every step passed but the elaboration check, whose
-  512 x 512 run the kernel ended for lack of memory at 8.3 GB. Alone, ``make
-  elab-m512`` then passed in 173 s with 13.1 GB, and that run now holds every
-  memory slot of the tests, so that no full-size model build runs beside it.
-  ``make coverage`` alone took 1,906 s of wall time and 7,515 s of CPU.
+  tree before the last changes to the testbench and documents, took 3,212 s
+  on 8 cores while the layout of ``oq_top``, its equivalence check and the
+  netlist tests shared the machine at a load average of 25 to 45, with
+  coverage (3,205 s) and the tests (2,644 s) the longest steps. Every step
+  passed but the elaboration check, whose 512 x 512 run the kernel ended for
+  lack of memory at 8 GB. Alone, ``make elab-m512`` then passed in 209 s.
+  Those later changes add ``top_bx_reset_dense_default``, whose three runs
+  passed, and ``top_bx_reset_dense_short``, whose three runs fail as listed
+  above.
 
 Features not built yet
 ======================
