@@ -82,10 +82,12 @@ module oq_seu_sum #(
     else $fatal(1, "oq_seu_sum: %0d inputs need a third stage", N);
   end
 
+  // The inputs sampled at the edge that ends a reset are dropped with it,
+  // and a reset of one cycle is over before the check of that edge starts,
+  // so the check starts only from an edge that samples the reset high
   a_sum :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(past_valid)) ##2 longint'(o_sum) == reference_sum(
-      $past(i_values, 2)
-  ))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(past_valid))
+    i_rst_n |-> ##2 longint'(o_sum) == reference_sum($past(i_values, 2)))
   else $error("oq_seu_sum: sum %0d differs from the input", o_sum);
 `endif
 
