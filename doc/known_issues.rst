@@ -7,16 +7,9 @@ Known issues
 Failing tests
 =============
 
-A failing test stays in the suite and is listed here, and ``make test``
-reports it as a known issue without failing on it. The tests below fail.
-
-- ``top_bx_reset_dense_short`` (seeds 3, 8 and 13) holds the bx reset of
-  the dense case for one bx cycle after 531 to 740 crossings of 0.35
-  clusters per four pixel columns (32 x 32 build). The assertion ``a_sum`` of the chip-wide
-  ``LOST_HITS`` total (``oq_seu_sum``) fires at the reset with the sum 0
-  against the column counts two cycles before. The scoreboard and the hit
-  balance after the reset pass. Resets of two and three cycles (20 runs)
-  did not fire it. The cause has not been traced.
+No test of ``make test`` fails. A failing test stays in the suite and is
+listed here, and ``make test`` reports it as a known issue without failing
+on it.
 
 Missed targets
 ==============
@@ -36,9 +29,10 @@ Missed targets
   coverage (3,205 s) and the tests (2,644 s) the longest steps. Every step
   passed but the elaboration check, whose 512 x 512 run the kernel ended for
   lack of memory at 8 GB. Alone, ``make elab-m512`` then passed in 209 s.
-  Those later changes add ``top_bx_reset_dense_default``, whose three runs
-  passed, and ``top_bx_reset_dense_short``, whose three runs fail as listed
-  above.
+  Those later changes add ``top_bx_reset_dense_default`` and
+  ``top_bx_reset_dense_short``, whose three runs each passed, and start the
+  sum check of the counter totals only from an edge that samples its reset
+  high.
 
 Features not built yet
 ======================
