@@ -362,13 +362,15 @@ $(BUILD)/test/%/result: $$(call run_model,$$(call run_test,$$*)) FORCE
 # Elaboration
 # -----------------------------------------------------------------------------
 
-# The 512 x 512 build needs about 13 GB and the others about 2 GB each, so
-# the largest starts first and at most four run at once
-ELAB_FIRST ?= m512
-ELAB_JOBS  ?= 4
+# The 512 x 512 build needs about 13 GB and the others up to about 5 GB
+# each. Beside them the largest ran out of memory in make ci, so it runs
+# alone after the others, which run at most four at once.
+ELAB_LAST ?= m512
+ELAB_JOBS ?= 4
 
 elab:
-	@$(MAKE) -j$(ELAB_JOBS) $(addprefix elab-,$(filter $(ELAB_FIRST),$(BUILDS)) $(filter-out $(ELAB_FIRST),$(BUILDS)))
+	@$(MAKE) -j$(ELAB_JOBS) $(addprefix elab-,$(filter-out $(ELAB_LAST),$(BUILDS)))
+	@$(MAKE) $(addprefix elab-,$(filter $(ELAB_LAST),$(BUILDS)))
 
 # The largest build holds every memory slot of the test runs, so that make ci
 # can run the elaboration beside the tests without a full-size model build
