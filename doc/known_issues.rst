@@ -22,17 +22,10 @@ Missed targets
   the test accepts such a hit when it lies within the counted losses. The
   run with ``FINE_TIME`` set (``top_trigger_target_ft``) gave the same
   figures.
-- CI aims at half an hour. The last ``.ci/run``, on a fresh clone of the
-  tree before the last changes to the testbench and documents, took 3,212 s
-  on 8 cores while the layout of ``oq_top``, its equivalence check and the
-  netlist tests shared the machine at a load average of 25 to 45, with
-  coverage (3,205 s) and the tests (2,644 s) the longest steps. Every step
-  passed but the elaboration check, whose 512 x 512 run the kernel ended for
-  lack of memory at 8 GB. Alone, ``make elab-m512`` then passed in 209 s.
-  Those later changes add ``top_bx_reset_dense_default`` and
-  ``top_bx_reset_dense_short``, whose three runs each passed, and start the
-  sum check of the counter totals only from an edge that samples its reset
-  high.
+- CI aims at half an hour. The last ``.ci/run``, on a fresh clone of this
+  tree with nothing else running on the machine, passed every step in
+  2,412 s on 8 cores, with coverage (2,411 s) and the tests (2,044 s) the
+  longest steps. ``make coverage`` took 4,454 s of CPU.
 
 Features not built yet
 ======================
