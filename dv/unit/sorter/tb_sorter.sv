@@ -739,8 +739,10 @@ module tb_sorter;
         strict_late  = 1'b0;
         max_age      = WINDOW / 4;
       end
-      "store_full": begin
-        // Output stops for half a window while packets arrive every cycle
+      "store_full", "restart_stalled": begin
+        // Output stops for half a window while packets arrive every cycle,
+        // so that the full store stalls the input (at the restart, in
+        // restart_stalled)
         in_percent   = 100;
         stall_period = 2 * WINDOW * CROSSING_CYCLES;
         stall_length = WINDOW / 2 * CROSSING_CYCLES;
@@ -756,15 +758,6 @@ module tb_sorter;
         late_percent = 0;
       end
       "restart", "restart_twice": begin
-      end
-      "restart_stalled": begin
-        // Output stops for half a window while packets arrive every cycle,
-        // so that the full store stalls the input when the restart comes
-        in_percent   = 100;
-        stall_period = 2 * WINDOW * CROSSING_CYCLES;
-        stall_length = WINDOW / 2 * CROSSING_CYCLES;
-        strict_late  = 1'b0;
-        max_age      = WINDOW / 2;
       end
       "restart_skip": begin
         // Packets of the skipped base and of the old one after the restart

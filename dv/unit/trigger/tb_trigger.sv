@@ -488,8 +488,10 @@ module tb_trigger;
       end
       // The register image clears MODE three crossings after a bx reset that
       // drops pending triggers, while the sorter still sends old crossings at
-      // its normal pace for 100 crossings before it drains the rest
-      "restart_drain": begin
+      // its normal pace for 100 crossings before it drains the rest. The
+      // variants add a second bx reset, or a periphery reset, while the
+      // sorter drains the first.
+      "restart_drain", "restart_drain_twice", "restart_drain_reset": begin
         crossings          = 1500;
         trigger_percent    = 2;
         trigger_at         = '{460, 462, 464};
@@ -500,19 +502,8 @@ module tb_trigger;
         drain_checks       = 1;
         exact_unmatched    = 0;
         exact_losses       = 0;
-      end
-      // A second bx reset while the sorter drains the first
-      "restart_drain_twice": begin
-        crossings          = 1500;
-        trigger_percent    = 2;
-        trigger_at         = '{460, 462, 464};
-        restart_at         = '{520, 560};
-        resets_wait        = 0;
-        mode_after_restart = '{3};
-        drain_wait         = 100;
-        drain_checks       = 1;
-        exact_unmatched    = 0;
-        exact_losses       = 0;
+        if (scenario == "restart_drain_twice") restart_at = '{520, 560};
+        if (scenario == "restart_drain_reset") per_reset_at = '{560};
       end
       // MODE is written back to 1 while the sorter drains, after a bx reset
       // taken inside an event
@@ -550,21 +541,6 @@ module tb_trigger;
         mode_with_restart  = 1;
         drain_wait         = 100;
         mode_checks        = 1;
-      end
-      // A periphery reset while the sorter drains after a bx reset taken in
-      // trigger mode, with MODE cleared
-      "restart_drain_reset": begin
-        crossings          = 1500;
-        trigger_percent    = 2;
-        trigger_at         = '{460, 462, 464};
-        restart_at         = '{520};
-        per_reset_at       = '{560};
-        resets_wait        = 0;
-        mode_after_restart = '{3};
-        drain_wait         = 100;
-        drain_checks       = 1;
-        exact_unmatched    = 0;
-        exact_losses       = 0;
       end
       "refused_saturation": begin
         latency = 100;
