@@ -51,11 +51,13 @@ module oq_sorter #(
   localparam int HELD_HITS_W = ADDR_W + HITS_W;
   localparam int BYPASS_DEPTH = 4;
   localparam int PENDING_W = $clog2(BCR_QUEUE_DEPTH + 1);
+  localparam int EMPTY_INDEX_W = $clog2(BCR_QUEUE_DEPTH);
   // Crossings of a new time base taken before its first crossing record
   localparam int BASE_LEAD = 16;
 
   typedef logic [ADDR_W-1:0] address_t;
   typedef logic [PENDING_W-1:0] pending_t;
+  typedef oq_time_t [BCR_QUEUE_DEPTH-1:0] empty_ends_t;
 
   typedef struct packed {
     address_t           head0;
@@ -81,7 +83,7 @@ module oq_sorter #(
     logic              now_seen;
     logic              late_capture;
     pending_t          restarts_pending;
-    oq_time_t          pending_last;
+    empty_ends_t       empty_ends;
     oq_time_t          open_first;
     oq_time_t          base_first;
     logic [SLOT_W-1:0] insert_shift;
@@ -536,7 +538,16 @@ module oq_sorter #(
   assign rebase_held  = drain_done && state_r.held_valid;
   assign rebase_empty = drain_done && !state_r.held_valid && (state_r.restarts_pending != '0);
   assign rebase_final = drain_done && (state_r.restarts_pending == '0) && state_r.now_seen;
-  assign rebase       = rebase_held || rebase_empty || rebase_final;
+
+  // A restart in the cycle of a drain end is taken first and the drain end
+  // is seen again in the next cycle, so that the restart flag goes out once
+  // with the state it names
+  assign rebase       = (rebase_held || rebase_empty || rebase_final) && !i_restart;
+
+  // Next free place for the last crossing of a base that ended empty
+  logic [EMPTY_INDEX_W-1:0] empty_index;
+
+  assign empty_index = EMPTY_INDEX_W'(state_r.restarts_pending - pending_t'(state_r.held_valid));
 
   always_comb begin
     oq_time_t open_step;
@@ -585,9 +596,12 @@ module oq_sorter #(
           state_nxt.held_end   = i_now + 14'd1;
           state_nxt.held_shift = state_r.insert_shift;
           state_nxt.held_base  = state_r.insert_base;
+        end else begin
+          // Each empty base keeps its own last crossing, because its restart
+          // release must not show that of a later base
+          state_nxt.empty_ends[empty_index] = i_now;
         end
         state_nxt.restarts_pending = state_r.restarts_pending + PENDING_W'(1);
-        state_nxt.pending_last     = i_now;
         state_nxt.open_first       = i_now + 14'd1;
         state_nxt.late_capture     = 1'b1;
       end
@@ -604,9 +618,12 @@ module oq_sorter #(
       // released at once, so that the framer gets one restart release for
       // every restart record
       state_nxt.restarts_pending = state_r.restarts_pending - PENDING_W'(1);
-      state_nxt.close_end        = state_r.pending_last + 14'd1;
-      state_nxt.release_next     = state_r.pending_last + 14'd1;
-      state_nxt.released         = state_r.pending_last;
+      state_nxt.close_end        = state_r.empty_ends[0] + 14'd1;
+      state_nxt.release_next     = state_r.empty_ends[0] + 14'd1;
+      state_nxt.released         = state_r.empty_ends[0];
+      for (int index = 0; index < BCR_QUEUE_DEPTH - 1; index++) begin
+        state_nxt.empty_ends[index] = state_r.empty_ends[index+1];
+      end
     end else if (rebase_final) begin
       state_nxt.drain        = 1'b0;
       state_nxt.late_capture = 1'b0;

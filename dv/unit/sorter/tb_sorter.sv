@@ -141,6 +141,9 @@ module tb_sorter;
   int       cycle;
   bit       generating;
   bit       draining;
+  bit       hold_output;
+  int       restart_count;
+  int       restarts_aligned;
 
   int       accepted;
   int       delivered_sorted;
@@ -244,7 +247,8 @@ module tb_sorter;
 
   always @(posedge clk) begin
     cycle <= cycle + 1;
-    if (rst_n && now_valid && (cycle % CROSSING_CYCLES == 0)) begin
+    // A restart edge loads the new time itself
+    if (rst_n && now_valid && (cycle % CROSSING_CYCLES == 0) && !restart) begin
       now <= now + 14'd1;
     end
   end
@@ -357,6 +361,8 @@ module tb_sorter;
   always @(posedge clk) begin
     if (!rst_n) begin
       out_ready <= 1'b0;
+    end else if (hold_output) begin
+      out_ready <= 1'b0;
     end else if (draining) begin
       out_ready <= 1'b1;
     end else if (stall_period > 0 && (cycle % stall_period) < stall_length) begin
@@ -418,7 +424,8 @@ module tb_sorter;
                 fail($sformatf("released %0d after a restart, expected %0d", released,
                                restart_old_now[0]));
               end
-            end else if (mode == "restart_fed") begin
+            end else if (mode inside {"restart_fed", "restart_burst", "restart_burst_empty",
+                                      "restart_drain_end"}) begin
               // The last base opened at its window once the drains before it
               // were done, which the second base's own drain delays
               if (age(released) < WINDOW || age(released) > 2 * WINDOW) begin
@@ -684,6 +691,56 @@ module tb_sorter;
   endtask
 
   // ---------------------------------------------------------------------------
+  // Bx resets
+  // ---------------------------------------------------------------------------
+
+  // Called at a falling edge. The next rising edge samples the restart with
+  // the old time, and the new time base starts at a random crossing in the
+  // cycle after it.
+  task automatic bx_reset_next_edge();
+    restart_old_now.push_back(now);
+    restart <= 1'b1;
+    base    <= base + 1'b1;
+    @(posedge clk);
+    restart <= 1'b0;
+    restart_first_now = oq_time_t'($urandom_range(0, 16383));
+    restart_first_q.push_back(restart_first_now);
+    now <= restart_first_now;
+    time_base++;
+  endtask
+
+  task automatic bx_reset();
+    @(negedge clk);
+    bx_reset_next_edge();
+  endtask
+
+  // Input for a few crossings, then none in flight
+  task automatic feed(int fed_crossings);
+    repeat (5) @(posedge clk);
+    generating <= 1'b1;
+    repeat (fed_crossings * CROSSING_CYCLES) @(posedge clk);
+    generating <= 1'b0;
+    repeat (2) @(posedge clk);
+    wait (!in_valid);
+    @(posedge clk);
+  endtask
+
+  // Bx reset sampled in the cycle in which the drain ends, which is known
+  // from the falling edge before it
+  task automatic bx_reset_at_drain_end();
+    @(negedge clk);
+    while (dut.state_r.drain && !dut.drain_done) begin
+      @(negedge clk);
+    end
+    if (dut.drain_done) begin
+      restarts_aligned++;
+    end else begin
+      fail($sformatf("drain ended before bx reset %0d", time_base + 1));
+    end
+    bx_reset_next_edge();
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Sequence
   // ---------------------------------------------------------------------------
 
@@ -704,6 +761,7 @@ module tb_sorter;
     oq_time_t final_now;
 
     if (!$value$plusargs("mode=%s", mode)) mode = "random";
+    if (!$value$plusargs("restarts=%d", restart_count)) restart_count = 3;
     run_crossings = 3 * WINDOW;
     in_percent    = 60;
     out_percent   = 85;
@@ -758,6 +816,11 @@ module tb_sorter;
         late_percent = 0;
       end
       "restart", "restart_twice": begin
+      end
+      "restart_burst", "restart_burst_empty", "restart_drain_end": begin
+        // A packet of the first new base still held at the input when the
+        // next restart comes is passed on as late
+        strict_late = 1'b0;
       end
       "restart_skip": begin
         // Packets of the skipped base and of the old one after the restart
@@ -853,6 +916,8 @@ module tb_sorter;
     corrections_total = 0;
     generating = 1'b0;
     draining = 1'b0;
+    hold_output = 1'b0;
+    restarts_aligned = 0;
     now = oq_time_t'(start_now);
     now_valid = 1'b0;
     restart = 1'b0;
@@ -979,6 +1044,45 @@ module tb_sorter;
       generating <= 1'b1;
     end
 
+    // Two or three bx resets within one drain. The first new time base takes
+    // packets before the second reset, except in restart_burst_empty. In the
+    // burst modes the output is held until every reset has been taken, and
+    // in restart_drain_end each later reset falls in the cycle in which the
+    // drain before it ends.
+    if (mode inside {"restart_burst", "restart_burst_empty", "restart_drain_end"}) begin
+      generating <= 1'b0;
+      repeat (20) @(posedge clk);
+      wait (!in_valid);
+      @(posedge clk);
+      bx_reset();
+      if (mode != "restart_burst_empty") begin
+        feed(4);
+        if (!dut.state_r.drain || !dut.state_r.base_used) begin
+          fail("the first new time base took no packet during the drain");
+        end
+      end
+      if (mode == "restart_drain_end") begin
+        bx_reset_at_drain_end();
+        for (int k = 2; k < restart_count; k++) begin
+          repeat (CROSSING_CYCLES) @(posedge clk);
+          bx_reset_at_drain_end();
+        end
+      end else begin
+        hold_output <= 1'b1;
+        for (int k = 1; k < restart_count; k++) begin
+          repeat (3 * CROSSING_CYCLES) @(posedge clk);
+          bx_reset();
+        end
+        repeat (5 * CROSSING_CYCLES) @(posedge clk);
+        if (restart_flags != 0 || !dut.state_r.drain) begin
+          fail($sformatf("%0d restart flags with the output held", restart_flags));
+        end
+        hold_output <= 1'b0;
+      end
+      repeat (5) @(posedge clk);
+      generating <= 1'b1;
+    end
+
     repeat (run_crossings * CROSSING_CYCLES / 2) @(posedge clk);
 
     // Drain: no input, the window passes
@@ -1072,9 +1176,14 @@ module tb_sorter;
                ));
         end
       end
-      "restart", "restart_twice", "restart_fed": begin
+      "restart", "restart_twice", "restart_fed", "restart_burst", "restart_burst_empty",
+      "restart_drain_end": begin
         if (restart_flags != time_base) begin
           fail($sformatf("%0d restart flags after %0d restarts", restart_flags, time_base));
+        end
+        if (mode == "restart_drain_end" && restarts_aligned != restart_count - 1) begin
+          fail($sformatf("%0d of %0d bx resets fell at the end of a drain", restarts_aligned,
+                         restart_count - 1));
         end
       end
       "restart_skip": begin

@@ -168,3 +168,20 @@ sorter_restart_stalled_TOP   := tb_sorter
 sorter_restart_stalled_SEEDS := 1 2 3
 sorter_restart_stalled_DUT   := oq_sorter
 sorter_restart_stalled_ARGS  := +mode=restart_stalled
+
+# Two and three bx resets within one drain, with the output held until all
+# have been taken, and with each later reset in the cycle in which the drain
+# before it ends. Every bx reset must give one restart release, in order.
+SORTER_BURST_CASES := restart_burst:2 restart_burst:3 restart_burst_empty:3 restart_drain_end:2 \
+                      restart_drain_end:3
+
+define sorter_burst_case
+TESTS += sorter_$(1)$(2)
+sorter_$(1)$(2)_FILES := $(SORTER_FILES)
+sorter_$(1)$(2)_TOP   := tb_sorter
+sorter_$(1)$(2)_SEEDS := 1 2 3
+sorter_$(1)$(2)_DUT   := oq_sorter
+sorter_$(1)$(2)_ARGS  := +mode=$(1) +restarts=$(2)
+endef
+
+$(foreach case,$(SORTER_BURST_CASES),$(eval $(call sorter_burst_case,$(word 1,$(subst :, ,$(case))),$(word 2,$(subst :, ,$(case))))))
