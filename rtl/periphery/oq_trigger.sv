@@ -94,7 +94,6 @@ module oq_trigger
     pointer_t          write;
     logic              lost_valid;
     logic              released_valid;
-    logic              restart_show;
     logic              cover_show;
     logic              first_valid;
   } state_t;
@@ -326,7 +325,9 @@ module oq_trigger
   logic                 next_valid;
   oq_time_t             next_start;
   oq_time_t             pending_crossing;
+  logic                 restart_waiting;
   logic                 restart_held;
+  logic                 restart_out;
   oq_time_t             drop_crossing_r;
   logic                 drop_covered;
 
@@ -362,6 +363,9 @@ module oq_trigger
       .i_retire          (retire),
       .o_pending_valid   (pending_any),
       .o_pending_crossing(pending_crossing),
+      .i_restart_release (restart_out),
+      .i_restart_flush   (state_r.mode == MODE_PASS),
+      .o_restart_waiting (restart_waiting),
       .o_restart_held    (restart_held),
       .o_accepted_inc    (o_accepted_inc),
       .o_refused_inc     (o_refused_inc),
@@ -463,7 +467,6 @@ module oq_trigger
   // trigger up to it has left
   oq_time_t trigger_released;
   oq_time_t cover_crossing_r;
-  logic     restart_out;
 
   // An event that ends while a restart waits is covered by a release of its
   // own trigger crossing for one cycle, with the output held. The framer
@@ -477,7 +480,10 @@ module oq_trigger
 
   assign trigger_released = state_r.cover_show ? cover_crossing_r
                           : pending_any ? pending_crossing - 1'b1 : now_r;
-  assign restart_out = state_r.restart_show && !restart_held && !state_r.cover_show;
+
+  // Each restart waits for the events of its own old time base, so that
+  // restarts taken close together leave one by one and in order
+  assign restart_out = trigger_path && restart_waiting && !restart_held && !state_r.cover_show;
 
   assign o_released = trigger_path ? trigger_released : i_released;
   assign o_released_valid = trigger_path ? state_r.released_valid : i_released_valid;
@@ -619,7 +625,9 @@ module oq_trigger
         if (i_trigger_mode) begin
           state_nxt.mode = MODE_TRIGGER;
         end else if (!input_open && !state_r.input_valid && !state_r.class_valid
-                     && reader_idle) begin
+                     && reader_idle && !restart_waiting) begin
+          // A restart still waiting would be lost in triggerless mode,
+          // because the sorter's own restart was taken before
           state_nxt.mode = MODE_PASS;
         end
       end
@@ -691,18 +699,12 @@ module oq_trigger
     // Released crossing of trigger mode
     if (!trigger_path) begin
       state_nxt.released_valid = 1'b0;
-      state_nxt.restart_show   = 1'b0;
       state_nxt.cover_show     = 1'b0;
     end else begin
       if (i_xing_valid) begin
         state_nxt.released_valid = 1'b1;
       end
-      if (restart) begin
-        state_nxt.restart_show = 1'b1;
-      end else if (restart_out) begin
-        state_nxt.restart_show = 1'b0;
-      end
-      state_nxt.cover_show = retire && (restart || state_r.restart_show);
+      state_nxt.cover_show = retire && (restart || restart_waiting);
     end
   end
 
@@ -802,7 +804,7 @@ module oq_trigger
 
   a_restart_after_cover :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(past_valid))
-    retire && (restart || state_r.restart_show) && trigger_path
+    retire && (restart || restart_waiting) && trigger_path
     |=> !o_released_restart && o_released_valid && !released_ahead[TIME_W-1])
   else $error("oq_trigger: restart released before a release that covers the last event");
 
@@ -810,6 +812,11 @@ module oq_trigger
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(past_valid))
     state_r.cover_show && trigger_path |-> !o_valid && !retire)
   else $error("oq_trigger: item sent while the cover release is shown");
+
+  a_restart_kept :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(past_valid))
+    trigger_path && (state_nxt.mode == MODE_PASS) |-> !restart_waiting)
+  else $error("oq_trigger: restart release lost at the return to triggerless mode");
 
   a_released_valid_out :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(past_valid))

@@ -50,7 +50,12 @@ module oq_trigger_queue
     input  logic     i_retire,
     output logic     o_pending_valid,
     output oq_time_t o_pending_crossing,
-    output logic     o_restart_held,
+
+    // Restarts waiting for the events of their old time base
+    input  logic i_restart_release,
+    input  logic i_restart_flush,
+    output logic o_restart_waiting,
+    output logic o_restart_held,
 
     output logic               o_accepted_inc,
     output logic [COUNT_W-1:0] o_refused_inc,
@@ -73,6 +78,13 @@ module oq_trigger_queue
 
   typedef logic [PTR_W-1:0] pointer_t;
 
+  // Restarts waiting at once, as many as the framer's label queue holds
+  localparam int RESTARTS = BCR_QUEUE_DEPTH;
+  localparam int RESTART_COUNT_W = $clog2(RESTARTS + 1);
+  localparam int RESTART_INDEX_W = $clog2(RESTARTS);
+
+  typedef logic [RESTART_COUNT_W-1:0] restart_count_t;
+
   entry_t entry_r[PENDING];
 
   // ---------------------------------------------------------------------------
@@ -80,12 +92,12 @@ module oq_trigger_queue
   // ---------------------------------------------------------------------------
 
   typedef struct packed {
-    pointer_t             tail;
-    pointer_t             serve;
-    pointer_t             retire;
-    pointer_t             old_end;
-    logic                 old_held;
-    logic [REFUSED_W-1:0] refused;
+    pointer_t                tail;
+    pointer_t                serve;
+    pointer_t                retire;
+    pointer_t [RESTARTS-1:0] old_end;
+    restart_count_t          old_count;
+    logic [REFUSED_W-1:0]    refused;
   } state_t;
 
   state_t state_r;
@@ -153,6 +165,13 @@ module oq_trigger_queue
     end
   end
 
+  // Restarts kept after a release, and the place of a new one
+  restart_count_t                       restarts_kept;
+  logic           [RESTART_INDEX_W-1:0] restart_place;
+
+  assign restarts_kept = state_r.old_count - restart_count_t'(i_restart_release);
+  assign restart_place = RESTART_INDEX_W'(restarts_kept);
+
   always_comb begin
     state_nxt = state_r;
 
@@ -172,12 +191,20 @@ module oq_trigger_queue
       state_nxt.retire = state_r.retire + 1'b1;
     end
 
-    // Events of the old time base still to leave
+    // End of the events of each old time base, one per restart not yet
+    // released, oldest first
+    if (i_restart_release) begin
+      for (int index = 0; index < RESTARTS - 1; index++) begin
+        state_nxt.old_end[index] = state_r.old_end[index+1];
+      end
+    end
     if (i_restart) begin
-      state_nxt.old_end  = keep_end;
-      state_nxt.old_held = 1'b1;
-    end else if (state_r.retire == state_r.old_end) begin
-      state_nxt.old_held = 1'b0;
+      state_nxt.old_end[restart_place] = keep_end;
+    end
+    if (i_restart_flush) begin
+      state_nxt.old_count = '0;
+    end else begin
+      state_nxt.old_count = restarts_kept + restart_count_t'(i_restart);
     end
   end
 
@@ -334,7 +361,8 @@ module oq_trigger_queue
 
   assign o_pending_valid    = state_r.retire != state_r.tail;
   assign o_pending_crossing = entry_r[state_r.retire[INDEX_W-1:0]].trigger_crossing;
-  assign o_restart_held     = state_r.old_held && (state_r.retire != state_r.old_end);
+  assign o_restart_waiting  = state_r.old_count != '0;
+  assign o_restart_held     = o_restart_waiting && (state_r.retire != state_r.old_end[0]);
 
   // ---------------------------------------------------------------------------
   // Assertions
@@ -372,6 +400,24 @@ module oq_trigger_queue
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(past_valid))
     i_retire |-> state_r.retire != state_r.serve)
   else $error("oq_trigger_queue: event retired before it was served");
+
+  a_restart_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(past_valid))
+    i_restart && !i_restart_flush |-> (state_r.old_count - restart_count_t'(i_restart_release))
+                                      < restart_count_t'(RESTARTS))
+  else $error("oq_trigger_queue: more than %0d restarts waiting", RESTARTS);
+
+  a_restart_release_waiting :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(past_valid))
+    i_restart_release |-> o_restart_waiting && !o_restart_held)
+  else $error("oq_trigger_queue: restart released before the events of its time base");
+
+  // The retire pointer never passes the end of the oldest waiting time base
+  a_restart_end_ahead :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(past_valid))
+    o_restart_waiting |-> PTR_W'(state_r.old_end[0] - state_r.retire)
+                          <= PTR_W'(state_r.tail - state_r.retire))
+  else $error("oq_trigger_queue: events retired past a waiting restart");
 
   a_accept_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(past_valid))

@@ -40,6 +40,8 @@ module tb_trigger;
   int    stall_length;
   int    packets_in;
   int    stall_until;
+  int    hold_from;
+  int    hold_length;
   int    trigger_at[$];
   int    ecr_at[$];
   int    per_reset_at[$];
@@ -307,6 +309,8 @@ module tb_trigger;
     lag_length        = 0;
     stall_length      = 0;
     stall_until       = -1;
+    hold_from         = -1;
+    hold_length       = 0;
     full_rate         = 0;
     expect_truncation = 0;
     expect_refusal    = 0;
@@ -485,6 +489,42 @@ module tb_trigger;
         out_percent     = 20;
         exact_unmatched = 0;
         exact_losses    = 0;
+      end
+      // Two or three bx resets inside an event whose output is stalled, so
+      // that every restart release waits for the event. The triggerless
+      // variant holds the output over the resets instead, and in
+      // restart_drain_cover MODE is cleared and the sorter restarts before
+      // the event ends.
+      "restart_burst", "restart_burst_two", "restart_drain_cover": begin
+        crossings       = 2500;
+        latency         = 20;
+        window          = 8;
+        release_delay   = 64;
+        trigger_percent = 5;
+        restart_at      = '{1300, 1302, 1304};
+        stall_length    = 150;
+        out_percent     = 40;
+        exact_unmatched = 0;
+        exact_losses    = 0;
+        if (scenario == "restart_burst_two") restart_at = '{1300, 1302};
+        if (scenario == "restart_drain_cover") begin
+          restart_at         = '{1300};
+          mode_after_restart = '{3};
+          stall_length       = 40;
+          packets_mean       = 0;
+          empty_percent      = 100;
+          gap_percent        = 0;
+          drain_checks       = 1;
+        end
+      end
+      "restart_burst_pass": begin
+        crossings       = 2500;
+        mode_trigger    = 0;
+        trigger_percent = 0;
+        restart_at      = '{1300, 1302, 1304};
+        resets_wait     = 0;
+        hold_from       = 1298;
+        hold_length     = 20;
       end
       // The register image clears MODE three crossings after a bx reset that
       // drops pending triggers, while the sorter still sends old crossings at
@@ -993,6 +1033,7 @@ module tb_trigger;
   always @(posedge clk) begin
     if (!rst_n) out_ready <= 1'b0;
     else if (now_n < stall_until) out_ready <= 1'b0;
+    else if (hold_from >= 0 && now_n >= hold_from && now_n < hold_from + hold_length) out_ready <= 1'b0;
     else out_ready <= ($urandom_range(0, 99) < out_percent);
   end
 
@@ -1009,6 +1050,7 @@ module tb_trigger;
   int out_released_n;
   bit out_released_seen;
   int restarts_released;
+  int restarts_taken;
 
   // Newest event start not yet covered by a labelled release
   bit       cover_wait;
@@ -1048,7 +1090,16 @@ module tb_trigger;
       end
 
       if (in_valid && !in_ready) in_stalls++;
-      if (out_released_valid && out_released_restart) restarts_released++;
+
+      // Restart releases in the order of the bx resets, none ahead of its own
+      if (xing_valid && xing.restart && restart_crossings.exists(now_n)) restarts_taken++;
+      if (out_released_valid && out_released_restart) begin
+        restarts_released++;
+        if (restarts_released > restarts_taken) begin
+          fail($sformatf("restart release %0d with %0d bx resets taken", restarts_released,
+                         restarts_taken));
+        end
+      end
 
       // The framer cannot label a restart release, so the last event of the
       // old time base must have been covered by a labelled one before it

@@ -6,7 +6,8 @@ TRIGGER_CASES := passthrough:1 passthrough_bp:1 overlap:1,2 pending:1 latency1_w
                  latency500:1 wrap:1 full:1 empty:1 backpressure:1 lag:1 per_reset:1,2 per_reset_one:1 per_reset_pending:1,2 \
                  restart:1,2 restart_stall:1,2 restart_held:1,2 refused_saturation:1 latency_change:1,2 latency_raise:1,2 latency_max_raise:1,2 \
                  mode_change:1,2 random:1,2,3,4,5,6,7,8 restart_drain:1,2,3 restart_drain_twice:1,2 \
-                 restart_drain_return:1,2 restart_drain_reset:1,2 restart_mode_set:1,2 restart_mode_with:1,2
+                 restart_drain_return:1,2 restart_drain_reset:1,2 restart_mode_set:1,2 restart_mode_with:1,2 \
+                 restart_burst:1,2,3 restart_burst_two:1,2,3 restart_burst_pass:1,2,3 restart_drain_cover:2,4,5,6
 
 define trigger_case
 TESTS += trigger_$(1)
