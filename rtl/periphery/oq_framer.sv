@@ -38,6 +38,8 @@ module oq_framer
   localparam int ITEM_W         = 4 * ITEM_NIBBLES;
   localparam int ITEM_LEN_W     = $clog2(ITEM_NIBBLES + 1);
   localparam int COUNT_W        = $clog2(LANE_QUEUE_DEPTH + 1);
+  localparam int HELD_DEPTH     = 3;
+  localparam int HELD_W         = $clog2(HELD_DEPTH + 1);
 
   // ---------------------------------------------------------------------------
   // Port gate after reset
@@ -61,16 +63,24 @@ module oq_framer
   // matcher's trigger queue, so it is registered here with the item beside
   // it before the label queue compares it. A release rides with the stage
   // after any item already there, and a newer release replaces an older one
-  // still waiting in the same stage. A restart release never replaces a
-  // waiting release of the old time base, since it cannot be labelled and
-  // the old one would then never move the idle keys on. It waits behind it
-  // in a slot of its own, takes in any newer release, and enters the stage
-  // alone when the stage moves. No item is taken with it, because the item
+  // still waiting in the same stage. A restart release is never merged into
+  // a release ahead of it, because each one moves the label queue past one
+  // restart boundary, and a waiting release of the old time base would
+  // otherwise never move the idle keys on. A restart release that finds a
+  // release waiting in a stalled stage is held in a queue of its own. The
+  // held releases enter the stage alone, oldest first, one each time the
+  // stage moves. A newer release that is not a restart release joins the
+  // newest held one, or the one entering the stage when no other is held.
+  // No item is taken while a restart release is held, because the item
   // comes after it from the sorter, and a record of the old time base that
-  // follows the restart release must not be labelled.
+  // follows the restart release must not be labelled. Three held releases
+  // cover the fewer than four bx resets that the time bases allow within
+  // one drain. A fourth joins the newest held one.
   logic       last_known_r;
   oq_time_t   last_released_r;
   logic       release_event;
+  logic       release_restart;
+  logic       release_plain;
   logic       inside_r;
 
   logic       in_record_r;
@@ -80,21 +90,38 @@ module oq_framer
   logic       in_release_r;
   oq_time_t   in_release_time_r;
   logic       in_restart_r;
-  logic       held_restart_r;
-  oq_time_t   held_time_r;
-  logic       held_load;
   logic       in_valid;
   logic       in_free;
   logic       s0_free;
   logic       take;
 
-  assign release_event = i_released_valid
-                      && (!last_known_r || i_released != last_released_r || i_released_restart);
-  assign in_valid      = in_record_r || in_release_r;
-  assign in_free       = !in_valid || s0_free;
-  assign o_ready       = open_r && in_free && !held_restart_r;
-  assign take          = i_valid && o_ready;
-  assign held_load     = release_event && i_released_restart && in_release_r && !in_restart_r;
+  logic [HELD_W-1:0] held_count_r;
+  oq_time_t          held_time_r[HELD_DEPTH];
+  logic              held_any;
+  logic              held_pop;
+  logic              held_push;
+  logic              held_join;
+  logic              held_over;
+  logic              join_entering;
+  logic [HELD_W-1:0] held_left;
+
+  assign release_event   = i_released_valid
+                        && (!last_known_r || i_released != last_released_r || i_released_restart);
+  assign release_restart = release_event && i_released_restart;
+  assign release_plain   = release_event && !i_released_restart;
+  assign in_valid        = in_record_r || in_release_r;
+  assign in_free         = !in_valid || s0_free;
+  assign held_any        = (held_count_r != '0);
+  assign o_ready         = open_r && in_free && !held_any;
+  assign take            = i_valid && o_ready;
+
+  // Held queue moves
+  assign held_pop      = in_free && held_any;
+  assign held_left     = held_count_r - HELD_W'(held_pop);
+  assign held_push     = release_restart && (held_any || (!in_free && in_release_r));
+  assign held_over     = held_push && (held_left == HELD_W'(HELD_DEPTH));
+  assign join_entering = release_plain && held_pop && (held_left == '0);
+  assign held_join     = (release_plain && held_any && !join_entering) || held_over;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -154,26 +181,38 @@ module oq_framer
       in_data_r         <= i_data;
       in_inside_r       <= inside_r && i_data.kind == OUT_RECORD;
       in_fine_r         <= item_fine;
-      in_release_r      <= release_event || held_restart_r;
-      in_release_time_r <= release_event ? i_released : held_time_r;
-      in_restart_r      <= (release_event && i_released_restart) || held_restart_r;
-    end else if (release_event && !held_restart_r && !held_load) begin
+      if (held_any) begin
+        in_release_r      <= 1'b1;
+        in_release_time_r <= join_entering ? i_released : held_time_r[0];
+        in_restart_r      <= 1'b1;
+      end else begin
+        in_release_r      <= release_event;
+        in_release_time_r <= i_released;
+        in_restart_r      <= release_restart;
+      end
+    end else if (release_event && !held_any && !held_push) begin
       in_release_r      <= 1'b1;
       in_release_time_r <= i_released;
-      in_restart_r      <= in_restart_r || i_released_restart;
+      in_restart_r      <= (in_release_r && in_restart_r) || i_released_restart;
     end
   end
 
-  // Restart release held behind the stage's release
+  // Restart releases held behind the stage's release, oldest at 0
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      held_restart_r <= 1'b0;
-      held_time_r    <= '0;
-    end else if (in_free) begin
-      held_restart_r <= 1'b0;
-    end else if (release_event && (held_restart_r || held_load)) begin
-      held_restart_r <= 1'b1;
-      held_time_r    <= i_released;
+      held_count_r <= '0;
+      for (int i = 0; i < HELD_DEPTH; i++) held_time_r[i] <= '0;
+    end else begin
+      held_count_r <= held_left + HELD_W'(held_push && !held_over);
+      if (held_pop) begin
+        for (int i = 0; i < HELD_DEPTH - 1; i++) held_time_r[i] <= held_time_r[i+1];
+      end
+      for (int i = 0; i < HELD_DEPTH; i++) begin
+        if ((held_push && !held_over && held_left == HELD_W'(i))
+            || (held_join && held_left == HELD_W'(i + 1))) begin
+          held_time_r[i] <= i_released;
+        end
+      end
     end
   end
 
@@ -768,15 +807,54 @@ module oq_framer
     in_release_r && !in_restart_r && !in_free |=> in_release_r && !in_restart_r)
   else $error("oq_framer: waiting release of the old time base replaced by a restart release");
 
+  // A restart release that meets a release in a stalled stage is held
   a_restart_kept :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(past_valid))
-    held_load && !in_free |=> held_restart_r && $stable(in_release_time_r))
+    release_restart && !in_free && in_release_r && !held_over
+    |=> held_count_r == $past(held_count_r) + 1'b1 && $stable(in_release_time_r))
   else $error("oq_framer: restart release not held behind the waiting release");
 
   a_held_behind_release :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(past_valid))
-    held_restart_r |-> in_release_r && !in_restart_r)
-  else $error("oq_framer: restart release held with no release of the old time base ahead");
+    held_any |-> in_release_r && !o_ready)
+  else $error("oq_framer: restart release held with no release ahead, or with ready high");
+
+  a_held_enters_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(past_valid))
+    held_pop |=> in_release_r && in_restart_r && !in_record_r)
+  else $error("oq_framer: held restart release entered the stage with an item or without its flag");
+
+  // More than three restart releases within one drain are beyond the time
+  // bases' limit of fewer than four bx resets
+  a_held_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(past_valid))
+    !held_over)
+  else $error("oq_framer: restart release joined a held one, more bx resets than the time bases allow");
+
+  // Every restart release taken in is given to the label queue or is still
+  // on its way there
+  int  restarts_in;
+  int  restarts_out;
+  int  restarts_waiting;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      restarts_in  <= 0;
+      restarts_out <= 0;
+    end else begin
+      restarts_in  <= restarts_in + int'(release_restart && !held_over);
+      restarts_out <= restarts_out + int'(s0_move && s0_release_r && s0_restart_r);
+    end
+  end
+
+  assign restarts_waiting = int'(held_count_r) + int'(in_release_r && in_restart_r)
+                          + int'(s0_release_r && s0_restart_r);
+
+  a_no_restart_lost :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(past_valid))
+    restarts_in == restarts_out + restarts_waiting)
+  else $error("oq_framer: %0d restart releases taken in, %0d given to the label queue, %0d waiting",
+              restarts_in, restarts_out, restarts_waiting);
 
   a_fine_time_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(past_valid))

@@ -50,6 +50,7 @@ module oq_label_queue
   localparam int EXPIRE_AGE   = 6144;
   localparam int SAFE_NEWEST  = DEPTH - 4;
   localparam int FAR_LAG      = 28;
+  localparam int GONE_W       = 2;
 
   typedef struct packed {
     oq_time_t  crossing;
@@ -66,8 +67,8 @@ module oq_label_queue
     oq_label_t label;
     oq_epoch_t epoch;
     oq_step_t  step;
-    oq_base_t  base;
-    logic      base_gone;
+    oq_base_t          base;
+    logic [GONE_W-1:0] bases_gone;
   } tail_t;
 
   // ---------------------------------------------------------------------------
@@ -154,13 +155,16 @@ module oq_label_queue
 
   logic drop_base;
   logic restart_release;
+  logic gone_used;
 
+  // Time bases lost ahead of their restart releases are counted, and each
+  // restart release uses up one before it moves the head
   always_comb begin
     tail_nxt = tail;
-    if (restart_release) begin
-      tail_nxt.base_gone = 1'b0;
-    end else if (drop_base) begin
-      tail_nxt.base_gone = 1'b1;
+    if (gone_used && !drop_base) begin
+      tail_nxt.bases_gone = tail.bases_gone - 1'b1;
+    end else if (drop_base && !gone_used && tail.bases_gone != '1) begin
+      tail_nxt.bases_gone = tail.bases_gone + 1'b1;
     end
     if (i_xing_valid) begin
       tail_nxt.known    = 1'b1;
@@ -470,7 +474,7 @@ module oq_label_queue
   assign o_lookup_step      = lookup_base.step;
   assign o_release_step     = release_base.step;
   assign o_release_known    = |present && (|(head & release_passed) || oldest_restart)
-                            && release_near && !i_release_restart && !tail.base_gone;
+                            && release_near && !i_release_restart && tail.bases_gone == '0;
 
   // ---------------------------------------------------------------------------
   // Bridge keys for the lanes
@@ -580,21 +584,26 @@ module oq_label_queue
   // leaves to make room or once it is too old to be compared with now.
   logic expire;
   logic pop_one;
+  logic head_jump;
 
   assign full   = &present;
   assign expire = !restart_ahead && |(present & ~head)
                && int'(age_of(now, oldest_base.crossing)) > EXPIRE_AGE;
 
   // Dropping the last entry ahead of a restart loses the old time base, and
-  // its records are then dropped until the restart release
+  // its records are then dropped until the restart release. The history can
+  // lose the quiet time bases of further bx resets in the same way before
+  // their restart releases arrive, so the lost time bases are counted. A
+  // restart release moves the head onto the next restart entry only when no
+  // lost time base is left to account for it.
   assign restart_release = i_release && i_release_restart;
-  assign drop_base       = !restart_release && ((push && full) || expire)
-                        && |(second & present & restart_at);
+  assign gone_used       = restart_release && (tail.bases_gone != '0);
+  assign head_jump       = restart_release && (tail.bases_gone == '0) && restart_ahead;
   assign pop_one         = restart_release ? (push && full) : ((push && full) || expire);
+  assign drop_base       = !head_jump && pop_one && |(second & present & restart_at);
 
-  // A restart release moves the head onto the restart entry
   always_comb begin
-    if (restart_release && restart_ahead) begin
+    if (head_jump) begin
       read_ptr_nxt = {read_ptr[INDEX_W] ^ restart_wraps, restart_index};
     end else begin
       read_ptr_nxt = read_ptr + PTR_W'(pop_one);
@@ -622,8 +631,15 @@ module oq_label_queue
 
   a_restart_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(past_valid))
-    i_release && i_release_restart |-> restart_ahead || tail.base_gone)
+    i_release && i_release_restart |-> restart_ahead || tail.bases_gone != '0)
   else $error("oq_label_queue: restart release without a restart boundary");
+
+  // Fewer than four bx resets within the label horizon leave at most three
+  // time bases to count
+  a_gone_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(past_valid))
+    drop_base && !gone_used |-> tail.bases_gone != '1)
+  else $error("oq_label_queue: more time bases lost ahead of their restart releases than counted");
 
   a_masks_match :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(past_valid))

@@ -87,6 +87,19 @@ module tb_framer;
   int    restart_stalls;
   int    restart_merges;
 
+  // Further bx resets after restart_at, each seen as a restart record of its
+  // own time base. With restart_burst the sorter drains the old time base and
+  // the quiet bases between the resets in one go, so their restart releases
+  // reach the stalled framer input 1 to 3 cycles apart. With restart_on_free
+  // the last of them comes in the cycle in which the input stage frees.
+  int    restart_more[$];
+  bit    restart_burst;
+  bit    restart_on_free;
+  int    burst_stalled;
+  int    burst_on_free;
+  // Crossings at the start of the last time base that hold no packet
+  int    quiet_crossings;
+
   // The large crossing starts at this crossing record and cycle after it,
   // and its release is followed by the next only after the next boundary of
   // the label history, with no packet in that next crossing
@@ -214,6 +227,7 @@ module tb_framer;
       xing_ecr[n]     = 1'b0;
       xing_restart[n] = (n == restart_at);
     end
+    foreach (restart_more[i]) xing_restart[restart_more[i]] = 1'b1;
     foreach (bcr_at[i]) xing_bcr[bcr_at[i]] = 1'b1;
     foreach (ecr_at[i]) xing_ecr[ecr_at[i]] = 1'b1;
     // alternate BCR and ECR at a fixed spacing
@@ -889,6 +903,75 @@ module tb_framer;
 
   bit last_release_stalled = 1'b0;
 
+  // ---------------------------------------------------------------------------
+  // Bx resets in quick succession
+  // ---------------------------------------------------------------------------
+
+  // The old time base drains at once when a later time base has begun
+  function automatic bit draining(int n);
+    if (restart_at > n && now_index > restart_at) return 1'b1;
+    foreach (restart_more[i]) begin
+      if (restart_more[i] > n && now_index > restart_more[i]) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic int restart_last();
+    int last;
+    last = restart_at;
+    foreach (restart_more[i]) if (restart_more[i] > last) last = restart_more[i];
+    return last;
+  endfunction
+
+  // The large crossing before the first reset holds the framer input. The
+  // old time base's last release enters the input stage alone as that
+  // crossing's last record moves on, and the restart releases follow 1 to 3
+  // cycles apart, some with a release of the quiet time base between them.
+  // The stage is probed only to time the releases and to count what they
+  // met. Each restart release is recorded with the key that the crossing
+  // records give its time base, and the lanes are checked against them.
+  task automatic restart_burst_run(int last_old);
+    int order[$];
+    bit last;
+    bit between;
+    int gap;
+    order = {restart_at};
+    foreach (restart_more[i]) order.push_back(restart_more[i]);
+    while (u_dut.in_free !== 1'b1) @(negedge clk);
+    released       <= oq_time_t'(xing_time[last_old]);
+    released_valid <= 1'b1;
+    note_release(last_old, xing_epoch[last_old], xing_label[last_old]);
+    @(negedge clk);
+    gap = $urandom_range(0, 2);
+    foreach (order[k]) begin
+      last = (k == order.size() - 1);
+      // the restart flag stays set into a restart release that follows at once
+      if (last && restart_on_free) begin
+        if (u_dut.in_free !== 1'b1) released_restart <= 1'b0;
+        while (u_dut.in_free !== 1'b1) @(negedge clk);
+      end else if (gap > 0) begin
+        released_restart <= 1'b0;
+        repeat (gap) @(negedge clk);
+      end
+      if (u_dut.in_free === 1'b0 && u_dut.in_release_r === 1'b1) burst_stalled++;
+      if (u_dut.in_free === 1'b1 && !ready) burst_on_free++;
+      released         <= oq_time_t'((TIME_MOD - WINDOW) % TIME_MOD);
+      released_restart <= 1'b1;
+      note_release(order[k] - 1, xing_epoch[order[k]], (LABEL_MOD - WINDOW) % LABEL_MOD);
+      @(negedge clk);
+      between = !last && ($urandom_range(0, 1) == 1);
+      gap     = $urandom_range(0, 2);
+      if (last || between) released_restart <= 1'b0;
+      if (between) begin
+        released <= oq_time_t'(xing_time[order[k+1]-1]);
+        note_release(order[k+1] - 1, xing_epoch[order[k+1]-1], xing_label[order[k+1]-1]);
+        @(negedge clk);
+      end
+    end
+    $display("restart releases: %0d at a stalled input behind a release, %0d as the stage freed with one held",
+             burst_stalled, burst_on_free);
+  endtask
+
   task automatic run_sorter();
     int boundary_index;
     int previous_boundary;
@@ -905,7 +988,7 @@ module tb_framer;
       end
 
       // the old time base drains at once after a restart
-      while (now_index < n + WINDOW && !(restart_at > n && now_index > restart_at)
+      while (now_index < n + WINDOW && !draining(n)
              && !(early_catch_up(n) && now_index > n) && early_index(n) < 0) begin
         @(negedge clk);
       end
@@ -921,7 +1004,7 @@ module tb_framer;
           send_unlabelled($urandom_range(0, 200), (xing_base[n] + 1) % 4, $urandom_range(0, 1));
         end
       end
-      if (n == restart_at) begin
+      if (n == restart_at || (!restart_burst && n > restart_at && xing_restart[n])) begin
         if (stall_at_restart && !ready && last_release_stalled) restart_stalls++;
         released         <= oq_time_t'((TIME_MOD - WINDOW) % TIME_MOD);
         released_valid   <= 1'b1;
@@ -985,6 +1068,7 @@ module tb_framer;
         count = ((n - sparse_after - 1) % medium_every == 0) ? medium_packets : 0;
       end
       if (release_past_boundary && n == big_at + 1) count = 0;
+      if (restart_burst && n >= restart_last() && n < restart_last() + quiet_crossings) count = 0;
       for (int i = 0; i < count; i++) begin
         crossing.packets.push_back(random_packet((n == big_at) || ($urandom_range(0, 99) < full_percent)));
       end
@@ -1005,6 +1089,11 @@ module tb_framer;
         jump_from = n;
         jump_to   = now_index - WINDOW - 1;
         n         = jump_to;
+      end
+      if (restart_burst && n == big_at) begin
+        restart_burst_run(n);
+        n = restart_last() - 1;
+        continue;
       end
       // the input holds its last record when the old time base's last
       // release arrives
@@ -1422,6 +1511,10 @@ module tb_framer;
     stale_entries     = 1'b0;
     stall_at_restart  = 1'b0;
     restart_quiet     = 0;
+    restart_burst     = 1'b0;
+    restart_on_free   = 1'b0;
+    quiet_crossings   = 0;
+    restart_more.delete();
     big_start_at      = -1;
     big_start_phase   = 0;
     release_past_boundary = 1'b0;
@@ -1673,6 +1766,20 @@ module tb_framer;
       // boundary is dropped and the crossings behind it are dropped and
       // counted. The framer marks a restart on every lane after the run, and
       // every crossing kept is merged in order.
+      // The same with a second bx reset six crossings after the first, so
+      // that the history also loses the boundary of the quiet time base
+      // between them before either restart release arrives
+      "restart_drop_pair": begin
+        crossings    = 700;
+        mean_packets = 2;
+        big_at       = 197;
+        big_packets  = 300;
+        restart_at   = 200;
+        restart_more = '{206};
+        bcr_at       = '{100};
+        for (int n = 212; n <= 320; n += 6) ecr_at.push_back(n);
+        allow_loss   = 1'b1;
+      end
       "restart_drop", "restart_drop_close": begin
         crossings    = 700;
         mean_packets = 2;
@@ -1796,6 +1903,32 @@ module tb_framer;
         release_past_boundary = 1'b1;
         allow_loss            = 1'b1;
       end
+      // Two or three bx resets, 8 to 40 crossings apart, with no packet in
+      // the time bases between them. The large crossing at the end of the old
+      // time base starts once the last of them has reached the framer, so
+      // that its restart releases meet a stalled input.
+      "restart_pair", "restart_pair_free", "restart_triple", "restart_triple_free": begin
+        crossings       = 420;
+        mean_packets    = 2;
+        stall_percent   = 0;
+        restart_at      = 200;
+        big_at          = restart_at - 1;
+        big_packets     = 60;
+        restart_burst   = 1'b1;
+        restart_on_free = (scenario == "restart_pair_free" || scenario == "restart_triple_free");
+        lanes_start     = (restart_on_free && N_LANES > 3) ? 3 : N_LANES;
+        restart_more.push_back(restart_at + $urandom_range(8, 40));
+        if (scenario == "restart_triple" || scenario == "restart_triple_free") begin
+          restart_more.push_back(restart_more[0] + $urandom_range(8, 40));
+          // Three resets put the first crossing of the last time base three
+          // epoch steps after the old time base's last key, and the history
+          // no longer holds the boundaries to bridge them once the restart
+          // releases have passed. The idle keys move on first instead.
+          quiet_crossings = 20;
+        end
+        big_start_at    = restart_last() + 1;
+        bcr_at          = '{100, restart_last() + 60};
+      end
       default: begin
         $fatal(1, "unknown scenario %s", scenario);
       end
@@ -1852,6 +1985,31 @@ module tb_framer;
     end
   endfunction
 
+  // Every restart release must have met the stalled input, and once the
+  // lanes have drained, every active lane must name the last release with
+  // the epoch that the crossing records of its time base give
+  function automatic void check_burst();
+    release_t last;
+    if (burst_stalled + burst_on_free != restart_more.size() + 1) begin
+      fail($sformatf("of %0d restart releases, %0d met a stalled input with a release waiting and %0d a freeing stage with one held",
+                     restart_more.size() + 1, burst_stalled, burst_on_free));
+    end
+    if (restart_on_free && burst_on_free == 0) begin
+      fail("no restart release came in the cycle in which the stage freed with one held");
+    end
+    last = release_order[release_order.size()-1];
+    if (last.sent < restart_last()) fail("no crossing of the last time base was released");
+    for (int i = 0; i < N_LANES; i++) begin
+      if (lane_state[i] != LANE_ACTIVE) continue;
+      if (rx[i].released_valid == 0 || rx[i].released_epoch != last.epoch
+          || rx[i].released_label != last.label) begin
+        fail($sformatf("lane %0d: released key valid %0d epoch %0d label %0d, last release epoch %0d label %0d",
+                       i, rx[i].released_valid, rx[i].released_epoch, rx[i].released_label,
+                       last.epoch, last.label));
+      end
+    end
+  endfunction
+
   // ---------------------------------------------------------------------------
   // Test sequence
   // ---------------------------------------------------------------------------
@@ -1890,6 +2048,8 @@ module tb_framer;
     idle_keys_checked     = 0;
     restart_stalls        = 0;
     restart_merges        = 0;
+    burst_stalled         = 0;
+    burst_on_free         = 0;
     clear_lane_order();
     set_scenario();
     build_timeline();
@@ -2145,12 +2305,15 @@ module tb_framer;
         if (restart_merges == 0) fail("no release followed the restart release at a stalled input");
         if (lane_last_sent[0] < big_at) fail("the large crossing of the old time base did not reach lane 0");
       end
+      "restart_pair", "restart_pair_free", "restart_triple", "restart_triple_free": begin
+        check_burst();
+      end
       "release_unlabelled": begin
         if (labels_over_unknown == 0) begin
           fail("no release that cannot be labelled met a labelled one waiting in the packer");
         end
       end
-      "restart_drop", "restart_drop_close": begin
+      "restart_drop", "restart_drop_close", "restart_drop_pair": begin
         if (skipped_crossings == 0) fail("no crossing of the old time base was dropped");
         for (int i = 0; i < N_LANES; i++) begin
           if (rx[i].restarts == 0) fail($sformatf("lane %0d sent no restart mark after the dropped run", i));

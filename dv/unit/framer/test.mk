@@ -89,3 +89,14 @@ $(foreach case,restart_stall:default restart_stall:lane1,$(eval $(call framer_ca
 # while the labelled release before it still waits for the blocks of a
 # large crossing
 $(foreach case,release_unlabelled:default release_unlabelled:lane1,$(eval $(call framer_case,$(word 1,$(subst :, ,$(case))),$(word 2,$(subst :, ,$(case))))))
+
+# Two and three bx resets in quick succession, whose restart releases reach
+# a stalled framer input a few cycles apart, the last of them once in the
+# cycle in which the input stage frees with a restart release held, and two
+# bx resets whose boundaries both leave the label history before their
+# restart releases arrive
+FRAMER_BURST_CASES := restart_pair:default restart_pair:lane1 restart_pair_free:default \
+                      restart_pair_free:lane1 restart_triple:default restart_triple:lane1 \
+                      restart_triple_free:default restart_triple_free:lane1 \
+                      restart_drop_pair:default restart_drop_pair:lane1
+$(foreach case,$(FRAMER_BURST_CASES),$(eval $(call framer_case,$(word 1,$(subst :, ,$(case))),$(word 2,$(subst :, ,$(case))))))
