@@ -139,10 +139,29 @@ Weaknesses found by reasoning
   counts their packets and hits in ``PER_LOST_PACKETS`` and
   ``PER_LOST_HITS``. None appeared in the runs of
   ``top_trigger_bx_reset_drain``.
-- Two restart releases that reach the stalled framer input, from two bx
-  resets within one drain, are merged into one, while the label history
-  steps past one restart boundary for each restart release it is given. This
-  was found by reading the framer and was not simulated.
+- The framer input stage holds up to three restart releases behind a
+  waiting release, which covers the fewer than four bx resets within 4,096
+  bx cycles that the specification allows. A further restart release in the
+  same drain joins the newest held one, and ``a_held_room`` reports it. The
+  label history then steps past one restart boundary fewer, and the
+  released-through crossings that follow are labelled from the boundaries of
+  an earlier time base, with its epoch, until those boundaries leave the
+  history. The label history likewise counts at most three time bases whose
+  boundaries it lost before their restart releases, and ``a_gone_room``
+  reports a fourth. Neither case is reached by a test.
+- Three bx resets within one drain, with no packet in the two time bases
+  between them, put the first crossing of the last time base three epoch
+  steps after the IDLE key that an idle lane sent last, the release of the
+  old time base. The restart releases remove the boundaries of the two quiet
+  time bases before the lane can bridge to them, and the check for lanes
+  behind the history counts the boundary of the last time base, three steps
+  on, as safe. The crossing then goes out with neither a bridge nor a
+  restart mark, and a receiver that compares a crossing with the IDLE key
+  before it over two steps reads it as one step back. This was seen in the
+  simulator in ``framer_restart_triple`` and ``framer_restart_triple_free``
+  on the default build (seeds 1 to 3) with the crossings at the start of the
+  last time base carrying packets. Both cases keep those 20 crossings empty,
+  so that the IDLE keys move into the last time base first.
 - After a bx reset in trigger mode, each event of the old time base that
   ends before the matcher's restart release is followed by one cycle in which
   the matcher sends nothing, while the release of its trigger crossing is
