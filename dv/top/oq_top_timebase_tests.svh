@@ -1861,6 +1861,48 @@ task automatic tb_lane_epoch_far(string what);
 endtask
 
 // =============================================================================
+// BCR or ECR in the last crossings before a bx reset
+// =============================================================================
+
+// Crossings of the new time base by which the sorter releases its crossings
+localparam int TB_EDGE_RELEASED = TEST_WINDOW + 100;
+
+// A BCR or an ECR acts at crossing R - 1 or R of the old time base, where R
+// is sampled at the first edge that samples the bx reset low, after the
+// stimulus of trigger_bx_reset_edge with MODE and BCR_VALUE at 0. The epoch
+// steps once at the command and once at the reset, so every crossing and
+// every released idle key of the new time base carries the old epoch plus
+// two, and the old crossings R - 1 and R keep their labels wherever a lane
+// names them. The new time base then balances exactly.
+task automatic tb_bx_reset_command_edge(logic [3:0] command, string what);
+  reset_edge_plan plan;
+  int             keys_new;
+  int             idle_new;
+  int             crossings_new;
+
+  plan = new();
+  test_start();
+  scoreboard.check_epochs = 1;
+  reset_edge_tasks::run_to_reset(what, plan, command, reset_edge_tasks::rate_of(TRIG_DRAIN_LOAD), 0);
+  if (plan.command_at == NO_CROSSING) return;
+  reset_edge_tasks::split_lanes(plan);
+
+  // The scoreboard checks the keys again once the sorter releases crossings
+  // of the new time base, and the traffic runs a sort window past that
+  wait_bx(plan.reset_at + TB_EDGE_RELEASED - model.next_crossing);
+  for (int l = 0; l < N_LANES; l++) scoreboard.keys_taken[l] = rx[l].keys.size();
+  scoreboard.check_epochs = 1;
+  wait_bx(TEST_WINDOW + 100);
+  stop_tracks();
+  test_finish(what);
+  void'(reset_edge_tasks::check_keys(what, plan, keys_new, idle_new, crossings_new));
+  if (keys_new == 0 || idle_new == 0 || crossings_new == 0)
+    test_fail($sformatf("stimulus: %0d lane keys (%0d idle) and %0d sorted crossings of the new time base reached the lanes",
+                        keys_new, idle_new, crossings_new));
+  test_balance(what, model.bx_reset_crossing, 1);
+endtask
+
+// =============================================================================
 // Dispatch
 // =============================================================================
 
@@ -1904,6 +1946,10 @@ class timebase_tests;
     tb_bx_then_per_reset(what);
   endtask
 
+  static task automatic bx_reset_command_edge(logic [3:0] command, string what);
+    tb_bx_reset_command_edge(command, what);
+  endtask
+
 endclass
 
 task automatic run_timebase_test(input string name, output bit known);
@@ -1930,6 +1976,8 @@ task automatic run_timebase_test(input string name, output bit known);
     "lane_epoch_far":       timebase_tests::lane_epoch_far("lane_epoch_far");
     "per_reset_labels":     timebase_tests::per_reset_labels("per_reset_labels");
     "bx_then_per_reset":    timebase_tests::bx_then_per_reset("bx_then_per_reset");
+    "bx_reset_bcr_edge":    timebase_tests::bx_reset_command_edge(FC_BCR, "bx_reset_bcr_edge");
+    "bx_reset_ecr_edge":    timebase_tests::bx_reset_command_edge(FC_ECR, "bx_reset_ecr_edge");
     default:                known = 0;
   endcase
 endtask

@@ -791,6 +791,336 @@ task automatic trig_bx_reset_drain();
 endtask
 
 // =============================================================================
+// Commands in the last crossings before a bx reset
+// =============================================================================
+
+// Crossings from the first of the three triggers to the command before the
+// reset
+localparam int EDGE_GAP_MIN = 20;
+localparam int EDGE_GAP_MAX = 40;
+
+// Crossings after the first crossing of the new time base from which no
+// lane key names a crossing of the old one, because the drain of the light
+// load has ended well before
+localparam int EDGE_NEW_KEYS = `OQ_SORT_WINDOW / 2;
+
+// Crossings from the MODE write to the two triggers of the new time base,
+// so that their windows hold traffic of the new time base in trigger mode
+localparam int EDGE_NEW_TRIGGER = TRIG_SETTLE + 450;
+localparam int EDGE_NEW_PERIOD  = 40;
+
+// Placement of the command and the reset, drawn from the seed unless given
+// by plusargs. The command acts at crossing R - back, where R is sampled at
+// the first edge that samples the bx reset low.
+class reset_edge_plan;
+  int back;
+  int cycles;
+  int gap;
+  int first_wait;
+  int first_trigger;
+  int triggers[$];
+  int command_at;
+  int reset_at;
+  int reset_crossing;
+  int old_epoch;
+  int new_epoch;
+  int key_from[int];
+  int key_split[int];
+  int done_split[int];
+
+  // The draws come first, so that each seed gives the same placement
+  // whatever the test does before the reset
+  function new();
+    back       = $urandom_range(1, 0);
+    cycles     = $urandom_range(3, 1);
+    gap        = $urandom_range(EDGE_GAP_MAX, EDGE_GAP_MIN);
+    first_wait = TRIG_DRAIN_FIRST + $urandom_range(TRIG_DRAIN_SPAN);
+    command_at = NO_CROSSING;
+    void'($value$plusargs("EDGE_BACK=%d", back));
+    void'($value$plusargs("EDGE_RESET=%d", cycles));
+    void'($value$plusargs("EDGE_GAP=%d", gap));
+  endfunction
+
+  function string where();
+    return $sformatf("command %0d crossings before the first edge that samples the bx reset low, reset of %0d bx cycles",
+                     back, cycles);
+  endfunction
+endclass
+
+class reset_edge_tasks;
+
+  // Hits per super-pixel column per crossing of the given clusters per four
+  // pixel columns
+  static function automatic real rate_of(real clusters);
+    return clusters * tracks.mean_cluster_size() * real'(TEST_SP_COLS) / 4.0;
+  endfunction
+
+  // Traffic, three triggers two crossings apart, then the command plan.gap
+  // crossings after the first of them and a bx reset placed against it.
+  // Returns once the bx domain has left the reset, with a SYNC train queued.
+  static task automatic run_to_reset(string what, reset_edge_plan plan, logic [3:0] command, real rate,
+                                     bit trigger_mode);
+    int act;
+    int acted;
+
+    start_random_tracks(rate);
+    wait_bx(plan.first_wait);
+    plan.first_trigger = model.trigger_crossings.size();
+    fastcmd.send(FC_TRIGGER);
+    fastcmd.send_idle(1);
+    fastcmd.send(FC_TRIGGER);
+    fastcmd.send_idle(1);
+    fastcmd.send(FC_TRIGGER);
+    wait_bx(fastcmd.cycles_to_drain() + 4);
+    for (int i = plan.first_trigger; i < model.trigger_crossings.size(); i++)
+      plan.triggers.push_back(model.trigger_crossings[i]);
+    if (plan.triggers.size() != 3 || plan.triggers[1] != plan.triggers[0] + 2 ||
+        plan.triggers[2] != plan.triggers[0] + 4) begin
+      harness_fail($sformatf("%s: %0d triggers acted, three two crossings apart expected", what,
+                             plan.triggers.size()));
+      return;
+    end
+
+    // Lane keys of the drain are checked apart, from here on
+    act = plan.triggers[0] + plan.gap;
+    wait_bx(act - 4 - model.next_crossing);
+    scoreboard.take_keys(rx);
+    scoreboard.check_epochs = 0;
+    foreach (rx[l]) plan.key_from[l] = rx[l].keys.size();
+    plan.old_epoch = model.epoch;
+    if (trigger_mode) merge.mode_return(rx);
+
+    // A symbol queued after the edge of crossing act - 2, with nothing
+    // ahead of it, fills the next word and acts at the edge after that.
+    // The step past the edge lets the harness commit that crossing first.
+    #1ps;
+    while (model.next_crossing < act - 1) begin
+      wait_bx(1);
+      #1ps;
+    end
+    if (model.next_crossing != act - 1 || fastcmd.queued_bits() != 0 || fastcmd.offset != 0) begin
+      harness_fail($sformatf("%s: stimulus: crossing %0d committed, %0d bits queued at offset %0d before the %s due at %0d",
+                             what, model.next_crossing - 1, fastcmd.queued_bits(), fastcmd.offset,
+                             fc_name(int'(command)), act));
+      return;
+    end
+    fastcmd.send(command);
+    wait_bx(plan.back);
+    bx_reset(plan.cycles);
+    plan.reset_at       = model.bx_reset_crossing;
+    plan.reset_crossing = plan.reset_at - 1;
+    plan.new_epoch      = model.epoch;
+
+    // Where the model saw the command act
+    acted = NO_CROSSING;
+    if (command == FC_TRIGGER) begin
+      if (model.trigger_crossings.size() == plan.first_trigger + 4)
+        acted = model.trigger_crossings[plan.first_trigger + 3];
+    end else begin
+      for (int c = plan.triggers[2] + 1; c < plan.reset_at; c++)
+        if (model.info[c].epoch_count != model.info[c-1].epoch_count) acted = c;
+    end
+    plan.command_at = acted;
+    $display("%s: %s, triggers at crossings %0d, %0d and %0d, %s at crossing %0d, bx reset first sampled at crossing %0d",
+             what, plan.where(), plan.triggers[0], plan.triggers[1], plan.triggers[2], fc_name(int'(command)),
+             acted, plan.reset_crossing);
+    if (acted != act || plan.reset_crossing != act + plan.back)
+      harness_fail($sformatf("%s: stimulus: %s acted at crossing %0d with the bx reset first sampled at %0d, due at %0d and %0d",
+                             what, fc_name(int'(command)), acted, plan.reset_crossing, act, act + plan.back));
+
+    wait (bx_units_rst_n);
+    fastcmd.send_sync(8);
+  endtask
+
+  // Marks where the keys and crossings of the new time base begin on each
+  // lane, EDGE_NEW_KEYS crossings into it
+  static task automatic split_lanes(reset_edge_plan plan);
+    wait_bx(plan.reset_at + EDGE_NEW_KEYS - model.next_crossing);
+    foreach (rx[l]) begin
+      plan.key_split[l]  = rx[l].keys.size();
+      plan.done_split[l] = rx[l].done.size();
+    end
+  endtask
+
+  // Every lane key from the drain on must name a crossing, or be the
+  // released-through crossing that the bx reset names before crossing 0 of
+  // the new time base, which is labelled back from its restart boundary
+  // (label 2^14 - 1, epoch of the new time base). Keys past the split and
+  // sorted crossings past it belong to the new time base and carry its
+  // epoch, which is the old one stepped at each BCR or ECR and at the
+  // reset. Returns the errors, with the keys and crossings of the new time
+  // base that were checked.
+  static function automatic int check_keys(string what, reset_edge_plan plan, ref int keys_new, ref int idle_new,
+                                           ref int crossings_new);
+    oq_rx_key      key;
+    oq_rx_crossing record;
+    int            crossing;
+    int            named_old[int];
+    int            restart_keys;
+    int            errors;
+    string         kind;
+
+    restart_keys  = 0;
+    keys_new      = 0;
+    idle_new      = 0;
+    crossings_new = 0;
+    errors        = 0;
+    for (int l = 0; l < N_LANES; l++) begin
+      for (int k = plan.key_from[l]; k < rx[l].keys.size(); k++) begin
+        key      = rx[l].keys[k];
+        kind     = key.idle ? "idle key" : key.is_event ? "event" : "crossing";
+        crossing = model.crossing_of(key.epoch, key.label, 0);
+        if (k >= plan.key_split[l]) begin
+          keys_new++;
+          if (key.idle) idle_new++;
+        end
+        if (key.idle && key.epoch == plan.new_epoch && key.label == LABEL_MOD - 1) begin
+          restart_keys++;
+          continue;
+        end
+        if (k >= plan.key_split[l]) begin
+          if (crossing == NO_CROSSING || crossing < plan.reset_at) begin
+            errors++;
+            if (errors <= 10)
+              harness_fail($sformatf("%s: lane %0d: %s epoch %0d label %0d in the new time base, expected epoch %0d",
+                                     what, l, kind, key.epoch, key.label, expected_epoch(plan, key.label)));
+          end
+          continue;
+        end
+        if (crossing == NO_CROSSING) begin
+          errors++;
+          if (errors <= 10)
+            harness_fail($sformatf("%s: lane %0d: %s epoch %0d label %0d after the bx reset names no crossing",
+                                   what, l, kind, key.epoch, key.label));
+        end else if (crossing < plan.reset_at && crossing >= plan.reset_crossing - 1) begin
+          named_old[crossing] = named_old.exists(crossing) ? named_old[crossing] + 1 : 1;
+        end
+      end
+
+      // Sorted crossings of the new time base, whose packets the scoreboard
+      // checks against their crossing
+      for (int i = plan.done_split[l]; i < rx[l].done.size(); i++) begin
+        record = rx[l].done[i];
+        if (record.late || record.gap || record.is_event) continue;
+        crossings_new++;
+        crossing = model.crossing_of(record.epoch, record.label, 0);
+        if (crossing == NO_CROSSING || crossing < plan.reset_at) begin
+          errors++;
+          if (errors <= 10)
+            harness_fail($sformatf("%s: lane %0d: CROSSING epoch %0d label %0d in the new time base, expected epoch %0d",
+                                   what, l, record.epoch, record.label, expected_epoch(plan, record.label)));
+        end
+      end
+    end
+
+    $display("%s: epoch %0d before the command, %0d in the new time base; %0d restart idle keys of label %0d",
+             what, plan.old_epoch, plan.new_epoch, restart_keys, LABEL_MOD - 1);
+    for (int c = plan.reset_crossing - 1; c <= plan.reset_crossing; c++) begin
+      $display("%s: crossing %0d (epoch %0d label %0d) of the old time base named by %0d lane keys", what, c,
+               model.info[c].epoch, model.info[c].label, named_old.exists(c) ? named_old[c] : 0);
+    end
+    $display("%s: %0d lane keys (%0d idle) and %0d sorted crossings of the new time base checked, %0d keys or crossings wrong",
+             what, keys_new, idle_new, crossings_new, errors);
+    return errors;
+  endfunction
+
+  // Epoch of the crossing of the new time base with the given label. Labels
+  // restart at crossing 0, and no BCR acts after the reset.
+  static function automatic int expected_epoch(reset_edge_plan plan, int label);
+    return model.info.exists(plan.reset_at + label) ? model.info[plan.reset_at + label].epoch : plan.new_epoch;
+  endfunction
+endclass
+
+// TRIGGER in one of the last two crossings before a bx reset, three triggers
+// still pending from before it. All four are dropped at the restart record,
+// so the first event of the new time base reports four refused triggers.
+task automatic trig_bx_reset_edge(string what);
+  reset_edge_plan   plan;
+  real              rate;
+  int               first;
+  int               keys_new;
+  int               idle_new;
+  int               crossings_new;
+  longint           unexplained;
+  trig_per_counts_t counts;
+  oq_trig_expect    entry;
+
+  plan = new();
+  trig_start(6000 + TRIG_DRAIN_READS);
+  scoreboard.check_epochs = 1;
+  rate = reset_edge_tasks::rate_of(TRIG_DRAIN_LOAD);
+  trig_set_mode(1);
+  wait_bx(TRIG_SETTLE);
+
+  reset_edge_tasks::run_to_reset(what, plan, FC_TRIGGER, rate, 1);
+  if (plan.command_at == NO_CROSSING) return;
+  first = trig_board.by_crossing.exists(plan.triggers[0]) ? trig_board.by_crossing[plan.triggers[0]] : -1;
+  if (first < 0 || !trig_board.by_crossing.exists(plan.command_at)) begin
+    harness_fail($sformatf("%s: stimulus: the triggers before the reset are not in the model", what));
+    return;
+  end
+
+  // The reset leaves MODE at 0 and drops every pending trigger
+  trig_board.trigger_mode = 0;
+  for (int i = first; i < trig_board.triggers.size(); i++) begin
+    if (trig_board.triggers[i].crossing < plan.reset_at) trig_board.triggers[i].need = TRIG_MAY_REFUSE;
+  end
+  reset_edge_tasks::split_lanes(plan);
+  wait_bx(`OQ_SORT_WINDOW + 200 - EDGE_NEW_KEYS);
+  stop_tracks();
+  wait_bx(TOT_MAX + 4 * N_STATIONS + 64);
+
+  trigger_drain_tasks::read_periphery(what, counts);
+  $display("%s: after the drain TRIGGERS_ACCEPTED %0d, TRIGGERS_REFUSED %0d", what, counts.accepted, counts.refused);
+  if (counts.accepted != 4 || counts.refused != 4)
+    harness_fail($sformatf("%s: TRIGGERS_ACCEPTED %0d and TRIGGERS_REFUSED %0d after the drain, expected 4 and 4", what,
+                           counts.accepted, counts.refused));
+  for (int i = first; i < first + 4; i++) begin
+    if (trig_board.triggers[i].got)
+      harness_fail($sformatf("%s: event for the trigger at crossing %0d, which the bx reset drops", what,
+                             trig_board.triggers[i].crossing));
+  end
+  for (int l = 0; l < N_LANES; l++) scoreboard.keys_taken[l] = rx[l].keys.size();
+  scoreboard.check_epochs = 1;
+
+  // Two triggers of the new time base
+  trig_set_mode(1);
+  start_random_tracks(rate);
+  wait_bx(EDGE_NEW_TRIGGER);
+  fastcmd.send(FC_TRIGGER);
+  fastcmd.send_idle(EDGE_NEW_PERIOD - 1);
+  fastcmd.send(FC_TRIGGER);
+  wait_bx(fastcmd.cycles_to_drain() + 4);
+  trig_finish(what, unexplained, plan.reset_at);
+  scoreboard.take_keys(rx);
+  scoreboard.report_epochs(what);
+  void'(reset_edge_tasks::check_keys(what, plan, keys_new, idle_new, crossings_new));
+  if (unexplained != 0) harness_fail($sformatf("%s: %0d hits or events missing", what, unexplained));
+
+  if (trig_board.triggers.size() != first + 6) begin
+    harness_fail($sformatf("%s: %0d triggers in the model after the reset, 2 sent", what,
+                           trig_board.triggers.size() - first - 4));
+    return;
+  end
+  entry = trig_board.triggers[first + 4];
+  if (!entry.got) begin
+    harness_fail($sformatf("%s: no event for the first trigger of the new time base, at crossing %0d", what,
+                           entry.crossing));
+  end else begin
+    $display("%s: first event of the new time base, trigger at crossing %0d, reports %0d refused triggers", what,
+             entry.crossing, entry.refused_seen);
+    if (entry.refused_seen != 4)
+      harness_fail($sformatf("%s: first event of the new time base reports %0d refused triggers, expected 4 (three pending and the TRIGGER at crossing %0d, all dropped by the bx reset)",
+                             what, entry.refused_seen, plan.command_at));
+  end
+  if (!trig_board.triggers[first + 5].got || trig_board.triggers[first + 5].refused_seen != 0)
+    harness_fail($sformatf("%s: second event of the new time base %s", what,
+                           trig_board.triggers[first + 5].got ?
+                           $sformatf("reports %0d refused triggers, expected 0", trig_board.triggers[first + 5].refused_seen) :
+                           "missing"));
+endtask
+
+// =============================================================================
 // Dispatch
 // =============================================================================
 
@@ -834,12 +1164,17 @@ class trigger_tests;
     trig_bx_reset_drain();
   endtask
 
+  static task automatic bx_reset_edge();
+    trig_bx_reset_edge("trigger_bx_reset_edge");
+  endtask
+
 endclass
 
 function automatic bit trig_test_known(string name);
   return name inside {"trigger_target", "trigger_empty", "trigger_latency_buffer",
                       "trigger_per_reset", "trigger_mode_change", "trigger_release_lag",
-                      "trigger_bcr_ecr", "trigger_upset", "trigger_bx_reset_drain"};
+                      "trigger_bcr_ecr", "trigger_upset", "trigger_bx_reset_drain",
+                      "trigger_bx_reset_edge"};
 endfunction
 
 task automatic run_trigger_test(string name);
@@ -853,6 +1188,7 @@ task automatic run_trigger_test(string name);
     "trigger_bcr_ecr":        trigger_tests::bcr_ecr();
     "trigger_upset":          trigger_tests::upset();
     "trigger_bx_reset_drain": trigger_tests::bx_reset_drain();
+    "trigger_bx_reset_edge":  trigger_tests::bx_reset_edge();
     default:                  harness_fail($sformatf("unknown test %s", name));
   endcase
 endtask

@@ -72,3 +72,17 @@ top_bx_reset_dense_short_DUT     := $(top_bx_reset_dense_DUT)
 top_bx_reset_dense_short_BUILD   := $(top_bx_reset_dense_BUILD)
 top_bx_reset_dense_short_ARGS    := $(top_bx_reset_dense_ARGS) +DENSE_RESET_MAX=1
 top_bx_reset_dense_short_TIMEOUT := $(top_bx_reset_dense_TIMEOUT)
+
+# A BCR or an ECR in one of the last two crossings before a bx reset of one
+# to three bx cycles, both drawn from the seed
+EDGE_TESTS := \
+  bx_reset_bcr_edge:60000 \
+  bx_reset_ecr_edge:60000
+
+$(call top_m32_tests,$(EDGE_TESTS),600)
+
+# In the simulator seeds 1, 16 and 8 put the command at crossing R with
+# resets of 1, 2 and 3 bx cycles, and seeds 5, 6 and 4 at crossing R - 1
+EDGE_SEEDS := 1 4 5 6 8 16
+top_bx_reset_bcr_edge_SEEDS := $(EDGE_SEEDS)
+top_bx_reset_ecr_edge_SEEDS := $(EDGE_SEEDS)

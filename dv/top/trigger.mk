@@ -61,3 +61,10 @@ top_trigger_bx_reset_drain_high_TIMEOUT := 900
 # carried no event, and seed 7 starts from a state that the first-edge guard
 # of the assertions must hold off
 top_trigger_mode_change_SEEDS += 6 7
+
+# A TRIGGER in one of the last two crossings before a bx reset of one to
+# three bx cycles, both drawn from the seed. In the simulator seeds 1, 16
+# and 8 put it at crossing R with resets of 1, 2 and 3 bx cycles, and seeds
+# 5, 6 and 4 at crossing R - 1.
+$(eval $(call top_trigger_test,trigger_bx_reset_edge,m32,900))
+top_trigger_bx_reset_edge_SEEDS := 1 4 5 6 8 16
