@@ -7,9 +7,22 @@ Known issues
 Failing tests
 =============
 
-No test of ``make test`` fails. A failing test stays in the suite and is
-listed here, and ``make test`` reports it as a known issue without failing
-on it.
+A failing test stays in the suite and is listed here, and ``make test``
+reports it as a known issue without failing on it.
+
+- ``framer_restart_triple_busy`` fails on seeds 1 to 3. Three bx resets
+  within one drain, with no packet in the two time bases between them, put
+  the first crossing of the last time base three epoch steps after the IDLE
+  key that an idle lane sent last (epoch 1 label 103, then a crossing of
+  epoch 0 label 0). The restart releases remove the boundaries of the two
+  quiet time bases before the lane can bridge to them, and the check for
+  lanes behind the history counts the boundary of the last time base, three
+  steps on, as safe. The crossing then goes out with neither a bridge nor a
+  restart mark. That breaks the bound of two epoch steps between a crossing
+  and the key before it on its lane, and the testbench's receiver reads the
+  crossing as before that key. ``framer_restart_triple`` and
+  ``framer_restart_triple_free`` keep the first 20 crossings of the last
+  time base empty, so that the IDLE keys move into it first, and pass.
 
 Missed targets
 ==============
@@ -149,19 +162,6 @@ Weaknesses found by reasoning
   history. The label history likewise counts at most three time bases whose
   boundaries it lost before their restart releases, and ``a_gone_room``
   reports a fourth. Neither case is reached by a test.
-- Three bx resets within one drain, with no packet in the two time bases
-  between them, put the first crossing of the last time base three epoch
-  steps after the IDLE key that an idle lane sent last, the release of the
-  old time base. The restart releases remove the boundaries of the two quiet
-  time bases before the lane can bridge to them, and the check for lanes
-  behind the history counts the boundary of the last time base, three steps
-  on, as safe. The crossing then goes out with neither a bridge nor a
-  restart mark, and a receiver that compares a crossing with the IDLE key
-  before it over two steps reads it as one step back. This was seen in the
-  simulator in ``framer_restart_triple`` and ``framer_restart_triple_free``
-  on the default build (seeds 1 to 3) with the crossings at the start of the
-  last time base carrying packets. Both cases keep those 20 crossings empty,
-  so that the IDLE keys move into the last time base first.
 - After a bx reset in trigger mode, each event of the old time base that
   ends before the matcher's restart release is followed by one cycle in which
   the matcher sends nothing, while the release of its trigger crossing is

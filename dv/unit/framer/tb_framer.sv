@@ -1907,7 +1907,8 @@ module tb_framer;
       // the time bases between them. The large crossing at the end of the old
       // time base starts once the last of them has reached the framer, so
       // that its restart releases meet a stalled input.
-      "restart_pair", "restart_pair_free", "restart_triple", "restart_triple_free": begin
+      "restart_pair", "restart_pair_free", "restart_triple", "restart_triple_free",
+      "restart_triple_busy": begin
         crossings       = 420;
         mean_packets    = 2;
         stall_percent   = 0;
@@ -1918,13 +1919,14 @@ module tb_framer;
         restart_on_free = (scenario == "restart_pair_free" || scenario == "restart_triple_free");
         lanes_start     = (restart_on_free && N_LANES > 3) ? 3 : N_LANES;
         restart_more.push_back(restart_at + $urandom_range(8, 40));
-        if (scenario == "restart_triple" || scenario == "restart_triple_free") begin
+        if (scenario inside {"restart_triple", "restart_triple_free", "restart_triple_busy"}) begin
           restart_more.push_back(restart_more[0] + $urandom_range(8, 40));
           // Three resets put the first crossing of the last time base three
           // epoch steps after the old time base's last key, and the history
           // no longer holds the boundaries to bridge them once the restart
-          // releases have passed. The idle keys move on first instead.
-          quiet_crossings = 20;
+          // releases have passed. The idle keys move on first instead, but
+          // for the busy case, whose last time base carries packets at once.
+          quiet_crossings = (scenario == "restart_triple_busy") ? 0 : 20;
         end
         big_start_at    = restart_last() + 1;
         bcr_at          = '{100, restart_last() + 60};
@@ -2305,7 +2307,8 @@ module tb_framer;
         if (restart_merges == 0) fail("no release followed the restart release at a stalled input");
         if (lane_last_sent[0] < big_at) fail("the large crossing of the old time base did not reach lane 0");
       end
-      "restart_pair", "restart_pair_free", "restart_triple", "restart_triple_free": begin
+      "restart_pair", "restart_pair_free", "restart_triple", "restart_triple_free",
+      "restart_triple_busy": begin
         check_burst();
       end
       "release_unlabelled": begin

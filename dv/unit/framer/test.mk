@@ -100,3 +100,8 @@ FRAMER_BURST_CASES := restart_pair:default restart_pair:lane1 restart_pair_free:
                       restart_triple_free:default restart_triple_free:lane1 \
                       restart_drop_pair:default restart_drop_pair:lane1
 $(foreach case,$(FRAMER_BURST_CASES),$(eval $(call framer_case,$(word 1,$(subst :, ,$(case))),$(word 2,$(subst :, ,$(case))))))
+
+# Three bx resets with quiet time bases between them, the last time base
+# carrying packets from its start, whose first crossing goes out three epoch
+# steps after an idle lane's last key (a known issue)
+$(eval $(call framer_case,restart_triple_busy,default))
