@@ -8,14 +8,15 @@ package oq_lane_pkg;
   // Format constants
   // ---------------------------------------------------------------------------
 
-  localparam int RX_BLOCK_BITS    = 66;
-  localparam int RX_PAYLOAD_BITS  = 64;
-  localparam int RX_LOCK_GOOD     = 64;
-  localparam int RX_UNLOCK_BAD    = 16;
-  localparam int RX_UNLOCK_WINDOW = 64;
-  localparam int RX_LABEL_MOD     = 1 << 14;
-  localparam int RX_EPOCH_MOD     = 4;
-  localparam int RX_QUEUE_BLOCKS  = 16;
+  localparam int RX_BLOCK_BITS        = 66;
+  localparam int RX_PAYLOAD_BITS      = 64;
+  localparam int RX_LOCK_GOOD         = 64;
+  localparam int RX_UNLOCK_BAD        = 16;
+  localparam int RX_UNLOCK_WINDOW     = 64;
+  localparam int RX_LABEL_MOD         = 1 << 14;
+  localparam int RX_EPOCH_MOD         = 4;
+  localparam int RX_QUEUE_BLOCKS      = 16;
+  localparam int RX_IDLE_ERROR_PRINTS = 20;
 
   localparam bit [1:0] RX_SYNC_DATA    = 2'b10;
   localparam bit [1:0] RX_SYNC_CONTROL = 2'b01;
@@ -58,6 +59,23 @@ package oq_lane_pkg;
     label_step = (label_a - label_b) & (RX_LABEL_MOD - 1);
     return (label_step != 0) && (label_step < RX_LABEL_MOD / 2);
   endfunction
+
+  // ---------------------------------------------------------------------------
+  // Key order
+  // ---------------------------------------------------------------------------
+
+  // Places keys in the order of the crossings that a testbench ran, across
+  // epochs and time bases. A place rises with that order, and is -1 where
+  // the key names no crossing.
+  virtual class oq_key_order;
+    // First crossing of the key at or after place from and fewer than four
+    // epoch steps after it
+    pure virtual function longint place_after(int epoch, int label, longint from);
+    // Crossing of the key with no earlier key to follow on from
+    pure virtual function longint place_alone(int epoch, int label);
+    pure virtual function int epoch_steps(longint from, longint to);
+    pure virtual function string describe(longint place);
+  endclass
 
   // ---------------------------------------------------------------------------
   // Received packet and crossing
@@ -147,6 +165,8 @@ package oq_lane_pkg;
     int     lane;
     int     epoch;
     int     label;
+    // place in the key order, -1 when unknown
+    longint place = -1;
     bit     idle;
     bit     is_event;
     bit     start;
@@ -161,6 +181,9 @@ package oq_lane_pkg;
     int lane;
     int hitmap_w;
     bit strict;
+    // With an order, idle keys are placed exactly rather than by epoch and
+    // label alone
+    oq_key_order order;
 
     // Block lock
     bit locked;
@@ -203,6 +226,13 @@ package oq_lane_pkg;
     oq_rx_key keys[$];
     bit       key_start;
 
+    // Idle key last placed, and the place of the key before it
+    bit       idle_placed;
+    int       idle_epoch;
+    int       idle_label;
+    longint   idle_from;
+    longint   idle_place;
+
     // Blocks and fill blocks of the open crossing or event
     int       unit_blocks;
     int       unit_fills;
@@ -218,6 +248,9 @@ package oq_lane_pkg;
     longint format_errors;
     longint behind_released;
     longint idle_behind;
+    longint idle_unplaced;
+    longint idle_placed_keys;
+    int     idle_error_prints;
     longint crossings;
     longint packets_received;
     longint packets_ft;
@@ -232,6 +265,8 @@ package oq_lane_pkg;
       restarts       = 0;
       at_restart     = 1'b0;
       key_start      = 1'b1;
+      idle_placed    = 1'b0;
+      idle_error_prints = 0;
       unlock();
     endfunction
 
@@ -390,7 +425,8 @@ package oq_lane_pkg;
         released_fresh = (released_valid != 0);
         released_epoch = int'(nibble[0][1:0]);
         released_label = (nibble[1] << 12) | (nibble[2] << 8) | (nibble[3] << 4) | nibble[4];
-        check_idle_key();
+        if (order == null) check_idle_key();
+        else place_idle_key();
         if (released_valid != 0 &&
             (key_start || keys.size() == 0 || keys[$].epoch != released_epoch ||
              keys[$].label != released_label)) begin
@@ -640,6 +676,88 @@ package oq_lane_pkg;
       end
     endfunction
 
+    // The key order holds what the same-epoch comparison cannot: an idle key
+    // must name a crossing at or after the lane's last key and fewer than
+    // four epoch steps on. The first key after lock or a restart mark, and
+    // idle keys while the merge of crossings restarts after MODE returns to
+    // 0, only have to name a crossing. Each new key is placed once.
+    function void place_idle_key();
+      bit     paused;
+      longint from;
+      longint behind;
+      if (released_valid == 0) return;
+      paused = key_start || crossing_restart || keys.size() == 0 || keys[$].place < 0;
+      from   = paused ? -1 : keys[$].place;
+      if (idle_placed && idle_epoch == released_epoch && idle_label == released_label &&
+          idle_from == from) begin
+        return;
+      end
+      idle_placed = 1'b1;
+      idle_epoch  = released_epoch;
+      idle_label  = released_label;
+      idle_from   = from;
+      idle_placed_keys++;
+      if (paused) begin
+        idle_place = order.place_alone(released_epoch, released_label);
+        if (idle_place < 0) begin
+          idle_unplaced++;
+          idle_error("names no crossing");
+        end
+        return;
+      end
+
+      idle_place = order.place_after(released_epoch, released_label, from);
+      if (idle_place >= 0) return;
+      behind = order.place_alone(released_epoch, released_label);
+      if (behind >= 0 && behind < from) begin
+        idle_behind++;
+        idle_error($sformatf("names %s, before the %s epoch %0d label %0d sent last (%s, lane bit %0d)",
+                             order.describe(behind), last_key_kind(), keys[$].epoch, keys[$].label,
+                             order.describe(from), keys[$].bit_time));
+      end else if (behind >= 0) begin
+        idle_unplaced++;
+        idle_error($sformatf("names %s, %0d epoch steps after the %s epoch %0d label %0d sent last (%s)",
+                             order.describe(behind), order.epoch_steps(from, behind), last_key_kind(),
+                             keys[$].epoch, keys[$].label, order.describe(from)));
+      end else begin
+        idle_unplaced++;
+        idle_error($sformatf("names no crossing at or after the %s epoch %0d label %0d sent last (%s)",
+                             last_key_kind(), keys[$].epoch, keys[$].label, order.describe(from)));
+      end
+    endfunction
+
+    // Every wrong idle key is counted, and the first few are printed
+    function void idle_error(string message);
+      if (!strict) return;
+      idle_error_prints++;
+      if (idle_error_prints <= RX_IDLE_ERROR_PRINTS) begin
+        $error("lane %0d: idle key epoch %0d label %0d at %0t (lane bit %0d) %s", lane, released_epoch,
+               released_label, $realtime, bit_count, message);
+      end else if (idle_error_prints == RX_IDLE_ERROR_PRINTS + 1) begin
+        $display("lane %0d: further wrong idle keys are counted without a message", lane);
+      end
+    endfunction
+
+    function string last_key_kind();
+      return keys[$].idle ? "idle key" : keys[$].is_event ? "event" : "crossing";
+    endfunction
+
+    // A crossing or event is placed on from the lane's last key where it
+    // can be, else on its own. Its order is checked by the merge.
+    function longint key_place(int epoch, int label, bit idle);
+      longint place;
+      if (order == null) return -1;
+      if (idle) begin
+        return (idle_placed && idle_epoch == epoch && idle_label == label) ? idle_place : -1;
+      end
+      place = -1;
+      if (!key_start && keys.size() != 0 && keys[$].place >= 0) begin
+        place = order.place_after(epoch, label, keys[$].place);
+      end
+      if (place < 0) place = order.place_alone(epoch, label);
+      return place;
+    endfunction
+
     function void log_key(int epoch, int label, bit idle, bit is_event);
       oq_rx_key key;
       key          = new();
@@ -650,6 +768,7 @@ package oq_lane_pkg;
       key.is_event = is_event;
       key.start    = key_start;
       key.bit_time = bit_count;
+      key.place    = key_place(epoch, label, idle);
       keys.push_back(key);
       key_start = 1'b0;
     endfunction

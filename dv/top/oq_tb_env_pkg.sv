@@ -414,6 +414,8 @@ package oq_tb_env_pkg;
     int              crossings_of_label[int][$];
     int              bx_reset_crossing;
     int              time_base;
+    // crossing 0 of every time base
+    int              base_first[int];
     oq_label_history history;
 
     // Latest periphery reset and counter clears, for the loss balance
@@ -707,6 +709,7 @@ package oq_tb_env_pkg;
       entry.periphery_generation = periphery_generation;
       entry.time_base            = time_base;
       info[next_crossing]        = entry;
+      if (next_internal == 0) base_first[time_base] = next_crossing;
       crossings_of_key[epoch * LABEL_MOD + label].push_back(next_crossing);
       crossings_of_label[label].push_back(next_crossing);
       if (periphery_running && !periphery_timed) restart_crossing = next_crossing;
@@ -806,6 +809,98 @@ package oq_tb_env_pkg;
         if (pixel_hits[pixel][i].crossing < crossing) break;
       end
       return null;
+    endfunction
+  endclass
+
+  // ===========================================================================
+  // Key order of the lane receivers
+  // ===========================================================================
+
+  // The model's crossing numbers rise across epochs and time bases, so they
+  // place every key that a lane can send, scaled to leave room below the
+  // first crossing of each time base. A time base that opens after the
+  // sorter waited on older ones begins up to SORT_WINDOW - 1 crossings before
+  // its crossing at that moment, which can be before its crossing 0. Those
+  // crossings are labelled back from crossing 0 with its epoch, and are
+  // placed after every crossing of the time bases before.
+  localparam longint KEY_PLACE_SCALE = 1 << 12;
+
+  class oq_model_key_order extends oq_key_order;
+    oq_ref_model model;
+
+    function new(oq_ref_model model);
+      this.model = model;
+      if (model.cfg.sort_window >= KEY_PLACE_SCALE)
+        $fatal(1, "key order: sort window %0d needs a larger place scale", model.cfg.sort_window);
+    endfunction
+
+    function int crossing_of_place(longint place);
+      return int'((place + KEY_PLACE_SCALE - 1) / KEY_PLACE_SCALE);
+    endfunction
+
+    // Every place the key can name, ascending, among the crossings run so far
+    function void candidates(int epoch, int label, ref longint places[$]);
+      int     key;
+      int     first;
+      int     back;
+      int     crossings[$];
+      longint place;
+      places.delete();
+      key = epoch * LABEL_MOD + label;
+      if (model.crossings_of_key.exists(key)) crossings = model.crossings_of_key[key];
+      foreach (crossings[i]) places.push_back(longint'(crossings[i]) * KEY_PLACE_SCALE);
+      foreach (model.base_first[base]) begin
+        first = model.base_first[base];
+        if (model.info[first].epoch != epoch) continue;
+        back = (model.info[first].label - label) & (LABEL_MOD - 1);
+        if (back == 0 || back >= model.cfg.sort_window) continue;
+        place = longint'(first) * KEY_PLACE_SCALE - back;
+        places.push_back(place);
+      end
+      places.sort();
+    endfunction
+
+    virtual function longint place_after(int epoch, int label, longint from);
+      longint places[$];
+      int     count;
+      if (from < 0) return -1;
+      count = model.info[crossing_of_place(from)].epoch_count;
+      candidates(epoch, label, places);
+      foreach (places[i]) begin
+        if (places[i] < from) continue;
+        if (model.info[crossing_of_place(places[i])].epoch_count - count >= EPOCH_MOD) break;
+        return places[i];
+      end
+      return -1;
+    endfunction
+
+    // The model's choice among real crossings, else the newest crossing
+    // before the start of a time base
+    virtual function longint place_alone(int epoch, int label);
+      int     crossing;
+      longint places[$];
+      crossing = model.crossing_of(epoch, label, 0);
+      if (crossing != NO_CROSSING) return longint'(crossing) * KEY_PLACE_SCALE;
+      candidates(epoch, label, places);
+      return (places.size() == 0) ? -1 : places[$];
+    endfunction
+
+    virtual function int epoch_steps(longint from, longint to);
+      return model.info[crossing_of_place(to)].epoch_count - model.info[crossing_of_place(from)].epoch_count;
+    endfunction
+
+    virtual function string describe(longint place);
+      int     crossing;
+      longint back;
+      crossing = crossing_of_place(place);
+      back     = longint'(crossing) * KEY_PLACE_SCALE - place;
+      if (!model.info.exists(crossing)) return $sformatf("place %0d", place);
+      if (back != 0) begin
+        return $sformatf("internal time -%0d of time base %0d, before its crossing %0d, epoch count %0d", back,
+                         model.info[crossing].time_base, crossing, model.info[crossing].epoch_count);
+      end
+      return $sformatf("crossing %0d of time base %0d, internal time %0d, epoch count %0d", crossing,
+                       model.info[crossing].time_base, model.info[crossing].internal, model.info[crossing].epoch_count);
     endfunction
   endclass
 

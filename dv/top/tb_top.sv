@@ -91,6 +91,7 @@ module tb_top;
   oq_scoreboard     scoreboard;
   oq_lane_rx        rx[];
   oq_lane_merge     merge;
+  oq_model_key_order key_order;
   oq_fastcmd_driver fastcmd;
   oq_fastcmd_model  fastcmd_model;
 
@@ -130,7 +131,11 @@ module tb_top;
     fastcmd        = new(0);
     fastcmd_model  = new();
     rx             = new[N_LANES];
-    foreach (rx[l]) rx[l] = new(l, 4 * SP_COLS);
+    key_order      = new(model);
+    foreach (rx[l]) begin
+      rx[l]       = new(l, 4 * SP_COLS);
+      rx[l].order = key_order;
+    end
     enabled_lanes   = N_LANES;
     harness_errors  = 0;
     final_checked   = 0;
@@ -609,15 +614,15 @@ module tb_top;
       // A test that puts four or more epoch steps into one sort window lets
       // the epoch alias, so receivers cannot order by it and only report
       for (int l = 0; l < N_LANES; l++) begin
-        if (epoch_alias_allowed && rx[l].behind_released + rx[l].idle_behind != 0) begin
-          $display("lane %0d: %0d crossings behind the released crossing and %0d idle keys behind the lane's last key by epoch and label",
-                   l, rx[l].behind_released, rx[l].idle_behind);
+        if (epoch_alias_allowed && rx[l].behind_released + rx[l].idle_behind + rx[l].idle_unplaced != 0) begin
+          $display("lane %0d: %0d crossings behind the released crossing, %0d idle keys behind the lane's last key and %0d idle keys placed nowhere after it",
+                   l, rx[l].behind_released, rx[l].idle_behind, rx[l].idle_unplaced);
         end
         if (rx[l].header_errors != 0 || rx[l].format_errors != 0 ||
-            (rx[l].behind_released + rx[l].idle_behind != 0 && !epoch_alias_allowed)) begin
-          scoreboard.fail($sformatf("lane %0d: %0d header errors, %0d format errors, %0d behind release, %0d idle keys behind",
+            (rx[l].behind_released + rx[l].idle_behind + rx[l].idle_unplaced != 0 && !epoch_alias_allowed)) begin
+          scoreboard.fail($sformatf("lane %0d: %0d header errors, %0d format errors, %0d behind release, %0d idle keys behind, %0d idle keys placed nowhere",
                                     l, rx[l].header_errors, rx[l].format_errors,
-                                    rx[l].behind_released, rx[l].idle_behind));
+                                    rx[l].behind_released, rx[l].idle_behind, rx[l].idle_unplaced));
         end
       end
       scoreboard.check_format_turns();
