@@ -14,8 +14,9 @@ endfunction
 
 function automatic void rr_report_lanes(string what, longint earlier[]);
   foreach (rx[lane]) begin
-    $display("%s: lane %0d sent %0d crossings before the bx reset and %0d after, %0d restart marks", what, lane,
-             earlier[lane], rx[lane].done.size() - earlier[lane], rx[lane].restarts);
+    $display("%s: lane %0d sent %0d crossings before the bx reset and %0d after, %0d restart marks, %0d idle keys placed",
+             what, lane, earlier[lane], rx[lane].done.size() - earlier[lane], rx[lane].restarts,
+             rx[lane].idle_placed_keys);
   end
 endfunction
 
@@ -202,6 +203,127 @@ task automatic rr_bx_reset_dense(string what);
 endtask
 
 // =============================================================================
+// Bx resets that follow one another within a drain
+// =============================================================================
+
+// Latest model crossing at which a lane delivered a crossing of the time
+// base, or NO_CROSSING
+function automatic int rr_last_received(int time_base);
+  int last;
+  last = NO_CROSSING;
+  foreach (scoreboard.received_at[crossing]) begin
+    if (model.info[crossing].time_base != time_base) continue;
+    if (scoreboard.received_at[crossing] > last) last = scoreboard.received_at[crossing];
+  end
+  return last;
+endfunction
+
+// LANES is written below the build's count after power-up, and random
+// traffic runs until the first bx reset. No pixel is hit from there until
+// the last of the resets, and traffic resumes in the time base it opens.
+// With the lanes short of the load, the periphery is still sending the first
+// time base when the later resets come, so each of them steps the epoch
+// once more. The lane count, the length of the traffic, the gaps between
+// the resets and their lengths are drawn from the seed. Every idle key with
+// the released valid bit must name a crossing at or after its lane's last
+// key in the model's order, which the lane receivers check, and every reset
+// after the first must fall before the last crossing of the first time
+// base reaches the lanes.
+task automatic rr_bx_reset_drain_resets(string what, int resets);
+  int     lanes_min;
+  int     lanes_max;
+  int     lanes;
+  real    clusters;
+  int     traffic_min;
+  int     traffic_max;
+  int     traffic;
+  int     gap_min;
+  int     gap_max;
+  int     length_max;
+  int     after;
+  int     gaps[$];
+  int     lengths[$];
+  int     reset_at[$];
+  int     first_base;
+  int     drained;
+  longint earlier[];
+
+  lanes_min   = 1;
+  lanes_max   = 4;
+  clusters    = 0.15;
+  traffic_min = 200;
+  traffic_max = 500;
+  gap_min     = 8;
+  gap_max     = 67;
+  length_max  = 3;
+  after       = TEST_WINDOW + 400;
+  void'($value$plusargs("RESETS_LANES_MIN=%d", lanes_min));
+  void'($value$plusargs("RESETS_LANES_MAX=%d", lanes_max));
+  void'($value$plusargs("RESETS_CLUSTERS=%f", clusters));
+  void'($value$plusargs("RESETS_TRAFFIC_MIN=%d", traffic_min));
+  void'($value$plusargs("RESETS_TRAFFIC_MAX=%d", traffic_max));
+  void'($value$plusargs("RESETS_GAP_MIN=%d", gap_min));
+  void'($value$plusargs("RESETS_GAP_MAX=%d", gap_max));
+  void'($value$plusargs("RESETS_LENGTH_MAX=%d", length_max));
+  void'($value$plusargs("RESETS_AFTER=%d", after));
+  if (lanes_max > TEST_LANES) lanes_max = TEST_LANES;
+
+  // Draws
+  lanes   = $urandom_range(lanes_max, lanes_min);
+  traffic = $urandom_range(traffic_max, traffic_min);
+  for (int i = 0; i < resets; i++) begin
+    lengths.push_back($urandom_range(length_max, 1));
+    if (i > 0) gaps.push_back($urandom_range(gap_max, gap_min));
+  end
+  $display("%s: LANES %0d of %0d, %.3f clusters per super-pixel column per crossing for %0d crossings, %0d bx resets",
+           what, lanes, TEST_LANES, clusters, traffic, resets);
+  foreach (lengths[i]) begin
+    $display("%s: bx reset %0d of %0d cycles%s", what, i + 1, lengths[i],
+             (i == 0) ? "" : $sformatf(", %0d crossings after the one before", gaps[i-1]));
+  end
+
+  test_start();
+  scoreboard.strict_gaps = 1;
+  test_write(TEST_ADDR_LANES, 16'(lanes));
+  start_random_tracks(rr_hits_of(clusters));
+  wait_bx(traffic);
+
+  // Resets
+  earlier    = new[TEST_LANES];
+  foreach (rx[lane]) earlier[lane] = rx[lane].done.size();
+  first_base = model.time_base;
+  for (int i = 0; i < resets; i++) begin
+    if (i == 0) begin
+      stop_tracks();
+    end else begin
+      wait_bx(gaps[i-1]);
+    end
+    fastcmd.send_sync(8);
+    reset_at.push_back(model.next_crossing);
+    bx_reset(lengths[i]);
+  end
+  start_random_tracks(rr_hits_of(clusters));
+  wait_bx(after);
+  stop_tracks();
+  test_finish(what);
+  rr_report_lanes(what, earlier);
+
+  // Stimulus
+  drained = rr_last_received(first_base);
+  $display("%s: last crossing of the first time base received at crossing %0d, resets at %0d to %0d", what,
+           drained, reset_at[0], reset_at[resets-1]);
+  for (int lane = lanes; lane < TEST_LANES; lane++) begin
+    if (earlier[lane] != 0)
+      test_fail($sformatf("stimulus: lane %0d sent %0d crossings with LANES %0d", lane, earlier[lane], lanes));
+  end
+  if (drained == NO_CROSSING || drained <= reset_at[resets-1])
+    test_fail($sformatf("stimulus: the first time base had drained by crossing %0d, before bx reset %0d at crossing %0d",
+                        drained, resets, reset_at[resets-1]));
+  if (scoreboard.delivered_hits == 0) test_fail($sformatf("%s: no hit delivered", what));
+  rr_balance(what);
+endtask
+
+// =============================================================================
 // Dispatch
 // =============================================================================
 
@@ -216,16 +338,22 @@ class reset_repair_tests;
     rr_bx_reset_dense(what);
   endtask
 
+  static task automatic bx_reset_drain_resets(string what, int resets);
+    rr_bx_reset_drain_resets(what, resets);
+  endtask
+
 endclass
 
 function automatic bit rr_test_known(string name);
-  return name inside {"bx_reset_lanes_drain", "bx_reset_dense"};
+  return name inside {"bx_reset_lanes_drain", "bx_reset_dense", "bx_reset_drain_twice", "bx_reset_drain_thrice"};
 endfunction
 
 task automatic run_rr_test(string name);
   case (name)
-    "bx_reset_lanes_drain": reset_repair_tests::bx_reset_lanes_drain(name);
-    "bx_reset_dense":       reset_repair_tests::bx_reset_dense(name);
-    default:                harness_fail($sformatf("unknown test %s", name));
+    "bx_reset_lanes_drain":  reset_repair_tests::bx_reset_lanes_drain(name);
+    "bx_reset_dense":        reset_repair_tests::bx_reset_dense(name);
+    "bx_reset_drain_twice":  reset_repair_tests::bx_reset_drain_resets(name, 2);
+    "bx_reset_drain_thrice": reset_repair_tests::bx_reset_drain_resets(name, 3);
+    default:                 harness_fail($sformatf("unknown test %s", name));
   endcase
 endtask

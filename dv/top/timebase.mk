@@ -42,7 +42,9 @@ top_lane_epoch_far_default_TIMEOUT := 3600
 # packets each
 REPAIR_TESTS := \
   bx_reset_lanes_drain:40000 \
-  bx_reset_dense:40000
+  bx_reset_dense:40000 \
+  bx_reset_drain_twice:40000 \
+  bx_reset_drain_thrice:40000
 
 $(call top_m32_tests,$(REPAIR_TESTS),600)
 
@@ -51,6 +53,15 @@ $(call top_m32_tests,$(REPAIR_TESTS),600)
 # 36 reached it, and 2, 3 and 4 did not.
 top_bx_reset_lanes_drain_SEEDS := 1 2 3 4 13 22 33 36
 top_bx_reset_dense_SEEDS       := 1 2 3 4 5 6
+
+# Bx resets that follow the first within its drain, with LANES, the length of
+# the traffic before them, their gaps and their lengths drawn from the seed.
+# The drain on the 32 x 32 build took 88 to 135 crossings on seeds 1 to 24 of
+# the case with two resets, so the case with three keeps its gaps within 35
+# crossings.
+top_bx_reset_drain_twice_SEEDS  := 1 2 3 4 5 6 7 8 9 10 11 12 13 14 15 16
+top_bx_reset_drain_thrice_SEEDS := 1 2 3 4 5 6 7 8 9 10 11 12
+top_bx_reset_drain_thrice_ARGS  += +RESETS_GAP_MAX=35 +RESETS_TRAFFIC_MIN=300
 
 # The dense case on the default build with one lane, from its Verilator model
 TESTS += top_bx_reset_dense_default
@@ -72,3 +83,13 @@ top_bx_reset_dense_short_DUT     := $(top_bx_reset_dense_DUT)
 top_bx_reset_dense_short_BUILD   := $(top_bx_reset_dense_BUILD)
 top_bx_reset_dense_short_ARGS    := $(top_bx_reset_dense_ARGS) +DENSE_RESET_MAX=1
 top_bx_reset_dense_short_TIMEOUT := $(top_bx_reset_dense_TIMEOUT)
+
+# The case with two resets on the default build, from its Verilator model
+TESTS += top_bx_reset_drain_twice_default
+top_bx_reset_drain_twice_default_FILES   := rtl/pkg/pkg.f rtl/oq.f dv/top/tb_top.f
+top_bx_reset_drain_twice_default_TOP     := tb_top
+top_bx_reset_drain_twice_default_SEEDS   := 1 2 3 4
+top_bx_reset_drain_twice_default_DUT     := oq_top
+top_bx_reset_drain_twice_default_BUILD   := default
+top_bx_reset_drain_twice_default_ARGS    := +TEST=bx_reset_drain_twice +WATCHDOG=60000
+top_bx_reset_drain_twice_default_TIMEOUT := 3600
