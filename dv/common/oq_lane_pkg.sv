@@ -680,7 +680,9 @@ package oq_lane_pkg;
     // must name a crossing at or after the lane's last key and fewer than
     // four epoch steps on. The first key after lock or a restart mark, and
     // idle keys while the merge of crossings restarts after MODE returns to
-    // 0, only have to name a crossing. Each new key is placed once.
+    // 0, only have to name a crossing. Each new key is placed once. A wrong
+    // key takes the place of the key before it, so that the keys after it
+    // are still compared with the last one placed.
     function void place_idle_key();
       bit     paused;
       longint from;
@@ -708,7 +710,8 @@ package oq_lane_pkg;
 
       idle_place = order.place_after(released_epoch, released_label, from);
       if (idle_place >= 0) return;
-      behind = order.place_alone(released_epoch, released_label);
+      idle_place = from;
+      behind     = order.place_alone(released_epoch, released_label);
       if (behind >= 0 && behind < from) begin
         idle_behind++;
         idle_error($sformatf("names %s, before the %s epoch %0d label %0d sent last (%s, lane bit %0d)",
@@ -743,19 +746,19 @@ package oq_lane_pkg;
     endfunction
 
     // A crossing or event is placed on from the lane's last key where it
-    // can be, else on its own. Its order is checked by the merge.
+    // can be, else on its own, and one that names no crossing keeps the
+    // last place. Its order is checked by the merge and the scoreboard.
     function longint key_place(int epoch, int label, bit idle);
+      longint last;
       longint place;
       if (order == null) return -1;
       if (idle) begin
         return (idle_placed && idle_epoch == epoch && idle_label == label) ? idle_place : -1;
       end
-      place = -1;
-      if (!key_start && keys.size() != 0 && keys[$].place >= 0) begin
-        place = order.place_after(epoch, label, keys[$].place);
-      end
+      last  = (!key_start && keys.size() != 0) ? keys[$].place : -1;
+      place = order.place_after(epoch, label, last);
       if (place < 0) place = order.place_alone(epoch, label);
-      return place;
+      return (place < 0) ? last : place;
     endfunction
 
     function void log_key(int epoch, int label, bit idle, bit is_event);

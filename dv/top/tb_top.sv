@@ -642,6 +642,8 @@ module tb_top;
       end
       for (int l = 0; l < N_LANES; l++) begin
         if (rx[l].restarts != 0) $display("lane %0d: %0d restart marks", l, rx[l].restarts);
+        if (rx[l].idle_placed_keys != 0)
+          $display("lane %0d: %0d idle keys placed in the model's order of crossings", l, rx[l].idle_placed_keys);
       end
       final_checked = 1;
       final_not_due = not_due;
