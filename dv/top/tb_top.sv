@@ -642,8 +642,6 @@ module tb_top;
       end
       for (int l = 0; l < N_LANES; l++) begin
         if (rx[l].restarts != 0) $display("lane %0d: %0d restart marks", l, rx[l].restarts);
-        if (rx[l].idle_placed_keys != 0)
-          $display("lane %0d: %0d idle keys placed in the model's order of crossings", l, rx[l].idle_placed_keys);
       end
       final_checked = 1;
       final_not_due = not_due;
@@ -816,6 +814,17 @@ module tb_top;
     endtask
 
   endclass
+
+  // Printed however the test ended, since the trigger tests end without
+  // final_check
+  final begin
+    foreach (rx[l]) begin
+      if (rx[l].idle_placed_keys != 0) begin
+        $display("lane %0d: %0d idle keys placed in the model's order of crossings, %0d behind, %0d placed nowhere",
+                 l, rx[l].idle_placed_keys, rx[l].idle_behind, rx[l].idle_unplaced);
+      end
+    end
+  end
 
   // Named tests print their own verdict when they call final_check
   initial begin
