@@ -58,7 +58,9 @@ top_bx_reset_dense_SEEDS       := 1 2 3 4 5 6
 # the traffic before them, their gaps and their lengths drawn from the seed.
 # The drain on the 32 x 32 build took 88 to 135 crossings on seeds 1 to 24 of
 # the case with two resets, so the case with three keeps its gaps within 35
-# crossings.
+# crossings. Seeds 3, 11, 14, 15 and 16 of two resets, and 1, 3, 4, 5, 6, 8
+# and 9 of three, ended the drain with idle keys that carry the epoch of the
+# time base before.
 top_bx_reset_drain_twice_SEEDS  := 1 2 3 4 5 6 7 8 9 10 11 12 13 14 15 16
 top_bx_reset_drain_thrice_SEEDS := 1 2 3 4 5 6 7 8 9 10 11 12
 top_bx_reset_drain_thrice_ARGS  += +RESETS_GAP_MAX=35 +RESETS_TRAFFIC_MIN=300
@@ -84,11 +86,13 @@ top_bx_reset_dense_short_BUILD   := $(top_bx_reset_dense_BUILD)
 top_bx_reset_dense_short_ARGS    := $(top_bx_reset_dense_ARGS) +DENSE_RESET_MAX=1
 top_bx_reset_dense_short_TIMEOUT := $(top_bx_reset_dense_TIMEOUT)
 
-# The case with two resets on the default build, from its Verilator model
+# The case with two resets on the default build, from its Verilator model.
+# Of seeds 1 to 12, seed 5 ended the drain with idle keys that carry the
+# epoch of the time base before.
 TESTS += top_bx_reset_drain_twice_default
 top_bx_reset_drain_twice_default_FILES   := rtl/pkg/pkg.f rtl/oq.f dv/top/tb_top.f
 top_bx_reset_drain_twice_default_TOP     := tb_top
-top_bx_reset_drain_twice_default_SEEDS   := 1 2 3 4
+top_bx_reset_drain_twice_default_SEEDS   := 1 5 6
 top_bx_reset_drain_twice_default_DUT     := oq_top
 top_bx_reset_drain_twice_default_BUILD   := default
 top_bx_reset_drain_twice_default_ARGS    := +TEST=bx_reset_drain_twice +WATCHDOG=60000
