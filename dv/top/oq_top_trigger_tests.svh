@@ -171,6 +171,10 @@ class trigger_tasks;
         scoreboard.fail($sformatf("lane %0d: %0d header errors, %0d format errors", l,
                                   rx[l].header_errors, rx[l].format_errors));
       end
+      if (rx[l].idle_behind + rx[l].idle_unplaced != 0) begin
+        scoreboard.fail($sformatf("lane %0d: %0d idle keys before the last key, %0d that name no crossing", l,
+                                  rx[l].idle_behind, rx[l].idle_unplaced));
+      end
     end
     if (merge.order_errors != 0) scoreboard.fail($sformatf("%0d lane merge order errors", merge.order_errors));
 
