@@ -84,7 +84,10 @@ This is the internal time. It is cleared only by the bx reset and never
 jumps, because a bunch-crossing reset changes labels and leaves the internal
 time alone. Inputs sampled at the edge that first samples ``i_bx_rst_n``
 low still belong to the running time base. Inputs sampled from the next edge
-up to the edge before E0 are ignored.
+up to the edge before E0 are ignored. A command that acts at the crossing
+sampled at that first edge, or at the crossing before it, acts in the running
+time base, and its crossing record reaches the periphery ahead of the first
+record of the new time base.
 
 Labels and epochs
 -----------------
@@ -314,10 +317,10 @@ uncorrectable symbols. A count register of 0 acts as 1.
 After a bx reset the crossing records reach the periphery through a FIFO that
 takes records only once its reset handshake with the periphery has ended. The
 decoder counts itself locked, and acts on commands, only once this crossing
-path is open, from the second crossing after the first record that the FIFO
-takes. With the periphery out of reset, that is crossing 7, so a lock found
-earlier takes effect at the edge of crossing 7, and ``o_fastcmd_locked`` rises
-there. Until then the symbols are counted as while unlocked (see
+path is open, from the second crossing after the first record of the new time
+base that the FIFO takes. With the periphery out of reset, that is crossing
+9, so a lock found earlier takes effect at the edge of that crossing, and
+``o_fastcmd_locked`` rises there. Until then the symbols are counted as while unlocked (see
 `Errors and counts`_), so a command is dropped and counted, and no command
 acts in a crossing whose record the FIFO cannot take. Uncorrectable symbols after a lock
 found early count toward ``UNLOCK_COUNT`` as while locked. While the periphery

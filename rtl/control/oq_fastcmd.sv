@@ -17,6 +17,7 @@ module oq_fastcmd
     output logic                   o_xing_valid,
     output oq_xing_t               o_xing,
     input  logic                   i_xing_ready,
+    output logic                   o_xing_rst_n,
     output logic                   o_locked,
     output logic                   o_cal,
     output logic                   o_corrected_inc,
@@ -257,18 +258,63 @@ module oq_fastcmd
   end
 
   // ---------------------------------------------------------------------------
+  // Record and FIFO resets
+  // ---------------------------------------------------------------------------
+
+  // The record register takes the bx reset one edge after the rest of the
+  // unit, and the FIFO's write side two edges after it, so that the records of
+  // the last two crossings of a time base are formed and written. Both delays
+  // are voted, because an upset would drop a record or close the FIFO.
+  logic record_rst_n;
+  logic record_rst_mismatch;
+  logic xing_rst_n;
+  logic xing_rst_mismatch;
+
+  oq_tmr_reg #(
+      .WIDTH       (1),
+      .RESET_VALUE (1'b0),
+      .SELF_CORRECT(1'b1)
+  ) u_record_rst (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_load    (1'b1),
+      .i_d       (1'b1),
+      .o_value   (record_rst_n),
+      .o_mismatch(record_rst_mismatch)
+  );
+
+  oq_tmr_reg #(
+      .WIDTH       (1),
+      .RESET_VALUE (1'b0),
+      .SELF_CORRECT(1'b1)
+  ) u_xing_rst (
+      .i_clk     (i_clk),
+      .i_rst_n   (record_rst_n),
+      .i_load    (1'b1),
+      .i_d       (1'b1),
+      .o_value   (xing_rst_n),
+      .o_mismatch(xing_rst_mismatch)
+  );
+
+  assign o_xing_rst_n = xing_rst_n;
+
+  // ---------------------------------------------------------------------------
   // Crossing path
   // ---------------------------------------------------------------------------
 
   // The FIFO drops the records offered before its reset handshake ends, some
   // bx cycles after a bx reset. The decoder counts itself locked only once the
   // FIFO has been ready, so that a command before then is counted as dropped.
+  // The path is held closed until the FIFO's write reset ends, because the
+  // FIFO is still ready for the last records of the old time base.
   logic path_open_r;
   logic path_open_nxt;
+  logic path_rst_n;
   logic path_mismatch;
   logic locked;
 
   assign path_open_nxt = path_open_r || i_xing_ready;
+  assign path_rst_n    = i_rst_n && record_rst_n && xing_rst_n;
 
   oq_tmr_reg #(
       .WIDTH       (1),
@@ -276,7 +322,7 @@ module oq_fastcmd
       .SELF_CORRECT(1'b1)
   ) u_path (
       .i_clk     (i_clk),
-      .i_rst_n   (i_rst_n),
+      .i_rst_n   (path_rst_n),
       .i_load    (1'b1),
       .i_d       (path_open_nxt),
       .o_value   (path_open_r),
@@ -398,11 +444,13 @@ module oq_fastcmd
   // ---------------------------------------------------------------------------
 
   // The record steers the time base of the periphery, so it is voted like the
-  // state. Its time-base number is added at the output from the voted number.
+  // state. It carries its own time-base number, because the number steps at
+  // the edge that forms the record of the last crossing.
   typedef struct packed {
     logic               valid;
     oq_time_t           crossing;
     oq_label_t          label;
+    oq_base_t           base;
     logic [EVENT_W-1:0] event_number;
     logic               restart;
     logic               trigger;
@@ -419,6 +467,7 @@ module oq_fastcmd
     record_nxt.valid        = sequence_r.started;
     record_nxt.crossing     = window_crossing;
     record_nxt.label        = label;
+    record_nxt.base         = base_r.base;
     record_nxt.event_number = event_number;
     record_nxt.restart      = sequence_r.restart;
     record_nxt.trigger      = act_trigger;
@@ -432,7 +481,7 @@ module oq_fastcmd
       .SELF_CORRECT(1'b1)
   ) u_record (
       .i_clk     (i_clk),
-      .i_rst_n   (i_rst_n),
+      .i_rst_n   (record_rst_n),
       .i_load    (1'b1),
       .i_d       (record_nxt),
       .o_value   (record_r),
@@ -465,9 +514,11 @@ module oq_fastcmd
       .o_mismatch(cal_mismatch)
   );
 
-  assign o_trigger_inc = record_r.valid && record_r.trigger;
-  assign o_bcr_inc     = record_r.valid && record_r.bcr;
-  assign o_ecr_inc     = record_r.valid && record_r.ecr;
+  // The record formed at the first reset edge is not counted, because the
+  // counter bank is cleared at that edge and can leave its reset at the next
+  assign o_trigger_inc = record_r.valid && record_r.trigger && record_rst_n;
+  assign o_bcr_inc     = record_r.valid && record_r.bcr && record_rst_n;
+  assign o_ecr_inc     = record_r.valid && record_r.ecr && record_rst_n;
   assign o_crossing    = crossing_r;
   assign o_locked      = locked;
 
@@ -477,7 +528,8 @@ module oq_fastcmd
 
   // The flag is held until a record is actually written, because the FIFO can
   // still be closed by its reset handshake when the first record after a bx
-  // reset is offered
+  // reset is offered. It is set with the record reset, after the last record
+  // of the old time base has been formed.
   logic restart_pending_r;
   logic restart_pending_nxt;
   logic restart_mismatch;
@@ -490,7 +542,7 @@ module oq_fastcmd
       .SELF_CORRECT(1'b1)
   ) u_restart (
       .i_clk     (i_clk),
-      .i_rst_n   (i_rst_n),
+      .i_rst_n   (record_rst_n),
       .i_load    (1'b1),
       .i_d       (restart_pending_nxt),
       .o_value   (restart_pending_r),
@@ -500,7 +552,7 @@ module oq_fastcmd
   always_comb begin
     o_xing.crossing     = record_r.crossing;
     o_xing.label        = record_r.label;
-    o_xing.base         = base_r.base;
+    o_xing.base         = record_r.base;
     o_xing.event_number = record_r.event_number;
     o_xing.restart      = record_r.restart || restart_pending_r;
     o_xing.trigger      = record_r.trigger;
@@ -518,7 +570,7 @@ module oq_fastcmd
     end else begin
       o_upset <= crossing_mismatch || align_mismatch || sequence_mismatch || base_mismatch
                || per_rst_mismatch || restart_mismatch || cal_mismatch || record_mismatch
-               || path_mismatch;
+               || path_mismatch || record_rst_mismatch || xing_rst_mismatch;
     end
   end
 
@@ -535,8 +587,11 @@ module oq_fastcmd
       .o_past_valid(past_valid)
   );
 
+  // The record checks run while the FIFO's write side is out of reset, which
+  // takes in the last two records of a time base
   property p_one_command;
-    @(posedge i_clk) disable iff (!$sampled(i_rst_n) || !i_rst_n || !$sampled(past_valid)) $onehot0(
+    @(posedge i_clk) disable iff (!$sampled(xing_rst_n) || !xing_rst_n || !$sampled(past_valid))
+      $onehot0(
         {o_xing.trigger, o_xing.bcr, o_xing.ecr, o_cal}
     );
   endproperty
@@ -545,7 +600,7 @@ module oq_fastcmd
   else $error("oq_fastcmd: more than one command in a crossing");
 
   property p_record_every_crossing;
-    @(posedge i_clk) disable iff (!$sampled(i_rst_n) || !i_rst_n || !$sampled(past_valid))
+    @(posedge i_clk) disable iff (!$sampled(xing_rst_n) || !xing_rst_n || !$sampled(past_valid))
       o_xing_valid |=> o_xing_valid && (o_xing.crossing == $past(
         o_xing.crossing
     ) + oq_time_t'(1));
@@ -554,16 +609,18 @@ module oq_fastcmd
   assert property (p_record_every_crossing)
   else $error("oq_fastcmd: crossing records not consecutive");
 
+  // The counter is read one edge back, because it is cleared at the edge that
+  // forms the last record of a time base
   property p_fixed_latency;
-    @(posedge i_clk) disable iff (!$sampled(i_rst_n) || !i_rst_n || !$sampled(past_valid))
-      o_xing_valid |-> (o_xing.crossing == crossing_r - oq_time_t'(2));
+    @(posedge i_clk) disable iff (!$sampled(xing_rst_n) || !xing_rst_n || !$sampled(past_valid))
+      o_xing_valid |-> (o_xing.crossing == $past(crossing_r) - oq_time_t'(1));
   endproperty
   a_fixed_latency :
   assert property (p_fixed_latency)
   else $error("oq_fastcmd: record latency changed");
 
   property p_label_step;
-    @(posedge i_clk) disable iff (!$sampled(i_rst_n) || !i_rst_n || !$sampled(past_valid))
+    @(posedge i_clk) disable iff (!$sampled(xing_rst_n) || !xing_rst_n || !$sampled(past_valid))
       o_xing_valid && !o_xing.bcr |=> o_xing.bcr
                                       || (o_xing.label == $past(
         o_xing.label
@@ -574,11 +631,32 @@ module oq_fastcmd
   else $error("oq_fastcmd: label did not step by one");
 
   property p_restart_once;
-    @(posedge i_clk) disable iff (!$sampled(i_rst_n) || !i_rst_n || !$sampled(past_valid)) o_xing_valid && i_xing_ready |=> !o_xing.restart;
+    @(posedge i_clk) disable iff (!$sampled(xing_rst_n) || !xing_rst_n || !$sampled(past_valid))
+      o_xing_valid && i_xing_ready |=> !o_xing.restart;
   endproperty
   a_restart_once :
   assert property (p_restart_once)
   else $error("oq_fastcmd: restart flag after the first written record");
+
+  // A record offered in the two edges after the bx reset keeps the number of
+  // its time base, and carries the restart flag only as the first record of
+  // that time base or behind one that was not written
+  property p_tail_record;
+    @(posedge i_clk) disable iff (!$sampled(xing_rst_n) || !xing_rst_n || !$sampled(past_valid))
+      o_xing_valid && !(i_rst_n && record_rst_n) |-> (o_xing.base == $past(o_base))
+        && (!o_xing.restart || (o_xing.crossing == '0) || $past(o_xing_valid && o_xing.restart));
+  endproperty
+  a_tail_record :
+  assert property (p_tail_record)
+  else $error("oq_fastcmd: last record of a time base changed by the bx reset");
+
+  property p_tail_not_counted;
+    @(posedge i_clk) disable iff (!$sampled(past_valid))
+      !record_rst_n |-> !(o_trigger_inc || o_bcr_inc || o_ecr_inc);
+  endproperty
+  a_tail_not_counted :
+  assert property (p_tail_not_counted)
+  else $error("oq_fastcmd: count increment after the bx reset");
 
   property p_commands_only_locked;
     @(posedge i_clk) disable iff (!$sampled(i_rst_n) || !i_rst_n || !$sampled(past_valid))

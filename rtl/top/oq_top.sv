@@ -50,6 +50,7 @@ module oq_top
   logic            xing_valid;
   oq_xing_t        xing;
   logic            xing_fifo_ready;
+  logic            xing_wr_rst_n;
   logic            fastcmd_locked;
   logic            fastcmd_corrected;
   logic            fastcmd_dropped;
@@ -72,6 +73,7 @@ module oq_top
     .o_xing_valid     (xing_valid),
     .o_xing           (xing),
     .i_xing_ready     (xing_fifo_ready),
+    .o_xing_rst_n     (xing_wr_rst_n),
     .o_locked         (fastcmd_locked),
     .o_cal            (fastcmd_cal),
     .o_corrected_inc  (fastcmd_corrected),
@@ -96,12 +98,14 @@ module oq_top
   logic xing_rd_upset;
 
   /* verilator lint_off PINCONNECTEMPTY */
-  // Records offered while the FIFO is closed are dropped on purpose
+  // Records offered while the FIFO is closed are dropped on purpose. The write
+  // side takes the bx reset from the decoder, two edges late, so that it
+  // still writes the last two records of a time base.
   oq_xing_fifo #(
     .DEPTH(XING_FIFO_DEPTH)
   ) u_xing_fifo (
     .i_wr_clk     (i_bx_clk),
-    .i_wr_rst_n   (bx_rst_n),
+    .i_wr_rst_n   (xing_wr_rst_n),
     .i_wr_valid   (xing_valid),
     .i_wr_data    (xing),
     .o_wr_ready   (xing_fifo_ready),

@@ -18,14 +18,17 @@ module tb_fastcmd;
   localparam int WATCHDOG = 200000;
   localparam int RANDOM_RUNS = 12;
 
-  // Bx cycles from the end of a bx reset until the crossing FIFO's write side
-  // opens, as seen with the decoder and the FIFO of oq_top in the simulator.
-  // Ready is then first sampled at the edge of crossing 7.
+  // The crossing FIFO's write side takes the bx reset two edges after the
+  // unit. It opens FIFO_OPEN_CYCLES bx cycles after that reset ends, as seen
+  // with the FIFO of oq_top in the simulator, and ready is then first sampled
+  // at the edge of crossing PATH_OPEN_CROSSING.
+  localparam int WRITE_RESET_DELAY = 2;
   localparam int FIFO_OPEN_CYCLES = 7;
+  localparam int PATH_OPEN_CROSSING = WRITE_RESET_DELAY + FIFO_OPEN_CYCLES;
 
   // SYNC runs before each command, long enough for the last commands to act
   // after the FIFO has opened
-  localparam int RESET_COMMAND_SYNCS = 8;
+  localparam int RESET_COMMAND_SYNCS = 10;
   localparam int RANDOM_LENGTH = 2500;
   localparam int MAX_CROSSINGS = 4096;
   localparam int PER_SYNC_EDGES = 3;
@@ -47,6 +50,7 @@ module tb_fastcmd;
   logic                   xing_valid;
   oq_xing_t               xing;
   logic                   xing_ready;
+  logic                   xing_rst_n;
   logic                   locked;
   logic                   cal;
   logic                   corrected_inc;
@@ -72,6 +76,7 @@ module tb_fastcmd;
       .o_xing_valid     (xing_valid),
       .o_xing           (xing),
       .i_xing_ready     (xing_ready),
+      .o_xing_rst_n     (xing_rst_n),
       .o_locked         (locked),
       .o_cal            (cal),
       .o_corrected_inc  (corrected_inc),
@@ -99,6 +104,47 @@ module tb_fastcmd;
     if (cycles > WATCHDOG) begin
       $display("TEST FAILED: watchdog after %0d cycles", cycles);
       $fatal(1, "watchdog");
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Crossing FIFO
+  // ---------------------------------------------------------------------------
+
+  // The write side is in reset while the unit's bx reset, delayed by
+  // WRITE_RESET_DELAY edges, is low, and ready fifo_open_cycles bx cycles
+  // after that reset ends. o_xing_rst_n must follow the delayed reset.
+  logic wr_rst_delay[WRITE_RESET_DELAY];
+  int   fifo_open_cycles;
+  int   fifo_wait;
+
+  initial begin
+    for (int i = 0; i < WRITE_RESET_DELAY; i++) begin
+      wr_rst_delay[i] = 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (cycles > WRITE_RESET_DELAY && xing_rst_n !== wr_rst_delay[WRITE_RESET_DELAY-1]) begin
+      fail($sformatf("o_xing_rst_n %0b, expected %0b", xing_rst_n,
+                     wr_rst_delay[WRITE_RESET_DELAY-1]));
+    end
+    for (int i = WRITE_RESET_DELAY - 1; i > 0; i--) begin
+      wr_rst_delay[i] <= wr_rst_delay[i-1];
+    end
+    wr_rst_delay[0] <= rst_n;
+  end
+
+  always @(negedge clk) begin
+    if (!wr_rst_delay[WRITE_RESET_DELAY-1]) begin
+      xing_ready = 1'b0;
+      fifo_wait  = 0;
+    end else if (!xing_ready) begin
+      if (fifo_wait >= fifo_open_cycles) begin
+        xing_ready = 1'b1;
+      end else begin
+        fifo_wait++;
+      end
     end
   end
 
@@ -184,8 +230,7 @@ module tb_fastcmd;
     m_event_next = 0;
     m_corrected  = '0;
     m_dropped    = '0;
-    m_restart_pending = 1;
-    m_path_open       = 0;
+    m_path_open  = 0;
     m_locked_hist.delete();
     expect_q.delete();
   endtask
@@ -292,7 +337,7 @@ module tb_fastcmd;
     end
 
     expect_q.push_back(entry);
-    m_locked_hist.push_back(m_locked && (m_path_open || xing_ready === 1'b1));
+    m_locked_hist.push_back(m_locked && (m_path_open || path_opens()));
     m_index++;
   endtask
 
@@ -305,9 +350,81 @@ module tb_fastcmd;
   logic           got_locked   [MAX_CROSSINGS];
   int             got_count;
   int             edge_index;
+  int             first_locked_edge;
   logic     [7:0] pending_word;
 
+  // The path opens two crossings after the first record of this time base
+  // that the FIFO takes. Records start at the edge of crossing RECORD_DELAY.
+  function automatic bit path_opens();
+    return edge_index >= RECORD_DELAY && xing_ready === 1'b1;
+  endfunction
+
+  // Records of the last two crossings of a time base, offered at the two
+  // edges after the bx reset. The counter bank is cleared at the first of
+  // them, so no count increment may follow it.
+  expect_t        tail_q       [$];
+  int             tail_edges;
+  oq_base_t       tail_base;
+  int             tail_records;
+  int             tail_commands_written;
+
+  task automatic check_tail();
+    expect_t entry;
+    if (tail_q.size() > 2) begin
+      fail($sformatf("%0d records pending at a bx reset", tail_q.size()));
+    end
+    if (tail_q.size() >= tail_edges) begin
+      entry                = tail_q.pop_front();
+      entry.record.restart = m_restart_pending;
+      entry.record.base    = tail_base;
+      tail_records++;
+      if (xing_valid !== 1'b1) begin
+        fail($sformatf("record of crossing %0d lost at the bx reset", entry.record.crossing));
+      end else if (xing !== entry.record) begin
+        fail($sformatf("record %p at the bx reset, expected %p", xing, entry.record));
+      end else if (xing_ready === 1'b1) begin
+        tail_commands_written += int'(xing.trigger || xing.bcr || xing.ecr);
+      end
+      if (xing_ready === 1'b1) begin
+        m_restart_pending = 0;
+      end
+      if (tail_edges == 2) begin
+        corrected_count += 32'(corrected_inc);
+        dropped_count += 32'(dropped_inc);
+        if (cal !== entry.cal || corrected_count !== entry.corrected ||
+            dropped_count !== entry.dropped) begin
+          fail($sformatf("o_cal or counters differ at crossing %0d", entry.record.crossing));
+        end
+        if (trigger_inc !== entry.record.trigger || bcr_inc !== entry.record.bcr ||
+            ecr_inc !== entry.record.ecr) begin
+          fail("command count strobes differ from the record");
+        end
+      end
+    end else if (xing_valid !== 1'b0) begin
+      fail("record offered after the last crossing of a time base");
+    end
+
+    // The edge after the first reset edge
+    if (tail_edges == 1) begin
+      if (trigger_inc !== 1'b0 || bcr_inc !== 1'b0 || ecr_inc !== 1'b0 ||
+          corrected_inc !== 1'b0 || dropped_inc !== 1'b0 || cal !== 1'b0) begin
+        fail("count increment or o_cal after the bx reset edge");
+      end
+      m_restart_pending = 1;
+    end
+    tail_edges--;
+  endtask
+
   always @(posedge clk) begin
+    bit tail_edge;
+
+    tail_edge = (tail_edges > 0);
+    if (tail_edge) begin
+      check_tail();
+    end else if (!rst_n && cycles > RECORD_DELAY + 2 && xing_valid !== 1'b0) begin
+      fail("record offered in the bx reset");
+    end
+
     if (rst_n) begin
       expect_t entry;
 
@@ -330,10 +447,15 @@ module tb_fastcmd;
         fail("o_locked set right after reset");
       end
 
-      if (xing_valid !== (edge_index >= RECORD_DELAY)) begin
-        fail($sformatf("o_xing_valid %0b at edge %0d", xing_valid, edge_index));
+      if (locked === 1'b1 && first_locked_edge < 0) begin
+        first_locked_edge = edge_index;
       end
-      if (xing_valid === 1'b1) begin
+
+      if (tail_edge) begin
+        // Checked above
+      end else if (xing_valid !== (edge_index >= RECORD_DELAY)) begin
+        fail($sformatf("o_xing_valid %0b at edge %0d", xing_valid, edge_index));
+      end else if (xing_valid === 1'b1) begin
         if (expect_q.size() == 0) begin
           fail("record with no expected record");
         end else begin
@@ -373,8 +495,9 @@ module tb_fastcmd;
       end else if (cal !== 1'b0 || corrected_inc !== 1'b0 || dropped_inc !== 1'b0) begin
         fail("o_cal or a count increment without a record");
       end
-      if (trigger_inc !== (xing_valid && xing.trigger) || bcr_inc !== (xing_valid && xing.bcr) ||
-          ecr_inc !== (xing_valid && xing.ecr)) begin
+      if (!tail_edge && (trigger_inc !== (xing_valid && xing.trigger) ||
+                         bcr_inc !== (xing_valid && xing.bcr) ||
+                         ecr_inc !== (xing_valid && xing.ecr))) begin
         fail("command count strobes differ from the record");
       end
       if (base !== m_base) begin
@@ -394,7 +517,7 @@ module tb_fastcmd;
       if (edge_index > 0) begin
         model_step(pending_word);
       end
-      m_path_open = m_path_open || (xing_ready === 1'b1);
+      m_path_open = m_path_open || path_opens();
       pending_word = fastcmd;
       edge_index++;
     end
@@ -411,9 +534,10 @@ module tb_fastcmd;
 
   localparam int BASE_STATE_W = $bits(oq_base_t) + 1;
 
-  // Record register of the decoder: valid, crossing, label, event number,
-  // then the restart, trigger, BCR and ECR flags
-  localparam int RECORD_W = 1 + $bits(oq_time_t) + $bits(oq_label_t) + EVENT_W + 4;
+  // Record register of the decoder: valid, crossing, label, time-base number,
+  // event number, then the restart, trigger, BCR and ECR flags
+  localparam int RECORD_W = 1 + $bits(oq_time_t) + $bits(oq_label_t) + $bits(oq_base_t)
+                          + EVENT_W + 4;
   localparam int RECORD_VALID_BIT = RECORD_W - 1;
   localparam int RECORD_RESTART_BIT = 3;
   localparam int RECORD_BCR_BIT = 1;
@@ -427,6 +551,8 @@ module tb_fastcmd;
   logic [    RECORD_W-1:0] upset_record;
   logic                    upset_path;
   int                      path_upsets;
+  logic                    upset_delay;
+  int                      delay_upsets;
 
   always @(posedge clk) begin
     if (upset_window > 0) begin
@@ -497,6 +623,8 @@ module tb_fastcmd;
     release u_dut.u_record.copy2_r;
     release u_dut.u_per_rst_sync.sync1;
     release u_dut.u_path.copy1_r;
+    release u_dut.u_record_rst.copy0_r;
+    release u_dut.u_xing_rst.copy2_r;
   endtask
 
   // The last stage of one copy of the periphery-reset synchronizer reads
@@ -570,40 +698,51 @@ module tb_fastcmd;
   // ---------------------------------------------------------------------------
 
   // The time base steps at the first edge of a bx reset, and a periphery
-  // reset held through it for five edges or more clears the time base
+  // reset held through it for five edges or more clears the time base. The
+  // FIFO opens ready_hold cycles after its write reset.
   task automatic apply_reset(int length, bit periphery = 0, int ready_hold = 0);
     @(negedge clk);
+    hold_reset(length, periphery, ready_hold);
+  endtask
+
+  // Starts at a negedge. The word sampled at the edge before still forms a
+  // record, which is offered with the one before it after the reset edge.
+  task automatic hold_reset(int length, bit periphery = 0, int ready_hold = 0);
     if (rst_n) begin
+      if (edge_index > 0) begin
+        model_step(pending_word);
+      end
+      tail_q     = expect_q;
+      tail_base  = m_base;
+      tail_edges = 2;
       m_base++;
       seen_base_step++;
     end
-    rst_n      = 1'b0;
-    per_rst_n  = !periphery;
-    xing_ready = 1'b0;
-    fastcmd    = 8'($urandom());
+    rst_n            = 1'b0;
+    per_rst_n        = !periphery;
+    fastcmd          = 8'($urandom());
+    fifo_open_cycles = ready_hold;
     repeat (length + (periphery ? CLEAR_EDGES : 0)) @(negedge clk);
     if (periphery) begin
       m_base = '0;
     end
     per_rst_n = 1'b1;
     model_reset();
-    fork
-      begin
-        repeat (ready_hold) @(negedge clk);
-        xing_ready = 1'b1;
-      end
-    join_none
-    got_count       = 0;
-    edge_index      = 0;
-    corrected_count = '0;
-    dropped_count   = '0;
-    rst_n      = 1'b1;
+    got_count         = 0;
+    edge_index        = 0;
+    first_locked_edge = -1;
+    corrected_count   = '0;
+    dropped_count     = '0;
+    rst_n             = 1'b1;
   endtask
 
   // Drives word n before the edge of crossing n, bit 0 first
   task automatic drive_stream(int tail_words);
-    int words;
-    words = (stream.size() + 7) / 8 + tail_words;
+    drive_words((stream.size() + 7) / 8 + tail_words);
+  endtask
+
+  // Ends at the negedge after the edge of crossing words-1
+  task automatic drive_words(int words);
     for (int n = 0; n < words; n++) begin
       logic [7:0] word;
       for (int i = 0; i < 8; i++) begin
@@ -894,6 +1033,25 @@ module tb_fastcmd;
     release_upsets();
   endtask
 
+  // One copy of each reset delay of the record and the FIFO is cleared for
+  // one edge
+  task automatic flip_reset_delay(bit fifo);
+    upset_window = UPSET_WINDOW;
+    upset_seen   = 1'b0;
+    upset_pulses = 0;
+    upsets_injected++;
+    delay_upsets++;
+    if (fifo) begin
+      upset_delay = ~u_dut.u_xing_rst.copy2_r;
+      force u_dut.u_xing_rst.copy2_r = upset_delay;
+    end else begin
+      upset_delay = ~u_dut.u_record_rst.copy0_r;
+      force u_dut.u_record_rst.copy0_r = upset_delay;
+    end
+    #1;
+    release_upsets();
+  endtask
+
   // The restart flag is set in each copy in a running time base, and the
   // valid flag of one copy is cleared in the crossing of a BCR
   task automatic record_upsets_directed();
@@ -910,7 +1068,7 @@ module tb_fastcmd;
     push_symbol(CMD_TRIGGER);
     push_idles(10);
     push_symbol(CMD_BCR);
-    push_idles(20);
+    push_idles(40);
 
     apply_reset(2);
     bcrs_seen = 0;
@@ -942,6 +1100,13 @@ module tb_fastcmd;
           fail("record upsets: crossing path not open when its flag is flipped");
         end
         flip_path();
+
+        // The reset delays, which must not drop a record or close the FIFO
+        for (int fifo = 0; fifo < 2; fifo++) begin
+          repeat (UPSET_WINDOW + 4) @(negedge clk);
+          flip_reset_delay(1'(fifo));
+        end
+        repeat (UPSET_WINDOW + 2) @(negedge clk);
       end
     join
     if (bcrs_seen != 2) begin
@@ -986,6 +1151,78 @@ module tb_fastcmd;
         drive_stream(4);
       end
     end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Directed: commands in the last two crossings of a time base
+  // ---------------------------------------------------------------------------
+
+  // A command that acts at the last crossing sampled before the bx reset, or
+  // at the one before it, belongs to the running time base. Its record must
+  // be written with the old number and without the restart flag, and the
+  // first record of the new time base must carry both.
+  int tail_runs;
+
+  task automatic tail_commands();
+    logic [3:0] commands[3] = '{CMD_TRIGGER, CMD_BCR, CMD_ECR};
+    for (int length = 1; length <= 3; length++) begin
+      foreach (commands[c]) begin
+        for (int early = 0; early < 2; early++) begin
+          int       offset;
+          int       act;
+          int       written;
+          oq_base_t old_base;
+
+          offset       = (3 * length + 2 * c + early) % 8;
+          lock_count   = 8'd2;
+          unlock_count = 8'd4;
+          bcr_value    = 14'(1000 + 100 * c);
+
+          // Running time base, with the command at crossing R - early
+          stream_clear(offset);
+          repeat (2) push_symbol(CMD_SYNC);
+          push_idles(PATH_OPEN_CROSSING + 2);
+          push_symbol(CMD_TRIGGER);
+          push_idles(3);
+          push_symbol(commands[c]);
+          act = act_crossing(symbol_data.size() - 1);
+          push_idles(2);
+          apply_reset(2, 0, FIFO_OPEN_CYCLES);
+          drive_words(act + early + 1);
+          if (first_locked_edge != PATH_OPEN_CROSSING + 1) begin
+            fail($sformatf("tail: crossing path opened at crossing %0d, expected %0d",
+                           first_locked_edge - 1, PATH_OPEN_CROSSING));
+          end
+
+          old_base = m_base;
+          written  = tail_commands_written;
+          hold_reset(length, 0, FIFO_OPEN_CYCLES);
+
+          // New time base
+          stream_clear(offset);
+          repeat (2) push_symbol(CMD_SYNC);
+          push_idles(PATH_OPEN_CROSSING + 2);
+          push_symbol(CMD_TRIGGER);
+          push_idles(4);
+          drive_stream(4);
+
+          if (tail_commands_written != written + 1) begin
+            fail($sformatf("tail: %0d written records of command %0h at crossing R-%0d, reset %0d",
+                           tail_commands_written - written, commands[c], early, length));
+          end
+          if (got_count == 0 || got_record[0].restart !== 1'b1 ||
+              got_record[0].base !== oq_base_t'(old_base + 1'b1)) begin
+            fail("tail: first record of the new time base without the restart flag or number");
+          end
+          if (first_locked_edge != PATH_OPEN_CROSSING + 1) begin
+            fail($sformatf("tail: crossing path opened at crossing %0d after a reset of %0d",
+                           first_locked_edge - 1, length));
+          end
+          tail_runs++;
+        end
+      end
+    end
+    $display("tail runs %0d, path open at crossing %0d", tail_runs, first_locked_edge - 1);
   endtask
 
   // ---------------------------------------------------------------------------
@@ -1037,6 +1274,25 @@ module tb_fastcmd;
       periphery_pulse(2, 1);
     join
     drive_stream(4);
+
+    // One synchronizer upset in every run, besides the drawn ones
+    stream_clear(0);
+    repeat (4) push_symbol(CMD_SYNC);
+    push_idles(30);
+    apply_reset(2);
+    fork
+      drive_stream(4);
+      begin
+        repeat (10) @(negedge clk);
+        upset_window = UPSET_WINDOW;
+        upset_seen   = 1'b0;
+        upset_pulses = 0;
+        upsets_injected++;
+        inject_sync_upset();
+        #1;
+        release_upsets();
+      end
+    join
   endtask
 
   // ---------------------------------------------------------------------------
@@ -1099,7 +1355,6 @@ module tb_fastcmd;
     drive_stream(4);
     disable fork;
     release_upsets();
-    xing_ready = 1'b1;
 
     // A short reset in the middle of traffic
     if (run % 3 == 1) begin
@@ -1121,8 +1376,11 @@ module tb_fastcmd;
     cycles       = 0;
     rst_n        = 1'b0;
     per_rst_n    = 1'b0;
-    xing_ready   = 1'b1;
+    xing_ready   = 1'b0;
     m_base       = '0;
+    m_restart_pending = 1;
+    tail_edges   = 0;
+    fifo_open_cycles = 0;
     fastcmd      = '0;
     lock_count   = 8'd4;
     unlock_count = 8'd4;
@@ -1131,6 +1389,18 @@ module tb_fastcmd;
     model_reset();
     repeat (PER_SYNC_EDGES + 1) @(negedge clk);
     per_rst_n = 1'b1;
+
+    if ($test$plusargs("tail_commands")) begin
+      tail_commands();
+      apply_reset(2);
+      repeat (2) @(negedge clk);
+      if (tail_runs != 18 || tail_records < 2 * tail_runs) begin
+        fail($sformatf("%0d tail runs with %0d records after the reset edge", tail_runs,
+                       tail_records));
+      end
+      $display(errors == 0 ? "TEST PASSED" : $sformatf("TEST FAILED: %0d mismatches", errors));
+      $finish;
+    end
 
     if ($test$plusargs("reset_commands")) begin
       commands_after_reset();
@@ -1151,13 +1421,14 @@ module tb_fastcmd;
     end
     record_upsets_directed();
 
-    @(negedge clk);
-    rst_n = 1'b0;
+    apply_reset(2);
     repeat (2) @(negedge clk);
 
     $display("periphery resets alone %0d, with a nonzero number %0d, synchronizer upsets %0d",
              per_resets_alone, base_kept_nonzero, sync_upsets);
-    $display("record upsets %0d, path upsets %0d", record_upsets, path_upsets);
+    $display("record upsets %0d, path upsets %0d, reset delay upsets %0d", record_upsets,
+             path_upsets, delay_upsets);
+    $display("records after a bx reset edge %0d", tail_records);
     $display("locks %0d unlocks %0d moves %0d corrected %0d dropped %0d/%0d", seen_lock,
              seen_unlock, seen_move, seen_corrected, seen_dropped_locked, seen_dropped_unlocked);
     $display("triggers %0d BCR %0d ECR %0d CAL %0d", seen_trigger, seen_bcr, seen_ecr, seen_cal);
@@ -1180,6 +1451,12 @@ module tb_fastcmd;
     end
     if (path_upsets == 0) begin
       fail("no upset of the open flag of the crossing path");
+    end
+    if (delay_upsets != 2) begin
+      fail($sformatf("%0d upsets of the reset delays, expected 2", delay_upsets));
+    end
+    if (tail_records == 0) begin
+      fail("no record offered after a bx reset edge");
     end
     if (errors == 0) begin
       $display("TEST PASSED");

@@ -12,3 +12,12 @@ fastcmd_reset_commands_TOP   := tb_fastcmd
 fastcmd_reset_commands_SEEDS := 1
 fastcmd_reset_commands_DUT   := oq_fastcmd
 fastcmd_reset_commands_ARGS  := +reset_commands
+
+# TRIGGER, BCR and ECR in the last two crossings before bx resets of one to
+# three cycles
+TESTS += fastcmd_tail_commands
+fastcmd_tail_commands_FILES := $(fastcmd_FILES)
+fastcmd_tail_commands_TOP   := tb_fastcmd
+fastcmd_tail_commands_SEEDS := 1 2 3
+fastcmd_tail_commands_DUT   := oq_fastcmd
+fastcmd_tail_commands_ARGS  := +tail_commands
