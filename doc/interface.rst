@@ -314,21 +314,25 @@ clears that run. ``o_fastcmd_locked`` falls at most three bx cycles after the
 edge that samples the word completing the last of the ``UNLOCK_COUNT``
 uncorrectable symbols. A count register of 0 acts as 1.
 
-After a bx reset the crossing records reach the periphery through a FIFO that
-takes records only once its reset handshake with the periphery has ended. The
-decoder counts itself locked, and acts on commands, only once this crossing
-path is open, from the second crossing after the first record of the new time
-base that the FIFO takes. With the periphery out of reset, that is crossing
-9, so a lock found earlier takes effect at the edge of that crossing, and
-``o_fastcmd_locked`` rises there. Until then the symbols are counted as while unlocked (see
-`Errors and counts`_), so a command is dropped and counted, and no command
-acts in a crossing whose record the FIFO cannot take. Uncorrectable symbols after a lock
-found early count toward ``UNLOCK_COUNT`` as while locked. While the periphery
-is in reset, the path opens only after the periphery has left its reset and
-restarted the FIFO, at most 10 bx cycles after the first edge of ``i_per_clk``
-that samples ``i_per_rst_n`` high. A periphery reset alone leaves the decoder
-locked, and the crossings of that reset are handled as given in
-`Periphery reset alone`_.
+The crossing records reach the periphery through a FIFO. Its write side is
+reset only while both resets are asserted, as at power-up, and a periphery
+reset restarts the FIFO from its read side through a reset handshake. A bx
+reset alone therefore leaves the FIFO open, and it takes the records of the
+last two crossings of the old time base as well as the first record of the
+new one. The decoder counts itself locked, and acts on commands, only once
+this crossing path is open, from the first edge after the bx reset at which
+the FIFO is ready. After a bx reset alone with the periphery running, the
+path is open from crossing 0 (``make test``, test ``fastcmd_reset_commands``),
+so a lock takes effect as soon as it is found. While the periphery is in reset
+or restarting the FIFO, the path opens only after the periphery has left its
+reset and restarted the FIFO, at most 10 bx cycles after the first edge of
+``i_per_clk`` that samples ``i_per_rst_n`` high. Until the path opens, the
+symbols are counted as while unlocked (see `Errors and counts`_), so a command
+is dropped and counted, and no command acts in a crossing whose record the
+FIFO cannot take. Uncorrectable symbols after a lock found before the path
+opens count toward ``UNLOCK_COUNT`` as while locked. A periphery reset alone
+leaves the decoder locked, and the crossings of that reset are handled as
+given in `Periphery reset alone`_.
 
 Errors and counts
 -----------------

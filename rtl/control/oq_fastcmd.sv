@@ -262,13 +262,10 @@ module oq_fastcmd
   // ---------------------------------------------------------------------------
 
   // The record register takes the bx reset one edge after the rest of the
-  // unit, and the FIFO's write side two edges after it, so that the records of
-  // the last two crossings of a time base are formed and written. Both delays
-  // are voted, because an upset would drop a record or close the FIFO.
+  // unit, so that it still forms the record of the crossing sampled at the
+  // first reset edge. The delay is voted, because an upset would drop a record.
   logic record_rst_n;
   logic record_rst_mismatch;
-  logic xing_rst_n;
-  logic xing_rst_mismatch;
 
   oq_tmr_reg #(
       .WIDTH       (1),
@@ -283,13 +280,40 @@ module oq_fastcmd
       .o_mismatch(record_rst_mismatch)
   );
 
+  // Periphery reset in the bx domain
+  logic per_rst_n;
+  logic per_rst_mismatch;
+  logic both_reset;
+
+  oq_tmr_reset_sync #(
+      .STAGES(2)
+  ) u_per_rst_sync (
+      .i_clk     (i_clk),
+      .i_d       (i_per_rst_n),
+      .o_value   (per_rst_n),
+      .o_mismatch(per_rst_mismatch)
+  );
+
+  assign both_reset = !i_rst_n && !per_rst_n;
+
+  // The FIFO's write side is reset only while both resets are asserted. The
+  // records carry their own time-base number and restart flag, so a bx reset
+  // alone leaves the FIFO open, and a periphery reset restarts it from the
+  // read side. The reset is registered so that its tree starts from a flop,
+  // and voted because an upset would close the FIFO.
+  logic overlap_rst_n;
+  logic xing_rst_n;
+  logic xing_rst_mismatch;
+
+  assign overlap_rst_n = !both_reset;
+
   oq_tmr_reg #(
       .WIDTH       (1),
       .RESET_VALUE (1'b0),
       .SELF_CORRECT(1'b1)
   ) u_xing_rst (
       .i_clk     (i_clk),
-      .i_rst_n   (record_rst_n),
+      .i_rst_n   (overlap_rst_n),
       .i_load    (1'b1),
       .i_d       (1'b1),
       .o_value   (xing_rst_n),
@@ -302,11 +326,10 @@ module oq_fastcmd
   // Crossing path
   // ---------------------------------------------------------------------------
 
-  // The FIFO drops the records offered before its reset handshake ends, some
-  // bx cycles after a bx reset. The decoder counts itself locked only once the
-  // FIFO has been ready, so that a command before then is counted as dropped.
-  // The path is held closed until the FIFO's write reset ends, because the
-  // FIFO is still ready for the last records of the old time base.
+  // The decoder counts itself locked only once the FIFO has been ready since
+  // the bx reset and the FIFO's own write reset, so that a command before
+  // then is counted as dropped. After a bx reset alone the FIFO is still
+  // ready and the path opens at the first edge out of reset.
   logic path_open_r;
   logic path_open_nxt;
   logic path_rst_n;
@@ -314,7 +337,7 @@ module oq_fastcmd
   logic locked;
 
   assign path_open_nxt = path_open_r || i_xing_ready;
-  assign path_rst_n    = i_rst_n && record_rst_n && xing_rst_n;
+  assign path_rst_n    = i_rst_n && xing_rst_n;
 
   oq_tmr_reg #(
       .WIDTH       (1),
@@ -388,25 +411,11 @@ module oq_fastcmd
   // this one does, so the number is never cleared without that state.
   localparam int CLEAR_OVERLAP = 3;
 
-  logic                     per_rst_n;
-  logic                     per_rst_mismatch;
-  logic                     both_reset;
   logic [CLEAR_OVERLAP-2:0] overlap_r;
   logic                     base_rst_n;
   base_state_t              base_r;
   base_state_t              base_nxt;
   logic                     base_mismatch;
-
-  oq_tmr_reset_sync #(
-      .STAGES(2)
-  ) u_per_rst_sync (
-      .i_clk     (i_clk),
-      .i_d       (i_per_rst_n),
-      .o_value   (per_rst_n),
-      .o_mismatch(per_rst_mismatch)
-  );
-
-  assign both_reset = !i_rst_n && !per_rst_n;
 
   // Overlap history, settled like the synchronizer inside the power-up reset
   always_ff @(posedge i_clk) begin
@@ -526,9 +535,9 @@ module oq_fastcmd
   // Restart flag
   // ---------------------------------------------------------------------------
 
-  // The flag is held until a record is actually written, because the FIFO can
-  // still be closed by its reset handshake when the first record after a bx
-  // reset is offered. It is set with the record reset, after the last record
+  // The flag is held until a record is written, because the FIFO can still be
+  // closed by a periphery reset or its handshake when the first record of a
+  // time base is offered. It is set by the record reset, after the last record
   // of the old time base has been formed.
   logic restart_pending_r;
   logic restart_pending_nxt;
@@ -587,10 +596,29 @@ module oq_fastcmd
       .o_past_valid(past_valid)
   );
 
+  // The periphery-reset synchronizer has no reset, so the FIFO's write reset
+  // is known only from the fourth edge
+  localparam int SETTLE_EDGES = 4;
+
+  logic [SETTLE_EDGES-1:0] settled;
+
+  logic write_checked;
+
+  oq_assert_start #(
+      .EDGES(SETTLE_EDGES)
+  ) u_settle_start (
+      .i_clk       (i_clk),
+      .o_past_valid(settled)
+  );
+
+  assign write_checked = xing_rst_n && settled[SETTLE_EDGES-1];
+
   // The record checks run while the FIFO's write side is out of reset, which
-  // takes in the last two records of a time base
+  // a bx reset alone leaves open. The record register is cleared at an edge
+  // that samples record_rst_n low, so a record is followed by the next only
+  // where it is high.
   property p_one_command;
-    @(posedge i_clk) disable iff (!$sampled(xing_rst_n) || !xing_rst_n || !$sampled(past_valid))
+    @(posedge i_clk) disable iff (!$sampled(write_checked) || !xing_rst_n)
       $onehot0(
         {o_xing.trigger, o_xing.bcr, o_xing.ecr, o_cal}
     );
@@ -600,8 +628,8 @@ module oq_fastcmd
   else $error("oq_fastcmd: more than one command in a crossing");
 
   property p_record_every_crossing;
-    @(posedge i_clk) disable iff (!$sampled(xing_rst_n) || !xing_rst_n || !$sampled(past_valid))
-      o_xing_valid |=> o_xing_valid && (o_xing.crossing == $past(
+    @(posedge i_clk) disable iff (!$sampled(write_checked) || !xing_rst_n)
+      o_xing_valid && record_rst_n |=> o_xing_valid && (o_xing.crossing == $past(
         o_xing.crossing
     ) + oq_time_t'(1));
   endproperty
@@ -610,9 +638,9 @@ module oq_fastcmd
   else $error("oq_fastcmd: crossing records not consecutive");
 
   // The counter is read one edge back, because it is cleared at the edge that
-  // forms the last record of a time base
+  // forms the record of the last crossing of a time base
   property p_fixed_latency;
-    @(posedge i_clk) disable iff (!$sampled(xing_rst_n) || !xing_rst_n || !$sampled(past_valid))
+    @(posedge i_clk) disable iff (!$sampled(write_checked) || !xing_rst_n)
       o_xing_valid |-> (o_xing.crossing == $past(crossing_r) - oq_time_t'(1));
   endproperty
   a_fixed_latency :
@@ -620,8 +648,8 @@ module oq_fastcmd
   else $error("oq_fastcmd: record latency changed");
 
   property p_label_step;
-    @(posedge i_clk) disable iff (!$sampled(xing_rst_n) || !xing_rst_n || !$sampled(past_valid))
-      o_xing_valid && !o_xing.bcr |=> o_xing.bcr
+    @(posedge i_clk) disable iff (!$sampled(write_checked) || !xing_rst_n)
+      o_xing_valid && record_rst_n && !o_xing.bcr |=> o_xing.bcr
                                       || (o_xing.label == $past(
         o_xing.label
     ) + oq_label_t'(1));
@@ -631,8 +659,8 @@ module oq_fastcmd
   else $error("oq_fastcmd: label did not step by one");
 
   property p_restart_once;
-    @(posedge i_clk) disable iff (!$sampled(xing_rst_n) || !xing_rst_n || !$sampled(past_valid))
-      o_xing_valid && i_xing_ready |=> !o_xing.restart;
+    @(posedge i_clk) disable iff (!$sampled(write_checked) || !xing_rst_n)
+      o_xing_valid && i_xing_ready && record_rst_n |=> !o_xing.restart;
   endproperty
   a_restart_once :
   assert property (p_restart_once)
@@ -642,7 +670,7 @@ module oq_fastcmd
   // its time base, and carries the restart flag only as the first record of
   // that time base or behind one that was not written
   property p_tail_record;
-    @(posedge i_clk) disable iff (!$sampled(xing_rst_n) || !xing_rst_n || !$sampled(past_valid))
+    @(posedge i_clk) disable iff (!$sampled(write_checked) || !xing_rst_n)
       o_xing_valid && !(i_rst_n && record_rst_n) |-> (o_xing.base == $past(o_base))
         && (!o_xing.restart || (o_xing.crossing == '0) || $past(o_xing_valid && o_xing.restart));
   endproperty
@@ -657,6 +685,22 @@ module oq_fastcmd
   a_tail_not_counted :
   assert property (p_tail_not_counted)
   else $error("oq_fastcmd: count increment after the bx reset");
+
+  property p_write_reset_overlap;
+    @(posedge i_clk) disable iff (!$sampled(settled[SETTLE_EDGES-1]))
+      xing_rst_n == !$past(both_reset);
+  endproperty
+  a_write_reset_overlap :
+  assert property (p_write_reset_overlap)
+  else $error("oq_fastcmd: FIFO write reset outside an overlap of both resets");
+
+  property p_path_from_ready;
+    @(posedge i_clk) disable iff (!$sampled(past_valid))
+      $rose(path_open_r) |-> $past(i_xing_ready && i_rst_n && xing_rst_n);
+  endproperty
+  a_path_from_ready :
+  assert property (p_path_from_ready)
+  else $error("oq_fastcmd: crossing path opened without a ready FIFO out of reset");
 
   property p_commands_only_locked;
     @(posedge i_clk) disable iff (!$sampled(i_rst_n) || !i_rst_n || !$sampled(past_valid))

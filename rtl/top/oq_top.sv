@@ -98,9 +98,9 @@ module oq_top
   logic xing_rd_upset;
 
   /* verilator lint_off PINCONNECTEMPTY */
-  // Records offered while the FIFO is closed are dropped on purpose. The write
-  // side takes the bx reset from the decoder, two edges late, so that it
-  // still writes the last two records of a time base.
+  // Records offered while the FIFO is closed are dropped on purpose. The
+  // decoder resets the write side only while both resets are asserted, so a
+  // bx reset alone leaves the FIFO open.
   oq_xing_fifo #(
     .DEPTH(XING_FIFO_DEPTH)
   ) u_xing_fifo (

@@ -18,13 +18,15 @@ module tb_fastcmd;
   localparam int WATCHDOG = 200000;
   localparam int RANDOM_RUNS = 12;
 
-  // The crossing FIFO's write side takes the bx reset two edges after the
-  // unit. It opens FIFO_OPEN_CYCLES bx cycles after that reset ends, as seen
-  // with the FIFO of oq_top in the simulator, and ready is then first sampled
-  // at the edge of crossing PATH_OPEN_CROSSING.
-  localparam int WRITE_RESET_DELAY = 2;
+  // The crossing FIFO's write side is reset one edge after an edge at which
+  // the bx reset and the periphery reset, seen PER_SYNC_STAGES edges late in
+  // the bx domain, are both asserted. A bx reset alone leaves the FIFO ready,
+  // and the path is then open from crossing PATH_OPEN_CROSSING. After a reset
+  // of the periphery, the model FIFO opens FIFO_OPEN_CYCLES bx cycles after
+  // both of its sides have left their resets.
+  localparam int PER_SYNC_STAGES = 2;
   localparam int FIFO_OPEN_CYCLES = 7;
-  localparam int PATH_OPEN_CROSSING = WRITE_RESET_DELAY + FIFO_OPEN_CYCLES;
+  localparam int PATH_OPEN_CROSSING = 0;
 
   // SYNC runs before each command, long enough for the last commands to act
   // after the FIFO has opened
@@ -108,47 +110,6 @@ module tb_fastcmd;
   end
 
   // ---------------------------------------------------------------------------
-  // Crossing FIFO
-  // ---------------------------------------------------------------------------
-
-  // The write side is in reset while the unit's bx reset, delayed by
-  // WRITE_RESET_DELAY edges, is low, and ready fifo_open_cycles bx cycles
-  // after that reset ends. o_xing_rst_n must follow the delayed reset.
-  logic wr_rst_delay[WRITE_RESET_DELAY];
-  int   fifo_open_cycles;
-  int   fifo_wait;
-
-  initial begin
-    for (int i = 0; i < WRITE_RESET_DELAY; i++) begin
-      wr_rst_delay[i] = 1'b0;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (cycles > WRITE_RESET_DELAY && xing_rst_n !== wr_rst_delay[WRITE_RESET_DELAY-1]) begin
-      fail($sformatf("o_xing_rst_n %0b, expected %0b", xing_rst_n,
-                     wr_rst_delay[WRITE_RESET_DELAY-1]));
-    end
-    for (int i = WRITE_RESET_DELAY - 1; i > 0; i--) begin
-      wr_rst_delay[i] <= wr_rst_delay[i-1];
-    end
-    wr_rst_delay[0] <= rst_n;
-  end
-
-  always @(negedge clk) begin
-    if (!wr_rst_delay[WRITE_RESET_DELAY-1]) begin
-      xing_ready = 1'b0;
-      fifo_wait  = 0;
-    end else if (!xing_ready) begin
-      if (fifo_wait >= fifo_open_cycles) begin
-        xing_ready = 1'b1;
-      end else begin
-        fifo_wait++;
-      end
-    end
-  end
-
-  // ---------------------------------------------------------------------------
   // Reference model
   // ---------------------------------------------------------------------------
 
@@ -173,6 +134,7 @@ module tb_fastcmd;
   oq_base_t         m_base;
   bit               m_restart_pending;
   bit               m_path_open;
+  bit               per_closed;
   bit               m_locked_hist         [$];
   expect_t          expect_q              [$];
 
@@ -231,6 +193,7 @@ module tb_fastcmd;
     m_corrected  = '0;
     m_dropped    = '0;
     m_path_open  = 0;
+    per_closed   = 0;
     m_locked_hist.delete();
     expect_q.delete();
   endtask
@@ -342,6 +305,56 @@ module tb_fastcmd;
   endtask
 
   // ---------------------------------------------------------------------------
+  // Crossing FIFO
+  // ---------------------------------------------------------------------------
+
+  // o_xing_rst_n must follow the model of the write reset. Ready is low while
+  // either side is in reset, and rises fifo_open_cycles bx cycles after both
+  // have left it. A periphery reset under an open path closes the FIFO and
+  // drops the records of a decoder that stays locked, which per_closed
+  // excuses until the FIFO reopens.
+  logic per_seen[PER_SYNC_STAGES];
+  logic wr_rst_model;
+  int   fifo_open_cycles;
+  int   fifo_wait;
+
+  initial begin
+    for (int i = 0; i < PER_SYNC_STAGES; i++) begin
+      per_seen[i] = 1'b0;
+    end
+    wr_rst_model = 1'b0;
+    per_closed   = 0;
+  end
+
+  always @(posedge clk) begin
+    if (cycles > PER_SYNC_STAGES + 2 && xing_rst_n !== wr_rst_model) begin
+      fail($sformatf("o_xing_rst_n %0b, expected %0b", xing_rst_n, wr_rst_model));
+    end
+    wr_rst_model <= rst_n || per_seen[PER_SYNC_STAGES-1];
+    for (int i = PER_SYNC_STAGES - 1; i > 0; i--) begin
+      per_seen[i] <= per_seen[i-1];
+    end
+    per_seen[0] <= per_rst_n;
+  end
+
+  always @(negedge clk) begin
+    if (!per_rst_n && m_path_open) begin
+      per_closed = 1;
+    end
+    if (!wr_rst_model || !per_rst_n) begin
+      xing_ready = 1'b0;
+      fifo_wait  = 0;
+    end else if (!xing_ready) begin
+      if (fifo_wait >= fifo_open_cycles) begin
+        xing_ready = 1'b1;
+        per_closed = 0;
+      end else begin
+        fifo_wait++;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Model stepping and output checks
   // ---------------------------------------------------------------------------
 
@@ -351,12 +364,13 @@ module tb_fastcmd;
   int             got_count;
   int             edge_index;
   int             first_locked_edge;
+  int             path_open_crossing;
   logic     [7:0] pending_word;
 
-  // The path opens two crossings after the first record of this time base
-  // that the FIFO takes. Records start at the edge of crossing RECORD_DELAY.
+  // The path opens at the first edge out of the bx reset and the FIFO's
+  // write reset that samples ready, and acts from the crossing of that edge
   function automatic bit path_opens();
-    return edge_index >= RECORD_DELAY && xing_ready === 1'b1;
+    return wr_rst_model === 1'b1 && xing_ready === 1'b1;
   endfunction
 
   // Records of the last two crossings of a time base, offered at the two
@@ -449,6 +463,15 @@ module tb_fastcmd;
 
       if (locked === 1'b1 && first_locked_edge < 0) begin
         first_locked_edge = edge_index;
+      end
+
+      // The open flag seen here was loaded at the edge of the crossing before
+      if (edge_index > 0 && path_open_crossing < 0 && u_dut.path_open_r === 1'b1) begin
+        path_open_crossing = edge_index - 1;
+      end
+      if (edge_index > 0 && (u_dut.path_open_r === 1'b1) !== m_path_open) begin
+        fail($sformatf("crossing path %0b at crossing %0d, model %0b", u_dut.path_open_r,
+                       edge_index - 1, m_path_open));
       end
 
       if (tail_edge) begin
@@ -698,8 +721,8 @@ module tb_fastcmd;
   // ---------------------------------------------------------------------------
 
   // The time base steps at the first edge of a bx reset, and a periphery
-  // reset held through it for five edges or more clears the time base. The
-  // FIFO opens ready_hold cycles after its write reset.
+  // reset held through it for five edges or more clears the time base. With
+  // the periphery reset, the FIFO opens ready_hold cycles after it.
   task automatic apply_reset(int length, bit periphery = 0, int ready_hold = 0);
     @(negedge clk);
     hold_reset(length, periphery, ready_hold);
@@ -728,12 +751,13 @@ module tb_fastcmd;
     end
     per_rst_n = 1'b1;
     model_reset();
-    got_count         = 0;
-    edge_index        = 0;
-    first_locked_edge = -1;
-    corrected_count   = '0;
-    dropped_count     = '0;
-    rst_n             = 1'b1;
+    got_count          = 0;
+    edge_index         = 0;
+    first_locked_edge  = -1;
+    path_open_crossing = -1;
+    corrected_count    = '0;
+    dropped_count      = '0;
+    rst_n              = 1'b1;
   endtask
 
   // Drives word n before the edge of crossing n, bit 0 first
@@ -1033,8 +1057,8 @@ module tb_fastcmd;
     release_upsets();
   endtask
 
-  // One copy of each reset delay of the record and the FIFO is cleared for
-  // one edge
+  // One copy of the record's reset delay or of the FIFO's write reset is
+  // flipped for one edge
   task automatic flip_reset_delay(bit fifo);
     upset_window = UPSET_WINDOW;
     upset_seen   = 1'b0;
@@ -1101,7 +1125,8 @@ module tb_fastcmd;
         end
         flip_path();
 
-        // The reset delays, which must not drop a record or close the FIFO
+        // The record and FIFO resets, which must not drop a record or close
+        // the FIFO
         for (int fifo = 0; fifo < 2; fifo++) begin
           repeat (UPSET_WINDOW + 4) @(negedge clk);
           flip_reset_delay(1'(fifo));
@@ -1123,13 +1148,16 @@ module tb_fastcmd;
   int commands_acted;
   int commands_lost;
   int commands_dropped;
+  int per_records_dropped;
 
-  // The streams hold no damaged symbol, so every count is a dropped command
+  // The streams hold no damaged symbol, so every count is a dropped command.
+  // Only a periphery reset alone may close the FIFO under a locked decoder.
   always @(posedge clk) begin
     commands_dropped += int'(rst_n && dropped_inc === 1'b1);
+    per_records_dropped += int'(rst_n && xing_valid === 1'b1 && xing_ready !== 1'b1 && per_closed);
     if (rst_n && xing_valid === 1'b1 && (xing.trigger || xing.bcr || xing.ecr)) begin
       commands_acted++;
-      if (xing_ready !== 1'b1 && dropped_inc !== 1'b1) begin
+      if (xing_ready !== 1'b1 && dropped_inc !== 1'b1 && !per_closed) begin
         commands_lost++;
         fail($sformatf("command of crossing %0d neither written nor counted as dropped",
                        xing.crossing));
@@ -1137,19 +1165,83 @@ module tb_fastcmd;
     end
   end
 
+  // A bx reset alone leaves the FIFO open, so no command may be dropped after
+  // it. Both resets together reset the FIFO, and the path then opens only at
+  // the first edge that samples it ready, also when the periphery reset is
+  // held PERIPHERY_HOLD cycles past the bx reset. A bx reset alone that falls
+  // while the FIFO restarts after a periphery reset alone closes the path
+  // until the FIFO is ready.
+  localparam int PERIPHERY_HOLD = 10;
+
+  typedef enum int {
+    RESET_BX_ALONE,
+    RESET_BOTH,
+    RESET_PERIPHERY_HELD,
+    RESET_BX_IN_RESTART
+  } reset_case_e;
+
+  int path_crossing[reset_case_e];
+
   task automatic commands_after_reset();
     logic [3:0] commands[3] = '{CMD_TRIGGER, CMD_BCR, CMD_ECR};
-    for (int count = 1; count <= RESET_COMMAND_SYNCS; count++) begin
-      foreach (commands[i]) begin
-        lock_count   = 8'(count);
-        unlock_count = 8'd4;
-        stream_clear(count + i);
-        repeat (count) push_symbol(CMD_SYNC);
-        push_symbol(commands[i]);
-        push_idles(12);
-        apply_reset(2, 0, FIFO_OPEN_CYCLES);
-        drive_stream(4);
+    reset_case_e reset_case;
+    reset_case = reset_case.first();
+    forever begin
+      for (int count = 1; count <= RESET_COMMAND_SYNCS; count++) begin
+        foreach (commands[i]) begin
+          int dropped_before;
+          int ready_hold;
+          int least;
+          lock_count   = 8'(count);
+          unlock_count = 8'd4;
+          stream_clear(count + i);
+          repeat (count) push_symbol(CMD_SYNC);
+          push_symbol(commands[i]);
+          push_idles(12);
+          dropped_before = commands_dropped;
+
+          // The synchronized periphery reset ends before the bx reset starts
+          if (reset_case == RESET_BX_IN_RESTART) begin
+            fifo_open_cycles = FIFO_OPEN_CYCLES;
+            per_rst_n        = 1'b0;
+            repeat (2) @(negedge clk);
+            per_rst_n = 1'b1;
+            repeat (PER_SYNC_STAGES + 1) @(negedge clk);
+          end
+
+          ready_hold = (reset_case == RESET_BX_IN_RESTART) ? 2 * FIFO_OPEN_CYCLES
+                                                           : FIFO_OPEN_CYCLES;
+          apply_reset(2, reset_case inside {RESET_BOTH, RESET_PERIPHERY_HELD}, ready_hold);
+          if (reset_case == RESET_PERIPHERY_HELD) begin
+            per_rst_n = 1'b0;
+          end
+          fork
+            drive_stream(4);
+            if (reset_case == RESET_PERIPHERY_HELD) begin
+              repeat (PERIPHERY_HOLD) @(negedge clk);
+              per_rst_n = 1'b1;
+            end
+          join
+
+          least = (reset_case == RESET_PERIPHERY_HELD) ? PERIPHERY_HOLD + 1
+                                                       : PATH_OPEN_CROSSING + 1;
+          if (reset_case == RESET_BX_ALONE) begin
+            if (commands_dropped != dropped_before) begin
+              fail($sformatf("command dropped after a bx reset alone, %0d SYNCs", count));
+            end
+            if (path_open_crossing != PATH_OPEN_CROSSING) begin
+              fail($sformatf("crossing path open at crossing %0d after a bx reset alone",
+                             path_open_crossing));
+            end
+          end else if (path_open_crossing < least) begin
+            fail($sformatf("crossing path open at crossing %0d in case %s", path_open_crossing,
+                           reset_case.name()));
+          end
+          path_crossing[reset_case] = path_open_crossing;
+        end
       end
+      if (reset_case == reset_case.last()) break;
+      reset_case = reset_case.next();
     end
   endtask
 
@@ -1165,7 +1257,10 @@ module tb_fastcmd;
 
   task automatic tail_commands();
     logic [3:0] commands[3] = '{CMD_TRIGGER, CMD_BCR, CMD_ECR};
-    for (int length = 1; length <= 3; length++) begin
+    int lengths[4] = '{1, 2, 3, 7};
+    foreach (lengths[l]) begin
+      int length;
+      length = lengths[l];
       foreach (commands[c]) begin
         for (int early = 0; early < 2; early++) begin
           int       offset;
@@ -1189,10 +1284,7 @@ module tb_fastcmd;
           push_idles(2);
           apply_reset(2, 0, FIFO_OPEN_CYCLES);
           drive_words(act + early + 1);
-          if (first_locked_edge != PATH_OPEN_CROSSING + 1) begin
-            fail($sformatf("tail: crossing path opened at crossing %0d, expected %0d",
-                           first_locked_edge - 1, PATH_OPEN_CROSSING));
-          end
+          check_early_lock(length);
 
           old_base = m_base;
           written  = tail_commands_written;
@@ -1214,15 +1306,26 @@ module tb_fastcmd;
               got_record[0].base !== oq_base_t'(old_base + 1'b1)) begin
             fail("tail: first record of the new time base without the restart flag or number");
           end
-          if (first_locked_edge != PATH_OPEN_CROSSING + 1) begin
-            fail($sformatf("tail: crossing path opened at crossing %0d after a reset of %0d",
-                           first_locked_edge - 1, length));
-          end
+          check_early_lock(length);
           tail_runs++;
         end
       end
     end
-    $display("tail runs %0d, path open at crossing %0d", tail_runs, first_locked_edge - 1);
+    $display("tail runs %0d, path open at crossing %0d", tail_runs, path_open_crossing);
+  endtask
+
+  // The FIFO stays open through a bx reset alone, so the path is open from
+  // PATH_OPEN_CROSSING, and the lock of the two SYNCs that start the stream
+  // takes effect at once
+  task automatic check_early_lock(int length);
+    if (path_open_crossing != PATH_OPEN_CROSSING) begin
+      fail($sformatf("tail: crossing path open at crossing %0d after a reset of %0d, expected %0d",
+                     path_open_crossing, length, PATH_OPEN_CROSSING));
+    end
+    if (first_locked_edge != act_crossing(1) + LOCK_DELAY) begin
+      fail($sformatf("tail: o_locked at edge %0d after a reset of %0d, expected %0d",
+                     first_locked_edge, length, act_crossing(1) + LOCK_DELAY));
+    end
   endtask
 
   // ---------------------------------------------------------------------------
@@ -1237,13 +1340,29 @@ module tb_fastcmd;
   int per_resets_alone;
   int base_kept_nonzero;
 
+  // A locked decoder stays locked, with its path open, while the FIFO is
+  // closed by the periphery reset and until the FIFO reopens
+  int per_paths_checked;
+
   task automatic periphery_pulse(int delay, int length);
+    bit was_locked;
     repeat (delay) @(negedge clk);
-    per_rst_n = 1'b0;
+    was_locked       = (rst_n === 1'b1 && locked === 1'b1);
+    fifo_open_cycles = FIFO_OPEN_CYCLES;
+    per_rst_n        = 1'b0;
     repeat (length) @(negedge clk);
     per_rst_n = 1'b1;
     per_resets_alone++;
     base_kept_nonzero += int'(m_base != '0);
+    if (was_locked) begin
+      do begin
+        if (locked !== 1'b1 || u_dut.path_open_r !== 1'b1) begin
+          fail("periphery reset alone: decoder unlocked or crossing path closed");
+        end
+        @(negedge clk);
+      end while (xing_ready !== 1'b1);
+      per_paths_checked++;
+    end
   endtask
 
   task automatic periphery_reset_alone();
@@ -1390,11 +1509,17 @@ module tb_fastcmd;
     repeat (PER_SYNC_EDGES + 1) @(negedge clk);
     per_rst_n = 1'b1;
 
+    // The directed tests start from a bx reset alone, so the periphery leaves
+    // the power-up reset first and the FIFO opens before the bx domain runs
+    if ($test$plusargs("tail_commands") || $test$plusargs("reset_commands")) begin
+      while (xing_ready !== 1'b1) @(negedge clk);
+    end
+
     if ($test$plusargs("tail_commands")) begin
       tail_commands();
       apply_reset(2);
       repeat (2) @(negedge clk);
-      if (tail_runs != 18 || tail_records < 2 * tail_runs) begin
+      if (tail_runs != 24 || tail_records < 2 * tail_runs) begin
         fail($sformatf("%0d tail runs with %0d records after the reset edge", tail_runs,
                        tail_records));
       end
@@ -1406,8 +1531,12 @@ module tb_fastcmd;
       commands_after_reset();
       $display("commands after a bx reset %0d, lost %0d, counted as dropped %0d", commands_acted,
                commands_lost, commands_dropped);
+      foreach (path_crossing[c]) begin
+        $display("crossing path open at crossing %0d in case %s", path_crossing[c], c.name());
+      end
       if (commands_acted == 0) fail("no command acted after a bx reset");
       if (commands_dropped == 0) fail("no command counted as dropped before the FIFO opened");
+      if (path_crossing.num() != 4) fail("a reset case was not run");
       $display(errors == 0 ? "TEST PASSED" : $sformatf("TEST FAILED: %0d mismatches", errors));
       $finish;
     end
@@ -1429,6 +1558,8 @@ module tb_fastcmd;
     $display("record upsets %0d, path upsets %0d, reset delay upsets %0d", record_upsets,
              path_upsets, delay_upsets);
     $display("records after a bx reset edge %0d", tail_records);
+    $display("periphery resets alone with the path checked %0d, records dropped by the FIFO %0d",
+             per_paths_checked, per_records_dropped);
     $display("locks %0d unlocks %0d moves %0d corrected %0d dropped %0d/%0d", seen_lock,
              seen_unlock, seen_move, seen_corrected, seen_dropped_locked, seen_dropped_unlocked);
     $display("triggers %0d BCR %0d ECR %0d CAL %0d", seen_trigger, seen_bcr, seen_ecr, seen_cal);
@@ -1443,7 +1574,8 @@ module tb_fastcmd;
         seen_restart_held == 0 || seen_base_step < 4 || cal_upsets_high == 0 || cal_upsets_low == 0) begin
       fail("a scenario was not reached");
     end
-    if (sync_upsets == 0 || per_resets_alone < 3 || base_kept_nonzero == 0) begin
+    if (sync_upsets == 0 || per_resets_alone < 3 || base_kept_nonzero == 0 ||
+        per_paths_checked < 4 || per_records_dropped == 0) begin
       fail("a periphery-reset scenario was not reached");
     end
     if (record_upsets < 5) begin
