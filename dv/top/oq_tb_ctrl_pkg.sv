@@ -19,9 +19,10 @@ package oq_tb_ctrl_pkg;
 
   localparam int FC_NONE = -1;
 
-  // First crossing after a bx reset at which the decoder counts itself
-  // locked, once the crossing FIFO has opened, with the periphery running
-  localparam int FC_PATH_OPEN = 7;
+  // First crossing after a bx reset alone at which the decoder can count
+  // itself locked, with the periphery running. The bx reset leaves the
+  // crossing FIFO open, so no lock waits for it.
+  localparam int FC_PATH_OPEN = 0;
 
   typedef enum int {
     FC_EXACT,
