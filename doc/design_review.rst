@@ -721,14 +721,19 @@ fails on the RTL before the change.
        event and no refused count, and a lost BCR or ECR gave no epoch step.
      - serious
      - The decoder counts itself locked only once the FIFO has been ready
-       since the bx reset, in a voted flag of its own, so that a command
-       before then is counted in ``FAST_DROPPED``. The interface gives the
-       opening at crossing 7.
+       since the bx reset and the FIFO's own write reset, in a voted flag of
+       its own, so that a command before then is counted in
+       ``FAST_DROPPED``. The write side of the FIFO is reset only while both
+       resets are asserted, so a bx reset alone leaves it open, and the
+       interface gives the opening at crossing 0 after a bx reset alone.
      - ``fastcmd_reset_commands`` sends each command after 1 to 8 SYNC
-       symbols at several alignment offsets after a bx reset. Before the
-       change it lost 6 of 12 commands. The top-level decoder model of the
-       testbench opens the path at crossing 7, and ``top_bx_reset_alone``
-       and ``top_fastcmd_lock`` check the lock time against it.
+       symbols at several alignment offsets after a bx reset alone, after
+       both resets, with the periphery reset held past the bx reset, and
+       with a bx reset during the FIFO's restart. Before the change it lost
+       6 of 12 commands. The top-level decoder model of the testbench opens
+       the path at crossing 0 after a bx reset alone, and
+       ``top_bx_reset_alone`` and ``top_fastcmd_lock`` check the lock time
+       against it.
 
 Review of the fine-time change
 ==============================
