@@ -155,7 +155,7 @@ Weaknesses found by reasoning
 - The framer input stage holds up to three restart releases behind a
   waiting release, which covers the fewer than four bx resets within 4,096
   bx cycles that the specification allows. A further restart release in the
-  same drain joins the newest held one, and ``a_held_room`` reports it. The
+  same drain is lost, and ``a_held_room`` reports it. The
   label history then steps past one restart boundary fewer, and the
   released-through crossings that follow are labelled from the boundaries of
   an earlier time base, with its epoch, until those boundaries leave the

@@ -67,20 +67,20 @@ module oq_framer
   // a release ahead of it, because each one moves the label queue past one
   // restart boundary, and a waiting release of the old time base would
   // otherwise never move the idle keys on. A restart release that finds a
-  // release waiting in a stalled stage is held in a queue of its own. The
-  // held releases enter the stage alone, oldest first, one each time the
-  // stage moves. A newer release that is not a restart release joins the
-  // newest held one, or the one entering the stage when no other is held.
-  // No item is taken while a restart release is held, because the item
-  // comes after it from the sorter, and a record of the old time base that
-  // follows the restart release must not be labelled. Three held releases
-  // cover the fewer than four bx resets that the time bases allow within
-  // one drain. A fourth joins the newest held one.
+  // release waiting in a stalled stage, or others held, is counted as held.
+  // The held releases enter the stage alone, one each time the stage moves.
+  // They carry no time, because the label queue labels no restart release
+  // and only moves past its boundary, and a newer release that is not a
+  // restart release is dropped while any is held, as it would be in the
+  // stage behind one. No item is taken while a restart release is held,
+  // because the item comes after it from the sorter, and a record of the
+  // old time base that follows the restart release must not be labelled.
+  // Three held releases cover the fewer than four bx resets that the time
+  // bases allow within one drain. A fourth is lost.
   logic       last_known_r;
   oq_time_t   last_released_r;
   logic       release_event;
   logic       release_restart;
-  logic       release_plain;
   logic       inside_r;
 
   logic       in_record_r;
@@ -96,19 +96,15 @@ module oq_framer
   logic       take;
 
   logic [HELD_W-1:0] held_count_r;
-  oq_time_t          held_time_r[HELD_DEPTH];
   logic              held_any;
   logic              held_pop;
   logic              held_push;
-  logic              held_join;
   logic              held_over;
-  logic              join_entering;
   logic [HELD_W-1:0] held_left;
 
   assign release_event   = i_released_valid
                         && (!last_known_r || i_released != last_released_r || i_released_restart);
   assign release_restart = release_event && i_released_restart;
-  assign release_plain   = release_event && !i_released_restart;
   assign in_valid        = in_record_r || in_release_r;
   assign in_free         = !in_valid || s0_free;
   assign held_any        = (held_count_r != '0);
@@ -120,8 +116,6 @@ module oq_framer
   assign held_left     = held_count_r - HELD_W'(held_pop);
   assign held_push     = release_restart && (held_any || (!in_free && in_release_r));
   assign held_over     = held_push && (held_left == HELD_W'(HELD_DEPTH));
-  assign join_entering = release_plain && held_pop && (held_left == '0);
-  assign held_join     = (release_plain && held_any && !join_entering) || held_over;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -183,7 +177,7 @@ module oq_framer
       in_fine_r         <= item_fine;
       if (held_any) begin
         in_release_r      <= 1'b1;
-        in_release_time_r <= join_entering ? i_released : held_time_r[0];
+        in_release_time_r <= i_released;
         in_restart_r      <= 1'b1;
       end else begin
         in_release_r      <= release_event;
@@ -197,22 +191,12 @@ module oq_framer
     end
   end
 
-  // Restart releases held behind the stage's release, oldest at 0
+  // Restart releases held behind the stage's release
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       held_count_r <= '0;
-      for (int i = 0; i < HELD_DEPTH; i++) held_time_r[i] <= '0;
     end else begin
       held_count_r <= held_left + HELD_W'(held_push && !held_over);
-      if (held_pop) begin
-        for (int i = 0; i < HELD_DEPTH - 1; i++) held_time_r[i] <= held_time_r[i+1];
-      end
-      for (int i = 0; i < HELD_DEPTH; i++) begin
-        if ((held_push && !held_over && held_left == HELD_W'(i))
-            || (held_join && held_left == HELD_W'(i + 1))) begin
-          held_time_r[i] <= i_released;
-        end
-      end
     end
   end
 
@@ -829,7 +813,7 @@ module oq_framer
   a_held_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(past_valid))
     !held_over)
-  else $error("oq_framer: restart release joined a held one, more bx resets than the time bases allow");
+  else $error("oq_framer: restart release lost behind three held ones, more bx resets than the time bases allow");
 
   // Every restart release taken in is given to the label queue or is still
   // on its way there
