@@ -1055,8 +1055,9 @@ being marked.
   the buffer is empty, the matcher stops its input at the next crossing
   boundary, sends what it still holds, and then passes the sorted stream
   unchanged. After a bx reset taken in trigger mode it first waits until the
-  sorter has restarted its released-through crossing, and the records of the
-  old time base that arrive meanwhile are discarded and counted as unmatched.
+  sorter has restarted its released-through crossing and the matcher has
+  restarted its own once for each such bx reset, and the records of the old
+  time base that arrive meanwhile are discarded and counted as unmatched.
   A change back to 1 before then accepts triggers again at once.
 * TRIGGER_LATENCY and TRIGGER_WINDOW: a new value applies to the triggers
   of the crossing records taken after it and to the final rule. A pending
