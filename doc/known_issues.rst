@@ -162,6 +162,16 @@ Weaknesses found by reasoning
   history. The label history likewise counts at most three time bases whose
   boundaries it lost before their restart releases, and ``a_gone_room``
   reports a fourth. Neither case is reached by a test.
+- The end of column walks its flushed entries back into the gap and counts
+  them in ``OVERFLOW_PACKETS`` and ``OVERFLOW_HITS`` (and the totals) as it
+  goes, and the walk is kept through a bx reset. A walk that is still
+  running when a bx reset starts, after a periphery reset alone less than
+  about 16 bx cycles before it, counts the entries it walks after the reset
+  in counters that the bx reset has just cleared, although they were
+  flushed in the old time base. A restart answer in the first cycle of the
+  bx reset starts such a walk after the reset, while the interface counts a
+  packet flushed during the bx reset in the gap record only. This was found
+  by reading the end of column and was not simulated.
 - After a bx reset in trigger mode, each event of the old time base that
   ends before the matcher's restart release is followed by one cycle in which
   the matcher sends nothing, while the release of its trigger crossing is
@@ -389,13 +399,22 @@ Limits of the checks
   sent, but match the in-window hits that a busy pixel excuses against the
   counted losses as a bound. They must not exceed them, and the pixel losses
   must not exceed the hits with a busy cause that reached no event.
-- The lane receivers of the top-level testbench compare an idle key with the
-  released valid bit with the last key of its lane only in the same epoch, so
-  an idle key that falls back across an epoch step reads as one to three
-  steps ahead and is not caught. The comparison starts again at the first
-  key after lock or a restart mark, and pauses from a write that clears
-  MODE, or a bx reset sent in trigger mode, until the lane has sent a
-  crossing or an idle block after the first crossing of any lane.
+- The lane receivers of the top-level testbench place every IDLE key with the
+  released valid bit among the model's crossings, by epoch and label across
+  time bases, and fail a key that lies before the last key of its lane or
+  names no crossing the model could hold. A key up to ``SORT_WINDOW`` - 1
+  crossings before crossing 0 of a time base is placed in that time base,
+  because a time base that opens after a wait of the sorter begins that far
+  back. The first key after lock or a restart mark, and the keys from a write
+  that clears MODE, or a bx reset sent in trigger mode, until the lane has
+  sent a crossing or an IDLE block after the first crossing of any lane, only
+  have to name a crossing. The framer's unit testbench compares an IDLE key
+  with the last key of its lane only within one epoch.
+- The bx reset clears the matrix before the packets of its last two
+  crossings form, so ``top_bx_reset_bcr_edge`` and
+  ``top_bx_reset_ecr_edge`` check the labels of those two crossings only
+  where an IDLE key names them, and check the epoch and label of every
+  crossing and key of the new time base.
 - ``top_bx_reset_lanes_drain`` ends the drain of the old time base with the
   framer input stalled in about one run in ten, and its seeds 1, 13, 22, 33
   and 36 were chosen because they reached that state on the RTL before the
