@@ -1030,15 +1030,7 @@ module tb_sorter;
           repeat (3 * CROSSING_CYCLES) @(posedge clk);
         end
         while (cycle % CROSSING_CYCLES == 0) @(posedge clk);
-        restart_old_now.push_back(now);
-        restart <= 1'b1;
-        base    <= base + 1'b1;
-        @(posedge clk);
-        restart <= 1'b0;
-        restart_first_now = oq_time_t'($urandom_range(0, 16383));
-        restart_first_q.push_back(restart_first_now);
-        now     <= restart_first_now;
-        time_base++;
+        bx_reset_next_edge();
       end
       repeat (5) @(posedge clk);
       generating <= 1'b1;
