@@ -174,7 +174,7 @@ module oq_trigger_reader
   logic                        old_event;
   logic                        final_entry;
   logic                        matched;
-  oq_time_t                    offset;
+  logic [OFFSET_W-1:0]         offset;
   oq_time_t                    head_end;
   logic                        before_start;
   logic                        after_end;
@@ -193,19 +193,37 @@ module oq_trigger_reader
   assign foreign_entry = entry.base != event_base_r;
   assign old_event     = (event_base_r != i_base) || i_restart;
 
+  // The comparisons that steer the decision are made for every prefetched
+  // entry and the head entry's results are picked after them, because the
+  // voted head pointer and its select would otherwise stand ahead of the
+  // subtractors on the path into the output register. Records sent before a
+  // bx reset and read again for a dropped trigger are still matched, so the
+  // end of the last event keeps its time base.
+  logic [PREFETCH-1:0] final_slot;
+  logic [PREFETCH-1:0] matched_slot;
+  logic [PREFETCH-1:0] before_slot;
+  logic [PREFETCH-1:0] after_slot;
+
   always_comb begin
-    oq_time_t age;
-    age         = i_now - crossing;
-    final_entry = !age[TIME_W-1] && (age >= oq_time_t'(i_latency));
+    for (int slot = 0; slot < PREFETCH; slot++) begin
+      oq_time_t age;
+      oq_time_t slot_offset;
+      age                = i_now - pf_r[slot].record.crossing;
+      slot_offset        = pf_r[slot].record.crossing - i_head_start;
+      final_slot[slot]   = !age[TIME_W-1] && (age >= oq_time_t'(i_latency));
+      matched_slot[slot] = state_r.end_valid && (pf_r[slot].base == end_base_r)
+                        && !precedes(end_r, pf_r[slot].record.crossing);
+      before_slot[slot]  = slot_offset[TIME_W-1];
+      after_slot[slot]   = !slot_offset[TIME_W-1] && (slot_offset >= oq_time_t'(i_head_width));
+    end
   end
 
-  // Records sent before a bx reset and read again for a dropped trigger are
-  // still matched, so the end of the last event keeps its time base
-  assign matched = state_r.end_valid && (entry.base == end_base_r) && !precedes(end_r, crossing);
-  assign offset = crossing - i_head_start;
-  assign head_end = i_head_start + oq_time_t'(i_head_width) - 1'b1;
-  assign before_start = offset[TIME_W-1];
-  assign after_end = !before_start && (offset >= oq_time_t'(i_head_width));
+  assign final_entry  = final_slot[state_r.pf_head];
+  assign matched      = matched_slot[state_r.pf_head];
+  assign before_start = before_slot[state_r.pf_head];
+  assign after_end    = after_slot[state_r.pf_head];
+  assign offset       = OFFSET_W'(crossing - i_head_start);
+  assign head_end     = i_head_start + oq_time_t'(i_head_width) - 1'b1;
 
   // Every record of the window has been written once the sorter has released
   // its end and no record up to its end waits at the buffer input
@@ -348,7 +366,7 @@ module oq_trigger_reader
       out_r.kind                  <= OUT_RECORD;
       out_r.sorted.record         <= entry.record;
       out_r.sorted.crossing_start <= !state_r.last_valid || (crossing != last_crossing_r);
-      out_r.offset                <= OFFSET_W'(offset);
+      out_r.offset                <= offset;
       out_r.head                  <= event_head_r;
     end else if (end_event) begin
       out_r      <= '0;
