@@ -1,4 +1,5 @@
 rtl/common/oq_assert_start.sv
+rtl/common/oq_assert_reset_seen.sv
 rtl/common/oq_voter.sv
 rtl/common/oq_tmr_reg.sv
 rtl/common/oq_sync.sv

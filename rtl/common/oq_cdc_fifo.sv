@@ -73,13 +73,21 @@ module oq_cdc_fifo #(
   // First-edge guard
   logic wr_past_valid;
 
+  logic wr_reset_seen;
+
   oq_assert_start u_wr_start (
     .i_clk       (i_wr_clk),
     .o_past_valid(wr_past_valid)
   );
 
+  oq_assert_reset_seen u_wr_reset_seen (
+    .i_clk  (i_wr_clk),
+    .i_rst_n(i_wr_rst_n),
+    .o_seen (wr_reset_seen)
+  );
+
   property p_flushed_only_at_restart;
-    @(posedge i_wr_clk) disable iff (!$sampled(wr_past_valid))
+    @(posedge i_wr_clk) disable iff (!$sampled(wr_past_valid) || !$sampled(wr_reset_seen))
     o_wr_open |-> (wr_flushed <= PTR_W'(DEPTH));
   endproperty
   a_flushed_only_at_restart :

@@ -260,13 +260,23 @@ module oq_cdc_fifo_core #(
     .o_past_valid(wr_past_valid)
   );
 
+  // The write reset can come from a synchronizer that settles only within
+  // the power-up reset
+  logic wr_reset_seen;
+
+  oq_assert_reset_seen u_wr_reset_seen (
+    .i_clk  (i_wr_clk),
+    .i_rst_n(i_wr_rst_n),
+    .o_seen (wr_reset_seen)
+  );
+
   oq_assert_start u_rd_start (
     .i_clk       (i_rd_clk),
     .o_past_valid(rd_past_valid)
   );
 
   property p_wr_level;
-    @(posedge i_wr_clk) disable iff (!$sampled(wr_past_valid))
+    @(posedge i_wr_clk) disable iff (!$sampled(wr_past_valid) || !$sampled(wr_reset_seen))
     wr_port_open |-> (wr_level <= PTR_W'(DEPTH));
   endproperty
   a_wr_level :
@@ -274,7 +284,7 @@ module oq_cdc_fifo_core #(
   else $error("oq_cdc_fifo_core: write level %0d beyond depth", wr_level);
 
   property p_no_write_when_full;
-    @(posedge i_wr_clk) disable iff (!$sampled(wr_past_valid))
+    @(posedge i_wr_clk) disable iff (!$sampled(wr_past_valid) || !$sampled(wr_reset_seen))
     wr_en |-> !wr_full && wr_port_open;
   endproperty
   a_no_write_when_full :
@@ -282,7 +292,7 @@ module oq_cdc_fifo_core #(
   else $error("oq_cdc_fifo_core: write while full or closed");
 
   property p_wr_closed_in_reset;
-    @(posedge i_wr_clk) disable iff (!$sampled(wr_past_valid))
+    @(posedge i_wr_clk) disable iff (!$sampled(wr_past_valid) || !$sampled(wr_reset_seen))
     !i_wr_rst_n |-> !o_wr_ready && !o_wr_open;
   endproperty
   a_wr_closed_in_reset :
@@ -290,7 +300,7 @@ module oq_cdc_fifo_core #(
   else $error("oq_cdc_fifo_core: write port open during its reset");
 
   property p_wr_restart_closed;
-    @(posedge i_wr_clk) disable iff (!$sampled(wr_past_valid))
+    @(posedge i_wr_clk) disable iff (!$sampled(wr_past_valid) || !$sampled(wr_reset_seen))
     wr_restart |-> !o_wr_open;
   endproperty
   a_wr_restart_closed :
@@ -298,7 +308,7 @@ module oq_cdc_fifo_core #(
   else $error("oq_cdc_fifo_core: write restart while open");
 
   property p_flushed_bound;
-    @(posedge i_wr_clk) disable iff (!$sampled(wr_past_valid) || !$sampled(i_wr_rst_n) || !i_wr_rst_n)
+    @(posedge i_wr_clk) disable iff (!$sampled(wr_past_valid) || !$sampled(wr_reset_seen) || !$sampled(i_wr_rst_n) || !i_wr_rst_n)
     o_wr_restart |-> (o_wr_flushed <= PTR_W'(DEPTH));
   endproperty
   a_flushed_bound :

@@ -351,15 +351,23 @@ module oq_cdc_side #(
 `ifndef SYNTHESIS
   logic past_valid;
 
+  logic reset_seen;
+
   oq_assert_start u_assert_start (
     .i_clk       (i_clk),
     .o_past_valid(past_valid)
   );
 
+  oq_assert_reset_seen u_reset_seen (
+    .i_clk  (i_clk),
+    .i_rst_n(i_rst_n),
+    .o_seen (reset_seen)
+  );
+
   // Sampled rather than in disable iff, so an unknown pointer before the
   // first restart is never compared
   property p_gray_step;
-    @(posedge i_clk) disable iff (!$sampled(i_rst_n) || !i_rst_n)
+    @(posedge i_clk) disable iff (!$sampled(i_rst_n) || !i_rst_n || !$sampled(reset_seen))
     past_valid && state.armed && !$past(clear) |-> (ptr_gray == $past(ptr_gray))
                                   || (ptr_gray == bin_to_gray(gray_to_bin($past(ptr_gray)) + PTR_W'(1)));
   endproperty
@@ -368,14 +376,14 @@ module oq_cdc_side #(
   else $error("oq_cdc_side: Gray pointer moved more than one step");
 
   property p_clear_to_zero;
-    @(posedge i_clk) past_valid && $past(clear) |-> (ptr_gray == '0);
+    @(posedge i_clk) disable iff (!$sampled(reset_seen)) past_valid && $past(clear) |-> (ptr_gray == '0);
   endproperty
   a_clear_to_zero :
   assert property (p_clear_to_zero)
   else $error("oq_cdc_side: pointer not zero after a restart");
 
   property p_frozen_while_closed;
-    @(posedge i_clk) disable iff (!$sampled(past_valid)) !o_open |-> !i_advance;
+    @(posedge i_clk) disable iff (!$sampled(past_valid) || !$sampled(reset_seen)) !o_open |-> !i_advance;
   endproperty
   a_frozen_while_closed :
   assert property (p_frozen_while_closed)
@@ -383,7 +391,7 @@ module oq_cdc_side #(
 
   if (DRAIN) begin : g_drain_checks
     property p_answer_after_drain;
-      @(posedge i_clk) disable iff (!i_rst_n || !$sampled(past_valid))
+      @(posedge i_clk) disable iff (!i_rst_n || !$sampled(past_valid) || !$sampled(reset_seen))
       !ack && ack_nxt && state.session |-> i_empty && request_seen;
     endproperty
     a_answer_after_drain :
@@ -393,7 +401,8 @@ module oq_cdc_side #(
 
   if (KEEP_SESSION) begin : g_session_checks
     property p_one_flush_per_session;
-      @(posedge i_clk) disable iff (!i_session_rst_n || !$sampled(past_valid)) restart |=> !session;
+      @(posedge i_clk) disable iff (!i_session_rst_n || !$sampled(past_valid) || !$sampled(reset_seen))
+        restart |=> !session;
     endproperty
     a_one_flush_per_session :
     assert property (p_one_flush_per_session)
