@@ -208,7 +208,11 @@ Weaknesses found by reasoning
   an initial value. The bx units take the registered bx reset, which is
   unknown at the first edge, and Verilator evaluates a disable condition with
   the values from before the edge. It is outside synthesis, and the only place
-  that relies on an initial value.
+  that relies on an initial value. The checks of each side of a dual-clock
+  FIFO also wait for an edge that samples that side's reset low, because the
+  write side of the crossing FIFO takes its reset from the periphery reset's
+  synchronizer, whose chains have no reset and settle within the power-up
+  reset.
 - The matcher of the ``win64`` build, with a latency buffer and a loss queue
   of 8,192 entries each, is timed by synthesis of the unit alone (``make
   synth-unit UNIT=oq_trigger UNIT_BUILD=win64 MEMORY_BITS=65536``), because
