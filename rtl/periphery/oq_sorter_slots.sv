@@ -233,6 +233,39 @@ module oq_sorter_slots #(
   assign insert_advance = state_r.insert_valid && !state_r.fatal_pending
                        && (!state_r.write_valid || write_advance);
 
+  // The slot number is predecoded in groups of three bits as the record is
+  // taken, and the table is read as an AND-OR of the registered selects. A
+  // mux tree on the binary number would hang the whole table on each select
+  // bit, ahead of the decoder on the path into the write stage.
+  localparam int GROUP_W = 3;
+  localparam int GROUPS  = (SLOT_W + GROUP_W - 1) / GROUP_W;
+
+  typedef logic [GROUPS-1:0][(1 << GROUP_W)-1:0] slot_select_t;
+
+  function automatic slot_select_t predecode(logic [SLOT_W-1:0] slot);
+    slot_select_t select;
+    select = '0;
+    for (int group = 0; group < GROUPS; group++) begin
+      select[group][(slot >> (group * GROUP_W)) & ((1 << GROUP_W) - 1)] = 1'b1;
+    end
+    return select;
+  endfunction
+
+  slot_select_t insert_select_r;
+  slot_code_t   insert_slot_code;
+
+  always_comb begin
+    insert_slot_code = '0;
+    for (int entry = 0; entry < SORT_WINDOW; entry++) begin
+      logic hit;
+      hit = 1'b1;
+      for (int group = 0; group < GROUPS; group++) begin
+        hit = hit && insert_select_r[group][(entry >> (group * GROUP_W)) & ((1 << GROUP_W) - 1)];
+      end
+      insert_slot_code = insert_slot_code | (hit ? slot_r[entry] : '0);
+    end
+  end
+
   // The slot entry is corrected in the insert stage, so that the write stage
   // starts from registers
   slot_t insert_slot_read;
@@ -242,7 +275,7 @@ module oq_sorter_slots #(
   oq_secded_dec #(
       .DATA_W(SLOT_DATA_W)
   ) u_insert_slot_decode (
-      .i_code  (slot_r[insert_slot]),
+      .i_code  (insert_slot_code),
       .o_data  (insert_slot_read),
       .o_single(insert_slot_single),
       .o_double(insert_slot_double)
@@ -257,6 +290,7 @@ module oq_sorter_slots #(
           hit_data: in_record_r.hit_data
       };
       insert_slot_r <= in_slot;
+      insert_select_r <= predecode(in_slot);
       insert_hits_r <= hit_count(in_record_r.hitmap);
     end
     if (insert_advance) begin
@@ -482,6 +516,11 @@ module oq_sorter_slots #(
     state_r.drain && write_advance && (write_record_base_r == state_r.insert_base)
     |-> oq_time_t'(SLOT_W'(write_slot - state_r.release_slot)) >= drain_left)
   else $error("oq_sorter_slots: new time base written into a slot the drain has not taken");
+
+  a_insert_select :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(past_valid))
+    state_r.insert_valid |-> insert_select_r == predecode(insert_slot_r))
+  else $error("oq_sorter_slots: predecoded slot select differs from the slot number");
 
   a_write_not_taken :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(past_valid))
