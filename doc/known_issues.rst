@@ -37,8 +37,8 @@ Missed targets
   figures.
 - CI aims at half an hour. The last ``.ci/run``, on a fresh clone of this
   tree with nothing else running on the machine, passed every step in
-  2,412 s on 8 cores, with coverage (2,411 s) and the tests (2,044 s) the
-  longest steps. ``make coverage`` took 4,454 s of CPU.
+  2,589 s on 8 cores, with coverage (2,585 s) and the tests (2,100 s) the
+  longest steps. ``make coverage`` took 4,733 s of CPU.
 
 Features not built yet
 ======================
