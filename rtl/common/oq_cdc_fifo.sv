@@ -70,15 +70,8 @@ module oq_cdc_fifo #(
 
   // verilog_format: off
 `ifndef SYNTHESIS
-  // First-edge guard
-  logic wr_past_valid;
-
+  // The write side's checks wait for an edge that samples its reset low
   logic wr_reset_seen;
-
-  oq_assert_start u_wr_start (
-    .i_clk       (i_wr_clk),
-    .o_past_valid(wr_past_valid)
-  );
 
   oq_assert_reset_seen u_wr_reset_seen (
     .i_clk  (i_wr_clk),
@@ -87,7 +80,7 @@ module oq_cdc_fifo #(
   );
 
   property p_flushed_only_at_restart;
-    @(posedge i_wr_clk) disable iff (!$sampled(wr_past_valid) || !$sampled(wr_reset_seen))
+    @(posedge i_wr_clk) disable iff (!$sampled(wr_reset_seen))
     o_wr_open |-> (wr_flushed <= PTR_W'(DEPTH));
   endproperty
   a_flushed_only_at_restart :

@@ -251,18 +251,11 @@ module oq_cdc_fifo_core #(
     else $fatal(1, "oq_cdc_fifo_core: DEPTH must be a power of two");
   end
 
-  // First-edge guards
-  logic wr_past_valid;
-  logic rd_past_valid;
-
-  oq_assert_start u_wr_start (
-    .i_clk       (i_wr_clk),
-    .o_past_valid(wr_past_valid)
-  );
-
-  // The write reset can come from a synchronizer that settles only within
-  // the power-up reset
+  // First-edge guard of the read side. The write reset can come from a
+  // synchronizer that settles only within the power-up reset, so the write
+  // side's checks wait for an edge that samples it low.
   logic wr_reset_seen;
+  logic rd_past_valid;
 
   oq_assert_reset_seen u_wr_reset_seen (
     .i_clk  (i_wr_clk),
@@ -276,7 +269,7 @@ module oq_cdc_fifo_core #(
   );
 
   property p_wr_level;
-    @(posedge i_wr_clk) disable iff (!$sampled(wr_past_valid) || !$sampled(wr_reset_seen))
+    @(posedge i_wr_clk) disable iff (!$sampled(wr_reset_seen))
     wr_port_open |-> (wr_level <= PTR_W'(DEPTH));
   endproperty
   a_wr_level :
@@ -284,7 +277,7 @@ module oq_cdc_fifo_core #(
   else $error("oq_cdc_fifo_core: write level %0d beyond depth", wr_level);
 
   property p_no_write_when_full;
-    @(posedge i_wr_clk) disable iff (!$sampled(wr_past_valid) || !$sampled(wr_reset_seen))
+    @(posedge i_wr_clk) disable iff (!$sampled(wr_reset_seen))
     wr_en |-> !wr_full && wr_port_open;
   endproperty
   a_no_write_when_full :
@@ -292,7 +285,7 @@ module oq_cdc_fifo_core #(
   else $error("oq_cdc_fifo_core: write while full or closed");
 
   property p_wr_closed_in_reset;
-    @(posedge i_wr_clk) disable iff (!$sampled(wr_past_valid) || !$sampled(wr_reset_seen))
+    @(posedge i_wr_clk) disable iff (!$sampled(wr_reset_seen))
     !i_wr_rst_n |-> !o_wr_ready && !o_wr_open;
   endproperty
   a_wr_closed_in_reset :
@@ -300,7 +293,7 @@ module oq_cdc_fifo_core #(
   else $error("oq_cdc_fifo_core: write port open during its reset");
 
   property p_wr_restart_closed;
-    @(posedge i_wr_clk) disable iff (!$sampled(wr_past_valid) || !$sampled(wr_reset_seen))
+    @(posedge i_wr_clk) disable iff (!$sampled(wr_reset_seen))
     wr_restart |-> !o_wr_open;
   endproperty
   a_wr_restart_closed :
@@ -308,7 +301,7 @@ module oq_cdc_fifo_core #(
   else $error("oq_cdc_fifo_core: write restart while open");
 
   property p_flushed_bound;
-    @(posedge i_wr_clk) disable iff (!$sampled(wr_past_valid) || !$sampled(wr_reset_seen) || !$sampled(i_wr_rst_n) || !i_wr_rst_n)
+    @(posedge i_wr_clk) disable iff (!$sampled(wr_reset_seen) || !$sampled(i_wr_rst_n) || !i_wr_rst_n)
     o_wr_restart |-> (o_wr_flushed <= PTR_W'(DEPTH));
   endproperty
   a_flushed_bound :

@@ -383,7 +383,7 @@ module oq_cdc_side #(
   else $error("oq_cdc_side: pointer not zero after a restart");
 
   property p_frozen_while_closed;
-    @(posedge i_clk) disable iff (!$sampled(past_valid) || !$sampled(reset_seen)) !o_open |-> !i_advance;
+    @(posedge i_clk) disable iff (!$sampled(reset_seen)) !o_open |-> !i_advance;
   endproperty
   a_frozen_while_closed :
   assert property (p_frozen_while_closed)
@@ -391,7 +391,7 @@ module oq_cdc_side #(
 
   if (DRAIN) begin : g_drain_checks
     property p_answer_after_drain;
-      @(posedge i_clk) disable iff (!i_rst_n || !$sampled(past_valid) || !$sampled(reset_seen))
+      @(posedge i_clk) disable iff (!i_rst_n || !$sampled(reset_seen))
       !ack && ack_nxt && state.session |-> i_empty && request_seen;
     endproperty
     a_answer_after_drain :
@@ -401,7 +401,7 @@ module oq_cdc_side #(
 
   if (KEEP_SESSION) begin : g_session_checks
     property p_one_flush_per_session;
-      @(posedge i_clk) disable iff (!i_session_rst_n || !$sampled(past_valid) || !$sampled(reset_seen))
+      @(posedge i_clk) disable iff (!i_session_rst_n || !$sampled(reset_seen))
         restart |=> !session;
     endproperty
     a_one_flush_per_session :
