@@ -1765,29 +1765,19 @@ module tb_framer;
       // crossing of the old base holds the stream, so the old base's last
       // boundary is dropped and the crossings behind it are dropped and
       // counted. The framer marks a restart on every lane after the run, and
-      // every crossing kept is merged in order.
-      // The same with a second bx reset six crossings after the first, so
-      // that the history also loses the boundary of the quiet time base
-      // between them before either restart release arrives
-      "restart_drop_pair": begin
-        crossings    = 700;
-        mean_packets = 2;
-        big_at       = 197;
-        big_packets  = 300;
-        restart_at   = 200;
-        restart_more = '{206};
-        bcr_at       = '{100};
-        for (int n = 212; n <= 320; n += 6) ecr_at.push_back(n);
-        allow_loss   = 1'b1;
-      end
-      "restart_drop", "restart_drop_close": begin
+      // every crossing kept is merged in order. restart_drop_pair adds a
+      // second bx reset six crossings after the first, so that the history
+      // also loses the boundary of the quiet time base between them before
+      // either restart release arrives.
+      "restart_drop", "restart_drop_close", "restart_drop_pair": begin
         crossings    = 700;
         mean_packets = 2;
         big_at       = 197;
         big_packets  = 300;
         restart_at   = 200;
         bcr_at       = '{100};
-        for (int n = 206; n <= 320; n += 6) ecr_at.push_back(n);
+        if (scenario == "restart_drop_pair") restart_more = '{206};
+        for (int n = restart_last() + 6; n <= 320; n += 6) ecr_at.push_back(n);
         allow_loss        = 1'b1;
         release_with_next = (scenario == "restart_drop_close");
       end

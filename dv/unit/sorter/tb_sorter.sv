@@ -696,11 +696,11 @@ module tb_sorter;
 
   // Called at a falling edge. The next rising edge samples the restart with
   // the old time, and the new time base starts at a random crossing in the
-  // cycle after it.
-  task automatic bx_reset_next_edge();
+  // cycle after it. The number steps by the bx resets that it stands for.
+  task automatic bx_reset_next_edge(logic [1:0] step = 2'd1);
     restart_old_now.push_back(now);
     restart <= 1'b1;
-    base    <= base + 1'b1;
+    base    <= base + step;
     @(posedge clk);
     restart <= 1'b0;
     restart_first_now = oq_time_t'($urandom_range(0, 16383));
@@ -984,17 +984,9 @@ module tb_sorter;
         wait (!in_valid);
         @(posedge clk);
       end
-      restart_old_now.push_back(now);
-      restart <= 1'b1;
-      base    <= base + ((mode == "restart_skip") ? 2'd2 : 2'd1);
       drain_held_start = int'(dut.held_packets_r);
       in_drain <= 1'b1;
-      @(posedge clk);
-      restart <= 1'b0;
-      restart_first_now = oq_time_t'($urandom_range(0, 16383));
-      restart_first_q.push_back(restart_first_now);
-      now     <= restart_first_now;
-      time_base++;
+      bx_reset_next_edge((mode == "restart_skip") ? 2'd2 : 2'd1);
 
       // Two bx resets with no crossing record between them reach the sorter
       // as one restart whose number is two ahead. Packets of the skipped
