@@ -36,9 +36,11 @@ Missed targets
   run with ``FINE_TIME`` set (``top_trigger_target_ft``) gave the same
   figures.
 - CI aims at half an hour. The last ``.ci/run``, on a fresh clone of this
-  tree with nothing else running on the machine, passed every step in
-  2,589 s on 8 cores, with coverage (2,585 s) and the tests (2,100 s) the
-  longest steps. ``make coverage`` took 4,733 s of CPU.
+  tree before its last four commits (these figures, a guard of the FIFO
+  checks outside synthesis, two testbench scenarios sharing their settings,
+  and this sentence), with nothing else running on the machine, passed
+  every step in 2,589 s on 8 cores, with coverage (2,585 s) and the tests
+  (2,100 s) the longest steps. ``make coverage`` took 4,733 s of CPU.
 
 Features not built yet
 ======================
